@@ -1,0 +1,932 @@
+Jigsaw-ROC interface specification
+==================================
+
+Jigsaw-ROC is the digital readout of a 384 x 400 hybrid pixel matrix of 50 x 50 um pixels.
+The matrix is divided into regions of 4 x 4 pixels, 96 region rows by 100 region columns.
+Two region columns form a core column, so the chip has 50 core columns, each 8 pixels wide and 384 pixels tall.
+The matrix runs on the 40 MHz bunch-crossing clock, and the periphery runs on a 480 MHz clock that is twelve times faster and phase-aligned with it.
+
+A hit is a rising edge of one pixel discriminator.
+The region that owns the pixel assigns the edge to a bunch crossing (BC), measures its time over threshold (ToT), and stores it in its latency buffer.
+A trigger on the command input names a BC and gives it a 6-bit tag.
+Every region marks the hits of that BC with the tag, and frees unmarked hits once no trigger can name them any more.
+A read request on the command input names a tag.
+The core columns drain the hits of that tag, the event builder merges the columns into one event, the encoder codes the hits, and the output unit sends the event in 64b/66b blocks on one, two or four lanes of 3.84 Gb/s.
+
+This document is the contract for the ports, the command stream, the registers and the output data.
+Where it gives a rule in cycles, the rule is exact, and the reference model follows it.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Clocks and resets
+-----------------
+
+``clk_bx_i`` runs at 40 MHz and ``clk_480_i`` at 480 MHz.
+Every twelfth rising edge of ``clk_480_i`` coincides with a rising edge of ``clk_bx_i``.
+In this document, BC *n* is the clk_bx cycle that starts at clk_bx rising edge *n*, and phase *j* of BC *n* (0 to 11) is the clk_480 cycle that starts at clk_480 edge 12 *n* + *j*.
+The periphery finds phase 0 by itself within four BCs after both resets have ended.
+
+Each clock domain has its own asynchronous active-low reset.
+``rst_bx_ni`` resets the matrix (regions and core columns).
+``rst_480_ni`` resets the periphery (command decoder, trigger and tag logic, registers, event builder, encoder, output, calibration and monitoring).
+Both are synchronized inside the block, so they can be asserted and released at any time.
+The effects of a reset of one domain alone are given in `Resets`_.
+
+Ports
+-----
+
+The matrix-size parameters of ``jr_top`` set the number of core columns and region rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 58
+
+   * - parameter
+     - full chip
+     - default
+     - meaning
+   * - ``NUM_CORE_COLS``
+     - 50
+     - 2
+     - Core columns (8 pixel columns each).
+   * - ``NUM_REGION_ROWS``
+     - 96
+     - 8
+     - Region rows (4 pixel rows each). A multiple of 16 uses whole column segments; 8 uses one half segment.
+
+The statistical slice is 2 x 96 (16 pixel columns, full height) and the layout slice is 2 x 8 (16 pixel columns, 32 pixel rows).
+Below, *C* = 8 x ``NUM_CORE_COLS`` pixel columns and *R* = 4 x ``NUM_REGION_ROWS`` pixel rows.
+Pixel (*c*, *r*) is pixel column *c* counted from the left and pixel row *r* counted from the periphery.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 14 10 46
+
+   * - port
+     - dir
+     - width
+     - clock
+     - meaning
+   * - ``clk_bx_i``
+     - in
+     - 1
+     - \-
+     - 40 MHz bunch-crossing clock.
+   * - ``clk_480_i``
+     - in
+     - 1
+     - \-
+     - 480 MHz periphery clock, phase-aligned with ``clk_bx_i``.
+   * - ``rst_bx_ni``
+     - in
+     - 1
+     - async
+     - Matrix reset, active low.
+   * - ``rst_480_ni``
+     - in
+     - 1
+     - async
+     - Periphery reset, active low.
+   * - ``pix_disc_i``
+     - in
+     - [C-1:0][R-1:0]
+     - clk_480
+     - Discriminator outputs, ``pix_disc_i[c][r]``. Sampled at every clk_480 rising edge. A pulse must be at least one clk_480 period long.
+   * - ``pix_trim_o``
+     - out
+     - [C-1:0][R-1:0][4:0]
+     - static
+     - 5-bit threshold trim of each pixel, from the pixel configuration.
+   * - ``pix_inj_en_o``
+     - out
+     - [C-1:0][R-1:0]
+     - static
+     - Injection enable of each pixel, from the pixel configuration.
+   * - ``cal_strobe_o``
+     - out
+     - 1
+     - clk_480
+     - Analog injection strobe to the front ends (`Calibration`_).
+   * - ``cal_amp_o``
+     - out
+     - 10
+     - clk_480
+     - Analog injection amplitude code, the value of register CAL_AMP.
+   * - ``cmd_i``
+     - in
+     - 1
+     - async
+     - 160 Mb/s command stream (`Command stream`_). Sampled three times per bit by clk_480.
+   * - ``lane_data_o``
+     - out
+     - [3:0][7:0]
+     - clk_480
+     - Eight bits per clk_480 cycle to the serializer of each lane; bit 0 is sent first (`Output lanes`_).
+   * - ``hit_or_o``
+     - out
+     - 4
+     - clk_480
+     - Hit-OR lines (`Monitoring`_).
+   * - ``busy_o``
+     - out
+     - 1
+     - clk_480
+     - Busy state of the output path (`Busy and truncation`_).
+
+Hit detection
+-------------
+
+Sampling window
+~~~~~~~~~~~~~~~
+
+Sample *k* of a pixel is the value of ``pix_disc_i`` at clk_480 edge *k*.
+With the window phase *p* (register WINDOW_PHASE, 0 to 11), the window of BC *w* holds the twelve samples 12 *w* + *p* to 12 *w* + *p* + 11.
+A pixel has a rising step in window *w* when one of these samples is 1 and the sample before it is 0.
+Digital injection acts as if the pixel's discriminator were high during the injected samples (`Calibration`_).
+A masked pixel, and every pixel of a core column while its configuration chains shift, is seen as low.
+
+Leading edge and ToT
+~~~~~~~~~~~~~~~~~~~~
+
+A pixel is *measuring* from the window of its leading edge up to and including the first later window that ends with a low sample.
+A rising step in window *w* is a leading edge, and so a hit of BC *w*, only when the pixel is not measuring at the end of window *w* - 1.
+A rising step that falls inside a pulse that is still being measured is ignored, and it is not a loss.
+
+Let *n* be the number of consecutive windows, starting with the window of the leading edge, whose last sample is high.
+The ToT is computed from *n* in the mode that was selected when the hit's staging row was allocated (register TOT_CTRL).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - mode
+     - ToT
+     - saturation window count *S*
+   * - linear (0)
+     - min(*n*, 15)
+     - 15
+   * - dual-slope (1)
+     - *n* if *n* <= *k*, else min(*k* + floor((*n* - *k*) / 4), 15), with knee *k* = max(TOT_CTRL.knee, 1)
+     - *k* + 4 (15 - *k*)
+   * - binary (2, 3)
+     - none (sent as 0 when ToT is present in the data)
+     - 1
+
+A pixel's measurement ends in the first window whose last sample is low, or in the window in which *n* reaches *S*.
+A pixel whose measurement ended by saturation stays *busy* until a window ends low, and it cannot make a leading edge before the window after that one.
+A pulse that rises and falls inside its own window has *n* = 0 and ToT 0.
+
+Region buffering
+----------------
+
+Each region has three staging rows, a latency buffer of ``NUM_ENTRIES`` entries (24 by default) and a pool of ``NUM_SLOT_ROWS`` ToT slot rows (16 by default) of eight 4-bit slots.
+All its decisions are made once per BC on clk_bx.
+The rules below are stated for the region's BC *t*, and the region handles the hits of window *w* = *t* - 3 in BC *t*.
+
+In each BC the region takes these steps in order.
+Each step sees the results of the steps before it in the same BC.
+
+1. **Trigger match.** The trigger broadcast of this BC, if any, is compared with every staging row and every waiting entry (`Trigger timing`_).
+   A row or entry of the named BC that is not yet triggered takes the tag and becomes triggered.
+   If the trigger carries the discard flag, a matched entry is freed and its hits are counted TAG_REFUSED, and a matched row is marked to be dropped.
+   A triggered row or entry ignores later triggers.
+2. **Expiry.** An untriggered entry whose age exceeds the trigger window is freed.
+   An untriggered row whose age exceeds the trigger window is marked to be dropped.
+   The age of a row or entry of BC *w* in the region's BC *t* is *t* - *w*, and the trigger window is *L* + *K* (`Trigger timing`_).
+   Expired hits are not triggered and are never counted.
+3. **Drain.** If the column grants the region (`Core column readout`_), it sends one beat of its triggered entry of the current read tag.
+   An entry with one slot row, or none in binary mode, is sent as one beat, and an entry with two slot rows as two beats in two consecutive grants.
+   After its last beat the entry and its slot rows are freed.
+4. **Retire.** Of the staging rows that are ready, the oldest one leaves staging.
+   A row is ready when the measurement of each of its pixels has ended, and not before the BC after its allocation.
+   A row marked to be dropped leaves without writing an entry; if it was marked by a discard trigger, its hits are counted TAG_REFUSED.
+   Otherwise it needs one free entry and ceil(hits / 8) free slot rows (none in binary mode).
+   If they are free it writes the entry, counts its hits as written, and takes the lowest free entry and the lowest free slot rows.
+   If not, the row is dropped and all its hits are counted BUFFER_FULL.
+5. **Allocate.** The leading edges of window *w* take the lowest free staging row, including a row that left in step 4 of the same BC.
+   If no row is free, every one of these edges is lost and counted STAGING_FULL.
+   ToT counting of window *w* is done for every pixel at this step.
+
+An entry or slot row freed in BC *t* (steps 1 to 3) can be taken again in BC *t* + 1, not in BC *t*.
+A staging row that leaves in BC *t* can be taken in BC *t*.
+A row that is still in staging, or that leaves staging in the BC of a trigger, is matched like an entry, so every trigger finds the hits of its BC wherever they are.
+
+The compressor packs the ToT values of the hit pixels in pixel order into the slot rows: hits 1 to 8 into the first slot row and hits 9 to 16 into the second.
+Pixel *i* of a region (0 to 15) is region pixel row floor(*i* / 4) and region pixel column *i* mod 4, counted from the periphery and from the left.
+
+STAGING_FULL and BUFFER_FULL count every hit lost at that point, triggered or not, because the region cannot know yet whether it will be triggered.
+
+Trigger timing
+--------------
+
+The trigger latency *L* is the value of register LATENCY, from 16 to 1,023.
+A trigger names a BC on the command input (`Trigger command`_).
+A trigger named at command BC *c* selects the hits of window *w* = *c* - *L*.
+
+The trigger reaches every region at the same BC, *K* = 14 BCs after it was named, so the regions see it in their BC *c* + *K* = *w* + *L* + *K*, when the hits of window *w* have age *L* + *K*.
+Untriggered hits of window *w* expire one BC later, in BC *w* + *L* + *K* + 1.
+A hit is therefore never freed before its trigger could arrive, at any latency from 16 to 1,023, and the timestamp (11 bits) wraps far outside the window.
+
+A read request for a tag is never sent to the columns before the BC *c* + *K* + 2 of that tag's trigger (the read hold margin of two BCs), so every region has matched the trigger before the read reaches it.
+
+Command stream
+--------------
+
+Symbols and frames
+~~~~~~~~~~~~~~~~~~
+
+The command input carries 4 bits per BC (160 Mb/s).
+The stream is built of 8-bit DC-balanced symbols, each with four ones and four zeros, sent most significant bit first.
+Two symbols form a 16-bit frame, which lasts four BCs.
+The table lists every symbol; the 68 values with four ones other than 0x0F and 0xF0 are taken in ascending order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 14 30
+
+   * - symbol
+     - hex
+     - bits (first sent on the left)
+     - meaning
+   * - D0
+     - 0x17
+     - 00010111
+     - data, value 0
+   * - D1
+     - 0x1B
+     - 00011011
+     - data, value 1
+   * - D2
+     - 0x1D
+     - 00011101
+     - data, value 2
+   * - D3
+     - 0x1E
+     - 00011110
+     - data, value 3
+   * - D4
+     - 0x27
+     - 00100111
+     - data, value 4
+   * - D5
+     - 0x2B
+     - 00101011
+     - data, value 5
+   * - D6
+     - 0x2D
+     - 00101101
+     - data, value 6
+   * - D7
+     - 0x2E
+     - 00101110
+     - data, value 7
+   * - D8
+     - 0x33
+     - 00110011
+     - data, value 8
+   * - D9
+     - 0x35
+     - 00110101
+     - data, value 9
+   * - D10
+     - 0x36
+     - 00110110
+     - data, value 10
+   * - D11
+     - 0x39
+     - 00111001
+     - data, value 11
+   * - D12
+     - 0x3A
+     - 00111010
+     - data, value 12
+   * - D13
+     - 0x3C
+     - 00111100
+     - data, value 13
+   * - D14
+     - 0x47
+     - 01000111
+     - data, value 14
+   * - D15
+     - 0x4B
+     - 01001011
+     - data, value 15
+   * - D16
+     - 0x4D
+     - 01001101
+     - data, value 16
+   * - D17
+     - 0x4E
+     - 01001110
+     - data, value 17
+   * - D18
+     - 0x53
+     - 01010011
+     - data, value 18
+   * - D19
+     - 0x55
+     - 01010101
+     - data, value 19
+   * - D20
+     - 0x56
+     - 01010110
+     - data, value 20
+   * - D21
+     - 0x59
+     - 01011001
+     - data, value 21
+   * - D22
+     - 0x5A
+     - 01011010
+     - data, value 22
+   * - D23
+     - 0x5C
+     - 01011100
+     - data, value 23
+   * - D24
+     - 0x63
+     - 01100011
+     - data, value 24
+   * - D25
+     - 0x65
+     - 01100101
+     - data, value 25
+   * - D26
+     - 0x66
+     - 01100110
+     - data, value 26
+   * - D27
+     - 0x69
+     - 01101001
+     - data, value 27
+   * - D28
+     - 0x6A
+     - 01101010
+     - data, value 28
+   * - D29
+     - 0x6C
+     - 01101100
+     - data, value 29
+   * - D30
+     - 0x71
+     - 01110001
+     - data, value 30
+   * - D31
+     - 0x72
+     - 01110010
+     - data, value 31
+   * - T1
+     - 0x74
+     - 01110100
+     - trigger, pattern 0001
+   * - T2
+     - 0x78
+     - 01111000
+     - trigger, pattern 0010
+   * - T3
+     - 0x87
+     - 10000111
+     - trigger, pattern 0011
+   * - T4
+     - 0x8B
+     - 10001011
+     - trigger, pattern 0100
+   * - T5
+     - 0x8D
+     - 10001101
+     - trigger, pattern 0101
+   * - T6
+     - 0x8E
+     - 10001110
+     - trigger, pattern 0110
+   * - T7
+     - 0x93
+     - 10010011
+     - trigger, pattern 0111
+   * - T8
+     - 0x95
+     - 10010101
+     - trigger, pattern 1000
+   * - T9
+     - 0x96
+     - 10010110
+     - trigger, pattern 1001
+   * - T10
+     - 0x99
+     - 10011001
+     - trigger, pattern 1010
+   * - T11
+     - 0x9A
+     - 10011010
+     - trigger, pattern 1011
+   * - T12
+     - 0x9C
+     - 10011100
+     - trigger, pattern 1100
+   * - T13
+     - 0xA3
+     - 10100011
+     - trigger, pattern 1101
+   * - T14
+     - 0xA5
+     - 10100101
+     - trigger, pattern 1110
+   * - T15
+     - 0xA6
+     - 10100110
+     - trigger, pattern 1111
+   * - NOOP
+     - 0xA9
+     - 10101001
+     - command
+   * - BCR
+     - 0xAA
+     - 10101010
+     - command
+   * - READ_L
+     - 0xAC
+     - 10101100
+     - command
+   * - READ_H
+     - 0xB1
+     - 10110001
+     - command
+   * - WRREG
+     - 0xB2
+     - 10110010
+     - command
+   * - RDREG
+     - 0xB4
+     - 10110100
+     - command
+   * - CAL
+     - 0xB8
+     - 10111000
+     - command
+   * - -
+     - 0xC3
+     - 11000011
+     - invalid
+   * - -
+     - 0xC5
+     - 11000101
+     - invalid
+   * - -
+     - 0xC6
+     - 11000110
+     - invalid
+   * - -
+     - 0xC9
+     - 11001001
+     - invalid
+   * - -
+     - 0xCA
+     - 11001010
+     - invalid
+   * - -
+     - 0xCC
+     - 11001100
+     - invalid
+   * - -
+     - 0xD1
+     - 11010001
+     - invalid
+   * - -
+     - 0xD2
+     - 11010010
+     - invalid
+   * - -
+     - 0xD4
+     - 11010100
+     - invalid
+   * - -
+     - 0xD8
+     - 11011000
+     - invalid
+   * - -
+     - 0xE1
+     - 11100001
+     - invalid
+   * - -
+     - 0xE2
+     - 11100010
+     - invalid
+   * - -
+     - 0xE4
+     - 11100100
+     - invalid
+   * - -
+     - 0xE8
+     - 11101000
+     - invalid
+
+The sync frame is 0xF0 followed by 0x0F.
+It is the only place in a valid stream with eight zeros in a row, because no other symbol begins or ends with more than three zeros, so it marks the frame alignment unambiguously.
+
+Phase pick and lock
+~~~~~~~~~~~~~~~~~~~
+
+The decoder samples ``cmd_i`` on every clk_480 edge, three samples per bit.
+It tracks where transitions fall among the three sample positions and uses the sample farthest from them, so it works at any fixed phase between the command stream and clk_480.
+
+While unlocked, the decoder looks for the sync frame at every bit position.
+It locks after four sync frames in a row at the same 16-bit alignment, the second to fourth each exactly 16 bits after the one before.
+A sync frame at another alignment restarts the count.
+While locked, every 16 bits form a frame.
+A frame is *bad* when either symbol is not in the table, when its second symbol does not fit its first (below), or when it is a continuation frame with no multi-frame command open.
+A bad frame is dropped and counted in CMD_BAD_FRAMES.
+After four bad frames in a row the decoder loses lock, counts it in CMD_LOCK_LOSS and searches again.
+Frames seen while unlocked are neither decoded nor counted.
+The host should send at least eight sync frames after a reset or a loss of lock, and a sync frame at least every 64 frames.
+
+Commands
+~~~~~~~~
+
+The first symbol of a frame selects the command.
+Data symbol D*x* carries the 5-bit value *x*; fields are packed most significant bit first into successive data symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - command
+     - frames
+     - action
+   * - trigger
+     - T\ *p*, D\ *b* with *b* < 16
+     - Up to four triggers (`Trigger command`_).
+   * - read request
+     - READ_L, D\ *x* or READ_H, D\ *x*
+     - Read of tag {0, *x*} or {1, *x*}.
+   * - register write
+     - WRREG, D(a[7:3]); D(a[2:0], d[15:14]), D(d[13:9]); D(d[8:4]), D(d[3:0], 0)
+     - Writes 16-bit data *d* to address *a*. Three frames.
+   * - register read
+     - RDREG, D(a[7:3]); D(a[2:0], 0, 0), D(0)
+     - Sends the value of address *a* as a service word. Two frames.
+   * - calibration
+     - CAL, D(m)
+     - m[0] fires a digital injection, m[1] an analog injection (`Calibration`_).
+   * - BC reset
+     - BCR, BCR
+     - Resets the BCID counter (`BCID`_).
+   * - no-op
+     - NOOP, NOOP
+     - Nothing.
+   * - sync
+     - 0xF0, 0x0F
+     - Keeps lock; no action.
+
+A command takes effect when its last frame has been received.
+Padding bits (shown as 0) are ignored.
+The frames of a multi-frame command may be separated by any number of trigger frames, which are decoded as usual.
+Any other frame that is not a continuation frame (a data symbol first) ends the open command, which is then dropped and counted as one bad frame, and the new frame is decoded.
+A bad frame also drops the open command.
+
+Trigger command
+~~~~~~~~~~~~~~~
+
+A trigger frame T\ *p*, D\ *b* has the 4-bit pattern *p* = p[3:0] and the tag base *b*.
+Frame position *i* (0 to 3) is the *i*-th BC of the frame's four BCs, and p[3 - *i*] set triggers that BC with tag {*b*, *i*}.
+So T8 (pattern 1000) triggers position 0 and T15 triggers all four.
+
+A frame starts at command BC *f* when its first bit starts at clk_480 edge 12 *f* + *s* with *s* from 0 to 3 (*in phase*).
+Its position *i* is command BC *f* + *i*.
+Frames that start at another phase are decoded all the same, and their triggers name the same BCs or one BC later; tests of trigger timing send frames in phase.
+A sync frame that is not in phase is still recognized.
+
+Tags
+~~~~
+
+The tag table has one entry per tag, free, pending or reading.
+An accepted trigger moves its tag from free to pending and records the BCID of the named BC.
+A trigger whose tag is not free is refused and counted in TRIG_REFUSED.
+It is still broadcast, with the discard flag, so that the hits of its BC are freed and counted TAG_REFUSED.
+Triggers of one frame are taken in position order, so at most one trigger reaches the matrix per BC, and consecutive BCs can be triggered with consecutive tags up to all 64.
+
+Every read request enters the read queue in arrival order.
+A read whose tag is pending moves the tag to reading and becomes the tag's *owner*.
+Only an owner read is sent to the columns, and its event frees the tag.
+Any other read (the tag is free or already reading) is a non-owner read: it gives an event with header and trailer, the TAG_UNKNOWN flag and no hit data, and is counted in READ_UNKNOWN.
+The read queue has 64 places for owner reads, which are always enough, and 16 further places for non-owner reads.
+A non-owner read that finds those 16 places taken is dropped and counted in READ_DROPPED, and gives no event.
+
+A tag that stays pending for TAG_TIMEOUT BCs after its trigger reached the matrix moves to reading and enters the read queue as an owner *discard* read.
+Its hits are drained from the columns and counted TAG_TIMEOUT, no event is sent, and the tag is counted in TAG_TIMEOUTS.
+A later read of that tag is a non-owner read.
+TAG_TIMEOUT = 0 disables the timeout.
+
+A tag becomes free in the clk_480 cycle after the trailer of its owner event (or the end of its discard read) leaves the event builder.
+A trigger decoded in that cycle or later is accepted.
+
+Reads go out in queue order.
+An owner read at the head of the queue is sent to the columns no earlier than the read hold margin allows (`Trigger timing`_), not while the matrix is in reset, at most one per BC, and only while every column has fewer than four read tags outstanding (`Core column readout`_).
+A non-owner read at the head goes to the event builder without waiting.
+
+BCID
+~~~~
+
+The BCID counter (12 bits) counts BCs on the command timeline and wraps.
+A BC reset frame that starts at command BC *f* gives BCID 0 to command BC *f* + 4.
+The BCID of an event is the BCID of the triggered window *w* = *c* - *L*, counted on the same timeline as if the window were a command BC, so it is exact even when a BC reset falls between the window and its trigger.
+Until the first BC reset after a periphery reset, BCIDs are unspecified.
+The timestamp that labels hits inside the matrix (11 bits) is free running and is never reset by BCR.
+
+Core column readout
+-------------------
+
+A core column holds 2 x ``NUM_REGION_ROWS`` regions.
+Region *q* of a column (0 to 2 x ``NUM_REGION_ROWS`` - 1) is region row floor(*q* / 2) and region column *q* mod 2 (left is 0).
+The column is a chain of segments of 16 region rows (32 regions), segment 0 next to the periphery.
+Each segment has a registered repeater with a two-entry skid buffer toward the periphery.
+
+Every segment holds a queue of up to four read tags, in request order.
+For its head tag, a segment first sends the beats of its own regions in ascending *q*, and then forwards the beats of the segment above, unchanged.
+Among its own regions, the segment serves the lowest region that has the tag, whether its hits are in the latency buffer or still in a staging row.
+It grants that region one beat per BC while the hits are in the buffer, and waits while they are still in staging, without serving any higher region.
+The column therefore delivers a tag's hits in ascending *q* across the whole column, which the hit format relies on.
+
+The last beat of a column's part of a tag carries the last flag.
+A column with no hits for the tag sends one empty marker instead (a beat with the empty and last flags and no hits).
+A column then takes its next tag.
+
+Each column sends at most one beat per BC to its own FIFO in the periphery.
+The FIFO holds eight beats.
+The column holds eight credits after a reset, spends one per beat, and gets one back for every beat taken out of the FIFO; a credit returned in BC *t* can be spent in BC *t* + 2.
+So a column stops only when its FIFO is full.
+
+A read tag is *outstanding* at a column from the BC it is sent to the columns until the column's last beat or empty marker for it has entered the FIFO.
+A read tag is sent to the columns only while every column has fewer than four outstanding, so no segment queue can overflow.
+
+Event building
+--------------
+
+The event builder handles reads in read-queue order, one event at a time.
+For an owner read it sends an event start, then takes core columns 0 to ``NUM_CORE_COLS`` - 1 in order, each up to its last beat, and then sends an event end.
+A column whose FIFO head is the empty marker of the current tag is passed over without costing a cycle, and at most one clk_480 cycle is lost when the builder moves to a column with hits.
+Events stream through the builder and the encoder and are never stored whole, so the size of an event is not limited.
+
+For a non-owner read it sends an event start and an event end with TAG_UNKNOWN and no data.
+For a discard read it drains the tag from every column, counts the hits TAG_TIMEOUT per column, and sends nothing.
+
+Busy and truncation
+~~~~~~~~~~~~~~~~~~~
+
+The output unit holds a queue of 128 blocks in front of the lanes.
+Busy is set when the number of blocks in the queue is at or above BUSY_HIGH and cleared when it is at or below BUSY_LOW; in between it keeps its value.
+Busy drives ``busy_o`` and is sampled for the event start in the clk_480 cycle in which the event builder starts the event; the header then carries the BUSY flag.
+
+An event whose header carries BUSY is truncated at SIZE_CAP data blocks.
+Its region records are coded in order until the first record whose coded bits would end beyond SIZE_CAP x 64 bits of hit data.
+That record and every later record of the event are dropped, their beats are still drained from the columns, and their hits are counted TRUNCATED in their core column.
+The event end carries the TRUNCATED flag when at least one record was dropped.
+Lane backpressure therefore reaches the columns only through full FIFOs.
+
+Output data
+-----------
+
+Event blocks
+~~~~~~~~~~~~
+
+Each event is sent as an event start block, the data blocks of its hit data, and an event end block.
+Blocks are 64b/66b blocks: a 2-bit sync header and a 64-bit payload.
+A data block has sync header 01 and 64 bits of hit data.
+A control block has sync header 10, and payload bits 7:0 give its type.
+Unused payload bits are 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - block
+     - type
+     - payload fields
+   * - idle
+     - 0x1E
+     - none
+   * - alignment
+     - 0x4B
+     - [9:8] lane index, [11:10] LANES.count, [31:16] alignment sequence number
+   * - event start
+     - 0x78
+     - [13:8] tag, [27:16] BCID, [28] BUSY, [29] TAG_UNKNOWN, [30] MATRIX_RESET, [31] TOT_PRESENT
+   * - event end
+     - 0xB4
+     - [13:8] tag, [31:16] number of hits in the data, [38:32] valid bits of the last data block (0 when there is none), [40] TRUNCATED, [41] MATRIX_RESET, [42] TAG_UNKNOWN, [59:44] number of data blocks
+   * - service
+     - 0xD2
+     - [15:8] kind (0x01 register read, 0x02 monitor word), [31:16] index, [63:32] value
+
+TOT_PRESENT is the inverse of ENC_CTRL.tot_suppress, sampled with BUSY.
+The number of hits counts the hits in the sent data, saturating at 65,535.
+
+Hit data
+~~~~~~~~
+
+The hit data of an event is one bit stream.
+Stream bit *j* of a data block is payload bit *j* mod 64, so the first bit of the stream is payload bit 0 of the first data block.
+Multi-bit fields are written most significant bit first.
+The last data block is padded with zeros, and the event end gives the number of valid bits in it.
+
+The stream is a sequence of region records, one per region with hits, in the order of the event: core columns in ascending order, and within a core column regions in ascending *q*.
+A region with two beats gives one record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - field
+     - bits
+     - meaning
+   * - new column
+     - 1
+     - 1 for the first record of a core column in the event (so always for the first record), else 0
+   * - core column
+     - 6
+     - Only after new column = 1. Core column index.
+   * - region
+     - 1, 5 or 10
+     - Region *q* as a step from the previous record of the same core column (the step from -1 at a new column): ``1`` for a step of 1; ``01`` and 3 bits of step - 2 for a step of 2 to 9; ``00`` and 8 bits of *q* otherwise.
+   * - hitmap
+     - 3 to 45
+     - The 16-pixel hitmap as a binary tree (below).
+   * - ToT
+     - 4 per hit
+     - Only when TOT_PRESENT. The ToT of each hit pixel in ascending pixel order.
+
+The hitmap tree splits the 16 pixels in halves four times: pixels 0 to 7 and 8 to 15 (region pixel rows 0 and 1, and 2 and 3), then each pixel row, then pixel columns 0 and 1, and 2 and 3, then single pixels.
+Every split whose node has at least one hit writes a code for its two halves: ``0`` when only the first half has hits, ``10`` when only the second has, and ``11`` when both have.
+The codes are written depth first, the first half before the second, and a half without hits writes nothing below it.
+A region with one hit in pixel 0 writes ``0000``, and a region with all 16 pixels hit writes fifteen codes ``11``.
+
+Output lanes
+~~~~~~~~~~~~
+
+The block stream is one sequence of block slots, and slot *k* goes to lane *k* mod *N*, where *N* is 1, 2 or 4 (register LANES).
+In each slot the output unit sends, in order of priority:
+
+1. an alignment block, in every slot of an alignment stripe;
+2. a service block, in a slot with *k* mod SERVICE_RATIO = SERVICE_RATIO - 1 when a service word is pending;
+3. the next block of the block queue;
+4. a service block when a service word is pending;
+5. an idle block.
+
+A stripe is the *N* slots from a slot *k* with *k* mod *N* = 0.
+The first stripe after a periphery reset or a write of LANES is an alignment stripe, and so is every ALIGN_PERIOD-th stripe after it.
+All blocks of an alignment stripe carry the same sequence number, which counts alignment stripes since the periphery reset (wrapping at 16 bits).
+A receiver aligns the lanes by this number, so it removes any lane skew shorter than half of ALIGN_PERIOD stripes; with the default of 64 that is 32 blocks per lane, or 550 ns.
+
+Each lane scrambles the 64 payload bits of each block with the self-synchronizing scrambler of IEEE 802.3 clause 49, x^58 + x^39 + 1, in payload bit order 0 to 63; the sync header is not scrambled.
+Scrambled bit *s* = *d* xor *s*\ (-39) xor *s*\ (-58), where *s*\ (-*i*) is the scrambled bit sent *i* payload bits earlier on that lane.
+Each scrambler starts from all ones after a periphery reset.
+
+Each lane sends the block's sync header bit 0 first, then bit 1, then scrambled payload bits 0 to 63, and the gearbox puts these 66 bits on ``lane_data_o`` eight at a time, bit 0 of each byte first.
+A data block's sync header is sent as 0 then 1, and a control block's as 1 then 0.
+Four blocks fill exactly 33 cycles, and after a periphery reset each lane starts with a block boundary at bit 0.
+Lanes that are not active send zeros.
+
+Service data
+~~~~~~~~~~~~
+
+A register read (RDREG) gives a service word of kind 0x01 with the address as index and the 16-bit value.
+Register reads are sent in command order and before any monitor word that is pending at the same time.
+While MON_CTRL.enable is set, the monitor sends monitor words (kind 0x02) continuously, one at a time, cycling through: for each core column in ascending order, its six counters (`Monitoring`_) with index 8 x column + counter; then the fill histogram bins with index 0x8000 + bin.
+A monitor word carries the value of its counter when it is sent.
+
+Registers
+---------
+
+Registers are 16 bits wide at 8-bit addresses.
+A write to a read-only or unused address is ignored, and a read of an unused address returns 0.
+Fields not listed read as 0.
+The register header ``sw/jr_regs.h`` and the table below are generated from ``sw/regs.csv``.
+
+.. include:: registers.rst
+
+Commands act in stream order, so a register read that follows a write of the same address returns the written value, and a counter read returns the count at the BC in which the read command takes effect.
+The global registers are triplicated with voting and self-correction, so a single upset in one copy is corrected within one clk_480 cycle and never seen at the outputs.
+
+Monitoring
+----------
+
+Every core column has six 32-bit wrapping counters: 0 hits written, 1 STAGING_FULL, 2 BUFFER_FULL, 3 TAG_REFUSED, 4 TAG_TIMEOUT and 5 TRUNCATED.
+They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared by MON_CLEAR and by a periphery reset.
+
+Each BC, every column samples the occupancy (entries in use) of one of its regions, taking the regions in turn in ascending *q*.
+The fill histogram counts these samples over the whole chip, one 32-bit bin per occupancy from 0 to ``NUM_ENTRIES``.
+
+Hit-OR line *h* = 2 x (*r* mod 2) + (*c* mod 2) collects the pixels (*c*, *r*) whose hit-OR enable bit is set.
+``hit_or_o[h]`` is high during the twelve clk_480 cycles of BC *w* + 6 when one of these pixels, unmasked, has a leading edge in window *w*, and when HITOR_MASK bit *h* is set.
+
+Loss counting
+-------------
+
+Every hit on a triggered BC is either delivered once, in the event of its trigger's tag, or counted once in exactly one of these counters of its core column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - cause
+     - counted when
+   * - STAGING_FULL
+     - A leading edge finds no free staging row. Counted for every such edge, triggered or not.
+   * - BUFFER_FULL
+     - A row leaving staging finds no free entry or too few free slot rows. Counted for every hit of the row, triggered or not.
+   * - TAG_REFUSED
+     - The hits of a BC whose trigger was refused.
+   * - TAG_TIMEOUT
+     - The hits of a tag drained by a discard read.
+   * - TRUNCATED
+     - The hits of records dropped by the size cap.
+
+The only hits that are neither delivered nor counted are those of the reset exemption (`Resets`_), those lost to a register write during traffic (`Writes during traffic`_), and those masked while a configuration chain shifts.
+
+Resets
+------
+
+A reset of one domain alone has the effects below.
+No port accepts a transfer while the logic behind it is in reset: discriminator inputs are ignored while either domain is in reset, the command input is ignored while the periphery is in reset, and the lanes send zeros.
+
+Matrix reset (``rst_bx_ni``)
+   All regions and columns are cleared.
+   The periphery sees the matrix in reset.
+   It flushes every column FIFO, and every event whose tag was already sent to the columns is closed with the MATRIX_RESET flag in its event end, without further data.
+   Every tag pending at the reset, and every tag whose trigger names a BC before the end of the reset, gives an event with the MATRIX_RESET flag in its event start and event end.
+   No read is sent to the columns while the matrix is in reset.
+
+Periphery reset (``rst_480_ni``)
+   The tag table, the read queue, the registers, the counters, the event builder and the output path are cleared.
+   While the matrix sees the periphery in reset, it frees every staging row and entry and clears the segment tag queues, the repeaters, the skid buffers and the column credits, which restart at eight.
+   No events are sent for the tags that were in flight.
+
+Hits lost to a reset, and events cut by one, are the only exemption from loss counting; every event that could have held such hits carries the MATRIX_RESET flag, or is not sent at all after a periphery reset.
+The first command after a periphery reset needs lock (eight sync frames), and the first access after a matrix reset is served normally.
+
+Writes during traffic
+---------------------
+
+LATENCY, LANES and WINDOW_PHASE are meant to be written while no triggers are sent.
+
+* LATENCY: triggers decoded after the write use the new value, and expiry uses it from the BC after the write. Hits already in the matrix may expire before a trigger that was sent for them under the old latency, and are then lost uncounted. Nothing hangs and no entry is leaked, because expiry compares age.
+* LANES: the output unit finishes the current stripe, then starts an alignment stripe on the new lanes. No block is lost.
+* WINDOW_PHASE: windows after the write use the new phase. The window in which the phase changes may see one edge twice or miss one.
+* TOT_CTRL: rows allocated after the write use the new mode and knee, rows already in staging keep theirs.
+* ENC_CTRL: takes effect at the next event start.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - requests
+     - outcome
+   * - trigger and read of one tag
+     - A read that arrives before its trigger is decoded is a non-owner read (TAG_UNKNOWN). A read after the trigger owns the tag and is held until the trigger has reached the matrix.
+   * - read of an unknown or already-read tag
+     - Non-owner read: event with TAG_UNKNOWN, no data, in queue order. The tag's own reading is not disturbed.
+   * - trigger with a tag in use
+     - Refused, counted, broadcast with discard. The earlier trigger of the tag keeps it.
+   * - two reads of one tag
+     - The first owns it; the second is a non-owner read.
+   * - register write and read of one address
+     - Served in command order.
+   * - BCR and trigger
+     - They are in different frames; a trigger named at command BC *f* + 4 or later after a BCR frame at *f* counts from BCID 0 at *f* + 4.
+   * - tag freed and new trigger of it
+     - Accepted when decoded in the cycle after the trailer or later.
+   * - configuration load during data taking
+     - The shifted core column is masked while it shifts; its pixels make no hits.
+   * - CAL and trigger
+     - Independent; the injection makes hits like a pulse at the pixel.
+   * - service word and data
+     - Service words take the reserved slots, data the others (`Output lanes`_).
+
+Pixel configuration
+-------------------
+
+Each pixel holds 8 configuration bits: [0] mask, [1] injection enable, [2] hit-OR enable, [7:3] trim.
+Every core column has eight shift chains, one per pixel column.
+Chain *k* of core column *j* runs through pixel column 8 *j* + *k* from pixel row 0 to the top, through bits 0 to 7 of each pixel, and its tail returns to the column foot.
+After the reset every bit is 0.
+
+A write to PIXCFG_DATA queues two shift steps of the selected core column (every column when PIXCFG_COL.all is set); the steps run one per BC.
+In each step every chain shifts one place toward its tail, and its head takes bit *k* of the step's data byte, or its own tail bit when PIXCFG_CTRL.recirculate is set.
+PIXCFG_RDATA holds the tail bits of core column PIXCFG_COL.col seen in the last two steps, the first step in bits 7:0.
+So to load a column of *R* pixel rows, write 4 *R* words; the first bit shifted in ends in bit 7 of the top pixel.
+To read it back without changing it, set recirculate and read PIXCFG_RDATA after each write.
+PIXCFG_STATUS.busy is set while steps are still queued; a write to PIXCFG_DATA while two steps are still queued waits for them.
+The pixels of a column are masked in every BC in which its chains shift.
+
+Calibration
+-----------
+
+A CAL frame that starts at command BC *f* fires an injection that starts at clk_480 edge *e* = 12 (*f* + 12 + CAL_DELAY) + CAL_PHASE and lasts 12 x CAL_WIDTH clk_480 cycles.
+A digital injection acts as if the discriminator of every pixel with injection enable set were high from sample *e* to sample *e* + 12 x CAL_WIDTH - 1.
+An analog injection drives ``cal_strobe_o`` high in the same clk_480 cycles, and the front ends of enabled pixels inject a charge set by ``cal_amp_o``.
+A CAL command that arrives while an injection is pending or running is ignored.
