@@ -1,0 +1,244 @@
+# Jigsaw-ROC build and checks
+#
+# make ci runs lint, test, elab and mutants. Team tool commands live in
+# tools/tools.mk, the test list in dv/tests.mk.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+.SUFFIXES:
+
+BUILD_DIR ?= build
+JOBS ?= 2
+BUILD_JOBS ?= 2
+
+include tools/tools.mk
+include dv/tests.mk
+
+RTL_LIST ?= rtl/jr_rtl.f
+SVA_LIST ?= rtl/jr_sva.f
+TOP ?= jr_top
+
+# Shipped builds differ only in the matrix size of the top
+BUILDS := full stat pnr
+full.params := -GNUM_CORE_COLS=50 -GNUM_REGION_ROWS=96
+stat.params := -GNUM_CORE_COLS=2 -GNUM_REGION_ROWS=96
+pnr.params := -GNUM_CORE_COLS=2 -GNUM_REGION_ROWS=8
+
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+
+.PHONY: help ci lint lint-files elab elab-slice elab-full test run-test mutants mutants-draw \
+  coverage formal synth pnr model clean print-team-tools
+
+help:
+	@echo "make ci        lint, test, elab and mutants, as CI runs them"
+	@echo "make lint      open linters on every shipped build (LINT_TOP=module lints another top)"
+	@echo "make test      every test of dv/tests.mk (SIM=$(TEAM_SIM) or SIM=verilator, SEEDS=...)"
+	@echo "               SEED=n runs every test with that seed alone, TESTS=name one test"
+	@echo "               BUILD_ONLY=1 builds every test without running it"
+	@echo "make elab      synthesis lint of the layout slice, then of the full chip"
+	@echo "make mutants   the mutant table rows of units enabled in dv/mutants/units.txt"
+
+# ------------------------------------------------------------------------------
+# Lint
+
+LINT_TOP ?= $(TOP)
+ifeq ($(LINT_TOP),jr_top)
+LINT_BUILDS ?= $(BUILDS)
+else
+LINT_BUILDS ?= custom
+custom.params := $(LINT_PARAMS)
+endif
+LINT_SMALL := $(lastword $(LINT_BUILDS))
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
+SLANG_LINT := $(SLANG) -q -f lint/slang.f
+
+LINT_TARGETS := $(foreach b,$(LINT_BUILDS),lint-verilator-$(b) lint-slang-$(b)) \
+  lint-verilator-sva lint-slang-sva
+
+lint:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(LINT_TARGETS)
+	@echo "lint: $(LINT_TOP) clean in builds $(LINT_BUILDS), and with checkers"
+
+# Refuse to lint a design that is not all there
+lint-files:
+	@if [ "$(LINT_TOP)" = jr_top ] && [ ! -f rtl/jr_top.sv ]; then \
+	  echo "lint: rtl/jr_top.sv is missing, so the chip cannot be linted" \
+	    "(LINT_TOP=module RTL_LIST=list lints another top)"; exit 1; fi
+	@for list in $(RTL_LIST) $(SVA_LIST); do \
+	  for file in $$(grep -v '^\s*\(#\|//\|-\|$$\)' $$list); do \
+	    [ -f "$$file" ] || { echo "lint: $$list names $$file, which is missing"; exit 1; }; \
+	  done; done
+
+lint-verilator-%: lint-files
+	$(VERILATOR_LINT) -f $(RTL_LIST) --top-module $(LINT_TOP) $($*.params)
+
+lint-slang-%: lint-files
+	$(SLANG_LINT) -f $(RTL_LIST) --top $(LINT_TOP) $($*.params)
+
+# Checkers are linted once, at the smallest build
+lint-verilator-sva: lint-files
+	$(VERILATOR_LINT) -f $(RTL_LIST) -f $(SVA_LIST) --top-module $(LINT_TOP) \
+	  $($(LINT_SMALL).params)
+
+lint-slang-sva: lint-files
+	$(SLANG_LINT) -f $(RTL_LIST) -f $(SVA_LIST) --top $(LINT_TOP) $($(LINT_SMALL).params)
+
+# ------------------------------------------------------------------------------
+# Elaboration by the synthesis tool
+
+ELAB_TOP ?= $(TOP)
+ELAB_DIR := $(BUILD_DIR)/elab
+ELAB_FULL_TIMEOUT ?= 600
+
+# The layout slice (2 x 8) is checked first: it holds every module and every
+# connection between matrix and periphery, and takes seconds. The full chip of
+# some 70 million cells is then read flat as well, under a time limit, so a
+# design that outgrows the per-landing budget fails here and is not skipped.
+ELAB_PARAMS ?= $(pnr.params)
+ELAB_FULL_PARAMS ?= $(full.params)
+
+elab: elab-slice elab-full
+
+elab-slice:
+	@mkdir -p $(ELAB_DIR)
+	@start=$$(date +%s); \
+	echo "$(call ELAB_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_PARAMS))"; \
+	$(call ELAB_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_PARAMS)) 2>&1 | tee $(ELAB_DIR)/slice.log; \
+	echo "[elab] slice clean in $$(( $$(date +%s) - start )) s"
+
+elab-full:
+	@mkdir -p $(ELAB_DIR)
+	@start=$$(date +%s); \
+	echo "$(call ELAB_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_FULL_PARAMS))"; \
+	timeout --kill-after=10 $(ELAB_FULL_TIMEOUT) \
+	  $(call ELAB_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_FULL_PARAMS)) 2>&1 | tee $(ELAB_DIR)/full.log \
+	  || { code=$$?; [ $$code -ne 124 ] || echo "[elab] full size ran past $(ELAB_FULL_TIMEOUT) s"; \
+	       exit $$code; }; \
+	echo "[elab] full size clean in $$(( $$(date +%s) - start )) s"
+
+# ------------------------------------------------------------------------------
+# Tests
+
+SIM ?= $(TEAM_SIM)
+SEEDS ?= 1
+TEST_TIMEOUT ?= 600
+TEST_DIR := $(BUILD_DIR)/test/$(SIM)
+KNOWN_ISSUES := dv/known_issues.txt
+
+test_list = dv/$(1).f
+test_top = $(or $($(1).top),$(notdir $(1)))
+test_seeds = $(or $(SEED),$($(1).seeds),$(SEEDS))
+test_timeout = $(or $($(1).timeout),$(TEST_TIMEOUT))
+test_kind = $(if $(filter %.cpp,$(shell cat $(call test_list,$(1)) 2>/dev/null)),cpp,sv)
+test_build = $(call $(SIM)_build_$(call test_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(TEST_DIR)/$(1))
+test_run = $(call $(SIM)_run_$(call test_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(TEST_DIR)/$(1),$(2))
+
+VERILATOR_SIM := $(VERILATOR) --assert --timescale 1ns/1ps -Wno-fatal -j $(BUILD_JOBS)
+verilator_build_sv = $(VERILATOR_SIM) --binary --timing -f $(1) --top-module $(2) \
+  -Mdir $(3)/obj -o sim
+verilator_build_cpp = $(VERILATOR_SIM) --cc --exe --build -f $(1) --top-module $(2) \
+  -Mdir $(3)/obj -o sim
+verilator_run_sv = $(3)/obj/sim +verilator+seed+$(4) +verilator+rand+reset+2 +seed=$(4)
+verilator_run_cpp = $(verilator_run_sv)
+
+TEST_RESULTS := $(foreach t,$(TESTS),$(TEST_DIR)/$(t).result)
+
+# Build once, run every seed, and leave pass, fail, no-build or timeout
+$(TEST_DIR)/%.result: FORCE
+	@name=$*; dir=$(TEST_DIR)/$*; start=$$(date +%s); \
+	rm -rf $$dir; mkdir -p $$dir; result=pass; \
+	if [ ! -f $(call test_list,$*) ]; then \
+	  echo "missing $(call test_list,$*)" > $$dir/build.log; result=no-build; \
+	elif ! echo "[test] $$name: $(call test_build,$*)" \
+	    || ! $(call test_build,$*) > $$dir/build.log 2>&1; then \
+	  result=no-build; \
+	elif [ -n "$(BUILD_ONLY)" ]; then \
+	  result=built; \
+	else \
+	  for seed in $(call test_seeds,$*); do \
+	    code=0; \
+	    echo "[test] $$name: $(call test_run,$*,$$seed)"; \
+	    timeout --kill-after=10 $(call test_timeout,$*) $(call test_run,$*,$$seed) \
+	      > $$dir/run-$$seed.log 2>&1 || code=$$?; \
+	    if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then result=timeout; break; \
+	    elif [ $$code -ne 0 ]; then result=fail; break; fi; \
+	  done; \
+	fi; \
+	echo $$result > $@; \
+	printf '[test] %-44s %-8s %4ss  %s\n' "$$name" "$$result" "$$(( $$(date +%s) - start ))" "$$dir"
+
+FORCE:
+
+define summarize_tests
+passed=0; failed=0; known=0; \
+for name in $(TESTS); do \
+  result=$$(cat $(TEST_DIR)/$$name.result 2>/dev/null || echo missing); \
+  reason=$$(awk -v n="$$name" '$$1 == n { $$1 = ""; sub(/^ +/, ""); print; exit }' \
+    $(KNOWN_ISSUES) 2>/dev/null || true); \
+  if [ "$$result" = pass ] || [ "$$result" = built ]; then \
+    passed=$$((passed + 1)); \
+    [ -z "$$reason" ] || echo "[test] $$name passes but is listed in $(KNOWN_ISSUES)"; \
+  elif [ -n "$$reason" ]; then \
+    known=$$((known + 1)); echo "[test] known issue: $$name ($$result): $$reason"; \
+  else \
+    failed=$$((failed + 1)); echo "[test] FAILED: $$name ($$result), logs in $(TEST_DIR)/$$name"; \
+  fi; \
+done; \
+echo "[test] known issues that failed as listed in $(KNOWN_ISSUES): $$known"; \
+echo "$$passed passed, $$failed failed" | tee $(TEST_DIR)/summary.txt; \
+[ $$failed -eq 0 ]
+endef
+
+test:
+	@echo "[test] $(words $(TESTS)) tests with $(SIM), default seeds $(SEEDS), $(JOBS) at a time"
+	@mkdir -p $(TEST_DIR); rm -f $(TEST_RESULTS)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(TEST_RESULTS)
+	@$(summarize_tests)
+
+# One test by name, as the mutant runner calls it: make run-test TEST=unit/x/tb_x
+run-test:
+	@[ -n "$(TEST)" ] || { echo "run-test: set TEST"; exit 1; }
+	@$(MAKE) --no-print-directory $(TEST_DIR)/$(TEST).result
+
+# ------------------------------------------------------------------------------
+# Mutants
+
+MUTANT_TABLE ?= dv/mutants/mutants.csv
+MUTANT_UNITS ?= dv/mutants/units.txt
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
+	  --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) --sim $(SIM)
+
+# Draw rows for units of the units file that the table lacks; commit the table before any run
+mutants-draw:
+	$(PYTHON) dv/mutants/draw.py --units $(MUTANT_UNITS) --table $(MUTANT_TABLE)
+
+# ------------------------------------------------------------------------------
+# Not built yet
+
+coverage formal synth pnr model:
+	@echo "make $@: not built yet"; exit 1
+
+# ------------------------------------------------------------------------------
+# CI: every step runs, and any failure fails the whole
+
+ci:
+	@failed=""; \
+	for step in lint test elab mutants; do \
+	  echo "=== make $$step"; \
+	  $(MAKE) --no-print-directory --keep-going $$step || failed="$$failed $$step"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "=== ci failed:$$failed"; else echo "=== ci passed"; fi; \
+	echo "=== tests"; cat $(TEST_DIR)/summary.txt 2>/dev/null || echo "no test summary"; \
+	[ -z "$$failed" ]
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+print-team-tools:
+	@echo $(TEAM_TOOLS)

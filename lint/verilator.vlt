@@ -1,0 +1,9 @@
+// Lint waivers, each with its reason in the comment above it
+
+`verilator_config
+
+// Shared constants and types of the package serve every unit, and any one build uses only some
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+
+// Checkers read the asynchronous reset as a level in disable iff, which is no flop
+lint_off -rule SYNCASYNCNET -file "*" -match "Signal flopped as both synchronous and async: 'rst_*"
