@@ -1,0 +1,1150 @@
+// Event builder testbench
+
+module tb_evb #(
+    parameter int unsigned NUM_CORE_COLS = 8
+);
+
+  import jr_pkg::*;
+  import jr_evb_pkg::*;
+
+  localparam time FastHalfPeriod = 1ns;
+  localparam time BxHalfPeriod = FastHalfPeriod * PhasesPerBc;
+  localparam int unsigned IssuePhase = 3;
+  localparam int unsigned StallLimit = 40_000;
+  localparam int unsigned CycleLimit = 6_000_000;
+  localparam int unsigned MessagesMax = 12;
+  localparam int unsigned MaxRegion = 2 * FullRegionRows - 1;
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and expected data
+
+  class region_data;
+    int unsigned column;
+    int unsigned region;
+    bit [RegionPixels-1:0] hitmap;
+    int unsigned tot[RegionPixels];
+    bit binary;
+
+    function int unsigned hits();
+      hits = 0;
+      foreach (tot[pixel]) begin
+        hits += hitmap[pixel];
+      end
+    endfunction
+
+    // ToT as the hit data carries it
+    function int unsigned sent_tot(int pixel);
+      return binary ? 0 : tot[pixel];
+    endfunction
+  endclass
+
+  class read_item;
+    bit owner;
+    bit discard;
+    bit matrix_reset;
+    bit [TagWidth-1:0] tag;
+    bit [BcidWidth-1:0] bcid;
+    region_data regions[$];
+    int unsigned push_cycle;
+    int unsigned matrix_epoch;
+  endclass
+
+  // One column's queued part of a read
+  class column_part;
+    bit [TagWidth-1:0] tag;
+    int unsigned ready_bc;
+    col_beat_t beats[$];
+  endclass
+
+  // Decoded event
+  class decoded_event;
+    bit [PayloadBits-1:0] start;
+    bit stream[$];
+    int unsigned start_cycle;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Bench signals
+
+  logic clk_480;
+  logic clk_bx;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned bc;
+  int unsigned errors;
+
+  logic [PhaseWidth-1:0] bx_phase;
+  logic bx_start;
+  periph_cfg_t cfg;
+  logic matrix_in_reset;
+  logic [NUM_CORE_COLS-1:0] beat_valid;
+  col_beat_t [NUM_CORE_COLS-1:0] beat;
+  logic [NUM_CORE_COLS-1:0][ColCreditWidth-1:0] credit;
+  logic desc_valid;
+  read_desc_t desc;
+  logic desc_ready;
+  logic issue_ok;
+  logic free_valid;
+  logic [TagWidth-1:0] free_tag;
+  logic event_sent;
+  logic busy;
+  logic out_valid;
+  block_t out_block;
+  logic out_ready;
+  logic loss_valid;
+  logic [CoreColWidth-1:0] loss_column;
+  loss_cause_e loss_cause;
+  logic [HitCountWidth-1:0] loss_count;
+
+  // Models
+  read_item read_queue[$];
+  read_item expect_events[$];
+  bit [TagWidth-1:0] expect_frees[$];
+  column_part column_parts[NUM_CORE_COLS][$];
+  int column_credit[NUM_CORE_COLS];
+  bit column_in_reset;
+  bit [NumTags-1:0] tag_busy;
+  int unsigned busy_change_cycle[$];
+  bit busy_change_value[$];
+  decoded_event open_event;
+  int unsigned matrix_epoch;
+
+  // Counters
+  int unsigned events_checked;
+  int unsigned events_closed;
+  int unsigned records_checked;
+  int unsigned reads_issued;
+  int unsigned issue_in_reset;
+  int unsigned frees_seen;
+  int unsigned sent_seen;
+  int unsigned last_progress;
+  int unsigned loss_seen[NUM_CORE_COLS][2];
+  int unsigned loss_expected[NUM_CORE_COLS][2];
+  int unsigned truncated_events;
+  int unsigned busy_events;
+  int unsigned column_switches;
+  int unsigned lost_cycles;
+  int unsigned lost_since_pop;
+  int previous_pop_column;
+  bit [NUM_CORE_COLS-1:0] cost_done;
+  bit cost_open;
+
+  // Knobs
+  int unsigned stall_percent;
+  int unsigned out_percent;
+  int unsigned unknown_percent;
+  int unsigned discard_percent;
+  int unsigned fill_percent;
+  bit busy_random;
+
+  // ---------------------------------------------------------------------------
+  // Clocks, phase and reset
+
+  initial begin
+    clk_480 = 1'b0;
+    #(FastHalfPeriod);
+    forever begin
+      clk_480 = 1'b1;
+      #(FastHalfPeriod);
+      clk_480 = 1'b0;
+      #(FastHalfPeriod);
+    end
+  end
+
+  initial begin
+    clk_bx = 1'b0;
+    #(FastHalfPeriod);
+    forever begin
+      clk_bx = 1'b1;
+      #(BxHalfPeriod);
+      clk_bx = 1'b0;
+      #(BxHalfPeriod);
+    end
+  end
+
+  // Phase 0 is the fast cycle that starts at a clk_bx edge
+  always @(posedge clk_480) begin
+    cycle <= cycle + 1;
+    bx_phase <= PhaseWidth'(cycle % PhasesPerBc);
+    bx_start <= (cycle % PhasesPerBc) == 0;
+  end
+
+  initial begin
+    bx_phase = '0;
+    bx_start = 1'b1;
+    cycle = 0;
+  end
+
+  jr_evb #(
+      .NUM_CORE_COLS(NUM_CORE_COLS)
+  ) u_dut (
+      .clk_480_i                (clk_480),
+      .rst_ni                   (rst_n),
+      .bx_phase_i               (bx_phase),
+      .bx_start_i               (bx_start),
+      .cfg_i                    (cfg),
+      .matrix_in_reset_i        (matrix_in_reset),
+      .col_evb_beat_valid_i     (beat_valid),
+      .col_evb_beat_i           (beat),
+      .evb_col_credit_o         (credit),
+      .trig_evb_desc_valid_i    (desc_valid),
+      .trig_evb_desc_i          (desc),
+      .evb_trig_desc_ready_o    (desc_ready),
+      .evb_trig_issue_ok_o      (issue_ok),
+      .evb_trig_tag_free_valid_o(free_valid),
+      .evb_trig_tag_free_tag_o  (free_tag),
+      .evb_cfg_event_sent_o     (event_sent),
+      .out_evb_busy_i           (busy),
+      .enc_out_valid_o          (out_valid),
+      .enc_out_block_o          (out_block),
+      .out_enc_ready_i          (out_ready),
+      .evb_mon_loss_valid_o     (loss_valid),
+      .evb_mon_loss_column_o    (loss_column),
+      .evb_mon_loss_cause_o     (loss_cause),
+      .evb_mon_loss_count_o     (loss_count)
+  );
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MessagesMax) begin
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Column sources: one beat per BC, only with a credit
+
+  function automatic void queue_column_parts(read_item read, int unsigned delay);
+    for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+      column_part part;
+      part = new();
+      part.tag = read.tag;
+      part.ready_bc = bc + delay;
+      foreach (read.regions[index]) begin
+        region_data  region;
+        int unsigned slot;
+        col_beat_t   first;
+        col_beat_t   second;
+        region = read.regions[index];
+        if (region.column != column) begin
+          continue;
+        end
+        first = '0;
+        first.tag = read.tag;
+        first.region = RegionIndexWidth'(region.region);
+        first.hitmap = region.hitmap;
+        first.binary = region.binary;
+        second = first;
+        second.second = 1'b1;
+        slot = 0;
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (region.hitmap[pixel]) begin
+            if (region.binary) begin
+              first.tot = $urandom;
+            end else if (slot < SlotsPerRow) begin
+              first.tot[slot] = TotWidth'(region.tot[pixel]);
+            end else begin
+              second.tot[slot-SlotsPerRow] = TotWidth'(region.tot[pixel]);
+            end
+            slot++;
+          end
+        end
+        part.beats.push_back(first);
+        if (!region.binary && (slot > SlotsPerRow)) begin
+          part.beats.push_back(second);
+        end
+      end
+      if (part.beats.size() == 0) begin
+        col_beat_t marker;
+        marker = '0;
+        marker.tag = read.tag;
+        marker.empty = 1'b1;
+        part.beats.push_back(marker);
+      end
+      part.beats[$].last = 1'b1;
+      column_parts[column].push_back(part);
+    end
+  endfunction
+
+  always @(posedge clk_bx) begin
+    bc <= bc + 1;
+    for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+      if (column_in_reset) begin
+        column_credit[column] = ColFifoDepth;
+        column_parts[column].delete();
+        beat_valid[column] <= 1'b0;
+        beat[column] <= col_beat_t'($urandom);
+      end else begin
+        column_credit[column] += int'(credit[column]);
+        if ((column_parts[column].size() != 0) && (column_parts[column][0].ready_bc <= bc) &&
+            (column_credit[column] > 0) && ($urandom_range(
+                1, 100
+            ) > stall_percent)) begin
+          beat_valid[column] <= 1'b1;
+          beat[column] <= column_parts[column][0].beats.pop_front();
+          column_credit[column]--;
+          if (column_parts[column][0].beats.size() == 0) begin
+            void'(column_parts[column].pop_front());
+          end
+        end else begin
+          beat_valid[column] <= 1'b0;
+          beat[column] <= col_beat_t'($urandom);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read source: owner reads under issue permission, one per BC
+
+  always @(negedge clk_480) begin
+    out_ready <= ($urandom_range(1, 100) <= out_percent);
+  end
+
+  function automatic read_desc_t make_desc(read_item read);
+    make_desc.owner = read.owner;
+    make_desc.discard = read.discard;
+    make_desc.matrix_reset = read.matrix_reset;
+    make_desc.tag = read.tag;
+    make_desc.bcid = read.bcid;
+  endfunction
+
+  // Busy toggles slowly, and every change is kept for the header check
+  initial begin
+    busy = 1'b0;
+    forever begin
+      repeat ($urandom_range(40, 2500)) @(negedge clk_480);
+      if (busy_random || busy) begin
+        busy = !busy;
+        busy_change_cycle.push_back(cycle);
+        busy_change_value.push_back(busy);
+      end
+    end
+  end
+
+  function automatic bit busy_seen(bit value, int unsigned from_cycle, int unsigned to_cycle);
+    bit state;
+    state = 1'b0;
+    foreach (busy_change_cycle[index]) begin
+      if (busy_change_cycle[index] <= from_cycle) begin
+        state = busy_change_value[index];
+      end else if (busy_change_cycle[index] <= to_cycle) begin
+        if (state == value) begin
+          return 1'b1;
+        end
+        state = busy_change_value[index];
+      end
+    end
+    return state == value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference coding length, from the hit data format
+
+  function automatic int unsigned split_bits(bit first, bit second);
+    return (first && !second) ? 1 : ((first || second) ? 2 : 0);
+  endfunction
+
+  function automatic int unsigned tree_bits(bit [RegionPixels-1:0] hitmap);
+    tree_bits = 0;
+    for (int size = RegionPixels; size > 1; size = size / 2) begin
+      for (int low = 0; low < int'(RegionPixels); low += size) begin
+        bit first;
+        bit second;
+        first  = 0;
+        second = 0;
+        for (int pixel = low; pixel < low + size / 2; pixel++) begin
+          first |= hitmap[pixel];
+        end
+        for (int pixel = low + size / 2; pixel < low + size; pixel++) begin
+          second |= hitmap[pixel];
+        end
+        tree_bits += split_bits(first, second);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned record_bits(region_data region, bit new_column, int previous,
+                                              bit tot_present);
+    int step;
+    step = int'(region.region) - previous;
+    record_bits = 1 + (new_column ? CoreColWidth : 0);
+    record_bits += (step == 1) ? 1 : ((step >= 2 && step <= 9) ? 5 : 10);
+    record_bits += tree_bits(region.hitmap);
+    record_bits += tot_present ? TotWidth * region.hits() : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Block decoder
+
+  function automatic int unsigned take(ref bit stream[$], ref int unsigned position,
+                                       input int unsigned width);
+    take = 0;
+    for (int index = 0; index < int'(width); index++) begin
+      if (position >= stream.size()) begin
+        return 'hFFFF_FFFF;
+      end
+      take = (take << 1) | stream[position];
+      position++;
+    end
+  endfunction
+
+  // Returns 0 for a first-half code, 1 second half, 2 both
+  function automatic int unsigned take_split(ref bit stream[$], ref int unsigned position);
+    if (take(stream, position, 1) == 0) begin
+      return 0;
+    end
+    return (take(stream, position, 1) == 0) ? 1 : 2;
+  endfunction
+
+  function automatic bit [RegionPixels-1:0] take_tree(ref bit stream[$], ref int unsigned position);
+    bit [RegionPixels-1:0] nodes[$];
+    take_tree = '0;
+    // Walk the halves depth first with an explicit stack of pixel ranges
+    nodes.push_back('1);
+    while (nodes.size() != 0) begin
+      bit [RegionPixels-1:0] range;
+      bit [RegionPixels-1:0] low_half;
+      bit [RegionPixels-1:0] high_half;
+      int unsigned count;
+      int unsigned code;
+      range = nodes.pop_back();
+      count = $countones(range);
+      if (count == 1) begin
+        take_tree |= range;
+        continue;
+      end
+      low_half = '0;
+      for (int pixel = 0, seen = 0; pixel < RegionPixels; pixel++) begin
+        if (range[pixel]) begin
+          if (seen < int'(count / 2)) begin
+            low_half[pixel] = 1'b1;
+          end
+          seen++;
+        end
+      end
+      high_half = range & ~low_half;
+      code = take_split(stream, position);
+      if (code != 0) begin
+        nodes.push_back(high_half);
+      end
+      if (code != 1) begin
+        nodes.push_back(low_half);
+      end
+      if (position > stream.size()) begin
+        break;
+      end
+    end
+  endfunction
+
+  // Check one finished event against the head of the expected queue
+  function automatic void check_event(decoded_event decoded, bit [PayloadBits-1:0] trailer);
+    read_item expected;
+    int unsigned position;
+    int unsigned bit_count;
+    int unsigned blocks;
+    int unsigned valid_bits;
+    int unsigned hits;
+    int unsigned kept;
+    int unsigned used;
+    int unsigned previous_column;
+    int previous;
+    bit tot_present;
+    bit busy_flag;
+    bit closed;
+    region_data decoded_regions[$];
+
+    if (expect_events.size() == 0) begin
+      fail($sformatf("event of tag %0d not expected", decoded.start[13:8]));
+      return;
+    end
+    expected = expect_events.pop_front();
+    events_checked++;
+
+    // Event start fields
+    busy_flag   = decoded.start[28];
+    tot_present = decoded.start[31];
+    if ((decoded.start[13:8] != expected.tag) || (decoded.start[27:16] != expected.bcid) ||
+        (decoded.start[29] != !expected.owner) ||
+        (decoded.start[30] != expected.matrix_reset)) begin
+      fail($sformatf(
+           "event start %h, expected tag %0d bcid %0d owner %0d reset %0d",
+           decoded.start,
+           expected.tag,
+           expected.bcid,
+           expected.owner,
+           expected.matrix_reset
+           ));
+    end
+    if (!busy_seen(busy_flag, expected.push_cycle, decoded.start_cycle)) begin
+      fail($sformatf(
+           "tag %0d: BUSY %0d not seen between cycles %0d and %0d",
+           expected.tag,
+           busy_flag,
+           expected.push_cycle,
+           decoded.start_cycle
+           ));
+    end
+    if (tot_present != !cfg.tot_suppress) begin
+      fail($sformatf("tag %0d: TOT_PRESENT %0d", expected.tag, tot_present));
+    end
+    if (busy_flag) begin
+      busy_events++;
+    end
+
+    // Event end fields
+    blocks = trailer[59:44];
+    valid_bits = trailer[38:32];
+    bit_count = (blocks == 0) ? 0 : (blocks - 1) * PayloadBits + valid_bits;
+    if ((trailer[13:8] != expected.tag) || (trailer[42] != !expected.owner) ||
+        (decoded.stream.size() != blocks * PayloadBits) || (valid_bits > PayloadBits) ||
+        ((blocks != 0) && (valid_bits == 0))) begin
+      fail($sformatf(
+           "tag %0d: event end %h with %0d data bits", expected.tag, trailer, decoded.stream.size()
+           ));
+      return;
+    end
+    // A matrix reset after the read may close it early
+    closed = trailer[41] && (expected.matrix_epoch != matrix_epoch);
+    if (trailer[41] != (expected.matrix_reset || closed)) begin
+      fail($sformatf("tag %0d: event end MATRIX_RESET %0d", expected.tag, trailer[41]));
+    end
+
+    // Decode the records
+    position = 0;
+    previous = -1;
+    previous_column = 0;
+    hits = 0;
+    while (position < bit_count) begin
+      region_data  region;
+      int unsigned code;
+      region = new();
+      if (take(decoded.stream, position, 1) == 1) begin
+        previous_column = take(decoded.stream, position, CoreColWidth);
+        previous = -1;
+      end
+      region.column = previous_column;
+      if (take(decoded.stream, position, 1) == 1) begin
+        region.region = previous + 1;
+      end else if (take(decoded.stream, position, 1) == 1) begin
+        code = take(decoded.stream, position, 3);
+        region.region = previous + 2 + int'(code);
+      end else begin
+        region.region = take(decoded.stream, position, RegionIndexWidth);
+      end
+      previous = region.region;
+      region.hitmap = take_tree(decoded.stream, position);
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        if (region.hitmap[pixel] && tot_present) begin
+          region.tot[pixel] = take(decoded.stream, position, TotWidth);
+        end
+      end
+      hits += region.hits();
+      decoded_regions.push_back(region);
+    end
+    if (position != bit_count) begin
+      fail($sformatf("tag %0d: records end at bit %0d of %0d", expected.tag, position, bit_count));
+    end
+    for (int index = int'(bit_count); index < decoded.stream.size(); index++) begin
+      if (decoded.stream[index] != 0) begin
+        fail($sformatf("tag %0d: padding bit %0d set", expected.tag, index));
+        break;
+      end
+    end
+
+    // Records kept under the size cap while busy
+    kept = expected.regions.size();
+    used = 0;
+    if (busy_flag) begin
+      foreach (expected.regions[index]) begin
+        bit new_column;
+        new_column = (index == 0) ||
+            (expected.regions[index].column != expected.regions[index-1].column);
+        used += record_bits(
+            expected.regions[index],
+            new_column,
+            new_column ? -1 : int'(expected.regions[index-1].region),
+            tot_present
+        );
+        if (used > cfg.size_cap * PayloadBits) begin
+          kept = index;
+          break;
+        end
+      end
+    end
+    if (closed) begin
+      events_closed++;
+      kept = (decoded_regions.size() < kept) ? decoded_regions.size() : kept;
+    end else if (trailer[40] != (kept < expected.regions.size())) begin
+      fail($sformatf(
+           "tag %0d: TRUNCATED %0d with %0d of %0d records kept",
+           expected.tag,
+           trailer[40],
+           kept,
+           expected.regions.size()
+           ));
+    end
+    if (trailer[40]) begin
+      truncated_events++;
+    end
+    if (decoded_regions.size() != kept) begin
+      fail($sformatf(
+           "tag %0d: %0d records, expected %0d", expected.tag, decoded_regions.size(), kept));
+    end
+    foreach (decoded_regions[index]) begin
+      region_data want;
+      region_data got;
+      if (index >= int'(kept)) begin
+        break;
+      end
+      want = expected.regions[index];
+      got  = decoded_regions[index];
+      if ((got.column != want.column) || (got.region != want.region) ||
+          (got.hitmap != want.hitmap)) begin
+        fail($sformatf(
+             "tag %0d record %0d: column %0d region %0d hitmap %h, expected %0d %0d %h",
+             expected.tag,
+             index,
+             got.column,
+             got.region,
+             got.hitmap,
+             want.column,
+             want.region,
+             want.hitmap
+             ));
+      end
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        if (tot_present && want.hitmap[pixel] && (got.tot[pixel] != want.sent_tot(pixel))) begin
+          fail($sformatf(
+               "tag %0d record %0d pixel %0d: ToT %0d, expected %0d",
+               expected.tag,
+               index,
+               pixel,
+               got.tot[pixel],
+               want.sent_tot(
+                   pixel
+               )
+               ));
+        end
+      end
+      records_checked++;
+    end
+    if (trailer[31:16] != hits) begin
+      fail($sformatf(
+           "tag %0d: %0d hits in the event end, %0d in the data", expected.tag, trailer[31:16], hits
+           ));
+    end
+
+    // Dropped records count as TRUNCATED in their column
+    if (!closed) begin
+      for (int index = int'(kept); index < expected.regions.size(); index++) begin
+        loss_expected[expected.regions[index].column][1] += expected.regions[index].hits();
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitor, one step per fast clock edge
+
+  always @(posedge clk_480) begin
+    if (rst_n) begin
+      // Read accepted
+      if (desc_valid && desc_ready) begin
+        read_item read;
+        desc_valid <= 1'b0;
+        read = read_queue.pop_front();
+        read.push_cycle = cycle;
+        // A read taken while the matrix is in reset belongs to that reset
+        read.matrix_epoch = matrix_in_reset ? matrix_epoch - 1 : matrix_epoch;
+        if (read.owner) begin
+          queue_column_parts(read, $urandom_range(1, 4));
+          expect_frees.push_back(read.tag);
+          reads_issued++;
+        end
+        if (read.owner && read.discard) begin
+          foreach (read.regions[index]) begin
+            loss_expected[read.regions[index].column][0] += read.regions[index].hits();
+          end
+        end else begin
+          expect_events.push_back(read);
+        end
+      end
+
+      // Blocks
+      if (out_valid && out_ready) begin
+        last_progress = cycle;
+        if (out_block.ctrl && (out_block.payload[7:0] == BlkTypeEventStart)) begin
+          if (open_event != null) begin
+            fail("event start inside an event");
+          end
+          open_event = new();
+          open_event.start = out_block.payload;
+          open_event.start_cycle = cycle;
+        end else if (open_event == null) begin
+          fail($sformatf("block %b_%h outside an event", out_block.ctrl, out_block.payload));
+        end else if (!out_block.ctrl) begin
+          for (int index = 0; index < int'(PayloadBits); index++) begin
+            open_event.stream.push_back(out_block.payload[index]);
+          end
+        end else if (out_block.payload[7:0] == BlkTypeEventEnd) begin
+          check_event(open_event, out_block.payload);
+          open_event = null;
+        end else begin
+          fail($sformatf("unknown control block %h", out_block.payload));
+        end
+      end
+
+      // Tag frees, in read order
+      if (free_valid) begin
+        last_progress = cycle;
+        frees_seen++;
+        if ((expect_frees.size() == 0) || (expect_frees[0] != free_tag)) begin
+          fail($sformatf("tag %0d freed out of order", free_tag));
+        end else begin
+          void'(expect_frees.pop_front());
+          tag_busy[free_tag] = 1'b0;
+        end
+      end
+      if (event_sent) begin
+        sent_seen++;
+      end
+
+      // Loss reports
+      if (loss_valid) begin
+        if ((loss_column >= NUM_CORE_COLS) ||
+            !(loss_cause inside {LOSS_TAG_TIMEOUT, LOSS_TRUNCATED})) begin
+          fail($sformatf("loss report column %0d cause %0d", loss_column, loss_cause));
+        end else begin
+          loss_seen[loss_column][loss_cause==LOSS_TRUNCATED] += int'(loss_count);
+        end
+      end
+
+      // Decide the next read in this cycle and present it in the next one
+      if (!desc_valid && (read_queue.size() != 0) &&
+          (!read_queue[0].owner || (issue_ok && (bx_phase == IssuePhase) && !matrix_in_reset))) begin
+        desc_valid <= 1'b1;
+        desc <= make_desc(read_queue[0]);
+      end
+      if (desc_valid && desc_ready && desc.owner && matrix_in_reset) begin
+        issue_in_reset++;
+      end
+
+      measure_cost();
+    end else begin
+      desc_valid <= 1'b0;
+    end
+  end
+
+  // Count cycles in which the builder could have taken a beat and did not
+  task automatic measure_cost();
+    int waiting;
+    int popped;
+    popped = -1;
+    for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+      if (u_dut.drain_col_pop[column] && u_dut.col_head_valid[column] &&
+          !u_dut.col_head[column].empty) begin
+        popped = column;
+      end
+    end
+    if (!cost_open) begin
+      start_cost();
+      return;
+    end
+
+    // First column still open whose head is not a free empty marker
+    waiting = -1;
+    for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+      if (!cost_done[column] && !(u_dut.col_head_valid[column] &&
+                                  u_dut.col_head[column].empty)) begin
+        waiting = column;
+        break;
+      end
+    end
+    if (popped >= 0) begin
+      if ((popped == previous_pop_column) && (lost_since_pop != 0)) begin
+        fail($sformatf("%0d cycles lost inside column %0d", lost_since_pop, popped));
+      end else if ((popped != previous_pop_column) && (lost_since_pop > 1)) begin
+        fail($sformatf("%0d cycles lost switching to column %0d", lost_since_pop, popped));
+      end
+      if (popped != previous_pop_column) begin
+        column_switches++;
+      end
+      lost_cycles += lost_since_pop;
+      lost_since_pop = 0;
+      previous_pop_column = popped;
+    end else if ((waiting >= 0) && u_dut.col_head_valid[waiting] && u_dut.u_drain.advance) begin
+      lost_since_pop++;
+    end
+
+    // Columns whose last beat or marker leaves now
+    for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+      if (u_dut.drain_col_pop[column] && u_dut.col_head_valid[column] &&
+          u_dut.col_head[column].last) begin
+        cost_done[column] = 1'b1;
+      end
+    end
+    if (cost_done == '1 || matrix_in_reset) begin
+      cost_open = 1'b0;
+    end
+  endtask
+
+  // Start counting in the cycle after the builder takes an owner read
+  task automatic start_cost();
+    if (u_dut.drain_desc_pop && u_dut.desc_pop_valid) begin
+      cost_open = u_dut.desc_pop_desc.owner && !u_dut.desc_drain_stale && !matrix_in_reset;
+      cost_done = '0;
+      previous_pop_column = -1;
+      lost_since_pop = 0;
+    end
+  endtask
+
+  // Stop a hung run
+  always @(posedge clk_480) begin
+    if (rst_n && (expect_events.size() != 0) && (cycle - last_progress > StallLimit)) begin
+      $display("ERROR: no block for %0d cycles with %0d events expected", StallLimit,
+               expect_events.size());
+      $display("FAIL events=%0d records=%0d errors=%0d", events_checked, records_checked,
+               errors + 1);
+      $fatal(1, "tb_evb hung");
+    end
+    if (cycle > CycleLimit) begin
+      $display("FAIL events=%0d records=%0d errors=%0d (cycle limit)", events_checked,
+               records_checked, errors + 1);
+      $fatal(1, "tb_evb cycle limit");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read generation
+
+  function automatic bit [TagWidth-1:0] take_tag();
+    int unsigned tag;
+    do begin
+      tag = $urandom_range(0, NumTags - 1);
+    end while (tag_busy[tag]);
+    tag_busy[tag] = 1'b1;
+    return TagWidth'(tag);
+  endfunction
+
+  function automatic int unsigned free_tags();
+    return NumTags - $countones(tag_busy);
+  endfunction
+
+  function automatic region_data new_region(int unsigned column, int unsigned region);
+    region_data data;
+    data = new();
+    data.column = column;
+    data.region = region;
+    case ($urandom_range(
+        0, 5
+    ))
+      0: data.hitmap = RegionPixels'(1) << $urandom_range(0, RegionPixels - 1);
+      1: data.hitmap = '1;
+      2: data.hitmap = RegionPixels'($urandom) | RegionPixels'($urandom);
+      default: data.hitmap = RegionPixels'($urandom) & RegionPixels'($urandom);
+    endcase
+    if (data.hitmap == '0) begin
+      data.hitmap[$urandom_range(0, RegionPixels-1)] = 1'b1;
+    end
+    foreach (data.tot[pixel]) begin
+      data.tot[pixel] = $urandom_range(0, TotMax);
+    end
+    data.binary = ($urandom_range(0, 9) == 0);
+    return data;
+  endfunction
+
+  // Regions ascending in each column, columns ascending
+  function automatic void fill_column(read_item read, int unsigned column, int unsigned count);
+    int unsigned region;
+    region = $urandom_range(0, 8);
+    for (int index = 0; index < int'(count); index++) begin
+      read.regions.push_back(new_region(column, region));
+      region += ($urandom_range(0, 2) == 0) ? $urandom_range(2, 40) : 1;
+      if (region > MaxRegion) begin
+        break;
+      end
+    end
+  endfunction
+
+  function automatic read_item new_read(bit owner, bit discard);
+    read_item read;
+    read = new();
+    read.owner = owner;
+    read.discard = discard;
+    read.matrix_reset = ($urandom_range(0, 15) == 0);
+    read.tag = owner ? take_tag() : TagWidth'($urandom);
+    read.bcid = BcidWidth'($urandom);
+    return read;
+  endfunction
+
+  function automatic read_item random_read();
+    read_item read;
+    int unsigned kind;
+    kind = $urandom_range(1, 100);
+    if ((kind <= unknown_percent) || (free_tags() == 0)) begin
+      return new_read(0, 0);
+    end
+    read = new_read(1, kind <= unknown_percent + discard_percent);
+    for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+      if ($urandom_range(1, 100) <= fill_percent) begin
+        fill_column(read, column, $urandom_range(1, 6));
+      end
+    end
+    return read;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test steps
+
+  task automatic wait_drained();
+    while ((read_queue.size() != 0) || (expect_events.size() != 0) ||
+           (expect_frees.size() != 0)) begin
+      @(posedge clk_480);
+    end
+    repeat (60) @(posedge clk_480);
+  endtask
+
+  task automatic run_random(int unsigned reads);
+    for (int index = 0; index < int'(reads); index++) begin
+      while ((read_queue.size() > 6) || (free_tags() == 0)) begin
+        @(posedge clk_480);
+      end
+      read_queue.push_back(random_read());
+      if ((index % 200) == 199) begin
+        $display("[tb_evb] %0d reads queued, %0d events checked, %0d records", index + 1,
+                 events_checked, records_checked);
+      end
+    end
+    wait_drained();
+  endtask
+
+  task automatic check_losses(string step);
+    for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+      for (int cause = 0; cause < 2; cause++) begin
+        if (loss_seen[column][cause] != loss_expected[column][cause]) begin
+          fail($sformatf(
+               "%s: column %0d %s hits %0d, expected %0d",
+               step,
+               column,
+               cause ? "TRUNCATED" : "TAG_TIMEOUT",
+               loss_seen[column][cause],
+               loss_expected[column][cause]
+               ));
+        end
+      end
+    end
+    $display("[tb_evb] %s: loss counts checked", step);
+  endtask
+
+  task automatic clear_losses();
+    foreach (loss_seen[column, cause]) begin
+      loss_seen[column][cause] = 0;
+      loss_expected[column][cause] = 0;
+    end
+  endtask
+
+  // Matrix reset as the periphery sees it, columns cleared alongside
+  // A race read is queued in an issue phase, so it is presented as the reset starts
+  task automatic pulse_matrix_reset(int unsigned bcs, read_item race_read);
+    @(posedge clk_bx);
+    @(negedge clk_480);
+    column_in_reset = 1'b1;
+    repeat (2) @(negedge clk_480);
+    if (race_read != null) begin
+      @(negedge clk_480 iff (bx_phase == IssuePhase));
+      read_queue.push_back(race_read);
+    end
+    @(posedge clk_480);
+    matrix_in_reset <= 1'b1;
+    matrix_epoch++;
+    repeat (bcs) @(posedge clk_bx);
+    @(negedge clk_480);
+    column_in_reset = 1'b0;
+    repeat (3) @(posedge clk_480);
+    matrix_in_reset <= 1'b0;
+  endtask
+
+  task automatic periphery_reset(int unsigned cycles);
+    @(negedge clk_480);
+    rst_n = 1'b0;
+    column_in_reset = 1'b1;
+    read_queue.delete();
+    expect_events.delete();
+    expect_frees.delete();
+    tag_busy   = '0;
+    open_event = null;
+    cost_open  = 1'b0;
+    repeat (cycles) @(negedge clk_480);
+    @(posedge clk_bx);
+    @(negedge clk_480);
+    column_in_reset = 1'b0;
+    @(negedge clk_480);
+    rst_n = 1'b1;
+  endtask
+
+  // Every column holds its beats before the builder reaches it
+  task automatic run_preloaded();
+    read_item read;
+    read = new_read(1, 0);
+    fill_column(read, 0, 40);
+    for (int column = 1; column < int'(NUM_CORE_COLS); column++) begin
+      if ($urandom_range(0, 2) != 0) begin
+        fill_column(read, column, $urandom_range(1, 5));
+      end
+    end
+    read_queue.push_back(read);
+    wait_drained();
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.size_cap = 12'd256;
+    matrix_in_reset = 1'b0;
+    column_in_reset = 1'b1;
+    stall_percent = 0;
+    out_percent = 100;
+    unknown_percent = 10;
+    discard_percent = 10;
+    fill_percent = 40;
+    busy_random = 1'b0;
+    tag_busy = '0;
+    matrix_epoch = 0;
+    last_progress = 0;
+
+    // Reset before the first edge, from a random state
+    rst_n = 1'b1;
+    #(FastHalfPeriod / 2);
+    rst_n = 1'b0;
+    repeat ($urandom_range(3, 30)) @(negedge clk_480);
+    @(posedge clk_bx);
+    @(negedge clk_480);
+    column_in_reset = 1'b0;
+    @(negedge clk_480);
+    rst_n = 1'b1;
+
+    $display("[tb_evb] directed reads: empty, unknown, discard, full columns");
+    read_queue.push_back(new_read(1, 0));
+    read_queue.push_back(new_read(0, 0));
+    begin
+      read_item read;
+      read = new_read(1, 0);
+      for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+        fill_column(read, column, 3);
+      end
+      read_queue.push_back(read);
+      read = new_read(1, 1);
+      for (int column = 0; column < int'(NUM_CORE_COLS); column += 2) begin
+        fill_column(read, column, 4);
+      end
+      read_queue.push_back(read);
+      read = new_read(1, 0);
+      fill_column(read, NUM_CORE_COLS - 1, 12);
+      read_queue.push_back(read);
+    end
+    wait_drained();
+    check_losses("directed");
+
+    $display("[tb_evb] preloaded columns, cycle cost per column switch");
+    cfg.tot_suppress = 1'b1;
+    for (int index = 0; index < 20; index++) begin
+      run_preloaded();
+    end
+    $display("[tb_evb] %0d switches to columns with hits, %0d cycles lost", column_switches,
+             lost_cycles);
+    cfg.tot_suppress = 1'b0;
+
+    $display("[tb_evb] random reads, column stalls and output backpressure");
+    stall_percent = 30;
+    out_percent   = 70;
+    run_random(600);
+    check_losses("random");
+
+    $display("[tb_evb] busy toggling with a small size cap");
+    cfg.size_cap = 12'd2;
+    busy_random  = 1'b1;
+    out_percent  = 40;
+    fill_percent = 60;
+    run_random(500);
+    cfg.size_cap = 12'd0;
+    run_random(100);
+    busy_random = 1'b0;
+    wait (!busy);
+    cfg.size_cap = 12'd256;
+    check_losses("truncation");
+
+    $display("[tb_evb] discard reads");
+    discard_percent = 50;
+    run_random(200);
+    discard_percent = 10;
+    check_losses("discard");
+
+    $display("[tb_evb] saturated output");
+    out_percent  = 5;
+    fill_percent = 80;
+    run_random(120);
+    out_percent  = 70;
+    fill_percent = 40;
+    check_losses("saturated");
+
+    $display("[tb_evb] matrix reset with reads in flight");
+    for (int trial = 0; trial < 12; trial++) begin
+      for (int index = 0; index < 6; index++) begin
+        if (free_tags() != 0) begin
+          read_queue.push_back(random_read());
+        end
+      end
+      repeat ($urandom_range(0, 400)) @(posedge clk_480);
+      pulse_matrix_reset($urandom_range(1, 3), null);
+      wait_drained();
+    end
+    for (int trial = 0; trial < 3; trial++) begin
+      read_item read;
+      read = new_read(1, 0);
+      fill_column(read, 0, 3);
+      pulse_matrix_reset(2, read);
+      wait_drained();
+    end
+    clear_losses();
+    run_random(100);
+    check_losses("after matrix reset");
+
+    $display("[tb_evb] periphery reset in mid-event, then the first read after it");
+    for (int trial = 0; trial < 6; trial++) begin
+      out_percent = 20;
+      for (int index = 0; index < 6; index++) begin
+        read_queue.push_back(random_read());
+      end
+      repeat ($urandom_range(30, 600)) @(posedge clk_480);
+      periphery_reset($urandom_range(2, 20));
+      clear_losses();
+      out_percent = 70;
+      run_random(20);
+      check_losses("after periphery reset");
+    end
+
+    if (sent_seen < events_checked) begin
+      fail($sformatf("%0d event ends sent, %0d checked", sent_seen, events_checked));
+    end
+    if ((truncated_events == 0) || (busy_events == 0) || (events_closed == 0) ||
+        (column_switches == 0) || (issue_in_reset == 0)) begin
+      fail($sformatf(
+           "not reached: truncated %0d busy %0d closed %0d switches %0d issue in reset %0d",
+           truncated_events,
+           busy_events,
+           events_closed,
+           column_switches,
+           issue_in_reset
+           ));
+    end
+    $display("[tb_evb] %0d reads, %0d events, %0d records, %0d truncated, %0d closed by reset",
+             reads_issued, events_checked, records_checked, truncated_events, events_closed);
+    if (errors == 0) begin
+      $display("PASS events=%0d records=%0d errors=0", events_checked, records_checked);
+      $finish;
+    end else begin
+      $display("FAIL events=%0d records=%0d errors=%0d", events_checked, records_checked, errors);
+      $fatal(1, "tb_evb failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,98 @@
+// Hit encoder
+
+module jr_enc
+  import jr_pkg::*;
+  import jr_evb_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            evb_enc_item_valid_i,
+    input  evb_item_t                       evb_enc_item_i,
+    output logic                            enc_evb_item_ready_o,
+    output logic                            enc_out_valid_o,
+    output block_t                          enc_out_block_o,
+    input  logic                            out_enc_ready_i,
+    output logic                            enc_trig_tag_free_valid_o,
+    output logic        [     TagWidth-1:0] enc_trig_tag_free_tag_o,
+    output logic                            enc_cfg_event_sent_o,
+    output logic                            enc_mon_loss_valid_o,
+    output logic        [ CoreColWidth-1:0] enc_mon_loss_column_o,
+    output loss_cause_e                     enc_mon_loss_cause_o,
+    output logic        [HitCountWidth-1:0] enc_mon_loss_count_o
+);
+
+  localparam int unsigned InFifoDepth = 2;
+
+  logic                                pack_code_advance;
+  logic                                in_code_item_valid;
+  evb_item_t                           in_code_item;
+  logic                                code_pack_valid;
+  evb_item_kind_e                      code_pack_kind;
+  evb_event_t                          code_pack_info;
+  logic           [  SizeCapWidth-1:0] code_pack_size_cap;
+  logic           [ RecordBitsMax-1:0] code_pack_record;
+  logic           [RecordLenWidth-1:0] code_pack_length;
+  logic           [ HitCountWidth-1:0] code_pack_hits;
+  logic           [  CoreColWidth-1:0] code_pack_column;
+
+  // Decouple the builder from the encoder stall
+  jr_fifo #(
+      .Width($bits(evb_item_t)),
+      .Depth(InFifoDepth)
+  ) u_in_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(evb_enc_item_valid_i),
+      .push_ready_o(enc_evb_item_ready_o),
+      .push_data_i (evb_enc_item_i),
+      .pop_valid_o (in_code_item_valid),
+      .pop_ready_i (pack_code_advance),
+      .pop_data_o  (in_code_item),
+      // Only the handshakes are used, so the count stays open
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  jr_enc_code u_code (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pack_code_advance_i (pack_code_advance),
+      .in_code_item_valid_i(in_code_item_valid),
+      .in_code_item_i      (in_code_item),
+      .code_pack_valid_o   (code_pack_valid),
+      .code_pack_kind_o    (code_pack_kind),
+      .code_pack_info_o    (code_pack_info),
+      .code_pack_size_cap_o(code_pack_size_cap),
+      .code_pack_record_o  (code_pack_record),
+      .code_pack_length_o  (code_pack_length),
+      .code_pack_hits_o    (code_pack_hits),
+      .code_pack_column_o  (code_pack_column)
+  );
+
+  jr_enc_pack u_pack (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .code_pack_valid_i        (code_pack_valid),
+      .code_pack_kind_i         (code_pack_kind),
+      .code_pack_info_i         (code_pack_info),
+      .code_pack_size_cap_i     (code_pack_size_cap),
+      .code_pack_record_i       (code_pack_record),
+      .code_pack_length_i       (code_pack_length),
+      .code_pack_hits_i         (code_pack_hits),
+      .code_pack_column_i       (code_pack_column),
+      .pack_code_advance_o      (pack_code_advance),
+      .enc_out_valid_o          (enc_out_valid_o),
+      .enc_out_block_o          (enc_out_block_o),
+      .out_enc_ready_i          (out_enc_ready_i),
+      .enc_trig_tag_free_valid_o(enc_trig_tag_free_valid_o),
+      .enc_trig_tag_free_tag_o  (enc_trig_tag_free_tag_o),
+      .enc_cfg_event_sent_o     (enc_cfg_event_sent_o),
+      .enc_mon_loss_valid_o     (enc_mon_loss_valid_o),
+      .enc_mon_loss_column_o    (enc_mon_loss_column_o),
+      .enc_mon_loss_cause_o     (enc_mon_loss_cause_o),
+      .enc_mon_loss_count_o     (enc_mon_loss_count_o)
+  );
+
+endmodule

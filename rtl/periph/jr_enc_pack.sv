@@ -1,0 +1,386 @@
+// Hit encoder size cap and word packer
+
+module jr_enc_pack
+  import jr_pkg::*;
+  import jr_evb_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                code_pack_valid_i,
+    input  evb_item_kind_e                      code_pack_kind_i,
+    input  evb_event_t                          code_pack_info_i,
+    input  logic           [  SizeCapWidth-1:0] code_pack_size_cap_i,
+    input  logic           [ RecordBitsMax-1:0] code_pack_record_i,
+    input  logic           [RecordLenWidth-1:0] code_pack_length_i,
+    input  logic           [ HitCountWidth-1:0] code_pack_hits_i,
+    input  logic           [  CoreColWidth-1:0] code_pack_column_i,
+    output logic                                pack_code_advance_o,
+    output logic                                enc_out_valid_o,
+    output block_t                              enc_out_block_o,
+    input  logic                                out_enc_ready_i,
+    output logic                                enc_trig_tag_free_valid_o,
+    output logic           [      TagWidth-1:0] enc_trig_tag_free_tag_o,
+    output logic                                enc_cfg_event_sent_o,
+    output logic                                enc_mon_loss_valid_o,
+    output logic           [  CoreColWidth-1:0] enc_mon_loss_column_o,
+    output loss_cause_e                         enc_mon_loss_cause_o,
+    output logic           [ HitCountWidth-1:0] enc_mon_loss_count_o
+);
+
+  localparam int unsigned OutFifoDepth = 4;
+  localparam int unsigned TotalWidth = $clog2(PayloadBits + RecordBitsMax);
+  localparam logic [EventCountWidth-1:0] EventCountMax = '1;
+  localparam logic [ValidBitsWidth-1:0] FullWordBits = ValidBitsWidth'(PayloadBits);
+  localparam logic [PackFillWidth-1:0] WordBits = PackFillWidth'(PayloadBits);
+
+  logic                                     advance;
+
+  // Size cap state of the current event
+  logic                                     cap_start;
+  logic                                     cap_record;
+  logic                                     cap_busy_q;
+  logic                                     cap_silent_q;
+  logic                                     cap_truncated_q;
+  logic                                     cap_truncated_d;
+  logic               [   CapBitsWidth-1:0] cap_remaining_q;
+  logic               [   CapBitsWidth-1:0] cap_remaining_d;
+  logic                                     cap_remaining_enable;
+  logic               [EventCountWidth-1:0] cap_hits_q;
+  logic               [EventCountWidth-1:0] cap_hits_d;
+  logic                                     cap_over;
+  logic                                     cap_drop_timeout;
+  logic                                     cap_drop_truncate;
+  logic                                     cap_keep;
+  logic               [EventCountWidth-1:0] cap_hits_sum;
+
+  // Packer input register
+  logic                                     pack_valid_q;
+  evb_item_kind_e                           pack_kind_q;
+  evb_event_t                               pack_info_q;
+  logic               [  RecordBitsMax-1:0] pack_record_q;
+  logic               [ RecordLenWidth-1:0] pack_length_q;
+  logic                                     pack_keep_q;
+  logic               [EventCountWidth-1:0] pack_hits_q;
+  logic                                     pack_truncated_q;
+
+  // Packer state
+  logic               [       PackBits-1:0] acc_q;
+  logic               [       PackBits-1:0] acc_d;
+  logic               [  PackFillWidth-1:0] fill_q;
+  logic               [  PackFillWidth-1:0] fill_d;
+  logic                                     acc_enable;
+  logic               [EventCountWidth-1:0] blocks_q;
+  logic               [EventCountWidth-1:0] blocks_d;
+  logic               [ ValidBitsWidth-1:0] last_valid_q;
+  logic               [ ValidBitsWidth-1:0] last_valid_d;
+  logic                                     count_enable;
+  logic                                     word_pending;
+  logic               [   CombinedBits-1:0] combined;
+  logic               [     TotalWidth-1:0] total;
+  logic                                     flush_word;
+  logic                                     accept;
+  logic                                     push;
+  logic                                     pushed;
+  logic                                     start_taken;
+  enc_out_entry_t                           push_entry;
+  evb_start_payload_t                       start_payload;
+  evb_end_payload_t                         end_payload;
+  logic                                     out_room;
+  logic                                     out_head_valid;
+  enc_out_entry_t                           out_head;
+  logic                                     out_pop_ready;
+  logic                                     out_leave;
+
+  // Loss reports
+  logic                                     loss_valid_q;
+  logic               [   CoreColWidth-1:0] loss_column_q;
+  loss_cause_e                              loss_cause_q;
+  logic               [  HitCountWidth-1:0] loss_count_q;
+  logic                                     loss_enable;
+
+  assign pack_code_advance_o = advance;
+
+  // ---------------------------------------------------------------------------
+  // Size cap
+
+  assign cap_start = code_pack_valid_i && (code_pack_kind_i == ITEM_START);
+  assign cap_record = code_pack_valid_i && (code_pack_kind_i == ITEM_RECORD);
+
+  // Drop every record of a discard read, and records past the cap of a busy event
+  assign cap_over = CapBitsWidth'(code_pack_length_i) > cap_remaining_q;
+  assign cap_drop_timeout = cap_silent_q;
+  assign cap_drop_truncate = !cap_silent_q && cap_busy_q && (cap_truncated_q || cap_over);
+  assign cap_keep = !cap_drop_timeout && !cap_drop_truncate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_busy_q   <= 1'b0;
+      cap_silent_q <= 1'b0;
+    end else if (advance && cap_start) begin
+      cap_busy_q   <= code_pack_info_i.busy;
+      cap_silent_q <= code_pack_info_i.silent;
+    end
+  end
+
+  always_comb begin
+    cap_truncated_d = cap_truncated_q;
+    if (cap_start) begin
+      cap_truncated_d = 1'b0;
+    end else if (cap_record && cap_drop_truncate) begin
+      cap_truncated_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_truncated_q <= 1'b0;
+    end else if (advance) begin
+      cap_truncated_q <= cap_truncated_d;
+    end
+  end
+
+  // Bits of hit data left under the cap
+  assign cap_remaining_enable = advance && (cap_start || (cap_record && cap_keep && cap_busy_q));
+
+  always_comb begin
+    if (cap_start) begin
+      cap_remaining_d = {code_pack_size_cap_i, WordOffsetWidth'(0)};
+    end else begin
+      cap_remaining_d = cap_remaining_q - CapBitsWidth'(code_pack_length_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_remaining_q <= '0;
+    end else if (cap_remaining_enable) begin
+      cap_remaining_q <= cap_remaining_d;
+    end
+  end
+
+  // Count sent hits, saturating
+  assign cap_hits_sum = cap_hits_q + EventCountWidth'(code_pack_hits_i);
+
+  always_comb begin
+    cap_hits_d = cap_hits_q;
+    if (cap_start) begin
+      cap_hits_d = '0;
+    end else if (cap_record && cap_keep) begin
+      cap_hits_d = (cap_hits_sum < cap_hits_q) ? EventCountMax : cap_hits_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_hits_q <= '0;
+    end else if (advance) begin
+      cap_hits_q <= cap_hits_d;
+    end
+  end
+
+  // Report each dropped record
+  assign loss_enable = advance && cap_record;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_valid_q <= 1'b0;
+    end else begin
+      loss_valid_q <= loss_enable && !cap_keep;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_column_q <= '0;
+      loss_cause_q  <= LOSS_TRUNCATED;
+      loss_count_q  <= '0;
+    end else if (loss_enable) begin
+      loss_column_q <= code_pack_column_i;
+      loss_cause_q  <= cap_drop_timeout ? LOSS_TAG_TIMEOUT : LOSS_TRUNCATED;
+      loss_count_q  <= code_pack_hits_i;
+    end
+  end
+
+  assign enc_mon_loss_valid_o  = loss_valid_q;
+  assign enc_mon_loss_column_o = loss_column_q;
+  assign enc_mon_loss_cause_o  = loss_cause_q;
+  assign enc_mon_loss_count_o  = loss_count_q;
+
+  // Load the packer input register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_valid_q <= 1'b0;
+    end else if (advance) begin
+      pack_valid_q <= code_pack_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      pack_kind_q <= code_pack_kind_i;
+      pack_info_q <= code_pack_info_i;
+      pack_record_q <= code_pack_record_i;
+      pack_length_q <= code_pack_length_i;
+      pack_keep_q <= cap_keep;
+      pack_hits_q <= cap_hits_q;
+      pack_truncated_q <= cap_truncated_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packer
+
+  // A partial word holds fewer than 64 bits whenever a record is packed
+  assign word_pending = (fill_q >= WordBits);
+  assign combined = CombinedBits'(acc_q[PayloadBits-1:0]) |
+      (CombinedBits'(pack_record_q) << fill_q[WordOffsetWidth-1:0]);
+  assign total = TotalWidth'(fill_q[WordOffsetWidth-1:0]) + TotalWidth'(pack_length_q);
+  assign flush_word = !word_pending && pack_valid_q && (pack_kind_q == ITEM_END) && (fill_q != '0);
+
+  // Build control block payloads
+  always_comb begin
+    start_payload = '0;
+    start_payload.block_type = BlkTypeEventStart;
+    start_payload.tag = pack_info_q.tag;
+    start_payload.bcid = pack_info_q.bcid;
+    start_payload.busy = pack_info_q.busy;
+    start_payload.tag_unknown = pack_info_q.tag_unknown;
+    start_payload.matrix_reset = pack_info_q.matrix_reset;
+    start_payload.tot_present = pack_info_q.tot_present;
+  end
+
+  always_comb begin
+    end_payload = '0;
+    end_payload.block_type = BlkTypeEventEnd;
+    end_payload.tag = pack_info_q.tag;
+    end_payload.hits = pack_hits_q;
+    end_payload.valid_bits = last_valid_q;
+    end_payload.truncated = pack_truncated_q;
+    end_payload.matrix_reset = pack_info_q.matrix_reset;
+    end_payload.tag_unknown = pack_info_q.tag_unknown;
+    end_payload.blocks = blocks_q;
+  end
+
+  // Choose this cycle's block and packer step
+  always_comb begin
+    accept = 1'b0;
+    push = 1'b0;
+    push_entry = '0;
+    acc_d = acc_q;
+    fill_d = fill_q;
+    if (word_pending) begin
+      push = 1'b1;
+      push_entry.block.payload = acc_q[PayloadBits-1:0];
+      acc_d = acc_q >> PayloadBits;
+      fill_d = fill_q - WordBits;
+    end else if (flush_word) begin
+      push = 1'b1;
+      push_entry.block.payload = acc_q[PayloadBits-1:0];
+      acc_d = '0;
+      fill_d = '0;
+    end else if (pack_valid_q) begin
+      accept = 1'b1;
+      unique case (pack_kind_q)
+        ITEM_RECORD: begin
+          if (pack_keep_q) begin
+            if (total >= TotalWidth'(PayloadBits)) begin
+              push = 1'b1;
+              push_entry.block.payload = combined[PayloadBits-1:0];
+              acc_d = combined[PayloadBits+:PackBits];
+              fill_d = PackFillWidth'(total - TotalWidth'(PayloadBits));
+            end else begin
+              acc_d  = combined[PackBits-1:0];
+              fill_d = PackFillWidth'(total);
+            end
+          end
+        end
+        ITEM_START: begin
+          push = !pack_info_q.silent;
+          push_entry.block.ctrl = 1'b1;
+          push_entry.block.payload = start_payload;
+        end
+        ITEM_END: begin
+          push = 1'b1;
+          push_entry.marker = pack_info_q.silent;
+          push_entry.event_end = 1'b1;
+          push_entry.free_tag = pack_info_q.free_tag;
+          push_entry.tag = pack_info_q.tag;
+          push_entry.block.ctrl = 1'b1;
+          push_entry.block.payload = end_payload;
+        end
+      endcase
+    end
+  end
+
+  // Stall the whole encoder while a needed block cannot be queued
+  assign pushed = push && out_room;
+  assign advance = !pack_valid_q || (accept && (!push || out_room));
+  assign acc_enable = push ? out_room : accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q  <= '0;
+      fill_q <= '0;
+    end else if (acc_enable) begin
+      acc_q  <= acc_d;
+      fill_q <= fill_d;
+    end
+  end
+
+  // Count data blocks and the valid bits of the last one
+  assign start_taken  = accept && (pack_kind_q == ITEM_START) && advance;
+  assign count_enable = start_taken || (pushed && !push_entry.block.ctrl);
+
+  always_comb begin
+    if (start_taken) begin
+      blocks_d = '0;
+      last_valid_d = '0;
+    end else begin
+      blocks_d = (blocks_q == EventCountMax) ? blocks_q : blocks_q + 1'b1;
+      last_valid_d = flush_word ? fill_q : FullWordBits;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocks_q <= '0;
+      last_valid_q <= '0;
+    end else if (count_enable) begin
+      blocks_q <= blocks_d;
+      last_valid_q <= last_valid_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+
+  jr_fifo #(
+      .Width($bits(enc_out_entry_t)),
+      .Depth(OutFifoDepth)
+  ) u_out_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(push),
+      .push_ready_o(out_room),
+      .push_data_i (push_entry),
+      .pop_valid_o (out_head_valid),
+      .pop_ready_i (out_pop_ready),
+      .pop_data_o  (out_head),
+      // Only the handshakes are used, so the count stays open
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Markers leave without a block
+  assign enc_out_valid_o = out_head_valid && !out_head.marker;
+  assign enc_out_block_o = out_head.block;
+  assign out_pop_ready = out_head.marker || out_enc_ready_i;
+  assign out_leave = out_head_valid && out_pop_ready;
+
+  assign enc_trig_tag_free_valid_o = out_leave && out_head.free_tag;
+  assign enc_trig_tag_free_tag_o = out_head.tag;
+  assign enc_cfg_event_sent_o = out_leave && out_head.event_end && !out_head.marker;
+
+endmodule

@@ -1,0 +1,337 @@
+// Event builder column drain
+
+module jr_evb_drain
+  import jr_pkg::*;
+  import jr_evb_pkg::*;
+#(
+    parameter int unsigned NUM_CORE_COLS = 2
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           matrix_in_reset_i,
+    input  logic                           out_drain_busy_i,
+    input  logic                           cfg_drain_tot_suppress_i,
+    input  logic       [ SizeCapWidth-1:0] cfg_drain_size_cap_i,
+    input  logic                           desc_drain_valid_i,
+    input  read_desc_t                     desc_drain_desc_i,
+    input  logic                           desc_drain_stale_i,
+    output logic                           drain_desc_pop_o,
+    input  logic       [NUM_CORE_COLS-1:0] col_drain_head_valid_i,
+    input  evb_beat_t  [NUM_CORE_COLS-1:0] col_drain_head_i,
+    output logic       [NUM_CORE_COLS-1:0] drain_col_pop_o,
+    output logic                           drain_enc_item_valid_o,
+    output evb_item_t                      drain_enc_item_o,
+    input  logic                           enc_drain_item_ready_i
+);
+
+  localparam logic [NUM_CORE_COLS-1:0] AllColumns = '1;
+
+  typedef enum logic {
+    DRAIN_IDLE,
+    DRAIN_EVENT
+  } drain_state_e;
+
+  drain_state_e                                      state_q;
+  drain_state_e                                      state_d;
+  logic                                              state_enable;
+  read_desc_t                                        desc_q;
+  logic                                              closed_q;
+  logic                                              closed_d;
+  logic                                              closed_enable;
+  logic         [   NUM_CORE_COLS-1:0]               done_q;
+  logic         [   NUM_CORE_COLS-1:0]               done_d;
+  logic         [   NUM_CORE_COLS-1:0]               select_q;
+  logic         [   NUM_CORE_COLS-1:0]               select_d;
+  logic                                              advance;
+  logic                                              start_event;
+  logic                                              close_owner;
+  logic                                              end_event;
+  logic                                              all_done;
+  logic         [   NUM_CORE_COLS-1:0]               head_empty;
+  logic         [   NUM_CORE_COLS-1:0]               head_last;
+  logic         [   NUM_CORE_COLS-1:0]               pop_empty;
+  logic         [   NUM_CORE_COLS-1:0]               pop_data;
+  logic         [   NUM_CORE_COLS-1:0]               done_now;
+  logic         [   NUM_CORE_COLS-1:0]               open_prefix;
+  logic                                              pop_any;
+  evb_beat_t                                         pop_beat;
+  logic         [    CoreColWidth-1:0]               pop_column;
+  evb_event_t                                        start_info;
+  evb_event_t                                        end_info;
+  evb_item_t                                         stage_item_d;
+  logic                                              stage_valid_q;
+  logic                                              stage_valid_d;
+  evb_item_t                                         stage_item_q;
+  logic                                              stage_second_q;
+  logic                                              stage_binary_q;
+  logic                                              stage_is_beat;
+  logic         [   HitCountWidth-1:0]               stage_hits;
+  logic                                              stage_first_half;
+  logic                                              half_valid_q;
+  logic                                              half_valid_d;
+  logic                                              half_enable;
+  logic         [RegionIndexWidth-1:0]               half_region_q;
+  logic         [    RegionPixels-1:0]               half_hitmap_q;
+  logic         [     SlotsPerRow-1:0][TotWidth-1:0] half_tot_q;
+  evb_record_t                                       stage_record;
+
+  // Stage register frees when the encoder takes its item
+  assign advance = !stage_valid_q || enc_drain_item_ready_i;
+
+  // Take next descriptor
+  assign start_event = (state_q == DRAIN_IDLE) && desc_drain_valid_i && advance;
+  assign drain_desc_pop_o = start_event;
+
+  // Close an owner read whose tag the matrix reset wiped
+  assign close_owner = desc_drain_desc_i.owner && (desc_drain_stale_i || matrix_in_reset_i);
+
+  // Finish once every column has given its last beat
+  assign all_done = (done_q == AllColumns);
+  assign end_event = (state_q == DRAIN_EVENT) && all_done && advance;
+
+  always_comb begin
+    state_d = state_q;
+    if (start_event) begin
+      state_d = DRAIN_EVENT;
+    end else if (end_event) begin
+      state_d = DRAIN_IDLE;
+    end
+  end
+
+  assign state_enable = start_event || end_event;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DRAIN_IDLE;
+    end else if (state_enable) begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_q <= '0;
+    end else if (start_event) begin
+      desc_q <= desc_drain_desc_i;
+    end
+  end
+
+  // Track closing by matrix reset
+  always_comb begin
+    closed_d = closed_q;
+    if (start_event) begin
+      closed_d = close_owner;
+    end else if ((state_q == DRAIN_EVENT) && matrix_in_reset_i) begin
+      closed_d = 1'b1;
+    end
+  end
+
+  assign closed_enable = start_event || matrix_in_reset_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q <= 1'b0;
+    end else if (closed_enable) begin
+      closed_q <= closed_d;
+    end
+  end
+
+  // Gather head flags
+  always_comb begin
+    for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
+      head_empty[column] = col_drain_head_i[column].empty;
+      head_last[column]  = col_drain_head_i[column].last;
+    end
+  end
+
+  // Pop empty markers of columns not yet done, whatever the selection
+  assign pop_empty = col_drain_head_valid_i & ~done_q & head_empty;
+
+  // Pop a data beat of the selected column
+  assign pop_data = col_drain_head_valid_i & select_q & ~head_empty & {NUM_CORE_COLS{advance}};
+
+  assign drain_col_pop_o = pop_empty | pop_data;
+
+  // Mark columns whose last beat leaves now
+  assign done_now = done_q | pop_empty | (pop_data & head_last);
+
+  always_comb begin
+    done_d = done_now;
+    if (start_event) begin
+      done_d = close_owner || !desc_drain_desc_i.owner ? AllColumns : '0;
+    end else if (matrix_in_reset_i) begin
+      done_d = AllColumns;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= AllColumns;
+    end else begin
+      done_q <= done_d;
+    end
+  end
+
+  // Select the lowest open column for the next cycle
+  always_comb begin
+    open_prefix = ~done_now;
+    for (int unsigned shift = 1; shift < NUM_CORE_COLS; shift = shift * 2) begin
+      open_prefix = open_prefix | (open_prefix << shift);
+    end
+  end
+
+  always_comb begin
+    select_d = ~done_now & ~(open_prefix << 1);
+    if (start_event || matrix_in_reset_i) begin
+      select_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= '0;
+    end else begin
+      select_q <= select_d;
+    end
+  end
+
+  // Multiplex the selected head
+  always_comb begin
+    pop_beat   = '0;
+    pop_column = '0;
+    for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
+      if (select_q[column]) begin
+        pop_beat   = pop_beat | col_drain_head_i[column];
+        pop_column = pop_column | CoreColWidth'(column);
+      end
+    end
+  end
+
+  assign pop_any = |pop_data;
+
+  // Build event start and end fields
+  always_comb begin
+    start_info = '0;
+    start_info.tag = desc_drain_desc_i.tag;
+    start_info.bcid = desc_drain_desc_i.bcid;
+    start_info.busy = out_drain_busy_i;
+    start_info.tag_unknown = !desc_drain_desc_i.owner;
+    start_info.matrix_reset = desc_drain_desc_i.matrix_reset;
+    start_info.tot_present = !cfg_drain_tot_suppress_i;
+    start_info.silent = desc_drain_desc_i.owner && desc_drain_desc_i.discard;
+    start_info.free_tag = desc_drain_desc_i.owner;
+  end
+
+  always_comb begin
+    end_info = '0;
+    end_info.tag = desc_q.tag;
+    end_info.bcid = desc_q.bcid;
+    end_info.tag_unknown = !desc_q.owner;
+    end_info.matrix_reset = desc_q.matrix_reset || (desc_q.owner && closed_q);
+    end_info.silent = desc_q.owner && desc_q.discard;
+    end_info.free_tag = desc_q.owner;
+  end
+
+  // Load the stage register
+  always_comb begin
+    stage_item_d  = '0;
+    stage_valid_d = 1'b0;
+    if (start_event) begin
+      stage_item_d.kind = ITEM_START;
+      stage_item_d.info = start_info;
+      stage_item_d.size_cap = cfg_drain_size_cap_i;
+      stage_valid_d = 1'b1;
+    end else if (end_event) begin
+      stage_item_d.kind = ITEM_END;
+      stage_item_d.info = end_info;
+      stage_valid_d = 1'b1;
+    end else if (pop_any) begin
+      stage_item_d.kind = ITEM_RECORD;
+      stage_item_d.record.column = pop_column;
+      stage_item_d.record.region = pop_beat.region;
+      stage_item_d.record.hitmap = pop_beat.hitmap;
+      stage_item_d.record.tot[SlotsPerRow-1:0] = pop_beat.tot;
+      stage_valid_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (advance) begin
+      stage_valid_q <= stage_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      stage_item_q   <= stage_item_d;
+      stage_second_q <= pop_beat.second;
+      stage_binary_q <= pop_beat.binary;
+    end
+  end
+
+  // Hold the first beat of a two-beat region
+  always_comb begin
+    stage_hits = '0;
+    for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+      stage_hits = stage_hits + HitCountWidth'(stage_item_q.record.hitmap[pixel]);
+    end
+  end
+
+  assign stage_is_beat = stage_valid_q && (stage_item_q.kind == ITEM_RECORD);
+
+  assign stage_first_half = stage_is_beat && !stage_second_q && !stage_binary_q &&
+      (stage_hits > HitCountWidth'(SlotsPerRow));
+
+  // Drop a held first beat at the event end, as a matrix reset may have flushed its second
+  always_comb begin
+    half_valid_d = half_valid_q;
+    if (stage_first_half) begin
+      half_valid_d = 1'b1;
+    end else if (stage_is_beat || (stage_item_q.kind == ITEM_END)) begin
+      half_valid_d = 1'b0;
+    end
+  end
+
+  assign half_enable = stage_valid_q && enc_drain_item_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_valid_q <= 1'b0;
+    end else if (half_enable) begin
+      half_valid_q <= half_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (half_enable && stage_first_half) begin
+      half_region_q <= stage_item_q.record.region;
+      half_hitmap_q <= stage_item_q.record.hitmap;
+      half_tot_q <= stage_item_q.record.tot[SlotsPerRow-1:0];
+    end
+  end
+
+  // Merge beats into one record, ToT zero in binary mode
+  always_comb begin
+    stage_record = stage_item_q.record;
+    if (stage_second_q && half_valid_q) begin
+      stage_record.region = half_region_q;
+      stage_record.hitmap = half_hitmap_q;
+      stage_record.tot[SlotsPerRow-1:0] = half_tot_q;
+      stage_record.tot[RegionPixels-1:SlotsPerRow] = stage_item_q.record.tot[SlotsPerRow-1:0];
+    end else if (stage_binary_q) begin
+      stage_record.tot = '0;
+    end
+  end
+
+  assign drain_enc_item_valid_o = stage_valid_q && !stage_first_half;
+
+  always_comb begin
+    drain_enc_item_o = stage_item_q;
+    if (stage_item_q.kind == ITEM_RECORD) begin
+      drain_enc_item_o.record = stage_record;
+    end
+  end
+
+endmodule
