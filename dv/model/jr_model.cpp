@@ -1,0 +1,476 @@
+// Reference model of the chip
+
+#include "jr_model.h"
+
+#include <algorithm>
+#include <stdexcept>
+
+#include "jr_model_impl.h"
+
+namespace jr {
+
+namespace {
+
+struct RegisterField {
+  int address;
+  uint16_t mask;
+  uint16_t reset;
+};
+
+// Stored read-write registers
+const RegisterField kStoredRegisters[] = {
+    {kRegLatency, 0x03FF, 500},     {kRegTotCtrl, 0x00F3, 0x0080},   {kRegWindowPhase, 0x000F, 0},
+    {kRegLanes, 0x0003, 2},         {kRegSizeCap, 0x0FFF, 256},      {kRegBusyHigh, 0x00FF, 48},
+    {kRegBusyLow, 0x00FF, 16},      {kRegServiceRatio, 0x00FF, 16},  {kRegTagTimeout, 0xFFFF, 4000},
+    {kRegEncCtrl, 0x0001, 0},       {kRegMonCtrl, 0x0001, 0},        {kRegAlignPeriod, 0x00FF, 64},
+    {kRegHitOrMask, 0x000F, 0x000F}, {kRegCalDelay, 0x03FF, 0},      {kRegCalPhase, 0x000F, 0},
+    {kRegCalWidth, 0x00FF, 4},      {kRegCalAmp, 0x03FF, 0},         {kRegPixcfgCol, 0x803F, 0},
+    {kRegPixcfgCtrl, 0x0001, 0},    {kRegMonSel, 0x073F, 0},
+};
+
+constexpr uint16_t kChipId = 0x4A52;
+
+}  // namespace
+
+Model::Impl::Impl(const ModelConfig& model_config) : config(model_config) {
+  if (config.core_cols < 1 || config.core_cols > 64 || config.region_rows < 1 || config.num_entries < 1 ||
+      config.num_slot_rows < 0) {
+    throw std::invalid_argument("jr::Model: bad matrix size");
+  }
+  num_columns = config.core_cols;
+  regions_per_column = 2 * config.region_rows;
+  num_segments = (config.region_rows + timing::kSegmentRegionRows - 1) / timing::kSegmentRegionRows;
+  if (num_segments > 8) throw std::invalid_argument("jr::Model: too many segments");
+  pixel_cols = 8 * num_columns;
+  pixel_rows = 4 * config.region_rows;
+
+  // Regions and columns
+  regions.resize(static_cast<size_t>(num_columns) * regions_per_column);
+  for (int column = 0; column < num_columns; ++column) {
+    for (int q = 0; q < regions_per_column; ++q) {
+      Region& region = regions[column * regions_per_column + q];
+      region.id = column * regions_per_column + q;
+      region.column = column;
+      region.q = q;
+      region.entries.resize(config.num_entries);
+      region.next_rise.fill(kNever);
+    }
+  }
+  columns.resize(num_columns);
+  for (int column = 0; column < num_columns; ++column) {
+    columns[column].index = column;
+    columns[column].segments.resize(num_segments);
+    for (auto& words : columns[column].pending) words.assign((regions_per_column + 63) / 64, 0);
+  }
+
+  window_index.resize(kTimestampSpan);
+  window_index_window.assign(kTimestampSpan, -kNever);
+  expiry_wheel.resize(kTimestampSpan);
+  window_edges.assign(kTimestampSpan, {-kNever, 0});
+  hit_or_ring.assign(4096, {-kNever, 0});
+  histogram.assign(config.num_entries + 1, 0);
+  pixel_cfg.assign(pixel_cols, std::vector<uint8_t>(pixel_rows, 0));
+  pixel_view = pixel_cfg;
+  shift_bcs.resize(num_columns);
+
+  reset_registers();
+  stripe_epoch = timing::kFirstStripeEdges;
+  next_stripe_edge = stripe_epoch;
+}
+
+// Registers
+
+void Model::Impl::reset_registers() {
+  regs.fill(0);
+  for (const RegisterField& field : kStoredRegisters) regs[field.address] = field.reset;
+  mon_data_hi = 0;
+  int64_t bc = std::max<int64_t>(matrix_bc + 1, 0);
+  set_matrix_value(matrix_latency, bc, regs[kRegLatency]);
+  set_matrix_value(matrix_tot_ctrl, bc, regs[kRegTotCtrl]);
+  set_matrix_value(matrix_phase, bc, regs[kRegWindowPhase]);
+  monitor_enabled = false;
+}
+
+int Model::Impl::matrix_value(const std::vector<std::pair<int64_t, int>>& history, int64_t bc) const {
+  int value = history.front().second;
+  for (const auto& change : history) {
+    if (change.first > bc) break;
+    value = change.second;
+  }
+  return value;
+}
+
+void Model::Impl::set_matrix_value(std::vector<std::pair<int64_t, int>>& history, int64_t bc, int value) {
+  while (!history.empty() && history.back().first >= bc) history.pop_back();
+  history.push_back({bc, value});
+  while (history.size() > 2 && history[1].first <= matrix_bc - 2 * timing::kWindowLag) history.erase(history.begin());
+}
+
+void Model::Impl::count(int column, int counter, uint32_t amount) {
+  if (periph_in_reset(now)) return;
+  columns[column].counters[counter] += amount;
+}
+
+void Model::Impl::write_register(int address, int value, int64_t edge) {
+  int64_t matrix_from = edge / timing::kEdgesPerBc + timing::kRegisterToMatrixBcs;
+  switch (address) {
+    case kRegPixcfgData:
+      queue_config_steps(value & 0xFFFF, edge);
+      return;
+    case kRegMonClear:
+      if (value & 1) {
+        for (Column& column : columns) column.counters.fill(0);
+        std::fill(histogram.begin(), histogram.end(), 0);
+      }
+      return;
+    default:
+      break;
+  }
+  const RegisterField* field = nullptr;
+  for (const RegisterField& candidate : kStoredRegisters) {
+    if (candidate.address == address) field = &candidate;
+  }
+  if (!field) return;
+  int stored = value & field->mask;
+  if (address == kRegLatency) stored = std::max(stored, 16);
+  if (address == kRegWindowPhase || address == kRegCalPhase) stored = std::min(stored, 11);
+  regs[address] = static_cast<uint16_t>(stored);
+
+  switch (address) {
+    case kRegLatency:
+      set_matrix_value(matrix_latency, matrix_from, stored);
+      break;
+    case kRegTotCtrl:
+      set_matrix_value(matrix_tot_ctrl, matrix_from, stored);
+      break;
+    case kRegWindowPhase:
+      set_matrix_value(matrix_phase, matrix_from, stored);
+      break;
+    case kRegLanes:
+      lanes_change = true;
+      break;
+    case kRegMonCtrl:
+      if ((stored & 1) && !monitor_enabled && timing::kMonitorRestartsOnEnable) monitor_position = 0;
+      monitor_enabled = stored & 1;
+      break;
+    default:
+      break;
+  }
+}
+
+uint32_t Model::Impl::read_register(int address, int64_t edge, bool side_effects) {
+  switch (address) {
+    case kRegChipId:
+      return kChipId;
+    case kRegPixcfgRdata:
+      return pixcfg_rdata;
+    case kRegPixcfgStatus:
+      return config_steps.empty() ? 0 : 1;
+    case kRegStatus:
+      return (decoder.locked ? 1u : 0u) | (busy_out ? 2u : 0u) | (periph_sees_matrix_reset(edge) ? 4u : 0u);
+    case kRegCmdBadFrames:
+      return cmd_bad_frames;
+    case kRegCmdLockLoss:
+      return cmd_lock_loss;
+    case kRegTrigAccepted:
+      return trig_accepted;
+    case kRegTrigRefused:
+      return trig_refused;
+    case kRegTagTimeouts:
+      return tag_timeouts;
+    case kRegReadUnknown:
+      return read_unknown;
+    case kRegReadDropped:
+      return read_dropped;
+    case kRegEventsSent:
+      return events_sent;
+    case kRegTagsPending: {
+      uint32_t total = 0;
+      for (const TagEntry& entry : tags) total += entry.state != kTagFree ? 1 : 0;
+      return total;
+    }
+    case kRegMonDataLo: {
+      int column = regs[kRegMonSel] & 0x3F;
+      int counter = (regs[kRegMonSel] >> 8) & 7;
+      uint32_t value = 0;
+      if (column < num_columns && counter < kNumColumnCounters) value = columns[column].counters[counter];
+      if (side_effects) mon_data_hi = static_cast<uint16_t>(value >> 16);
+      return value & 0xFFFF;
+    }
+    case kRegMonDataHi:
+      return mon_data_hi;
+    default:
+      break;
+  }
+  for (const RegisterField& field : kStoredRegisters) {
+    if (field.address == address) return regs[address];
+  }
+  return 0;
+}
+
+// Resets
+
+bool Model::Impl::periph_in_reset(int64_t edge) const {
+  for (const Interval& reset : periph_resets) {
+    if (edge >= reset.from && edge < reset.to + timing::kPeriphResetSyncEdges) return true;
+  }
+  return false;
+}
+
+bool Model::Impl::periph_sees_matrix_reset(int64_t edge) const {
+  for (const Interval& reset : matrix_resets) {
+    int64_t end_bc = ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
+    if (edge >= reset.from && edge < timing::kEdgesPerBc * end_bc) return true;
+  }
+  return false;
+}
+
+bool Model::Impl::matrix_dead(int64_t bc) const {
+  for (const Interval& reset : matrix_resets) {
+    int64_t end_bc = ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
+    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+  }
+  for (const Interval& reset : periph_resets) {
+    int64_t release = reset.to + timing::kPeriphResetSyncEdges;
+    int64_t end_bc = ceil_div(release, timing::kEdgesPerBc) + timing::kMatrixSeesPeriphResetBcs;
+    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+  }
+  return false;
+}
+
+void Model::Impl::begin_matrix_reset(int64_t edge) {
+  close_reads_for_matrix_reset(edge);
+  if (timing::kMatrixResetClearsPixelConfig) {
+    for (auto& bits : pixel_cfg) std::fill(bits.begin(), bits.end(), 0);
+    for (auto& bits : pixel_view) std::fill(bits.begin(), bits.end(), 0);
+    pixcfg_rdata = 0;
+  }
+}
+
+void Model::Impl::begin_periph_reset(int64_t edge) {
+  // Drop events and register reads that have not left the lanes
+  size_t unsent = 0;
+  for (const auto& sent : event_sent) unsent += sent.second >= edge ? 1 : 0;
+  for (; unsent > 0 && !events.empty(); --unsent) events.pop_back();
+  event_sent.clear();
+  size_t unsent_reads = register_read_serial - register_read_sent;
+  for (; unsent_reads > 0 && !register_reads.empty(); --unsent_reads) register_reads.pop_back();
+  register_read_serial = register_read_sent = 0;
+  service_pending.clear();
+
+  // Clear the periphery
+  decoder = CmdDecoder{};
+  actions.clear();
+  tags.fill(TagEntry{});
+  bcr_zeros.clear();
+  read_queue.clear();
+  evb_reads.clear();
+  owner_places = non_owner_places = 0;
+  evb = EventBuilder{};
+  encoder_pipe.clear();
+  block_queue.clear();
+  busy_state = busy_out = false;
+  next_stripe_edge = kNever;
+  triggers.clear();
+  config_steps.clear();
+  view_steps.clear();
+  last_step_bc = -1;
+  injections.erase(std::remove_if(injections.begin(), injections.end(),
+                                  [edge](const Injection& injection) { return injection.from >= edge; }),
+                   injections.end());
+  strobes.erase(std::remove_if(strobes.begin(), strobes.end(),
+                               [edge](const Injection& strobe) { return strobe.from >= edge; }),
+                strobes.end());
+  injection_busy_until = -1;
+  reset_registers();
+  cmd_bad_frames = cmd_lock_loss = trig_accepted = trig_refused = 0;
+  tag_timeouts = read_unknown = read_dropped = events_sent = 0;
+  for (Column& column : columns) {
+    column.counters.fill(0);
+    column.fifo.clear();
+  }
+  std::fill(histogram.begin(), histogram.end(), 0);
+  monitor_position = 0;
+}
+
+void Model::Impl::end_periph_reset(int64_t edge) {
+  stripe_epoch = edge + timing::kFirstStripeEdges;
+  stripe_time = 0;
+  next_stripe_edge = stripe_epoch;
+  int count = regs[kRegLanes] & 3;
+  lanes = count == 0 ? 1 : (count == 1 ? 2 : 4);
+  lanes_change = false;
+  slot_index = 0;
+  stripes_since_align = 0;
+}
+
+// Time
+
+void Model::Impl::step_edge(int64_t edge) {
+  now = edge;
+
+  // Run the matrix BC that ends at this edge
+  if (edge % timing::kEdgesPerBc == 0) matrix_step(edge / timing::kEdgesPerBc - 1);
+
+  // Resets starting at this edge also flush what the matrix BC just wrote
+  for (const Interval& reset : matrix_resets) {
+    if (reset.from == edge) begin_matrix_reset(edge);
+  }
+  for (const Interval& reset : periph_resets) {
+    if (reset.from == edge) begin_periph_reset(edge);
+    if (reset.to + timing::kPeriphResetSyncEdges == edge) end_periph_reset(edge);
+  }
+
+  // Decode the command bits sampled by this edge
+  while (!cmd_bits.empty() && cmd_bits.front().start + timing::kEdgesPerBit <= edge) {
+    CmdBit bit = cmd_bits.front();
+    cmd_bits.pop_front();
+    if (periph_in_reset(bit.start + 1)) continue;
+    decode_bit(bit);
+  }
+
+  periph_edge(edge);
+
+  // Keep a matrix reset as long as a trigger can still name a BC before its end
+  auto old = [edge](const Interval& reset) { return reset.to + 2 * kTimestampSpan * timing::kEdgesPerBc < edge; };
+  if (!matrix_resets.empty() && old(matrix_resets.front())) matrix_resets.erase(matrix_resets.begin());
+  if (!periph_resets.empty() && old(periph_resets.front())) periph_resets.erase(periph_resets.begin());
+}
+
+void Model::Impl::periph_edge(int64_t edge) {
+  busy_out = busy_state;
+  if (periph_in_reset(edge)) return;
+
+  while (!actions.empty() && actions.front().edge <= edge) {
+    CmdAction action = actions.front();
+    actions.pop_front();
+    run_action(action);
+  }
+  if (edge % timing::kEdgesPerBc == timing::kTimeoutPhase) timeouts(edge);
+  move_non_owner_reads(edge);
+  if (edge % timing::kEdgesPerBc == 0) {
+    dispatch_reads(edge / timing::kEdgesPerBc);
+    move_non_owner_reads(edge);
+  }
+  evb_edge(edge);
+  output_edge(edge);
+  update_busy();
+  while (!event_sent.empty() && event_sent.front().second < edge) event_sent.pop_front();
+}
+
+// Public interface
+
+Model::Model(const ModelConfig& config) : impl_(std::make_unique<Impl>(config)) {}
+Model::~Model() = default;
+
+void Model::pixel_pulse(int col, int row, int64_t rise_sample, int64_t fall_sample) {
+  Impl& m = *impl_;
+  if (col < 0 || col >= m.pixel_cols || row < 0 || row >= m.pixel_rows || fall_sample <= rise_sample) return;
+  int q = (row / 4) * 2 + (col % 8) / 4;
+  int region_id = (col / 8) * m.regions_per_column + q;
+  Pixel& px = m.regions[region_id].pixels[(row % 4) * 4 + col % 4];
+
+  // Keep the pulses sorted and merge overlapping ones
+  Pulse pulse{rise_sample, fall_sample};
+  auto position = std::upper_bound(px.pulses.begin() + static_cast<std::ptrdiff_t>(px.pulse_head), px.pulses.end(),
+                                   pulse, [](const Pulse& a, const Pulse& b) { return a.rise < b.rise; });
+  position = px.pulses.insert(position, pulse);
+  size_t index = static_cast<size_t>(position - px.pulses.begin());
+  if (index > px.pulse_head && px.pulses[index - 1].fall >= pulse.rise) {
+    px.pulses[index - 1].fall = std::max(px.pulses[index - 1].fall, pulse.fall);
+    px.pulses.erase(px.pulses.begin() + static_cast<std::ptrdiff_t>(index));
+    --index;
+  }
+  while (index + 1 < px.pulses.size() && px.pulses[index + 1].rise <= px.pulses[index].fall) {
+    px.pulses[index].fall = std::max(px.pulses[index].fall, px.pulses[index + 1].fall);
+    px.pulses.erase(px.pulses.begin() + static_cast<std::ptrdiff_t>(index + 1));
+  }
+
+  Region& region = m.regions[region_id];
+  int pixel = (row % 4) * 4 + col % 4;
+  region.next_rise[pixel] = px.pulses[px.pulse_head].rise;
+  m.wake_at(region_id, floor_div(rise_sample - 22, timing::kEdgesPerBc) + timing::kWindowLag);
+}
+
+void Model::cmd_bit(int64_t bit_start_edge, int bit) {
+  auto& bits = impl_->cmd_bits;
+  CmdBit entry{bit_start_edge, bit & 1};
+  if (bits.empty() || bits.back().start <= bit_start_edge) {
+    bits.push_back(entry);
+    return;
+  }
+  auto position = std::upper_bound(bits.begin(), bits.end(), entry,
+                                   [](const CmdBit& a, const CmdBit& b) { return a.start < b.start; });
+  bits.insert(position, entry);
+}
+
+void Model::cmd_frame(int64_t first_bit_edge, uint16_t frame) {
+  for (int bit = 0; bit < timing::kBitsPerFrame; ++bit) {
+    cmd_bit(first_bit_edge + timing::kEdgesPerBit * bit, (frame >> (15 - bit)) & 1);
+  }
+}
+
+void Model::matrix_reset(int64_t from_edge, int64_t to_edge) {
+  Impl& m = *impl_;
+  m.matrix_resets.push_back({from_edge, to_edge});
+  int64_t end_bc = ceil_div(to_edge, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
+  m.dead_samples.push_back({from_edge, timing::kEdgesPerBc * end_bc});
+}
+
+void Model::periph_reset(int64_t from_edge, int64_t to_edge) {
+  Impl& m = *impl_;
+  m.periph_resets.push_back({from_edge, to_edge});
+  int64_t release = to_edge + timing::kPeriphResetSyncEdges;
+  int64_t end_bc = ceil_div(release, timing::kEdgesPerBc) + timing::kMatrixSeesPeriphResetBcs;
+  m.dead_samples.push_back({from_edge, timing::kEdgesPerBc * end_bc});
+}
+
+void Model::advance_to(int64_t edge) {
+  for (int64_t next = impl_->now + 1; next <= edge; ++next) impl_->step_edge(next);
+}
+
+int64_t Model::now() const { return impl_->now; }
+std::deque<Event>& Model::events() { return impl_->events; }
+std::deque<ServiceWord>& Model::register_reads() { return impl_->register_reads; }
+std::deque<ServiceWord>& Model::monitor_words() { return impl_->monitor_words; }
+
+uint64_t Model::column_counter(int col, int counter) const {
+  if (col < 0 || col >= impl_->num_columns || counter < 0 || counter >= kNumColumnCounters) return 0;
+  return impl_->columns[col].counters[counter];
+}
+
+uint32_t Model::reg_value(int address) const { return impl_->read_register(address, impl_->now, false); }
+bool Model::busy() const { return impl_->busy_out; }
+
+uint32_t Model::fill_histogram(int bin) const {
+  if (bin < 0 || bin >= static_cast<int>(impl_->histogram.size())) return 0;
+  return impl_->histogram[bin];
+}
+
+uint8_t Model::pixel_config(int col, int row) const {
+  if (col < 0 || col >= impl_->pixel_cols || row < 0 || row >= impl_->pixel_rows) return 0;
+  return impl_->pixel_cfg[col][row];
+}
+
+int Model::hit_or(int64_t bc) const {
+  const auto& slot = impl_->hit_or_ring[bc & (impl_->hit_or_ring.size() - 1)];
+  return slot.first == bc ? slot.second : 0;
+}
+
+bool Model::locked() const { return impl_->decoder.locked; }
+
+bool Model::cal_strobe(int64_t edge) const {
+  for (const Injection& strobe : impl_->strobes) {
+    if (edge >= strobe.from && edge < strobe.to) return true;
+  }
+  return false;
+}
+
+int Model::tags_pending() const {
+  return static_cast<int>(impl_->read_register(kRegTagsPending, impl_->now, false));
+}
+
+int64_t Model::leading_edges() const { return impl_->leading_edge_count; }
+int64_t Model::triggered_leading_edges() const { return impl_->triggered_edge_count; }
+
+}  // namespace jr

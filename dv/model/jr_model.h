@@ -1,0 +1,125 @@
+// Jigsaw-ROC reference model
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <vector>
+
+namespace jr {
+
+struct ModelConfig {
+  int core_cols;
+  int region_rows;
+  int num_entries = 24;
+  int num_slot_rows = 16;
+};
+
+// Chip pixel column, pixel row counted from the periphery, ToT as sent (0 when ToT is absent)
+struct Hit {
+  int col;
+  int row;
+  int tot;
+};
+
+struct Event {
+  int tag;
+  int bcid;
+  bool busy, tag_unknown, matrix_reset_start, tot_present;
+  bool truncated, matrix_reset_end, tag_unknown_end;
+  int hit_count;
+  int data_blocks;
+  int last_valid_bits;
+  std::vector<Hit> hits;
+
+  // BCID is unspecified before the first BC reset after a periphery reset and for non-owner reads
+  bool bcid_known = false;
+
+  // Payload of each data block, stream bit j in payload bit j mod 64
+  std::vector<uint64_t> payload;
+
+  // Clk_480 edges of the read request decode and of the event start and end in the event builder
+  int64_t read_edge = 0;
+  int64_t start_edge = 0;
+  int64_t end_edge = 0;
+};
+
+enum ServiceKind { kServiceRegisterRead = 0x01, kServiceMonitorWord = 0x02 };
+
+struct ServiceWord {
+  int kind;
+  int index;
+  uint32_t value;
+};
+
+enum ColumnCounter {
+  kCounterHits = 0,
+  kCounterStagingFull = 1,
+  kCounterBufferFull = 2,
+  kCounterTagRefused = 3,
+  kCounterTagTimeout = 4,
+  kCounterTruncated = 5,
+  kNumColumnCounters = 6
+};
+
+class Model {
+ public:
+  explicit Model(const ModelConfig& config);
+  ~Model();
+  Model(const Model&) = delete;
+  Model& operator=(const Model&) = delete;
+
+  // Stimulus, in time order; edge 12 n starts BC n. Give every bit of cmd_i, idle bits included.
+  void pixel_pulse(int col, int row, int64_t rise_sample, int64_t fall_sample);
+  void cmd_bit(int64_t bit_start_edge, int bit);
+  void cmd_frame(int64_t first_bit_edge, uint16_t frame);
+  void matrix_reset(int64_t from_edge, int64_t to_edge);
+  void periph_reset(int64_t from_edge, int64_t to_edge);
+
+  // Process every clk_480 edge up to and including this one
+  void advance_to(int64_t edge);
+  int64_t now() const;
+
+  // Results
+  std::deque<Event>& events();
+  std::deque<ServiceWord>& register_reads();
+  std::deque<ServiceWord>& monitor_words();
+  uint64_t column_counter(int col, int counter) const;
+  uint32_t reg_value(int address) const;
+  bool busy() const;
+
+  // Further predictions
+  uint32_t fill_histogram(int bin) const;
+  uint8_t pixel_config(int col, int row) const;
+  int hit_or(int64_t bc) const;
+  bool cal_strobe(int64_t edge) const;
+  bool locked() const;
+  int tags_pending() const;
+  int64_t leading_edges() const;
+  int64_t triggered_leading_edges() const;
+
+ private:
+  struct Impl;
+  std::unique_ptr<Impl> impl_;
+};
+
+// ToT of a hit whose pulse ended high for this many windows, and the count at which it saturates
+int tot_from_count(int count, int mode, int knee);
+int saturation_count(int mode, int knee);
+
+// Command frames as sent on cmd_i, first symbol in bits 15:8
+namespace command {
+uint8_t data_symbol(int value);
+uint8_t trigger_symbol(int pattern);
+uint16_t sync();
+uint16_t noop();
+uint16_t bcr();
+uint16_t trigger(int pattern, int tag_base);
+uint16_t read(int tag);
+uint16_t cal(int mode);
+std::vector<uint16_t> write_register(int address, int value);
+std::vector<uint16_t> read_register(int address);
+}  // namespace command
+
+}  // namespace jr

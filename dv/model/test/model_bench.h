@@ -1,0 +1,92 @@
+// Reference model test bench
+
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "../jr_model.h"
+
+namespace jr {
+namespace test {
+
+constexpr int kEdgesPerBc = 12;
+
+class Checker {
+ public:
+  void check(bool condition, const std::string& what) {
+    if (condition) {
+      ++passed_;
+    } else {
+      ++failed_;
+      std::printf("    FAIL %s\n", what.c_str());
+    }
+  }
+
+  void equal(int64_t seen, int64_t expected, const std::string& what) {
+    check(seen == expected, what + ": expected " + std::to_string(expected) + ", seen " + std::to_string(seen));
+  }
+
+  int passed() const { return passed_; }
+  int failed() const { return failed_; }
+
+ private:
+  int passed_ = 0;
+  int failed_ = 0;
+};
+
+// Drives the model with frames in phase on the frame grid of the sync frames (command BCs 4 k).
+// Every frame slot without a command carries NOOP, as cmd_i never stops.
+class Bench {
+ public:
+  explicit Bench(const ModelConfig& config) : model(config) {}
+
+  // Reset both domains over BCs 0 and 1, then lock with eight sync frames from BC 4
+  int64_t start() {
+    model.periph_reset(0, 2 * kEdgesPerBc);
+    model.matrix_reset(0, 2 * kEdgesPerBc);
+    for (int frame = 0; frame < 8; ++frame) send(4 + 4 * frame, command::sync());
+    return 36;
+  }
+
+  void send(int64_t bc, uint16_t frame) { frames_[bc] = frame; }
+
+  int64_t write(int64_t bc, int address, int value) {
+    for (uint16_t frame : command::write_register(address, value)) {
+      send(bc, frame);
+      bc += 4;
+    }
+    return bc;
+  }
+
+  int64_t read_register(int64_t bc, int address) {
+    for (uint16_t frame : command::read_register(address)) {
+      send(bc, frame);
+      bc += 4;
+    }
+    return bc;
+  }
+
+  // A pulse that starts at the given sample and stays high for this many samples
+  void pulse(int col, int row, int64_t rise, int64_t length) { model.pixel_pulse(col, row, rise, rise + length); }
+
+  void run_to_bc(int64_t bc) {
+    for (; next_frame_ < bc; next_frame_ += 4) {
+      auto found = frames_.find(next_frame_);
+      model.cmd_frame(kEdgesPerBc * next_frame_, found == frames_.end() ? command::noop() : found->second);
+    }
+    model.advance_to(kEdgesPerBc * bc);
+  }
+
+  Model model;
+
+ private:
+  std::map<int64_t, uint16_t> frames_;
+  int64_t next_frame_ = 4;
+};
+
+}  // namespace test
+}  // namespace jr

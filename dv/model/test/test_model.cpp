@@ -1,0 +1,572 @@
+// Reference model self-tests
+
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "../jr_model.h"
+#include "model_bench.h"
+
+namespace jr {
+namespace test {
+
+namespace {
+
+constexpr int kLatency = 0x01;
+constexpr int kTotCtrl = 0x02;
+constexpr int kTagTimeout = 0x09;
+constexpr int kEncCtrl = 0x0A;
+constexpr int kChipId = 0x00;
+constexpr int kCmdBadFrames = 0x21;
+constexpr int kCmdLockLoss = 0x22;
+constexpr int kTrigAccepted = 0x23;
+constexpr int kTrigRefused = 0x24;
+constexpr int kTagTimeouts = 0x25;
+constexpr int kReadUnknown = 0x26;
+constexpr int kEventsSent = 0x28;
+constexpr int kTagsPending = 0x29;
+
+ModelConfig slice() { return ModelConfig{2, 8}; }
+
+// Trigger frame for one command BC: frame at 4 floor(c / 4), tag {base, c mod 4}
+void trigger(Bench& bench, int64_t command_bc, int base) {
+  int position = static_cast<int>(command_bc % 4);
+  bench.send(command_bc - position, command::trigger(8 >> position, base));
+}
+
+// Hit pulse that starts one sample into window w and stays high for this many samples
+void hit(Bench& bench, int col, int row, int64_t window, int64_t length) {
+  bench.pulse(col, row, kEdgesPerBc * window + 1, length);
+}
+
+std::vector<uint64_t> payload_from_bits(const std::string& bits) {
+  std::vector<uint64_t> words((bits.size() + 63) / 64, 0);
+  for (size_t j = 0; j < bits.size(); ++j) {
+    if (bits[j] == '1') words[j / 64] |= 1ull << (j % 64);
+  }
+  return words;
+}
+
+void expect_counters(Checker& check, Model& model, int col, const std::vector<uint64_t>& expected) {
+  static const char* names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
+  for (int counter = 0; counter < kNumColumnCounters; ++counter) {
+    check.equal(static_cast<int64_t>(model.column_counter(col, counter)), static_cast<int64_t>(expected[counter]),
+                std::string("column ") + std::to_string(col) + " " + names[counter]);
+  }
+}
+
+// Symbol table and frame builders against the specification's table
+
+void test_symbols(Checker& check) {
+  check.equal(command::data_symbol(0), 0x17, "D0");
+  check.equal(command::data_symbol(13), 0x3C, "D13");
+  check.equal(command::data_symbol(31), 0x72, "D31");
+  check.equal(command::trigger_symbol(1), 0x74, "T1");
+  check.equal(command::trigger_symbol(8), 0x95, "T8");
+  check.equal(command::trigger_symbol(15), 0xA6, "T15");
+  check.equal(command::noop(), 0xA9A9, "NOOP frame");
+  check.equal(command::bcr(), 0xAAAA, "BCR frame");
+  check.equal(command::sync(), 0xF00F, "sync frame");
+  check.equal(command::read(0), 0xAC17, "READ_L D0");
+  check.equal(command::read(33), 0xB11B, "READ_H D1");
+  check.equal(command::cal(1), 0xB81B, "CAL D1");
+  std::vector<uint16_t> write = command::write_register(0x01, 20);
+  check.equal(static_cast<int64_t>(write.size()), 3, "WRREG frames");
+  check.equal(write[0], 0xB217, "WRREG first frame");
+  check.equal(write[1], 0x2717, "WRREG second frame");
+  check.equal(write[2], 0x1B33, "WRREG third frame");
+  std::vector<uint16_t> read = command::read_register(0x29);
+  check.equal(read[0], 0xB42B, "RDREG first frame");
+  check.equal(read[1], 0x2717, "RDREG second frame");
+}
+
+// Linear and dual-slope ToT from the window count
+
+void test_tot(Checker& check) {
+  check.equal(tot_from_count(0, 0, 8), 0, "linear n=0");
+  check.equal(tot_from_count(7, 0, 8), 7, "linear n=7");
+  check.equal(tot_from_count(20, 0, 8), 15, "linear n=20");
+  check.equal(saturation_count(0, 8), 15, "linear S");
+  check.equal(tot_from_count(8, 1, 8), 8, "dual n=8 knee 8");
+  check.equal(tot_from_count(11, 1, 8), 8, "dual n=11 knee 8");
+  check.equal(tot_from_count(12, 1, 8), 9, "dual n=12 knee 8");
+  check.equal(tot_from_count(35, 1, 8), 14, "dual n=35 knee 8");
+  check.equal(tot_from_count(36, 1, 8), 15, "dual n=36 knee 8");
+  check.equal(saturation_count(1, 8), 36, "dual S knee 8");
+  check.equal(saturation_count(1, 1), 57, "dual S knee 1");
+  check.equal(tot_from_count(10, 1, 4), 5, "dual n=10 knee 4");
+  check.equal(saturation_count(2, 8), 1, "binary S");
+  check.equal(tot_from_count(5, 3, 8), 0, "binary ToT");
+}
+
+// One hit, one trigger, one read, and the bit stream of its record
+
+void test_single_hit(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bc = bench.write(bc, kLatency, 20);
+  bench.send(bc, command::bcr());
+
+  // Pixel (3, 5): windows 100 to 102 end high, 103 ends low, so n = 3
+  hit(bench, 3, 5, 100, 4 + 2 * 12 + 8);
+  trigger(bench, 120, 0);
+  bench.send(124, command::read(0));
+  bench.run_to_bc(260);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 1, "one event");
+  if (model.events().empty()) return;
+  const Event& event = model.events().front();
+  check.equal(event.tag, 0, "tag");
+  check.check(event.bcid_known, "BCID known after BCR");
+  check.equal(event.bcid, 100 - 52, "BCID of window 100 with BCR frame at 48");
+  check.check(!event.busy && !event.tag_unknown && !event.matrix_reset_start && event.tot_present, "start flags");
+  check.check(!event.truncated && !event.matrix_reset_end && !event.tag_unknown_end, "end flags");
+  check.equal(event.hit_count, 1, "hit count");
+  check.equal(static_cast<int64_t>(event.hits.size()), 1, "hits");
+  if (!event.hits.empty()) {
+    check.equal(event.hits[0].col, 3, "hit column");
+    check.equal(event.hits[0].row, 5, "hit row");
+    check.equal(event.hits[0].tot, 3, "hit ToT");
+  }
+
+  // New column, column 0, region step 3, hitmap tree of pixel 7, ToT 3
+  std::string bits = std::string("1") + "000000" + "01" + "001" + "0" + "10" + "10" + "10" + "0011";
+  check.equal(event.data_blocks, 1, "data blocks");
+  check.equal(event.last_valid_bits, static_cast<int>(bits.size()), "valid bits");
+  check.check(event.payload == payload_from_bits(bits), "payload bit stream");
+
+  // The read is not sent before BC c + K + 2
+  check.check(event.start_edge >= kEdgesPerBc * (120 + 14 + 2), "event after the read hold");
+  expect_counters(check, model, 0, {1, 0, 0, 0, 0, 0});
+  expect_counters(check, model, 1, {0, 0, 0, 0, 0, 0});
+  check.equal(model.reg_value(kTrigAccepted), 1, "TRIG_ACCEPTED");
+  check.equal(model.reg_value(kEventsSent), 1, "EVENTS_SENT");
+  check.equal(model.reg_value(kTagsPending), 0, "TAGS_PENDING");
+}
+
+// Hit exactly at the latency edge at the timestamp wrap, with the maximum latency
+
+void test_latency_edge(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bc = bench.write(bc, kLatency, 1023);
+  bench.send(bc, command::bcr());
+
+  // Windows 2046, 2047 and 2048 (timestamp 0) in three pixels of region 0
+  hit(bench, 0, 0, 2046, 12);
+  hit(bench, 1, 0, 2047, 12);
+  hit(bench, 2, 0, 2048, 12);
+
+  // Triggers at 3070 and 3071 name 2047 and 2048 and reach the regions at age L + K
+  bench.send(3068, command::trigger(0x3, 0));
+  bench.send(3072, command::read(2));
+  bench.send(3076, command::read(3));
+  bench.run_to_bc(3300);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 2, "two events");
+  if (model.events().size() < 2) return;
+  const Event& first = model.events()[0];
+  const Event& second = model.events()[1];
+  check.equal(first.tag, 2, "first tag");
+  check.equal(first.bcid, (2047 - 52) & 0xFFF, "first BCID");
+  check.equal(static_cast<int64_t>(first.hits.size()), 1, "first hits");
+  if (!first.hits.empty()) check.check(first.hits[0].col == 1 && first.hits[0].row == 0 && first.hits[0].tot == 1, "first hit");
+  check.equal(second.tag, 3, "second tag");
+  check.equal(second.bcid, (2048 - 52) & 0xFFF, "second BCID");
+  check.equal(static_cast<int64_t>(second.hits.size()), 1, "second hits");
+  if (!second.hits.empty()) check.check(second.hits[0].col == 2 && second.hits[0].tot == 1, "second hit");
+  expect_counters(check, model, 0, {3, 0, 0, 0, 0, 0});
+}
+
+// Three staging rows held by long pulses, a fourth BC with a leading edge
+
+void test_staging_full(Checker& check) {
+  Bench bench(slice());
+  bench.start();
+  hit(bench, 0, 0, 100, 120);
+  hit(bench, 1, 0, 101, 120);
+  hit(bench, 2, 0, 102, 120);
+  hit(bench, 3, 0, 103, 24);
+  hit(bench, 0, 1, 200, 4);
+  bench.run_to_bc(300);
+  expect_counters(check, bench.model, 0, {4, 1, 0, 0, 0, 0});
+}
+
+// No free entry, then too few slot rows, then binary mode that needs none
+
+void test_buffer_full(Checker& check) {
+  {
+    ModelConfig config = slice();
+    config.num_entries = 2;
+    Bench bench(config);
+    bench.start();
+    hit(bench, 0, 0, 100, 4);
+    hit(bench, 1, 0, 101, 4);
+    hit(bench, 2, 0, 102, 4);
+    bench.run_to_bc(300);
+    expect_counters(check, bench.model, 0, {2, 0, 1, 0, 0, 0});
+
+    // Entries expire at age L + K + 1 and are taken again
+    hit(bench, 0, 0, 700, 4);
+    bench.run_to_bc(800);
+    expect_counters(check, bench.model, 0, {3, 0, 1, 0, 0, 0});
+  }
+  {
+    ModelConfig config = slice();
+    config.num_slot_rows = 1;
+    Bench bench(config);
+    bench.start();
+    for (int pixel = 0; pixel < 9; ++pixel) hit(bench, pixel % 4, pixel / 4, 100, 4);
+    for (int pixel = 0; pixel < 8; ++pixel) hit(bench, 4 + pixel % 4, pixel / 4, 101, 4);
+    bench.write(200, kTotCtrl, 0x82);
+    for (int pixel = 0; pixel < 16; ++pixel) hit(bench, pixel % 4, 4 + pixel / 4, 300, 4);
+    bench.run_to_bc(400);
+    expect_counters(check, bench.model, 0, {8 + 16, 0, 9, 0, 0, 0});
+  }
+}
+
+// A refused trigger frees its entry in step 1; that entry is not taken again in the same BC
+
+void test_refused_trigger(Checker& check) {
+  ModelConfig config = slice();
+  config.num_entries = 1;
+  Bench bench(config);
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+
+  // Tag 4 accepted for empty window 60, refused for window 100
+  hit(bench, 0, 0, 100, 4);
+  trigger(bench, 80, 1);
+  trigger(bench, 120, 1);
+
+  // The discard reaches the matrix in BC 134; rows of windows 130 and 131 retire in BCs 134 and 135
+  hit(bench, 1, 0, 130, 4);
+  hit(bench, 2, 0, 131, 4);
+  bench.send(140, command::read(4));
+  bench.run_to_bc(300);
+
+  Model& model = bench.model;
+  expect_counters(check, model, 0, {2, 0, 1, 1, 0, 0});
+  check.equal(model.reg_value(kTrigAccepted), 1, "TRIG_ACCEPTED");
+  check.equal(model.reg_value(kTrigRefused), 1, "TRIG_REFUSED");
+  check.equal(static_cast<int64_t>(model.events().size()), 1, "event of the accepted trigger");
+  if (!model.events().empty()) {
+    const Event& event = model.events().front();
+    check.check(event.tag == 4 && event.hits.empty() && !event.tag_unknown, "empty owner event of tag 4");
+  }
+}
+
+// Several records in two core columns, then one record with ToT suppressed
+
+void test_bit_stream(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+
+  // A pulse of 12 k samples from sample 1 of window 100 ends high in k windows, so ToT k
+  hit(bench, 0, 0, 100, 24);
+  hit(bench, 7, 3, 100, 12);
+  for (int pixel = 0; pixel < 16; ++pixel) hit(bench, pixel % 4, 24 + pixel / 4, 100, 36);
+  hit(bench, 13, 5, 100, 48);
+  trigger(bench, 120, 0);
+  bench.send(124, command::read(0));
+  bench.write(140, kEncCtrl, 1);
+  hit(bench, 0, 0, 200, 24);
+  trigger(bench, 220, 1);
+  bench.send(224, command::read(4));
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 2, "two events");
+  if (model.events().size() < 2) return;
+  const Event& event = model.events()[0];
+
+  // Region 0 pixel 0; region 1 pixel 15 (step 1); region 12 all pixels (step 11); column 1 region 3 pixel 5
+  std::string all_tot;
+  for (int pixel = 0; pixel < 16; ++pixel) all_tot += "0011";
+  std::string bits = std::string("1") + "000000" + "1" + "0000" + "0010";
+  bits += std::string("0") + "1" + "10101010" + "0001";
+  bits += std::string("0") + "00" + "00001100" + std::string(30, '1') + all_tot;
+  bits += std::string("1") + "000001" + "01" + "010" + "010010" + "0100";
+  check.equal(event.data_blocks, 3, "data blocks");
+  check.equal(event.last_valid_bits, static_cast<int>(bits.size()) - 128, "valid bits of the last block");
+  check.check(event.payload == payload_from_bits(bits), "payload bit stream of four records");
+  check.equal(event.hit_count, 19, "hit count");
+  check.equal(static_cast<int64_t>(event.hits.size()), 19, "hits");
+  if (event.hits.size() == 19) {
+    check.check(event.hits[0].col == 0 && event.hits[0].row == 0 && event.hits[0].tot == 2, "first hit");
+    check.check(event.hits[1].col == 7 && event.hits[1].row == 3 && event.hits[1].tot == 1, "second hit");
+    check.check(event.hits[2].col == 0 && event.hits[2].row == 24 && event.hits[2].tot == 3, "first hit of region 12");
+    check.check(event.hits[17].col == 3 && event.hits[17].row == 27 && event.hits[17].tot == 3, "last hit of region 12");
+    check.check(event.hits[18].col == 13 && event.hits[18].row == 5 && event.hits[18].tot == 4, "hit of column 1");
+  }
+
+  const Event& suppressed = model.events()[1];
+  std::string short_bits = std::string("1") + "000000" + "1" + "0000";
+  check.check(!suppressed.tot_present, "TOT_PRESENT cleared");
+  check.equal(suppressed.last_valid_bits, static_cast<int>(short_bits.size()), "valid bits without ToT");
+  check.check(suppressed.payload == payload_from_bits(short_bits), "payload without ToT");
+  check.check(suppressed.hits.size() == 1 && suppressed.hits[0].tot == 0, "hit sent without ToT");
+}
+
+// A read in the frame right after its trigger, at each trigger position, waits for the read hold
+
+void test_read_after_trigger(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  for (int position = 0; position < 4; ++position) {
+    int64_t frame = 200 + 40 * position;
+    hit(bench, 4 * position, 8, frame + position - 20, 12);
+    bench.send(frame, command::trigger(8 >> position, position));
+    bench.send(frame + 4, command::read(position << 2 | position));
+  }
+  bench.run_to_bc(500);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 4, "four events");
+  for (size_t k = 0; k < model.events().size() && k < 4; ++k) {
+    const Event& event = model.events()[k];
+    int position = static_cast<int>(k);
+    int64_t command_bc = 200 + 40 * position + position;
+    std::string name = "position " + std::to_string(position);
+    check.equal(event.tag, position << 2 | position, name + " tag");
+    check.check(event.start_edge > kEdgesPerBc * (command_bc + 14 + 2), name + " read held until BC c + K + 2");
+    check.check(event.hits.size() == 1 && event.hits[0].col == 4 * position && event.hits[0].row == 8, name + " hit");
+  }
+  expect_counters(check, model, 0, {2, 0, 0, 0, 0, 0});
+  expect_counters(check, model, 1, {2, 0, 0, 0, 0, 0});
+}
+
+// Dual-slope rows that leave staging one BC before, in, and one BC after the BC their trigger arrives
+
+void test_trigger_at_retire(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bc = bench.write(bc, kTotCtrl, 0x11);
+  bench.write(bc, kLatency, 16);
+
+  // n windows high: measurement ends in window w + n, seen in BC w + n + 3, row ready in BC w + n + 4
+  for (int window : {100, 200}) {
+    hit(bench, 0, 0, window, 12 * 25);
+    hit(bench, 4, 0, window, 12 * 26);
+    hit(bench, 0, 4, window, 12 * 27);
+  }
+
+  // Trigger for window 100 reaches the regions in BC 100 + L + K = 130
+  trigger(bench, 116, 0);
+  bench.send(160, command::read(0));
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 1, "one event");
+  if (!model.events().empty()) {
+    const Event& event = model.events().front();
+    check.equal(static_cast<int64_t>(event.hits.size()), 3, "hits of rows leaving at BC 129, 130 and 131");
+    for (const Hit& hit : event.hits) check.equal(hit.tot, 7, "dual-slope ToT of 25 to 27 windows with knee 1");
+  }
+
+  // Untriggered: rows leaving at ages 29 and 30 write entries, the row still in staging at age 31 expires there
+  expect_counters(check, model, 0, {5, 0, 0, 0, 0, 0});
+}
+
+// A tag left pending past TAG_TIMEOUT is drained and counted, and a later read is not its owner
+
+void test_timeout(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bc = bench.write(bc, kTagTimeout, 50);
+  bench.write(bc, kLatency, 20);
+  hit(bench, 0, 0, 100, 12);
+  hit(bench, 8, 0, 100, 12);
+  hit(bench, 9, 0, 100, 12);
+  trigger(bench, 120, 2);
+  bench.send(200, command::read(8));
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  expect_counters(check, model, 0, {1, 0, 0, 0, 1, 0});
+  expect_counters(check, model, 1, {2, 0, 0, 0, 2, 0});
+  check.equal(model.reg_value(kTagTimeouts), 1, "TAG_TIMEOUTS");
+  check.equal(model.reg_value(kReadUnknown), 1, "READ_UNKNOWN");
+  check.equal(static_cast<int64_t>(model.events().size()), 1, "only the non-owner event");
+  if (!model.events().empty()) {
+    const Event& event = model.events().front();
+    check.check(event.tag == 8 && event.tag_unknown && event.tag_unknown_end && event.hits.empty(), "TAG_UNKNOWN event");
+    check.equal(event.data_blocks, 0, "no data blocks");
+  }
+}
+
+// Unknown and duplicate reads give TAG_UNKNOWN events in queue order
+
+void test_non_owner_reads(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.send(60, command::read(33));
+  hit(bench, 4, 4, 101, 12);
+  trigger(bench, 121, 2);
+  bench.send(124, command::read(9));
+  bench.send(128, command::read(9));
+  bench.run_to_bc(300);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 3, "three events");
+  if (model.events().size() < 3) return;
+  const Event& unknown = model.events()[0];
+  const Event& owner = model.events()[1];
+  const Event& duplicate = model.events()[2];
+  check.check(unknown.tag == 33 && unknown.tag_unknown && !unknown.bcid_known, "unknown tag 33");
+  check.check(owner.tag == 9 && !owner.tag_unknown && owner.hits.size() == 1, "owner read of tag 9");
+  if (!owner.hits.empty()) check.check(owner.hits[0].col == 4 && owner.hits[0].row == 4, "hit of tag 9");
+  check.check(duplicate.tag == 9 && duplicate.tag_unknown && duplicate.hits.empty(), "duplicate read of tag 9");
+  check.equal(model.reg_value(kReadUnknown), 2, "READ_UNKNOWN");
+  check.equal(model.reg_value(kEventsSent), 3, "EVENTS_SENT");
+}
+
+// Dual-slope ToT with knee 4 and a ten-window pulse, then binary mode
+
+void test_dual_slope(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bc = bench.write(bc, kTotCtrl, 0x41);
+  bench.write(bc, kLatency, 20);
+  hit(bench, 0, 0, 100, 12 * 10);
+  trigger(bench, 120, 0);
+  bench.send(124, command::read(0));
+  bench.write(200, kTotCtrl, 0x02);
+  hit(bench, 0, 0, 300, 12 * 10);
+  trigger(bench, 320, 1);
+  bench.send(324, command::read(4));
+  bench.run_to_bc(500);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 2, "two events");
+  if (model.events().size() < 2) return;
+  const Event& dual = model.events()[0];
+  const Event& binary = model.events()[1];
+  check.check(dual.hits.size() == 1 && dual.hits[0].tot == 5, "dual-slope ToT 5");
+  check.check(binary.hits.size() == 1 && binary.hits[0].tot == 0 && binary.tot_present, "binary ToT sent as 0");
+}
+
+// Bad frames, loss of lock, an interrupted register write, and register reads
+
+void test_commands(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  for (int frame = 0; frame < 4; ++frame) bench.send(bc + 4 * frame, 0xC3C3);
+  bench.run_to_bc(bc + 20);
+  Model& model = bench.model;
+  check.check(!model.locked(), "lock lost after four bad frames");
+  check.equal(model.reg_value(kCmdBadFrames), 4, "CMD_BAD_FRAMES");
+  check.equal(model.reg_value(kCmdLockLoss), 1, "CMD_LOCK_LOSS");
+
+  // Lock again, then a write cut by a NOOP, a write with a trigger frame inside, and reads
+  bc = 100;
+  for (int frame = 0; frame < 8; ++frame) bench.send(bc + 4 * frame, command::sync());
+  bc += 32;
+  std::vector<uint16_t> write = command::write_register(kLatency, 77);
+  bench.send(bc, write[0]);
+  bench.send(bc + 8, write[1]);
+  bench.send(bc + 12, write[2]);
+  bc += 16;
+  bench.send(bc, write[0]);
+  bench.send(bc + 4, write[1]);
+  bench.send(bc + 8, command::trigger(0x8, 0));
+  bench.send(bc + 12, write[2]);
+  bc += 16;
+  bc = bench.read_register(bc, kChipId);
+  bc = bench.read_register(bc, kLatency);
+  bc = bench.read_register(bc, kCmdBadFrames);
+  bench.write(bc, kLatency, 3);
+  bench.run_to_bc(bc + 40);
+
+  check.check(model.locked(), "locked again");
+  check.equal(model.reg_value(kLatency), 16, "LATENCY below 16 stores 16");
+  check.equal(static_cast<int64_t>(model.register_reads().size()), 3, "three register reads");
+  if (model.register_reads().size() == 3) {
+    check.equal(model.register_reads()[0].value, 0x4A52, "CHIP_ID");
+    check.equal(model.register_reads()[1].value, 77, "LATENCY after the write with a trigger inside");
+    check.equal(model.register_reads()[2].value, 4 + 3, "bad frames: four, the cut write, its two orphan frames");
+    check.equal(model.register_reads()[0].kind, kServiceRegisterRead, "service kind");
+    check.equal(model.register_reads()[1].index, kLatency, "service index");
+  }
+}
+
+// A matrix reset flags the pending tag and the trigger naming a BC before its end
+
+void test_matrix_reset(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  hit(bench, 0, 0, 100, 12);
+  trigger(bench, 120, 0);
+  bench.model.matrix_reset(12 * 140, 12 * 142);
+  trigger(bench, 156, 1);
+  hit(bench, 0, 0, 168, 12);
+  trigger(bench, 188, 2);
+  bench.send(200, command::read(0));
+  bench.send(204, command::read(4));
+  bench.send(208, command::read(8));
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 3, "three events");
+  if (model.events().size() < 3) return;
+  const Event& pending = model.events()[0];
+  const Event& named = model.events()[1];
+  const Event& after = model.events()[2];
+  check.check(pending.matrix_reset_start && pending.matrix_reset_end && pending.hits.empty(), "pending tag flagged");
+  check.check(named.matrix_reset_start && named.matrix_reset_end, "trigger naming a BC in the reset flagged");
+  check.check(!after.matrix_reset_start && !after.matrix_reset_end && after.hits.size() == 1, "later trigger normal");
+  expect_counters(check, model, 0, {2, 0, 0, 0, 0, 0});
+}
+
+}  // namespace
+
+}  // namespace test
+}  // namespace jr
+
+int main() {
+  using jr::test::Checker;
+  struct Case {
+    const char* name;
+    std::function<void(Checker&)> run;
+  };
+  const std::vector<Case> cases = {
+      {"symbol table", jr::test::test_symbols},
+      {"ToT modes", jr::test::test_tot},
+      {"one hit, one trigger, one read", jr::test::test_single_hit},
+      {"latency edge at timestamp wrap", jr::test::test_latency_edge},
+      {"hit data bit stream", jr::test::test_bit_stream},
+      {"read in the frame after its trigger", jr::test::test_read_after_trigger},
+      {"trigger as a row leaves staging", jr::test::test_trigger_at_retire},
+      {"staging full", jr::test::test_staging_full},
+      {"buffer full", jr::test::test_buffer_full},
+      {"refused trigger", jr::test::test_refused_trigger},
+      {"timeout discard", jr::test::test_timeout},
+      {"non-owner reads", jr::test::test_non_owner_reads},
+      {"dual-slope ToT", jr::test::test_dual_slope},
+      {"commands and registers", jr::test::test_commands},
+      {"matrix reset", jr::test::test_matrix_reset},
+  };
+
+  int failed_cases = 0;
+  int checks = 0;
+  int failed_checks = 0;
+  for (const Case& test : cases) {
+    Checker check;
+    std::printf("[model] %s\n", test.name);
+    test.run(check);
+    checks += check.passed() + check.failed();
+    failed_checks += check.failed();
+    if (check.failed()) ++failed_cases;
+    std::printf("[model]   %d checks, %d failed\n", check.passed() + check.failed(), check.failed());
+  }
+  std::printf("[model] %s: %zu cases, %d failed; %d checks, %d failed\n", failed_cases ? "FAIL" : "PASS",
+              cases.size(), failed_cases, checks, failed_checks);
+  return failed_cases ? 1 : 0;
+}

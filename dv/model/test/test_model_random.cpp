@@ -1,0 +1,234 @@
+// Reference model random run on the statistical slice
+
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+
+#include "../jr_model.h"
+#include "model_bench.h"
+
+namespace {
+
+using jr::Event;
+using jr::ModelConfig;
+using jr::test::Bench;
+using jr::test::Checker;
+using jr::test::kEdgesPerBc;
+
+struct RunConfig {
+  int64_t bcs;
+  double pixel_rate_khz;
+  int latency;
+  double trigger_rate_mhz;
+  int read_delay_bcs;
+  uint32_t seed;
+  int lanes = 2;
+  int size_cap = 256;
+  int busy_high = 48;
+  int busy_low = 16;
+  int service_ratio = 16;
+  bool monitor = false;
+  double cluster_probability = 0.0;
+};
+
+// Random pulses, Poisson triggers packed into frames, and a read of each tag some BCs later
+void run(const RunConfig& run_config, Checker& check) {
+  ModelConfig config{2, 96};
+  Bench bench(config);
+  int64_t bc = bench.start();
+  bc = bench.write(bc, 0x01, run_config.latency);
+  bc = bench.write(bc, 0x04, run_config.lanes);
+  bc = bench.write(bc, 0x05, run_config.size_cap);
+  bc = bench.write(bc, 0x06, run_config.busy_high);
+  bc = bench.write(bc, 0x07, run_config.busy_low);
+  bc = bench.write(bc, 0x08, run_config.service_ratio);
+  bc = bench.write(bc, 0x0B, run_config.monitor ? 1 : 0);
+  bench.send(bc, jr::command::bcr());
+  bc += 4;
+
+  std::mt19937_64 random(run_config.seed);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  const int pixel_cols = 16;
+  const int pixel_rows = 384;
+  double hit_probability = run_config.pixel_rate_khz * 1e3 / 40e6;
+  double trigger_probability = run_config.trigger_rate_mhz * 1e6 / 40e6;
+  std::geometric_distribution<int64_t> gap(hit_probability);
+
+  // Pulses, drawn as gaps between hits over the whole slice
+  int64_t start_bc = bc + 16;
+  int64_t end_bc = start_bc + run_config.bcs;
+  int64_t pixel_bcs = (end_bc - start_bc) * pixel_cols * pixel_rows;
+  int64_t pulses = 0;
+  std::vector<int64_t> next_free(pixel_cols * pixel_rows, 0);
+  auto add_pulse = [&](int col, int row, int64_t rise) {
+    int pixel = row * pixel_cols + col;
+    if (rise < next_free[pixel]) return;
+    int64_t length = 4 + static_cast<int64_t>(uniform(random) * 12 * 8);
+    bench.pulse(col, row, rise, length);
+    next_free[pixel] = rise + length + 2;
+    ++pulses;
+  };
+  if (run_config.cluster_probability > 0) {
+    // Clusters of the eight pixels of one half region
+    const int halves = pixel_cols / 4 * pixel_rows / 2;
+    std::geometric_distribution<int64_t> cluster_gap(run_config.cluster_probability);
+    for (int64_t position = cluster_gap(random); position < (end_bc - start_bc) * halves;
+         position += 1 + cluster_gap(random)) {
+      int64_t hit_bc = start_bc + position / halves;
+      int half = static_cast<int>(position % halves);
+      int col = (half % (pixel_cols / 4)) * 4;
+      int row = (half / (pixel_cols / 4)) * 2;
+      int64_t rise = kEdgesPerBc * hit_bc + static_cast<int64_t>(uniform(random) * 12);
+      for (int pixel = 0; pixel < 8; ++pixel) add_pulse(col + pixel % 4, row + pixel / 4, rise);
+    }
+  } else {
+    for (int64_t position = gap(random); position < pixel_bcs; position += 1 + gap(random)) {
+      int64_t hit_bc = start_bc + position / (pixel_cols * pixel_rows);
+      int pixel = static_cast<int>(position % (pixel_cols * pixel_rows));
+      add_pulse(pixel % pixel_cols, pixel / pixel_cols, kEdgesPerBc * hit_bc + static_cast<int64_t>(uniform(random) * 12));
+    }
+  }
+
+  // Commands: a trigger frame when any of its BCs is triggered, else a due read, else NOOP; sync every 32 frames
+  struct PendingRead {
+    int64_t due_bc;
+    int tag;
+  };
+  std::deque<PendingRead> reads;
+  int next_tag = 0;
+  int64_t triggers = 0;
+  int frame_count = 0;
+  for (int64_t frame_bc = bc; frame_bc < end_bc + 2000; frame_bc += 4, ++frame_count) {
+    int pattern = 0;
+    if (frame_bc < end_bc) {
+      for (int position = 0; position < 4; ++position) {
+        if (uniform(random) < trigger_probability) pattern |= 8 >> position;
+      }
+    }
+    if (pattern) {
+      // Tags {base, position}: take the next base so that a tag is reused only after 16 frames with triggers
+      int base = next_tag;
+      next_tag = (next_tag + 1) % 16;
+      bench.send(frame_bc, jr::command::trigger(pattern, base));
+      for (int position = 0; position < 4; ++position) {
+        if (pattern & (8 >> position)) {
+          reads.push_back({frame_bc + position + run_config.read_delay_bcs, base << 2 | position});
+          ++triggers;
+        }
+      }
+    } else if (!reads.empty() && reads.front().due_bc <= frame_bc) {
+      bench.send(frame_bc, jr::command::read(reads.front().tag));
+      reads.pop_front();
+    } else if (frame_count % 32 == 0) {
+      bench.send(frame_bc, jr::command::sync());
+    }
+  }
+
+  auto begin = std::chrono::steady_clock::now();
+  bench.run_to_bc(end_bc + 2200);
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+
+  // Events in order with hits in ascending column and region
+  jr::Model& model = bench.model;
+  int64_t delivered = 0;
+  bool ordered = true;
+  for (const Event& event : model.events()) {
+    delivered += static_cast<int64_t>(event.hits.size());
+    for (size_t k = 1; k < event.hits.size(); ++k) {
+      const jr::Hit& a = event.hits[k - 1];
+      const jr::Hit& b = event.hits[k];
+      int core_a = a.col / 8;
+      int core_b = b.col / 8;
+      int q_a = (a.row / 4) * 2 + (a.col % 8) / 4;
+      int q_b = (b.row / 4) * 2 + (b.col % 8) / 4;
+      if (core_a > core_b || (core_a == core_b && q_a > q_b)) ordered = false;
+    }
+  }
+  bool capped = true;
+  int busy_events = 0;
+  int truncated_events = 0;
+  for (const Event& event : model.events()) {
+    busy_events += event.busy ? 1 : 0;
+    truncated_events += event.truncated ? 1 : 0;
+    if (event.truncated && (!event.busy || event.data_blocks > run_config.size_cap)) capped = false;
+    if (event.busy && event.data_blocks > run_config.size_cap) capped = false;
+  }
+  int64_t losses = 0;
+  int64_t written = 0;
+  for (int col = 0; col < 2; ++col) {
+    written += static_cast<int64_t>(model.column_counter(col, jr::kCounterHits));
+    for (int counter = jr::kCounterStagingFull; counter < jr::kNumColumnCounters; ++counter) {
+      losses += static_cast<int64_t>(model.column_counter(col, counter));
+    }
+  }
+  int64_t triggered = model.triggered_leading_edges();
+
+  std::printf("[model]   %lld BCs in %.2f s (%.0f BCs/s), %lld pulses, %lld leading edges, %lld triggers\n",
+              static_cast<long long>(run_config.bcs), seconds, static_cast<double>(run_config.bcs) / seconds,
+              static_cast<long long>(pulses), static_cast<long long>(model.leading_edges()),
+              static_cast<long long>(triggers));
+  std::printf("[model]   %zu events, %lld hits delivered of %lld on triggered BCs, %lld written, %lld lost\n",
+              model.events().size(), static_cast<long long>(delivered), static_cast<long long>(triggered),
+              static_cast<long long>(written), static_cast<long long>(losses));
+
+  std::printf("[model]   %d events with BUSY, %d truncated, %u refused, %u unknown, %u dropped, %d reads left\n",
+              busy_events, truncated_events, model.reg_value(0x24), model.reg_value(0x26), model.reg_value(0x27),
+              static_cast<int>(reads.size()));
+  check.equal(static_cast<int64_t>(model.events().size()), triggers - model.reg_value(0x27),
+              "one event per read, less the dropped reads");
+  check.check(capped, "only BUSY events truncated, and none above SIZE_CAP");
+  check.check(ordered, "hits in column and region order");
+  check.check(delivered <= triggered, "no more hits delivered than leading edges on triggered BCs");
+  check.check(delivered + losses >= triggered, "every triggered hit delivered or counted");
+  // Rows dropped by a discard trigger are neither written nor lost in staging or buffer
+  if (model.reg_value(0x24) == 0)
+    check.equal(written + model.column_counter(0, jr::kCounterStagingFull) + model.column_counter(1, jr::kCounterStagingFull) +
+                  model.column_counter(0, jr::kCounterBufferFull) + model.column_counter(1, jr::kCounterBufferFull),
+              model.leading_edges(), "every leading edge written or lost in staging or buffer");
+  int64_t region_losses = 0;
+  int64_t periph_losses = 0;
+  for (int col = 0; col < 2; ++col) {
+    region_losses += static_cast<int64_t>(model.column_counter(col, jr::kCounterStagingFull) +
+                                          model.column_counter(col, jr::kCounterBufferFull) +
+                                          model.column_counter(col, jr::kCounterTagRefused));
+    periph_losses += static_cast<int64_t>(model.column_counter(col, jr::kCounterTagTimeout) +
+                                          model.column_counter(col, jr::kCounterTruncated));
+  }
+  if (region_losses == 0) check.equal(delivered + periph_losses, triggered, "every triggered hit delivered or truncated");
+  check.equal(model.tags_pending(), 0, "no tag left pending");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  bool long_run = argc > 1 && std::string(argv[1]) == "--long";
+  int64_t bcs = long_run ? 1000000 : 20000;
+  const RunConfig runs[] = {
+      {bcs, 10.0, 500, 1.0, 200, 1},
+      {bcs, 95.0, 500, 1.0, 200, 2},
+      {bcs / 2, 95.0, 1023, 1.0, 300, 3},
+      {bcs / 2, 95.0, 16, 1.0, 60, 4},
+      // One lane with every second slot taken by monitor words, beyond its bandwidth
+      {bcs / 2, 0.0, 100, 2.0, 40, 5, 0, 4, 24, 8, 2, true, 6.0 / 384},
+  };
+  int failed_runs = 0;
+  int checks = 0;
+  int failed_checks = 0;
+  for (const RunConfig& run_config : runs) {
+    std::printf("[model] random run: %.0f kHz per pixel, %.3f clusters per half region, latency %d, %.1f MHz triggers, "
+                "%d lanes setting, seed %u\n",
+                run_config.pixel_rate_khz, run_config.cluster_probability, run_config.latency,
+                run_config.trigger_rate_mhz, run_config.lanes, run_config.seed);
+    Checker check;
+    run(run_config, check);
+    checks += check.passed() + check.failed();
+    failed_checks += check.failed();
+    if (check.failed()) ++failed_runs;
+  }
+  std::printf("[model] %s: %zu runs, %d failed; %d checks, %d failed\n", failed_runs ? "FAIL" : "PASS",
+              sizeof(runs) / sizeof(runs[0]), failed_runs, checks, failed_checks);
+  return failed_runs ? 1 : 0;
+}
