@@ -219,6 +219,13 @@ mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --units $(MUTANT_UNITS) --table $(MUTANT_TABLE)
 
 # ------------------------------------------------------------------------------
+# Register package, C header and register table, from sw/regs.csv
+
+.PHONY: regs
+regs:
+	$(PYTHON) sw/gen_regs.py
+
+# ------------------------------------------------------------------------------
 # Not built yet
 
 coverage formal synth pnr model:

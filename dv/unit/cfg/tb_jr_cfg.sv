@@ -1,0 +1,748 @@
+// Register unit testbench
+
+module tb_jr_cfg;
+
+  import jr_pkg::*;
+  import jr_regs_pkg::*;
+
+  `include "tb_cmd_stream.svh"
+
+  localparam int unsigned NumCols = 3;
+  localparam int unsigned PixelRows = 8;
+  localparam int unsigned ChainBits = PixelRows * PixCfgBits;
+  localparam int unsigned WatchdogBcs = 60_000;
+  localparam int unsigned MessagesMax = 30;
+  localparam int unsigned SvcDepth = 4;
+  localparam int unsigned CounterMax = 16'hFFFF;
+
+  typedef enum int {
+    ACCESS_RW,
+    ACCESS_RO,
+    ACCESS_WO,
+    ACCESS_NONE
+  } access_e;
+
+  // ---------------------------------------------------------------------------
+  // Design
+
+  logic                     rst_n;
+  logic                     bx_valid;
+  logic [   PhaseWidth-1:0] bx_phase;
+  logic                     bx_start;
+  logic [      TsWidth-1:0] bx_ts;
+  reg_req_t                 request;
+  logic                     locked;
+  logic                     bad_frame;
+  logic                     lock_loss;
+  logic [              2:0] accepted;
+  logic [              2:0] refused;
+  logic                     timeout;
+  logic                     read_unknown;
+  logic                     read_dropped;
+  logic [       TagWidth:0] tags_pending;
+  logic                     event_sent;
+  logic                     out_busy;
+  logic                     matrix_in_reset;
+  periph_cfg_t              periph;
+  matrix_cfg_t              matrix;
+  pixcfg_ctrl_t             pixcfg              [NumCols];
+  logic [CorePixelCols-1:0] tails               [NumCols];
+  logic                     svc_valid;
+  svc_word_t                svc;
+  logic                     svc_ready;
+  logic [ CoreColWidth-1:0] mon_column;
+  logic [              2:0] mon_counter;
+  logic [             31:0] mon_value;
+  logic                     mon_clear;
+
+  jr_bx_timer u_bx_timer (
+      .clk_bx_i  (clk_bx),
+      .clk_480_i (clk_480),
+      .rst_480_ni(rst_n),
+      .bx_valid_o(bx_valid),
+      .bx_phase_o(bx_phase),
+      .bx_start_o(bx_start),
+      .bx_ts_o   (bx_ts)
+  );
+
+  jr_cfg #(
+      .NUM_CORE_COLS(NumCols)
+  ) u_dut (
+      .clk_480_i              (clk_480),
+      .rst_480_ni             (rst_n),
+      .bx_valid_i             (bx_valid),
+      .bx_phase_i             (bx_phase),
+      .cmd_cfg_reg_i          (request),
+      .cmd_cfg_locked_i       (locked),
+      .cmd_cfg_bad_frame_i    (bad_frame),
+      .cmd_cfg_lock_loss_i    (lock_loss),
+      .trig_cfg_accepted_i    (accepted),
+      .trig_cfg_refused_i     (refused),
+      .trig_cfg_timeout_i     (timeout),
+      .trig_cfg_read_unknown_i(read_unknown),
+      .trig_cfg_read_dropped_i(read_dropped),
+      .trig_cfg_tags_pending_i(tags_pending),
+      .evb_cfg_event_sent_i   (event_sent),
+      .out_cfg_busy_i         (out_busy),
+      .matrix_in_reset_i      (matrix_in_reset),
+      .cfg_periph_o           (periph),
+      .cfg_col_matrix_cfg_o   (matrix),
+      .cfg_col_pixcfg_o       (pixcfg),
+      .col_cfg_tail_i         (tails),
+      .cfg_out_svc_valid_o    (svc_valid),
+      .cfg_out_svc_o          (svc),
+      .out_cfg_svc_ready_i    (svc_ready),
+      .cfg_mon_sel_column_o   (mon_column),
+      .cfg_mon_sel_counter_o  (mon_counter),
+      .mon_cfg_value_i        (mon_value),
+      .cfg_mon_clear_o        (mon_clear)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register map model
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  access_e access_of[256];
+  logic [15:0] writable[256];
+  logic [15:0] reset_of[256];
+  logic [15:0] stored[256];
+  logic [15:0] expected_reads[$];
+  logic [7:0] expected_addresses[$];
+  int unsigned counts[string];
+  int unsigned mon_high;
+  int unsigned clear_pulses;
+  int unsigned svc_received;
+  logic [15:0] latency_edges[5] = '{16'd15, 16'd16, 16'd17, 16'd1023, 16'd0};
+  logic [7:0] status_addresses[11] = '{
+      RegCmdBadFramesAddr,
+      RegCmdLockLossAddr,
+      RegTrigAcceptedAddr,
+      RegTrigRefusedAddr,
+      RegTagTimeoutsAddr,
+      RegReadUnknownAddr,
+      RegReadDroppedAddr,
+      RegEventsSentAddr,
+      RegTagsPendingAddr,
+      RegRdregDroppedAddr,
+      RegStatusAddr
+  };
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= MessagesMax) begin
+      $display("ERROR at BC %0d phase %0d: %s", bc_now(), phase_now(), message);
+    end
+  endfunction
+
+  function automatic logic [15:0] field_mask(input int unsigned lsb, input int unsigned width);
+    return 16'(((1 << width) - 1) << lsb);
+  endfunction
+
+  function automatic void define(input logic [7:0] address, input access_e access,
+                                 input logic [15:0] mask, input logic [15:0] reset_value);
+    access_of[address] = access;
+    writable[address] = mask;
+    reset_of[address] = reset_value;
+  endfunction
+
+  // Registers as the map states them
+  function automatic void build_map();
+    for (int unsigned address = 0; address < 256; address++) begin
+      define(8'(address), ACCESS_NONE, '0, '0);
+    end
+    define(RegChipIdAddr, ACCESS_RO, '0, 16'h4A52);
+    define(RegLatencyAddr, ACCESS_RW, 16'h03FF, 16'd500);
+    define(RegTotCtrlAddr, ACCESS_RW, 16'h00F3, 16'h0080);
+    define(RegWindowPhaseAddr, ACCESS_RW, 16'h000F, 16'h0000);
+    define(RegLanesAddr, ACCESS_RW, 16'h0003, 16'h0002);
+    define(RegSizeCapAddr, ACCESS_RW, 16'h0FFF, 16'd256);
+    define(RegBusyHighAddr, ACCESS_RW, 16'h00FF, 16'd48);
+    define(RegBusyLowAddr, ACCESS_RW, 16'h00FF, 16'd16);
+    define(RegServiceRatioAddr, ACCESS_RW, 16'h00FF, 16'd16);
+    define(RegTagTimeoutAddr, ACCESS_RW, 16'hFFFF, 16'd4000);
+    define(RegEncCtrlAddr, ACCESS_RW, 16'h0001, 16'h0000);
+    define(RegMonCtrlAddr, ACCESS_RW, 16'h0001, 16'h0000);
+    define(RegAlignPeriodAddr, ACCESS_RW, 16'h00FF, 16'd64);
+    define(RegHitorMaskAddr, ACCESS_RW, 16'h000F, 16'h000F);
+    define(RegCalDelayAddr, ACCESS_RW, 16'h03FF, 16'h0000);
+    define(RegCalPhaseAddr, ACCESS_RW, 16'h000F, 16'h0000);
+    define(RegCalWidthAddr, ACCESS_RW, 16'h00FF, 16'd4);
+    define(RegCalAmpAddr, ACCESS_RW, 16'h03FF, 16'h0000);
+    define(RegPixcfgColAddr, ACCESS_RW, 16'h803F, 16'h0000);
+    define(RegPixcfgCtrlAddr, ACCESS_RW, 16'h0001, 16'h0000);
+    define(RegPixcfgDataAddr, ACCESS_WO, '0, '0);
+    define(RegPixcfgRdataAddr, ACCESS_RO, '0, '0);
+    define(RegPixcfgStatusAddr, ACCESS_RO, '0, '0);
+    define(RegStatusAddr, ACCESS_RO, '0, '0);
+    define(RegCmdBadFramesAddr, ACCESS_RO, '0, '0);
+    define(RegCmdLockLossAddr, ACCESS_RO, '0, '0);
+    define(RegTrigAcceptedAddr, ACCESS_RO, '0, '0);
+    define(RegTrigRefusedAddr, ACCESS_RO, '0, '0);
+    define(RegTagTimeoutsAddr, ACCESS_RO, '0, '0);
+    define(RegReadUnknownAddr, ACCESS_RO, '0, '0);
+    define(RegReadDroppedAddr, ACCESS_RO, '0, '0);
+    define(RegEventsSentAddr, ACCESS_RO, '0, '0);
+    define(RegTagsPendingAddr, ACCESS_RO, '0, '0);
+    define(RegRdregDroppedAddr, ACCESS_RO, '0, '0);
+    define(RegMonSelAddr, ACCESS_RW, 16'h073F, 16'h0000);
+    define(RegMonDataLoAddr, ACCESS_RO, '0, '0);
+    define(RegMonDataHiAddr, ACCESS_RO, '0, '0);
+    define(RegMonClearAddr, ACCESS_WO, '0, '0);
+  endfunction
+
+  // The map's own reset values agree with the table above
+  function automatic void check_map_resets();
+    logic [15:0] generated[int unsigned];
+    generated[RegChipIdAddr] = RegChipIdReset;
+    generated[RegLatencyAddr] = RegLatencyReset;
+    generated[RegTotCtrlAddr] = RegTotCtrlReset;
+    generated[RegLanesAddr] = RegLanesReset;
+    generated[RegSizeCapAddr] = RegSizeCapReset;
+    generated[RegTagTimeoutAddr] = RegTagTimeoutReset;
+    generated[RegHitorMaskAddr] = RegHitorMaskReset;
+    generated[RegCalWidthAddr] = RegCalWidthReset;
+    foreach (generated[address]) begin
+      if (generated[address] != reset_of[address]) begin
+        fail($sformatf("register 0x%02h resets to %04h in the package, %04h in the map", address,
+                       generated[address], reset_of[address]));
+      end
+    end
+  endfunction
+
+  function automatic void model_reset();
+    for (int unsigned address = 0; address < 256; address++) stored[address] = reset_of[address];
+    foreach (counts[name]) counts[name] = 0;
+    counts["bad_frames"] = 0;
+    counts["lock_loss"] = 0;
+    counts["accepted"] = 0;
+    counts["refused"] = 0;
+    counts["timeouts"] = 0;
+    counts["unknown"] = 0;
+    counts["dropped"] = 0;
+    counts["events"] = 0;
+    counts["rdreg_dropped"] = 0;
+    mon_high = 0;
+    expected_reads.delete();
+    expected_addresses.delete();
+  endfunction
+
+  function automatic int unsigned saturate(input int unsigned value);
+    return (value > CounterMax) ? CounterMax : value;
+  endfunction
+
+  // Value a read returns, from the model
+  function automatic logic [15:0] model_read(input logic [7:0] address);
+    case (address)
+      RegChipIdAddr: return 16'h4A52;
+      RegPixcfgRdataAddr: return pixcfg_read_expect;
+      RegPixcfgStatusAddr: return 16'(pixcfg_steps_left != 0);
+      RegStatusAddr: return {13'b0, matrix_in_reset, out_busy, locked};
+      RegCmdBadFramesAddr: return 16'(saturate(counts["bad_frames"]));
+      RegCmdLockLossAddr: return 16'(saturate(counts["lock_loss"]));
+      RegTrigAcceptedAddr: return 16'(counts["accepted"]);
+      RegTrigRefusedAddr: return 16'(saturate(counts["refused"]));
+      RegTagTimeoutsAddr: return 16'(saturate(counts["timeouts"]));
+      RegReadUnknownAddr: return 16'(saturate(counts["unknown"]));
+      RegReadDroppedAddr: return 16'(saturate(counts["dropped"]));
+      RegEventsSentAddr: return 16'(counts["events"]);
+      RegTagsPendingAddr: return 16'(tags_pending);
+      RegRdregDroppedAddr: return 16'(saturate(counts["rdreg_dropped"]));
+      RegMonDataLoAddr: return mon_value[15:0];
+      RegMonDataHiAddr: return 16'(mon_high);
+      default: begin
+        if (access_of[address] == ACCESS_RW) return stored[address];
+        return '0;
+      end
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pixel configuration chains of every column, as the column holds them
+
+  bit chain[NumCols][CorePixelCols][ChainBits];
+  int unsigned pixcfg_steps_left = 0;
+  logic [15:0] pixcfg_read_expect = '0;
+  int unsigned shift_bcs[NumCols];
+
+  always_comb begin
+    for (int unsigned column = 0; column < NumCols; column++) begin
+      for (int unsigned k = 0; k < CorePixelCols; k++) begin
+        tails[column][k] = chain[column][k][ChainBits-1];
+      end
+    end
+  end
+
+  // Shift at the end of each BC with a step on the column's control
+  always @(negedge clk_480) begin
+    bit head;
+    if (rst_n && (phase_now() == EdgesPerBc - 1)) begin
+      for (int unsigned column = 0; column < NumCols; column++) begin
+        if (pixcfg[column].shift) begin
+          shift_bcs[column]++;
+          for (int unsigned k = 0; k < CorePixelCols; k++) begin
+            head = pixcfg[column].recirculate ? chain[column][k][ChainBits-1]
+                : pixcfg[column].data[k];
+            for (int position = ChainBits - 1; position > 0; position--) begin
+              chain[column][k][position] = chain[column][k][position-1];
+            end
+            chain[column][k][0] = head;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Service words and pulses
+
+  always @(negedge clk_480) begin
+    logic [15:0] want;
+    logic [ 7:0] address;
+    if (rst_n && svc_valid && svc_ready) begin
+      svc_received++;
+      checks++;
+      if (expected_reads.size() == 0) begin
+        fail($sformatf("unexpected service word, index %0h", svc.index));
+      end else begin
+        want = expected_reads.pop_front();
+        address = expected_addresses.pop_front();
+        if ((svc.kind != SVC_REG_READ) || (svc.index != 16'(address))
+            || (svc.value != 32'(want))) begin
+          fail($sformatf("read of 0x%02h gave kind %0h index %0h value %0h, expected %04h", address,
+                         svc.kind, svc.index, svc.value, want));
+        end
+      end
+    end
+    if (mon_clear) clear_pulses++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests, one per BC at the decoder's release phase
+
+  task automatic request_slot();
+    wait_phase(9);
+    @(negedge clk_480);
+  endtask
+
+  task automatic reg_write(input logic [7:0] address, input logic [15:0] data);
+    logic [15:0] value;
+    request_slot();
+    request.write = 1'b1;
+    request.read = 1'b0;
+    request.addr = address;
+    request.data = data;
+    @(negedge clk_480);
+    request = '0;
+    if (access_of[address] == ACCESS_RW) begin
+      value = data & writable[address];
+      if ((address == RegLatencyAddr) && (value < LatencyMin)) value = LatencyMin;
+      if ((address == RegWindowPhaseAddr) && (value > 11)) value = 11;
+      if ((address == RegCalPhaseAddr) && (value > 11)) value = 11;
+      stored[address] = value;
+    end
+    if (address == RegPixcfgDataAddr) pixcfg_steps_left = 2;
+  endtask
+
+  task automatic reg_read(input logic [7:0] address, input bit expect_kept = 1'b1);
+    request_slot();
+    request.write = 1'b0;
+    request.read = 1'b1;
+    request.addr = address;
+    request.data = '0;
+    @(negedge clk_480);
+    request = '0;
+    if (expect_kept) begin
+      expected_reads.push_back(model_read(address));
+      expected_addresses.push_back(address);
+    end
+    if (address == RegMonDataLoAddr) mon_high = mon_value[31:16];
+  endtask
+
+  task automatic settle_reads(input string step);
+    int unsigned waited = 0;
+    while ((expected_reads.size() != 0) && (waited < 400)) begin
+      @(negedge clk_480);
+      waited++;
+    end
+    if (expected_reads.size() != 0) begin
+      fail($sformatf("%s: %0d reads never answered", step, expected_reads.size()));
+      expected_reads.delete();
+      expected_addresses.delete();
+    end
+    if (step != "") $display("[tb_jr_cfg] %s: %0d checks, %0d errors", step, checks, errors);
+  endtask
+
+  // Configuration seen by the other units equals the stored fields
+  task automatic check_outputs(input string step);
+    tot_mode_e mode;
+    checks++;
+    mode = stored[RegTotCtrlAddr][1] ? TOT_BINARY : tot_mode_e'(stored[RegTotCtrlAddr][1:0]);
+    if ((periph.latency != stored[RegLatencyAddr][9:0]) || (periph.tot_mode != mode)
+        || (periph.tot_knee != stored[RegTotCtrlAddr][7:4])
+        || (periph.window_phase != stored[RegWindowPhaseAddr][3:0])
+        || (periph.lanes != stored[RegLanesAddr][1:0])
+        || (periph.size_cap != stored[RegSizeCapAddr][11:0])
+        || (periph.busy_high != stored[RegBusyHighAddr][7:0])
+        || (periph.busy_low != stored[RegBusyLowAddr][7:0])
+        || (periph.service_ratio != stored[RegServiceRatioAddr][7:0])
+        || (periph.tag_timeout != stored[RegTagTimeoutAddr])
+        || (periph.tot_suppress != stored[RegEncCtrlAddr][0])
+        || (periph.mon_enable != stored[RegMonCtrlAddr][0])
+        || (periph.align_period != stored[RegAlignPeriodAddr][7:0])
+        || (periph.hitor_mask != stored[RegHitorMaskAddr][3:0])
+        || (periph.cal_delay != stored[RegCalDelayAddr][9:0])
+        || (periph.cal_phase != stored[RegCalPhaseAddr][3:0])
+        || (periph.cal_width != stored[RegCalWidthAddr][7:0])
+        || (periph.cal_amp != stored[RegCalAmpAddr][9:0])) begin
+      fail($sformatf("%s: configuration outputs differ from the registers", step));
+    end
+    if ((matrix.latency != periph.latency) || (matrix.tot_mode != periph.tot_mode)
+        || (matrix.tot_knee != periph.tot_knee) || (matrix.window_phase != periph.window_phase)) begin
+      fail($sformatf("%s: matrix configuration differs", step));
+    end
+    if ((mon_column != stored[RegMonSelAddr][5:0]) || (mon_counter != stored[RegMonSelAddr][10:8])) begin
+      fail($sformatf("%s: monitor selection differs", step));
+    end
+  endtask
+
+  task automatic reset_design();
+    rst_n = 1'b0;
+    request = '0;
+    wait_bcs(2);
+    model_reset();
+    for (int unsigned column = 0; column < NumCols; column++) begin
+      shift_bcs[column] = 0;
+    end
+    pixcfg_steps_left = 0;
+    @(negedge clk_480);
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  // Every address after reset, then in the first cycle after a reset
+  task automatic test_reset_values();
+    reset_design();
+    wait_bcs(6);
+    for (int unsigned address = 0; address < 256; address++) begin
+      reg_read(8'(address));
+      if (address % 3 == 2) settle_reads("");
+    end
+    settle_reads("reset values of every address");
+    check_outputs("after reset");
+
+    // Access right as the reset ends
+    rst_n = 1'b0;
+    wait_bcs(1);
+    model_reset();
+    @(negedge clk_480);
+    rst_n = 1'b1;
+    request.write = 1'b1;
+    request.addr = RegSizeCapAddr;
+    request.data = 16'h0ABC;
+    @(negedge clk_480);
+    request = '0;
+    stored[RegSizeCapAddr] = 16'h0ABC;
+    request.read = 1'b1;
+    request.addr = RegSizeCapAddr;
+    @(negedge clk_480);
+    request = '0;
+    expected_reads.push_back(16'h0ABC);
+    expected_addresses.push_back(RegSizeCapAddr);
+    settle_reads("access in the first cycle after reset");
+  endtask
+
+  // Write every address with random data and read it back, clamps included
+  task automatic test_write_read();
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned address = 0; address < 256; address++) begin
+        logic [15:0] data = 16'($urandom);
+        if ((address == RegPixcfgDataAddr) || (address == RegMonClearAddr)) continue;
+        if (round == 1) data = '1;
+        if (round == 2) data = '0;
+        reg_write(8'(address), data);
+        reg_read(8'(address));
+      end
+      settle_reads($sformatf("write and read round %0d", round));
+      check_outputs("after writes");
+    end
+    // Clamp edges
+    foreach (latency_edges[index]) begin
+      reg_write(RegLatencyAddr, latency_edges[index]);
+      reg_read(RegLatencyAddr);
+    end
+    for (int unsigned value = 0; value < 16; value++) begin
+      reg_write(RegWindowPhaseAddr, 16'(value));
+      reg_read(RegWindowPhaseAddr);
+      reg_write(RegCalPhaseAddr, 16'(value));
+      reg_read(RegCalPhaseAddr);
+      reg_write(RegTotCtrlAddr, 16'(value * 17));
+      check_outputs("clamps");
+    end
+    settle_reads("clamped fields");
+  endtask
+
+  // Counters count, saturate or wrap, and ignore writes
+  task automatic pulse_counters(input int unsigned cycles);
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk_480);
+      bad_frame = ($urandom_range(0, 3) == 0);
+      lock_loss = ($urandom_range(0, 7) == 0);
+      accepted = 3'($urandom_range(0, 4));
+      refused = 3'($urandom_range(0, 4));
+      timeout = $urandom_range(0, 1);
+      read_unknown = $urandom_range(0, 1);
+      read_dropped = ($urandom_range(0, 2) == 0);
+      event_sent = $urandom_range(0, 1);
+      counts["bad_frames"] += bad_frame;
+      counts["lock_loss"] += lock_loss;
+      counts["accepted"] = (counts["accepted"] + accepted) % 65536;
+      counts["refused"] += refused;
+      counts["timeouts"] += timeout;
+      counts["unknown"] += read_unknown;
+      counts["dropped"] += read_dropped;
+      counts["events"] = (counts["events"] + event_sent) % 65536;
+    end
+    @(negedge clk_480);
+    {bad_frame, lock_loss, timeout, read_unknown, read_dropped, event_sent} = '0;
+    accepted = '0;
+    refused = '0;
+  endtask
+
+  task automatic read_counters(input string step);
+    foreach (status_addresses[index]) reg_read(status_addresses[index]);
+    settle_reads(step);
+  endtask
+
+  task automatic test_counters();
+    reset_design();
+    wait_bcs(4);
+    tags_pending = 7'd37;
+    locked = 1'b1;
+    out_busy = 1'b1;
+    matrix_in_reset = 1'b0;
+    pulse_counters(300);
+    read_counters("counters after random pulses");
+    for (int unsigned address = 8'h21; address <= 8'h2A; address++) begin
+      reg_write(8'(address), 16'h1234);
+    end
+    read_counters("counters ignore writes");
+    pulse_counters(140_000);
+    read_counters("counters saturate and wrap");
+    locked = 1'b0;
+    out_busy = 1'b0;
+    matrix_in_reset = 1'b1;
+    tags_pending = 7'd64;
+    read_counters("status bits");
+    matrix_in_reset = 1'b0;
+  endtask
+
+  // Monitor selection, the latched upper half and the clear pulse
+  task automatic test_monitor();
+    reg_write(RegMonSelAddr, 16'h052A);
+    check_outputs("monitor selection");
+    mon_value = 32'hDEAD_BEEF;
+    reg_read(RegMonDataLoAddr);
+    wait_bcs(1);
+    mon_value = 32'h1234_5678;
+    reg_read(RegMonDataHiAddr);
+    reg_read(RegMonDataLoAddr);
+    reg_read(RegMonDataHiAddr);
+    settle_reads("monitor data halves");
+    clear_pulses = 0;
+    reg_write(RegMonClearAddr, 16'h0001);
+    reg_write(RegMonClearAddr, 16'h0000);
+    reg_write(RegMonClearAddr, 16'hFFFF);
+    wait_bcs(1);
+    if (clear_pulses != 2) fail($sformatf("%0d monitor clear pulses, expected 2", clear_pulses));
+  endtask
+
+  // Reads beyond the four waiting service words are dropped and counted
+  task automatic test_service_queue();
+    svc_ready = 1'b0;
+    for (int unsigned count = 0; count < SvcDepth + 3; count++) begin
+      reg_read(RegLatencyAddr, count < SvcDepth);
+      if (count >= SvcDepth) counts["rdreg_dropped"]++;
+    end
+    wait_bcs(2);
+    for (int unsigned cycle = 0; cycle < 200; cycle++) begin
+      @(negedge clk_480);
+      svc_ready = $urandom_range(0, 1);
+    end
+    svc_ready = 1'b1;
+    reg_read(RegRdregDroppedAddr);
+    settle_reads("service queue full");
+  endtask
+
+  // A forced upset in one copy is voted out and corrected at the next edge
+  task automatic test_upset();
+    periph_cfg_t outputs_before;
+    logic [$bits(u_dut.u_global.u_copy_b.value_q)-1:0] good;
+    reg_write(RegLatencyAddr, 16'd321);
+    reg_write(RegCalAmpAddr, 16'h2AA);
+    wait_bcs(1);
+    for (int unsigned trial = 0; trial < 3; trial++) begin
+      @(negedge clk_480);
+      outputs_before = periph;
+      good = u_dut.u_global.u_copy_b.value_q;
+      case (trial)
+        0: force u_dut.u_global.u_copy_a.value_q = ~good;
+        1: force u_dut.u_global.u_copy_b.value_q = ~good;
+        default: force u_dut.u_global.u_copy_c.value_q = good ^ 1;
+      endcase
+      #(HalfPeriod / 2);
+      checks++;
+      if ((u_dut.u_global.u_copy_a.value_q == u_dut.u_global.u_copy_b.value_q)
+          && (u_dut.u_global.u_copy_b.value_q == u_dut.u_global.u_copy_c.value_q)) begin
+        fail($sformatf("upset in copy %0d did not take", trial));
+      end
+      if (periph != outputs_before) fail($sformatf("upset in copy %0d visible at the outputs", trial));
+      case (trial)
+        0: release u_dut.u_global.u_copy_a.value_q;
+        1: release u_dut.u_global.u_copy_b.value_q;
+        default: release u_dut.u_global.u_copy_c.value_q;
+      endcase
+      @(negedge clk_480);
+      checks++;
+      if ((u_dut.u_global.u_copy_a.value_q != good) || (u_dut.u_global.u_copy_b.value_q != good)
+          || (u_dut.u_global.u_copy_c.value_q != good)) begin
+        fail($sformatf("upset in copy %0d not corrected after one cycle", trial));
+      end
+      if (periph != outputs_before) fail($sformatf("upset in copy %0d changed the outputs", trial));
+    end
+    reg_read(RegLatencyAddr);
+    settle_reads("forced upsets");
+  endtask
+
+  // Expected chain contents after loading words, the first bit ending at the top pixel's bit 7
+  function automatic bit loaded_bit(input logic [15:0] words[], input int unsigned k,
+                                    input int unsigned position);
+    int unsigned step = ChainBits - 1 - position;
+    return words[step/2][8*(step%2)+k];
+  endfunction
+
+  task automatic load_words(input logic [15:0] words[]);
+    foreach (words[index]) begin
+      reg_write(RegPixcfgDataAddr, words[index]);
+      wait_bcs(3);
+      if (pixcfg_steps_left != 0) pixcfg_steps_left = 0;
+    end
+  endtask
+
+  task automatic check_chains(input int unsigned column, input logic [15:0] words[],
+                              input string step);
+    for (int unsigned k = 0; k < CorePixelCols; k++) begin
+      for (int unsigned position = 0; position < ChainBits; position++) begin
+        checks++;
+        if (chain[column][k][position] != loaded_bit(words, k, position)) begin
+          fail($sformatf("%s: column %0d chain %0d bit %0d wrong", step, column, k, position));
+          return;
+        end
+      end
+    end
+  endtask
+
+  // Load a column, read it back with recirculation, load every column at once
+  task automatic test_pixcfg();
+    logic [15:0] words[] = new[ChainBits / 2];
+    logic [15:0] others[] = new[ChainBits / 2];
+    int unsigned shifted[NumCols];
+    foreach (words[index]) words[index] = 16'($urandom);
+    foreach (others[index]) others[index] = 16'($urandom);
+    reg_write(RegPixcfgColAddr, 16'h0001);
+    reg_write(RegPixcfgCtrlAddr, 16'h0000);
+    reg_read(RegPixcfgStatusAddr);
+    foreach (shifted[column]) shifted[column] = shift_bcs[column];
+    load_words(words);
+    check_chains(1, words, "load of column 1");
+    if ((shift_bcs[0] != shifted[0]) || (shift_bcs[2] != shifted[2])
+        || (shift_bcs[1] - shifted[1] != ChainBits)) begin
+      fail("steps reached the wrong columns");
+    end
+
+    // Read back without changing the chains
+    reg_write(RegPixcfgCtrlAddr, 16'h0001);
+    foreach (words[index]) begin
+      reg_write(RegPixcfgDataAddr, 16'($urandom));
+      request_slot();
+      request.write = 1'b0;
+      request.read = 1'b1;
+      request.addr = RegPixcfgStatusAddr;
+      @(negedge clk_480);
+      request = '0;
+      expected_reads.push_back(16'h0001);
+      expected_addresses.push_back(RegPixcfgStatusAddr);
+      wait_bcs(3);
+      pixcfg_read_expect = words[index];
+      pixcfg_steps_left = 0;
+      reg_read(RegPixcfgRdataAddr);
+      reg_read(RegPixcfgStatusAddr);
+    end
+    settle_reads("readback with recirculation");
+    check_chains(1, words, "column 1 after readback");
+
+    // Every column at once, read back from column 2
+    reg_write(RegPixcfgCtrlAddr, 16'h0000);
+    reg_write(RegPixcfgColAddr, 16'h8002);
+    load_words(others);
+    for (int unsigned column = 0; column < NumCols; column++) begin
+      check_chains(column, others, $sformatf("load of every column, column %0d", column));
+    end
+    reg_write(RegPixcfgCtrlAddr, 16'h0001);
+    reg_write(RegPixcfgColAddr, 16'h0002);
+    foreach (others[index]) begin
+      reg_write(RegPixcfgDataAddr, 16'h0000);
+      wait_bcs(3);
+      pixcfg_read_expect = others[index];
+      pixcfg_steps_left = 0;
+      reg_read(RegPixcfgRdataAddr);
+    end
+    settle_reads("load of every column and readback of one");
+    check_chains(0, others, "column 0 untouched by a single-column readback");
+  endtask
+
+  // Stop a hung run
+  initial begin
+    wait_bcs(WatchdogBcs);
+    $display("tb_jr_cfg: FAIL, watchdog expired after %0d BCs", WatchdogBcs);
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    // Start high so the first reset is an edge
+    rst_n = 1'b1;
+    #(HalfPeriod / 2);
+    rst_n = 1'b0;
+    request = '0;
+    {locked, bad_frame, lock_loss, timeout, read_unknown, read_dropped, event_sent} = '0;
+    accepted = '0;
+    refused = '0;
+    tags_pending = '0;
+    out_busy = 1'b0;
+    matrix_in_reset = 1'b0;
+    svc_ready = 1'b1;
+    mon_value = 32'h0;
+    svc_received = 0;
+    build_map();
+    check_map_resets();
+    $display("[tb_jr_cfg] start");
+    test_reset_values();
+    test_write_read();
+    test_counters();
+    test_monitor();
+    test_service_queue();
+    test_upset();
+    test_pixcfg();
+    if (errors == 0) begin
+      $display("tb_jr_cfg: PASS, %0d checks, %0d service words", checks, svc_received);
+    end else begin
+      $display("tb_jr_cfg: FAIL, %0d errors in %0d checks", errors, checks);
+    end
+    $display("%0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
+    if (errors != 0) $fatal(1, "tb_jr_cfg failed");
+    $finish;
+  end
+
+endmodule

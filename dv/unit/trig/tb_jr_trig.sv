@@ -1,0 +1,1042 @@
+// Trigger, tag and calibration testbench
+
+module tb_jr_trig;
+
+  import jr_pkg::*;
+
+  `include "tb_cmd_stream.svh"
+
+  localparam int unsigned WatchdogBcs = 60_000;
+  localparam int unsigned MessagesMax = 30;
+  localparam int unsigned DecodeBcs = 4;
+  localparam int unsigned BcastLead = TrigDelayK - ColBcastStages;
+  localparam int unsigned TsLag = TrigDelayK - RegionWindowDelay;
+  localparam int unsigned TsSpan = 1 << TsWidth;
+  localparam int unsigned BcidSpan = 1 << BcidWidth;
+  localparam int unsigned OtherPlaces = ReadQueueOtherPlaces;
+  localparam int unsigned WordLead = ColBcastStages - InjectSampleLag;
+
+  typedef enum int {
+    TAG_FREE,
+    TAG_PENDING,
+    TAG_READING
+  } model_state_e;
+
+  typedef enum int {
+    INTENT_TRIGGER,
+    INTENT_READ,
+    INTENT_BCR,
+    INTENT_CAL
+  } intent_e;
+
+  typedef struct {
+    intent_e     kind;
+    int unsigned pattern;
+    int unsigned base;
+    int unsigned tag;
+    int unsigned mode;
+  } intent_t;
+
+  typedef struct {
+    model_state_e state;
+    int unsigned  c;
+    int           w;
+    int unsigned  start;
+    bit           matrix_reset;
+  } tag_model_t;
+
+  typedef struct {
+    bit          owner;
+    bit          discard;
+    int unsigned tag;
+    int unsigned decode_bc;
+  } read_expect_t;
+
+  typedef struct {
+    bit          valid;
+    int unsigned tag;
+    bit          discard;
+    int unsigned latency;
+  } trig_expect_t;
+
+  // ---------------------------------------------------------------------------
+  // Design
+
+  logic                    rst_n;
+  logic [LatencyWidth-1:0] latency;
+  logic [            15:0] tag_timeout;
+  logic                    matrix_in_reset;
+  logic                    issue_ok;
+  logic                    desc_ready;
+  logic                    free_valid;
+  logic [    TagWidth-1:0] free_tag;
+  logic [             9:0] cal_delay;
+  logic [  PhaseWidth-1:0] cal_phase;
+  logic [             7:0] cal_width;
+  logic [             9:0] cal_amp;
+
+  logic                    bx_valid;
+  logic [  PhaseWidth-1:0] bx_phase;
+  logic                    bx_start;
+  logic [     TsWidth-1:0] bx_ts;
+  cmd_trig_t               trigger;
+  logic                    read_valid;
+  logic [    TagWidth-1:0] read_tag;
+  logic                    bcr;
+  reg_req_t                reg_request;
+  logic                    cal_valid;
+  logic [             1:0] cal_mode;
+  logic                    locked;
+  logic                    bad_frame;
+  logic                    lock_loss;
+  logic [ PhasesPerBc-1:0] inject_samples;
+  logic                    cal_strobe;
+  logic [             9:0] cal_amp_out;
+  bcast_t                  bcast;
+  logic                    desc_valid;
+  read_desc_t              desc;
+  logic [             2:0] count_accepted;
+  logic [             2:0] count_refused;
+  logic                    count_timeout;
+  logic                    count_unknown;
+  logic                    count_dropped;
+  logic [      TagWidth:0] tags_pending;
+
+  jr_bx_timer u_bx_timer (
+      .clk_bx_i  (clk_bx),
+      .clk_480_i (clk_480),
+      .rst_480_ni(rst_n),
+      .bx_valid_o(bx_valid),
+      .bx_phase_o(bx_phase),
+      .bx_start_o(bx_start),
+      .bx_ts_o   (bx_ts)
+  );
+
+  jr_cmd u_cmd (
+      .clk_480_i            (clk_480),
+      .rst_480_ni           (rst_n),
+      .cmd_i                (cmd_line),
+      .bx_valid_i           (bx_valid),
+      .bx_phase_i           (bx_phase),
+      .cmd_trig_trigger_o   (trigger),
+      .cmd_trig_read_valid_o(read_valid),
+      .cmd_trig_read_tag_o  (read_tag),
+      .cmd_trig_bcr_o       (bcr),
+      .cmd_cfg_reg_o        (reg_request),
+      .cmd_cal_valid_o      (cal_valid),
+      .cmd_cal_mode_o       (cal_mode),
+      .cmd_cfg_locked_o     (locked),
+      .cmd_cfg_bad_frame_o  (bad_frame),
+      .cmd_cfg_lock_loss_o  (lock_loss)
+  );
+
+  jr_cal u_cal (
+      .clk_480_i                (clk_480),
+      .rst_480_ni               (rst_n),
+      .bx_valid_i               (bx_valid),
+      .bx_phase_i               (bx_phase),
+      .cmd_cal_valid_i          (cal_valid),
+      .cmd_cal_mode_i           (cal_mode),
+      .cfg_cal_delay_i          (cal_delay),
+      .cfg_cal_phase_i          (cal_phase),
+      .cfg_cal_width_i          (cal_width),
+      .cfg_cal_amp_i            (cal_amp),
+      .cal_trig_inject_samples_o(inject_samples),
+      .cal_strobe_o             (cal_strobe),
+      .cal_amp_o                (cal_amp_out)
+  );
+
+  jr_trig u_dut (
+      .clk_480_i                (clk_480),
+      .rst_480_ni               (rst_n),
+      .bx_valid_i               (bx_valid),
+      .bx_phase_i               (bx_phase),
+      .bx_ts_i                  (bx_ts),
+      .cfg_trig_latency_i       (latency),
+      .cfg_trig_tag_timeout_i   (tag_timeout),
+      .matrix_in_reset_i        (matrix_in_reset),
+      .cmd_trig_trigger_i       (trigger),
+      .cmd_trig_read_valid_i    (read_valid),
+      .cmd_trig_read_tag_i      (read_tag),
+      .cmd_trig_bcr_i           (bcr),
+      .cal_trig_inject_samples_i(inject_samples),
+      .trig_col_bcast_o         (bcast),
+      .trig_evb_desc_valid_o    (desc_valid),
+      .trig_evb_desc_o          (desc),
+      .evb_trig_desc_ready_i    (desc_ready),
+      .evb_trig_issue_ok_i      (issue_ok),
+      .evb_trig_tag_free_valid_i(free_valid),
+      .evb_trig_tag_free_tag_i  (free_tag),
+      .trig_cfg_accepted_o      (count_accepted),
+      .trig_cfg_refused_o       (count_refused),
+      .trig_cfg_timeout_o       (count_timeout),
+      .trig_cfg_read_unknown_o  (count_unknown),
+      .trig_cfg_read_dropped_o  (count_dropped),
+      .trig_cfg_tags_pending_o  (tags_pending)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned flagged_reads = 0;
+  int unsigned upsets = 0;
+  intent_t intents[int];
+  int unsigned frame_seen = 0;
+
+  // Model state
+  tag_model_t tags[NumTags];
+  read_expect_t queue_expect[$];
+  trig_expect_t trig_expect[int unsigned];
+  int unsigned read_expect[int unsigned];
+  int unsigned bcr_list[$];
+  int unsigned model_accepted;
+  int unsigned model_refused;
+  int unsigned model_timeouts;
+  int unsigned model_unknown;
+  int unsigned model_dropped;
+  int unsigned seen_accepted;
+  int unsigned seen_refused;
+  int unsigned seen_timeouts;
+  int unsigned seen_unknown;
+  int unsigned seen_dropped;
+  int unsigned last_reset_bc;
+  bit reset_seen_ever;
+  bit issue_ok_at[int unsigned];
+  bit reset_at[int unsigned];
+  int unsigned mark_window[int unsigned][$];
+
+  // Issue records
+  int unsigned issue_bc_of_tag[NumTags];
+  int unsigned last_owner_bc;
+  int unsigned others_since_owner;
+  bit liveness_on;
+  bit valid_last;
+
+  // Free scheduling of the event builder stand-in
+  int unsigned free_due[$];
+  int unsigned free_tags[$];
+  int unsigned free_delay_min;
+  int unsigned free_delay_max;
+  int unsigned ready_percent;
+
+  // Calibration model
+  bit cal_busy;
+  int unsigned cal_start_edge;
+  int unsigned cal_end_edge;
+  bit cal_digital;
+  bit cal_analog;
+  int unsigned cal_fired;
+  int unsigned cal_ignored;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= MessagesMax) begin
+      $display("ERROR at BC %0d phase %0d: %s", bc_now(), phase_now(), message);
+    end
+  endfunction
+
+  function automatic void model_reset();
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      tags[tag].state = TAG_FREE;
+      tags[tag].matrix_reset = 1'b0;
+      issue_bc_of_tag[tag] = 0;
+    end
+    queue_expect.delete();
+    trig_expect.delete();
+    read_expect.delete();
+    bcr_list.delete();
+    mark_window.delete();
+    model_accepted = 0;
+    model_refused = 0;
+    model_timeouts = 0;
+    model_unknown = 0;
+    model_dropped = 0;
+    seen_accepted = 0;
+    seen_refused = 0;
+    seen_timeouts = 0;
+    seen_unknown = 0;
+    seen_dropped = 0;
+    free_due.delete();
+    free_tags.delete();
+    last_owner_bc = 0;
+    others_since_owner = 0;
+    cal_busy = 1'b0;
+    cal_start_edge = 0;
+    cal_end_edge = 0;
+  endfunction
+
+  // BCID of a BC on the command timeline, counted from the last BCR at or before it
+  function automatic int bcid_of(input int w);
+    int last = -1;
+    foreach (bcr_list[index]) begin
+      if (int'(bcr_list[index]) <= w) last = bcr_list[index];
+    end
+    return (last < 0) ? -1 : ((w - last) % BcidSpan);
+  endfunction
+
+  function automatic int unsigned other_in_queue();
+    int unsigned count = 0;
+    foreach (queue_expect[index]) begin
+      if (!queue_expect[index].owner) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned tags_in_use();
+    int unsigned count = 0;
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      if (tags[tag].state != TAG_FREE) count++;
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model steps, in the order the design takes them within a BC
+
+  function automatic void model_timeouts_of_bc(input int unsigned bc);
+    if (tag_timeout == 0) return;
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      if ((tags[tag].state == TAG_PENDING) && (bc >= tags[tag].start)
+          && (bc - tags[tag].start >= tag_timeout)) begin
+        read_expect_t entry;
+        tags[tag].state = TAG_READING;
+        entry.owner = 1'b1;
+        entry.discard = 1'b1;
+        entry.tag = tag;
+        entry.decode_bc = bc;
+        queue_expect.push_back(entry);
+        model_timeouts++;
+      end
+    end
+  endfunction
+
+  function automatic void model_trigger(input int unsigned f, input int unsigned pattern,
+                                        input int unsigned base);
+    for (int unsigned position = 0; position < 4; position++) begin
+      if (pattern[3-position]) begin
+        int unsigned tag = base * 4 + position;
+        int unsigned c = f + position;
+        trig_expect_t word;
+        word.valid = 1'b1;
+        word.tag = tag;
+        word.latency = latency;
+        if (tags[tag].state == TAG_FREE) begin
+          tags[tag].state = TAG_PENDING;
+          tags[tag].c = c;
+          tags[tag].w = int'(c) - int'(latency);
+          tags[tag].start = c + TrigDelayK;
+          tags[tag].matrix_reset = 1'b0;
+          word.discard = 1'b0;
+          mark_window[c+BcastLead-1].push_back(tag);
+          model_accepted++;
+        end else begin
+          word.discard = 1'b1;
+          model_refused++;
+        end
+        if (trig_expect.exists(c + BcastLead)) begin
+          fail($sformatf("two triggers expected in BC %0d", c + BcastLead));
+        end
+        trig_expect[c+BcastLead] = word;
+      end
+    end
+  endfunction
+
+  function automatic void model_read(input int unsigned tag, input int unsigned bc);
+    read_expect_t entry;
+    entry.tag = tag;
+    entry.discard = 1'b0;
+    entry.decode_bc = bc;
+    if (tags[tag].state == TAG_PENDING) begin
+      tags[tag].state = TAG_READING;
+      entry.owner = 1'b1;
+      queue_expect.push_back(entry);
+    end else begin
+      entry.owner = 1'b0;
+      model_unknown++;
+      if (other_in_queue() < OtherPlaces) begin
+        queue_expect.push_back(entry);
+      end else begin
+        model_dropped++;
+      end
+    end
+  endfunction
+
+  function automatic void model_cal(input int unsigned f, input int unsigned mode,
+                                    input int unsigned at_edge);
+    int unsigned width;
+    if (cal_busy && (at_edge < cal_end_edge)) begin
+      cal_ignored++;
+      return;
+    end
+    if ((mode & 3) == 0) return;
+    width = (cal_width == 0) ? 1 : cal_width;
+    cal_busy = 1'b1;
+    cal_digital = mode[0];
+    cal_analog = mode[1];
+    cal_start_edge = EdgesPerBc * (f + CalBaseDelay + cal_delay) + cal_phase;
+    cal_end_edge = cal_start_edge + EdgesPerBc * width;
+    cal_fired++;
+  endfunction
+
+  // Process the frames decoded in this BC
+  function automatic void model_decode(input int unsigned bc, input int unsigned at_edge);
+    while (frame_seen < sent_items.size()) begin
+      sent_item_t item = sent_items[frame_seen];
+      int unsigned f = item.start_edge / EdgesPerBc;
+      if (f + DecodeBcs > bc) break;
+      frame_seen++;
+      if (intents.exists(item.id)) begin
+        intent_t intent = intents[item.id];
+        if ((item.start_edge % EdgesPerBc) != 0) begin
+          fail($sformatf("frame %0d started out of phase", item.id));
+        end
+        case (intent.kind)
+          INTENT_TRIGGER: model_trigger(f, intent.pattern, intent.base);
+          INTENT_READ: model_read(intent.tag, bc);
+          INTENT_BCR: bcr_list.push_back(f + DecodeBcs);
+          INTENT_CAL: model_cal(f, intent.mode, at_edge);
+          default: ;
+        endcase
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Event builder stand-in and model clock
+
+  always @(negedge clk_480) begin
+    int unsigned bc;
+    int unsigned phase;
+    int unsigned window_tag;
+    bc = bc_now();
+    phase = phase_now();
+    if (rst_n) begin
+      // Timeouts of this BC, then the frames decoded in it
+      if (phase == 1) model_timeouts_of_bc(bc);
+      if (phase == 10) begin
+        model_decode(bc, edge_now);
+        issue_ok_at[bc] = issue_ok;
+        reset_at[bc] = matrix_in_reset;
+      end
+
+      // Matrix reset marks on every held tag, and on windows at or before the reset
+      if (matrix_in_reset) begin
+        last_reset_bc = bc;
+        reset_seen_ever = 1'b1;
+      end
+      if ((phase == 11) && mark_window.exists(bc)) begin
+        foreach (mark_window[bc][index]) begin
+          window_tag = mark_window[bc][index];
+          if (reset_seen_ever && (tags[window_tag].w <= int'(last_reset_bc))) begin
+            tags[window_tag].matrix_reset = 1'b1;
+          end
+        end
+        mark_window.delete(bc);
+      end
+
+      // Descriptor handshake
+      desc_ready = ($urandom_range(1, 100) <= ready_percent);
+      if (desc_valid && !valid_last && desc.owner) begin
+        if (!issue_ok_at[bc] || reset_at[bc] || (phase != 11)) begin
+          fail($sformatf("owner read of tag %0d started without credit or in reset", desc.tag));
+        end
+      end
+      valid_last = desc_valid && !desc_ready;
+      if (desc_valid && desc_ready) begin
+        check_descriptor(bc);
+      end
+
+      // Free tags after their events
+      free_valid = 1'b0;
+      if ((free_due.size() != 0) && (free_due[0] <= edge_now)) begin
+        void'(free_due.pop_front());
+        free_tag = TagWidth'(free_tags.pop_front());
+        free_valid = 1'b1;
+        if (tags[free_tag].state != TAG_READING) begin
+          fail($sformatf("stand-in frees tag %0d, which is not in reading", free_tag));
+        end
+        tags[free_tag].state = TAG_FREE;
+      end
+
+      if (matrix_in_reset) begin
+        for (int unsigned tag = 0; tag < NumTags; tag++) begin
+          if (tags[tag].state != TAG_FREE) tags[tag].matrix_reset = 1'b1;
+        end
+      end
+
+      // Counter pulses
+      seen_accepted += count_accepted;
+      seen_refused += count_refused;
+      seen_timeouts += count_timeout;
+      seen_unknown += count_unknown;
+      seen_dropped += count_dropped;
+
+      // Broadcast word
+      if (phase == 1) check_bcast(bc);
+
+      // Analog strobe
+      check_strobe();
+    end
+  end
+
+  task automatic check_descriptor(input int unsigned bc);
+    read_expect_t want;
+    int expected_bcid;
+    checks++;
+    if (queue_expect.size() == 0) begin
+      fail($sformatf("unexpected descriptor of tag %0d", desc.tag));
+      return;
+    end
+    want = queue_expect.pop_front();
+    if ((desc.owner != want.owner) || (desc.discard != want.discard) || (desc.tag != want.tag)) begin
+      fail($sformatf("descriptor owner %0b discard %0b tag %0d, expected %0b %0b %0d", desc.owner,
+                     desc.discard, desc.tag, want.owner, want.discard, want.tag));
+      return;
+    end
+    if (!want.owner) begin
+      others_since_owner++;
+      if ((desc.bcid != 0) || desc.matrix_reset) begin
+        fail($sformatf("non-owner descriptor of tag %0d carries BCID or reset flag", desc.tag));
+      end
+      return;
+    end
+    expected_bcid = bcid_of(tags[want.tag].w);
+    if ((expected_bcid >= 0) && (desc.bcid != BcidWidth'(expected_bcid))) begin
+      fail($sformatf("tag %0d BCID %0d, expected %0d (window %0d)", desc.tag, desc.bcid,
+                     expected_bcid, tags[want.tag].w));
+    end
+    if (desc.matrix_reset) flagged_reads++;
+    if (desc.matrix_reset != tags[want.tag].matrix_reset) begin
+      fail($sformatf("tag %0d matrix reset flag %0b, expected %0b", desc.tag, desc.matrix_reset,
+                     tags[want.tag].matrix_reset));
+    end
+    check_issue(want, bc + 1);
+  endtask
+
+  // Owner reads: hold margin, one per BC, and no credit or reset BC left unused
+  task automatic check_issue(input read_expect_t want, input int unsigned issue_bc);
+    int unsigned start = tags[want.tag].start;
+    int unsigned eligible;
+    int unsigned unused = 0;
+    if (issue_bc < start + ReadHoldMargin) begin
+      fail($sformatf("tag %0d read issued in BC %0d, before its hold ends at %0d", want.tag,
+                     issue_bc, start + ReadHoldMargin));
+    end
+    if (issue_bc <= last_owner_bc) begin
+      fail($sformatf("second read issued in BC %0d", issue_bc));
+    end
+    eligible = want.decode_bc + 2;
+    if (start + ReadHoldMargin > eligible) eligible = start + ReadHoldMargin;
+    if (last_owner_bc + 1 > eligible) eligible = last_owner_bc + 1;
+    for (int unsigned bc = eligible - 1; bc + 1 < issue_bc; bc++) begin
+      if (issue_ok_at.exists(bc) && issue_ok_at[bc] && !reset_at[bc]) unused++;
+    end
+    if (liveness_on && (unused > 1 + (3 * others_since_owner + 11) / 12)) begin
+      fail($sformatf("tag %0d read issued in BC %0d, %0d usable BCs after it was eligible",
+                     want.tag, issue_bc, unused));
+    end
+    issue_bc_of_tag[want.tag] = issue_bc;
+    last_owner_bc = issue_bc;
+    others_since_owner = 0;
+    read_expect[issue_bc] = want.tag;
+    free_due.push_back(edge_now + $urandom_range(free_delay_min, free_delay_max));
+    free_tags.push_back(want.tag);
+  endtask
+
+  int unsigned ts_last;
+  bit ts_known;
+
+  task automatic check_bcast(input int unsigned bc);
+    trig_expect_t want;
+    int unsigned expected_ts;
+    logic [PhasesPerBc-1:0] expected_samples;
+    if (ts_known && (bcast.ts != TsWidth'(ts_last + 1))) begin
+      fail($sformatf("broadcast ts %0d after %0d", bcast.ts, ts_last));
+    end
+    ts_last = bcast.ts;
+    ts_known = bx_valid && (bcast.ts != 0);
+
+    // Trigger
+    if (trig_expect.exists(bc)) begin
+      want = trig_expect[bc];
+      trig_expect.delete(bc);
+      expected_ts = (bcast.ts + 2 * TsSpan - want.latency - TsLag) % TsSpan;
+      checks++;
+      if (!bcast.trig_valid || (bcast.trig_tag != want.tag) || (bcast.trig_discard != want.discard)
+          || (bcast.trig_ts != TsWidth'(expected_ts))) begin
+        fail($sformatf(
+             "broadcast trigger %0b tag %0d discard %0b ts %0d, expected tag %0d discard %0b ts %0d",
+             bcast.trig_valid, bcast.trig_tag, bcast.trig_discard, bcast.trig_ts, want.tag,
+             want.discard, expected_ts));
+      end
+    end else if (bcast.trig_valid) begin
+      fail($sformatf("unexpected broadcast trigger of tag %0d", bcast.trig_tag));
+    end
+
+    // Read
+    if (read_expect.exists(bc)) begin
+      checks++;
+      if (!bcast.read_valid || (bcast.read_tag != read_expect[bc])) begin
+        fail($sformatf("broadcast read %0b tag %0d, expected tag %0d", bcast.read_valid,
+                       bcast.read_tag, read_expect[bc]));
+      end
+      read_expect.delete(bc);
+    end else if (bcast.read_valid) begin
+      fail($sformatf("unexpected broadcast read of tag %0d", bcast.read_tag));
+    end
+
+    // Injected samples of BC + WordLead
+    expected_samples = '0;
+    if (cal_busy && cal_digital) begin
+      for (int unsigned sample = 0; sample < PhasesPerBc; sample++) begin
+        int unsigned sample_edge = EdgesPerBc * (bc + WordLead) + sample;
+        if ((sample_edge >= cal_start_edge) && (sample_edge < cal_end_edge)) begin
+          expected_samples[sample] = 1'b1;
+        end
+      end
+    end
+    if (bcast.inject_samples != expected_samples) begin
+      fail($sformatf("injected samples %03h, expected %03h", bcast.inject_samples,
+                     expected_samples));
+    end
+  endtask
+
+  task automatic check_strobe();
+    bit expected = cal_busy && cal_analog && (edge_now >= cal_start_edge)
+        && (edge_now < cal_end_edge);
+    if (cal_strobe != expected) begin
+      fail($sformatf("strobe %0b, expected %0b", cal_strobe, expected));
+    end
+    if (cal_busy && (edge_now >= cal_end_edge + EdgesPerBc * (WordLead + 2))) cal_busy = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+
+  task automatic send_intent(input logic [15:0] bits, input intent_t intent);
+    int id = send_frame(bits);
+    intents[id] = intent;
+  endtask
+
+  task automatic send_trigger(input int unsigned pattern, input int unsigned base);
+    intent_t intent;
+    intent.kind = INTENT_TRIGGER;
+    intent.pattern = pattern;
+    intent.base = base;
+    send_intent(frame_trigger(4'(pattern), 4'(base)), intent);
+  endtask
+
+  task automatic send_read(input int unsigned tag);
+    intent_t intent;
+    intent.kind = INTENT_READ;
+    intent.tag = tag;
+    send_intent(frame_read(6'(tag)), intent);
+  endtask
+
+  task automatic send_bcr();
+    intent_t intent;
+    intent.kind = INTENT_BCR;
+    send_intent(frame_bcr(), intent);
+  endtask
+
+  task automatic send_cal(input int unsigned mode);
+    intent_t intent;
+    intent.kind = INTENT_CAL;
+    intent.mode = mode;
+    send_intent(frame_cal(5'(mode)), intent);
+  endtask
+
+  task automatic send_noops(input int unsigned count);
+    repeat (count) void'(send_frame(frame_noop()));
+  endtask
+
+  // Reset the periphery and lock the command stream
+  task automatic restart(input string step);
+    stream_on = 1'b0;
+    stream_items.delete();
+    cmd_line = 1'b0;
+    rst_n = 1'b0;
+    free_valid = 1'b0;
+    wait_bcs(2);
+    model_reset();
+    intents.delete();
+    sent_items.delete();
+    frame_seen = 0;
+    ts_known = 1'b0;
+    rst_n = 1'b1;
+    wait_bcs(6);
+    stream_idle = frame_noop();
+    stream_start((bc_now() + 2) * EdgesPerBc, 500);
+    repeat (8) void'(send_frame(frame_sync()));
+    send_bcr();
+    stream_drain();
+    wait_bcs(8);
+    if (!locked) fail($sformatf("%s: no lock", step));
+  endtask
+
+  // Wait until every expected read was taken and every tag freed
+  task automatic drain(input string step);
+    int unsigned waited = 0;
+    stream_drain();
+    wait_bcs(DecodeBcs + 2);
+    while (((queue_expect.size() != 0) || (free_due.size() != 0) || (read_expect.size() != 0)
+            || (trig_expect.size() != 0)) && (waited < 4000)) begin
+      wait_bcs(1);
+      waited++;
+    end
+    wait_bcs(4);
+    if (queue_expect.size() != 0) fail($sformatf("%s: %0d reads never issued", step,
+                                                 queue_expect.size()));
+    if (trig_expect.size() != 0) fail($sformatf("%s: %0d triggers never broadcast", step,
+                                                trig_expect.size()));
+    if ((seen_accepted != model_accepted) || (seen_refused != model_refused)
+        || (seen_timeouts != model_timeouts) || (seen_unknown != model_unknown)
+        || (seen_dropped != model_dropped)) begin
+      fail($sformatf(
+           "%s: counts accepted %0d/%0d refused %0d/%0d timeouts %0d/%0d unknown %0d/%0d dropped %0d/%0d",
+           step, seen_accepted, model_accepted, seen_refused, model_refused, seen_timeouts,
+           model_timeouts, seen_unknown, model_unknown, seen_dropped, model_dropped));
+    end
+    if (tags_pending != (TagWidth + 1)'(tags_in_use())) begin
+      fail($sformatf("%s: %0d tags in use, expected %0d", step, tags_pending, tags_in_use()));
+    end
+    $display("[tb_jr_trig] %s: accepted %0d refused %0d timeouts %0d unknown %0d dropped %0d, %0d checks, %0d errors",
+             step, model_accepted, model_refused, model_timeouts, model_unknown, model_dropped,
+             checks, errors);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  // Every BC of 64 triggered, the 65th refused and broadcast with discard
+  task automatic test_consecutive();
+    restart("consecutive triggers");
+    latency = 200;
+    for (int unsigned base = 0; base < 16; base++) send_trigger(4'b1111, base);
+    send_trigger(4'b1000, 0);
+    send_noops(4);
+    stream_drain();
+    wait_bcs(40);
+    if ((model_accepted != 64) || (model_refused != 1)) fail("model did not see 64 and 1");
+    for (int unsigned tag = 0; tag < NumTags; tag++) send_read(tag);
+    drain("64 consecutive triggers");
+  endtask
+
+  // BC reset with triggers whose windows fall before and after it
+  task automatic test_bcr();
+    restart("BC reset");
+    latency = 60;
+    send_noops(2);
+    for (int unsigned step = 0; step < 30; step++) begin
+      send_trigger(4'($urandom_range(1, 15)), step % 16);
+      if (step == 12) send_bcr();
+      if (step == 20) send_bcr();
+      send_noops(1);
+      if (step % 4 == 3) begin
+        for (int unsigned base = (step - 3) % 16; base <= step % 16; base++) begin
+          for (int unsigned position = 0; position < 4; position++) send_read(base * 4 + position);
+        end
+      end
+    end
+    drain("BC reset during traffic");
+  endtask
+
+  // Shortest and longest latency, across timestamp wraps
+  task automatic test_latency_limits();
+    restart("latency limits");
+    for (int unsigned index = 0; index < 2; index++) begin
+      latency = (index == 0) ? 16 : 1023;
+      wait_bcs(2);
+      for (int unsigned step = 0; step < 150; step++) begin
+        int unsigned base = step % 16;
+        send_trigger(4'($urandom_range(1, 15)), base);
+        send_noops(3);
+        for (int unsigned position = 0; position < 4; position++) send_read(base * 4 + position);
+        if (step % 40 == 7) send_bcr();
+      end
+      drain($sformatf("latency %0d", latency));
+    end
+  endtask
+
+  // A read in the frame right after its trigger waits for the hold margin, at every position
+  task automatic test_read_after_trigger();
+    restart("read after trigger");
+    latency = 40;
+    for (int unsigned position = 0; position < 4; position++) begin
+      int unsigned tag = 4 * (3 + position) + position;
+      send_trigger(1 << (3 - position), 3 + position);
+      send_read(tag);
+      send_noops(8);
+      stream_drain();
+      wait_bcs(30);
+      if (issue_bc_of_tag[tag] != tags[tag].c + TrigDelayK + ReadHoldMargin) begin
+        fail($sformatf("position %0d: read of tag %0d issued in BC %0d, expected %0d", position,
+                       tag, issue_bc_of_tag[tag], tags[tag].c + TrigDelayK + ReadHoldMargin));
+      end
+    end
+    drain("read in the next frame at each position");
+  endtask
+
+  // An unknown read queued behind a backlog, then the tag reused; duplicate reads
+  task automatic test_unknown_and_duplicate();
+    restart("unknown read");
+    latency = 30;
+    issue_ok = 1'b0;
+    send_trigger(4'b1111, 1);
+    send_noops(1);
+    send_read(4);
+    send_read(5);
+    send_read(9);
+    send_trigger(4'b0100, 2);
+    send_read(9);
+    send_read(6);
+    send_read(6);
+    send_read(7);
+    send_read(9);
+    stream_drain();
+    wait_bcs(30);
+    issue_ok = 1'b1;
+    drain("unknown read behind a backlog, reuse, duplicate reads");
+  endtask
+
+  // A read after its tag timed out is a non-owner read
+  task automatic test_timeout();
+    restart("timeout");
+    latency = 20;
+    tag_timeout = 40;
+    send_trigger(4'b1010, 5);
+    send_noops(20);
+    send_read(20);
+    send_read(22);
+    send_trigger(4'b0001, 6);
+    send_read(27);
+    drain("read after timeout discard");
+    if (model_timeouts != 2) fail("timeout test expected two timeouts");
+    tag_timeout = 0;
+  endtask
+
+  // Non-owner reads fill their places; owner reads and timeouts still get theirs
+  task automatic test_saturation();
+    restart("saturation");
+    latency = 20;
+    tag_timeout = 120;
+    issue_ok = 1'b0;
+    send_trigger(4'b1100, 0);
+    send_trigger(4'b1000, 1);
+    send_noops(2);
+    send_read(0);
+    for (int unsigned count = 0; count < OtherPlaces + 6; count++) send_read(32 + count % 20);
+    send_read(1);
+    stream_drain();
+    wait_bcs(150);
+    if (model_dropped != 6) fail($sformatf("saturation dropped %0d in the model", model_dropped));
+    issue_ok = 1'b1;
+    drain("read queue saturated with non-owner reads");
+    tag_timeout = 0;
+  endtask
+
+  // No read goes out while the event builder has no room
+  task automatic test_credits();
+    restart("credits");
+    latency = 25;
+    for (int unsigned base = 0; base < 8; base++) send_trigger(4'b1111, base);
+    for (int unsigned tag = 0; tag < 32; tag++) send_read(tag);
+    for (int unsigned round = 0; round < 40; round++) begin
+      wait_phase(0);
+      issue_ok = ($urandom_range(0, 2) == 0);
+      wait_bcs(1 + $urandom_range(0, 4));
+    end
+    issue_ok = 1'b1;
+    drain("reads under credits");
+  endtask
+
+  // Matrix reset: held tags and windows before the reset end are flagged
+  task automatic test_matrix_reset();
+    restart("matrix reset");
+    latency = 50;
+    issue_ok = 1'b1;
+    send_trigger(4'b1111, 0);
+    send_trigger(4'b1111, 1);
+    send_noops(1);
+    for (int unsigned tag = 0; tag < 4; tag++) send_read(tag);
+    stream_drain();
+    wait_bcs(20);
+    wait_phase(3);
+    matrix_in_reset = 1'b1;
+    send_read(4);
+    send_trigger(4'b1111, 2);
+    send_noops(2);
+    stream_drain();
+    wait_bcs(10);
+    wait_phase(5);
+    matrix_in_reset = 1'b0;
+    for (int unsigned step = 0; step < 22; step++) begin
+      send_trigger(4'b1001, 3 + step % 12);
+      send_noops(1);
+    end
+    for (int unsigned tag = 5; tag < 12; tag++) send_read(tag);
+    for (int unsigned tag = 12; tag < 64; tag++) send_read(tag);
+    drain("matrix reset marks");
+    $display("[tb_jr_trig] %0d reads carried the matrix reset flag", flagged_reads);
+    if (flagged_reads < 20) fail("too few reads were flagged by the matrix reset");
+  endtask
+
+  // Calibration strobes and injected samples
+  task automatic test_calibration();
+    restart("calibration");
+    for (int unsigned index = 0; index < 3; index++) begin
+      cal_phase = (index == 0) ? 0 : ((index == 1) ? 3 : 11);
+      cal_delay = 7 * index;
+      cal_width = index;
+      send_cal(1);
+      send_cal(3);
+      send_noops(12);
+      send_cal(2);
+      send_noops(10);
+      send_cal(3);
+      send_noops(3);
+      send_cal(0);
+      send_noops(14);
+      stream_drain();
+      wait_bcs(40);
+    end
+    cal_delay = 1023;
+    cal_width = 255;
+    cal_phase = 5;
+    send_cal(3);
+    stream_drain();
+    wait_bcs(1400);
+    drain($sformatf("calibration, %0d fired, %0d ignored", cal_fired, cal_ignored));
+  endtask
+
+  // Periphery reset with tags held and reads queued, then the first access after it
+  task automatic test_periphery_reset();
+    restart("periphery reset");
+    latency = 100;
+    issue_ok = 1'b0;
+    for (int unsigned base = 0; base < 4; base++) send_trigger(4'b1111, base);
+    for (int unsigned tag = 0; tag < 10; tag++) send_read(tag);
+    stream_drain();
+    wait_bcs(20);
+    issue_ok = 1'b1;
+    wait_phase(7);
+    restart("after periphery reset");
+    if (tags_pending != 0) fail("tags still in use after a periphery reset");
+    for (int unsigned base = 0; base < 4; base++) send_trigger(4'b1111, base);
+    for (int unsigned tag = 0; tag < 16; tag++) send_read(tag);
+    drain("periphery reset in traffic");
+  endtask
+
+  // Flip bits of one copy of the tag states or of the read queue state for half a cycle
+  task automatic upset_state();
+    logic [2*NumTags-1:0] tag_copy;
+    logic [$bits(u_dut.u_queue.u_state.u_copy_c.value_q)-1:0] queue_copy;
+    @(negedge clk_480);
+    tag_copy = u_dut.u_table.u_state.u_copy_b.value_q;
+    queue_copy = u_dut.u_queue.u_state.u_copy_c.value_q;
+    if ($urandom_range(0, 1) == 0) begin
+      force u_dut.u_table.u_state.u_copy_b.value_q = tag_copy ^ (1 << $urandom_range(0, 127));
+      #(HalfPeriod / 2);
+      release u_dut.u_table.u_state.u_copy_b.value_q;
+    end else begin
+      force u_dut.u_queue.u_state.u_copy_c.value_q = ~queue_copy;
+      #(HalfPeriod / 2);
+      release u_dut.u_queue.u_state.u_copy_c.value_q;
+    end
+    upsets++;
+
+    // Leave the corrected copy one clean cycle before the next upset
+    repeat (2) @(negedge clk_480);
+  endtask
+
+  // Random traffic with random back-pressure, credits, event lengths and upsets
+  task automatic test_random();
+    restart("random");
+    latency = 16 + $urandom_range(0, 300);
+    tag_timeout = 900;
+    ready_percent = 70;
+    liveness_on = 1'b0;
+    free_delay_min = 5;
+    free_delay_max = 2000;
+    for (int unsigned step = 0; step < 700; step++) begin
+      int unsigned pick = $urandom_range(0, 99);
+      if (pick < 40) begin
+        send_trigger($urandom_range(1, 15), $urandom_range(0, 15));
+      end else if (pick < 75) begin
+        send_read($urandom_range(0, 63));
+      end else if (pick < 78) begin
+        send_bcr();
+      end else if (pick < 80) begin
+        wait_phase(0);
+        issue_ok = !issue_ok;
+      end else if (pick < 82) begin
+        upset_state();
+      end else begin
+        send_noops(1);
+      end
+    end
+    issue_ok = 1'b1;
+    ready_percent = 100;
+    drain($sformatf("random traffic with %0d upsets", upsets));
+    tag_timeout = 0;
+    liveness_on = 1'b1;
+    free_delay_min = 20;
+    free_delay_max = 200;
+  endtask
+
+  // Stop a hung run
+  initial begin
+    wait_bcs(WatchdogBcs);
+    $display("tb_jr_trig: FAIL, watchdog expired after %0d BCs", WatchdogBcs);
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    // Start high so the first reset is an edge
+    rst_n = 1'b1;
+    #(HalfPeriod / 2);
+    rst_n = 1'b0;
+    latency = 100;
+    tag_timeout = 0;
+    matrix_in_reset = 1'b0;
+    issue_ok = 1'b1;
+    desc_ready = 1'b1;
+    free_valid = 1'b0;
+    free_tag = '0;
+    cal_delay = '0;
+    cal_phase = '0;
+    cal_width = 8'd4;
+    cal_amp = 10'h155;
+    ready_percent = 100;
+    liveness_on = 1'b1;
+    free_delay_min = 20;
+    free_delay_max = 200;
+    cal_fired = 0;
+    cal_ignored = 0;
+    $display("[tb_jr_trig] start");
+    test_consecutive();
+    test_read_after_trigger();
+    test_bcr();
+    test_unknown_and_duplicate();
+    test_timeout();
+    test_saturation();
+    test_credits();
+    test_matrix_reset();
+    test_calibration();
+    test_periphery_reset();
+    test_latency_limits();
+    test_random();
+    if (cal_amp_out != cal_amp) fail("amplitude code not passed on");
+    if (errors == 0) begin
+      $display("tb_jr_trig: PASS, %0d checks", checks);
+    end else begin
+      $display("tb_jr_trig: FAIL, %0d errors in %0d checks", errors, checks);
+    end
+    $display("%0d passed, %0d failed", (errors == 0) ? 1 : 0, (errors == 0) ? 0 : 1);
+    if (errors != 0) $fatal(1, "tb_jr_trig failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,151 @@
+// Pixel configuration shift control
+
+module jr_cfg_pixcfg
+  import jr_pkg::*;
+#(
+    parameter int unsigned NUM_CORE_COLS = 2
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             bx_valid_i,
+    input  logic         [   PhaseWidth-1:0] bx_phase_i,
+    input  logic                             regs_pixcfg_write_i,
+    input  logic         [ RegDataWidth-1:0] regs_pixcfg_data_i,
+    input  logic         [ CoreColWidth-1:0] regs_pixcfg_column_i,
+    input  logic                             regs_pixcfg_all_i,
+    input  logic                             regs_pixcfg_recirculate_i,
+    output pixcfg_ctrl_t                     cfg_col_pixcfg_o         [NUM_CORE_COLS],
+    input  logic         [CorePixelCols-1:0] col_cfg_tail_i           [NUM_CORE_COLS],
+    output logic         [ RegDataWidth-1:0] pixcfg_regs_read_data_o,
+    output logic                             pixcfg_regs_busy_o
+);
+
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
+
+  // Chain tails reach the periphery over the column length on clk_bx timing, so they are
+  // sampled late in the BC of the step; the path from the column is a multicycle path.
+  localparam logic [PhaseWidth-1:0] TailPhase = PhaseWidth'(10);
+
+  localparam int unsigned ByteWidth = RegDataWidth / 2;
+
+  logic                     write_enable;
+  logic [ RegDataWidth-1:0] write_data_q;
+  logic [ CoreColWidth-1:0] write_column_q;
+  logic                     write_all_q;
+  logic                     write_recirculate_q;
+  logic [              1:0] steps_left_q;
+  logic                     bc_end;
+  logic                     step_start;
+  logic [NUM_CORE_COLS-1:0] shift_d;
+  logic [NUM_CORE_COLS-1:0] shift_q;
+  logic [CorePixelCols-1:0] data_q;
+  logic                     recirculate_q;
+  logic                     step_active_q;
+  logic                     step_second_q;
+  logic                     tail_capture;
+  logic [CorePixelCols-1:0] tail_selected;
+  logic [ RegDataWidth-1:0] read_data_q;
+
+  // Hold the written word for its two steps. A WRREG takes three frames and its two steps two
+  // BCs, so a new write never finds steps still queued.
+  assign write_enable = regs_pixcfg_write_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_data_q        <= '0;
+      write_column_q      <= '0;
+      write_all_q         <= 1'b0;
+      write_recirculate_q <= 1'b0;
+    end else if (write_enable) begin
+      write_data_q        <= regs_pixcfg_data_i;
+      write_column_q      <= regs_pixcfg_column_i;
+      write_all_q         <= regs_pixcfg_all_i;
+      write_recirculate_q <= regs_pixcfg_recirculate_i;
+    end
+  end
+
+  // Start one step as each BC starts
+  assign bc_end = bx_valid_i && (bx_phase_i == LastPhase);
+  assign step_start = bc_end && (steps_left_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steps_left_q <= '0;
+    end else if (write_enable) begin
+      steps_left_q <= 2'd2;
+    end else if (step_start) begin
+      steps_left_q <= steps_left_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
+      shift_d[column] = step_start && (write_all_q || (write_column_q == CoreColWidth'(column)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q <= '0;
+    end else if (bc_end) begin
+      shift_q <= shift_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_q        <= '0;
+      recirculate_q <= 1'b0;
+      step_second_q <= 1'b0;
+    end else if (step_start) begin
+      data_q        <= (steps_left_q == 2'd1) ? write_data_q[ByteWidth+:ByteWidth]
+          : write_data_q[ByteWidth-1:0];
+      recirculate_q <= write_recirculate_q;
+      step_second_q <= (steps_left_q == 2'd1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_active_q <= 1'b0;
+    end else if (bc_end) begin
+      step_active_q <= step_start;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
+      cfg_col_pixcfg_o[column].shift = shift_q[column];
+      cfg_col_pixcfg_o[column].recirculate = recirculate_q;
+      cfg_col_pixcfg_o[column].data = data_q;
+    end
+  end
+
+  // Capture the tails of the read column seen during each step
+  always_comb begin
+    tail_selected = '0;
+    for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
+      if (write_column_q == CoreColWidth'(column)) begin
+        tail_selected = col_cfg_tail_i[column];
+      end
+    end
+  end
+
+  assign tail_capture = step_active_q && bx_valid_i && (bx_phase_i == TailPhase);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q <= '0;
+    end else if (tail_capture) begin
+      if (step_second_q) begin
+        read_data_q[ByteWidth+:ByteWidth] <= tail_selected;
+      end else begin
+        read_data_q[ByteWidth-1:0] <= tail_selected;
+      end
+    end
+  end
+
+  assign pixcfg_regs_read_data_o = read_data_q;
+  assign pixcfg_regs_busy_o = (steps_left_q != '0) || step_active_q;
+
+endmodule

@@ -1,0 +1,133 @@
+// Trigger, tag and read control
+
+module jr_trig
+  import jr_pkg::*;
+  import jr_trig_pkg::*;
+(
+    input  logic                          clk_480_i,
+    input  logic                          rst_480_ni,
+    input  logic                          bx_valid_i,
+    input  logic       [  PhaseWidth-1:0] bx_phase_i,
+    input  logic       [     TsWidth-1:0] bx_ts_i,
+    input  logic       [LatencyWidth-1:0] cfg_trig_latency_i,
+    input  logic       [            15:0] cfg_trig_tag_timeout_i,
+    input  logic                          matrix_in_reset_i,
+    input  cmd_trig_t                     cmd_trig_trigger_i,
+    input  logic                          cmd_trig_read_valid_i,
+    input  logic       [    TagWidth-1:0] cmd_trig_read_tag_i,
+    input  logic                          cmd_trig_bcr_i,
+    input  logic       [ PhasesPerBc-1:0] cal_trig_inject_samples_i,
+    output bcast_t                        trig_col_bcast_o,
+    output logic                          trig_evb_desc_valid_o,
+    output read_desc_t                    trig_evb_desc_o,
+    input  logic                          evb_trig_desc_ready_i,
+    input  logic                          evb_trig_issue_ok_i,
+    input  logic                          evb_trig_tag_free_valid_i,
+    input  logic       [    TagWidth-1:0] evb_trig_tag_free_tag_i,
+    output logic       [             2:0] trig_cfg_accepted_o,
+    output logic       [             2:0] trig_cfg_refused_o,
+    output logic                          trig_cfg_timeout_o,
+    output logic                          trig_cfg_read_unknown_o,
+    output logic                          trig_cfg_read_dropped_o,
+    output logic       [      TagWidth:0] trig_cfg_tags_pending_o
+);
+
+  logic           [  BcCountWidth-1:0] bcast_bc_count;
+  logic                                table_queue_push_valid;
+  read_entry_t                         table_queue_push;
+  logic                                queue_table_other_full;
+  logic                                table_bcast_positions_valid;
+  trig_position_t [FramePositions-1:0] table_bcast_positions;
+  logic                                bcast_table_bcid_valid;
+  logic           [      TagWidth-1:0] bcast_table_bcid_tag;
+  logic           [     BcidWidth-1:0] bcast_table_bcid;
+  logic                                bcast_table_matrix_reset;
+  logic           [      TagWidth-1:0] queue_table_lookup_tag;
+  logic           [  BcCountWidth-1:0] table_queue_start;
+  logic           [     BcidWidth-1:0] table_queue_bcid;
+  logic                                table_queue_matrix_reset;
+  logic                                queue_bcast_read_valid;
+  logic           [      TagWidth-1:0] queue_bcast_read_tag;
+
+  // Tag table, trigger acceptance and timeouts
+  jr_trig_table u_table (
+      .clk_i                        (clk_480_i),
+      .rst_ni                       (rst_480_ni),
+      .bx_valid_i                   (bx_valid_i),
+      .bx_phase_i                   (bx_phase_i),
+      .bcast_table_bc_count_i       (bcast_bc_count),
+      .cfg_table_tag_timeout_i      (cfg_trig_tag_timeout_i),
+      .matrix_in_reset_i            (matrix_in_reset_i),
+      .cmd_table_trigger_i          (cmd_trig_trigger_i),
+      .cmd_table_read_valid_i       (cmd_trig_read_valid_i),
+      .cmd_table_read_tag_i         (cmd_trig_read_tag_i),
+      .queue_table_other_full_i     (queue_table_other_full),
+      .table_queue_push_valid_o     (table_queue_push_valid),
+      .table_queue_push_o           (table_queue_push),
+      .table_bcast_positions_valid_o(table_bcast_positions_valid),
+      .table_bcast_positions_o      (table_bcast_positions),
+      .bcast_table_bcid_valid_i     (bcast_table_bcid_valid),
+      .bcast_table_bcid_tag_i       (bcast_table_bcid_tag),
+      .bcast_table_bcid_i           (bcast_table_bcid),
+      .bcast_table_matrix_reset_i   (bcast_table_matrix_reset),
+      .queue_table_lookup_tag_i     (queue_table_lookup_tag),
+      .table_queue_start_o          (table_queue_start),
+      .table_queue_bcid_o           (table_queue_bcid),
+      .table_queue_matrix_reset_o   (table_queue_matrix_reset),
+      .evb_trig_tag_free_valid_i    (evb_trig_tag_free_valid_i),
+      .evb_trig_tag_free_tag_i      (evb_trig_tag_free_tag_i),
+      .table_cfg_accepted_o         (trig_cfg_accepted_o),
+      .table_cfg_refused_o          (trig_cfg_refused_o),
+      .table_cfg_timeout_o          (trig_cfg_timeout_o),
+      .table_cfg_read_unknown_o     (trig_cfg_read_unknown_o),
+      .table_cfg_read_dropped_o     (trig_cfg_read_dropped_o),
+      .table_cfg_tags_pending_o     (trig_cfg_tags_pending_o)
+  );
+
+  // Read queue and issue to the columns
+  jr_trig_queue u_queue (
+      .clk_i                     (clk_480_i),
+      .rst_ni                    (rst_480_ni),
+      .bx_valid_i                (bx_valid_i),
+      .bx_phase_i                (bx_phase_i),
+      .bcast_queue_bc_count_i    (bcast_bc_count),
+      .matrix_in_reset_i         (matrix_in_reset_i),
+      .table_queue_push_valid_i  (table_queue_push_valid),
+      .table_queue_push_i        (table_queue_push),
+      .queue_table_other_full_o  (queue_table_other_full),
+      .queue_table_lookup_tag_o  (queue_table_lookup_tag),
+      .table_queue_start_i       (table_queue_start),
+      .table_queue_bcid_i        (table_queue_bcid),
+      .table_queue_matrix_reset_i(table_queue_matrix_reset),
+      .trig_evb_desc_valid_o     (trig_evb_desc_valid_o),
+      .trig_evb_desc_o           (trig_evb_desc_o),
+      .evb_trig_desc_ready_i     (evb_trig_desc_ready_i),
+      .evb_trig_issue_ok_i       (evb_trig_issue_ok_i),
+      .queue_bcast_read_valid_o  (queue_bcast_read_valid),
+      .queue_bcast_read_tag_o    (queue_bcast_read_tag)
+  );
+
+  // Broadcast word, BC counter and BCID
+  jr_trig_bcast u_bcast (
+      .clk_i                        (clk_480_i),
+      .rst_ni                       (rst_480_ni),
+      .bx_valid_i                   (bx_valid_i),
+      .bx_phase_i                   (bx_phase_i),
+      .bx_ts_i                      (bx_ts_i),
+      .cfg_bcast_latency_i          (cfg_trig_latency_i),
+      .matrix_in_reset_i            (matrix_in_reset_i),
+      .cmd_bcast_bcr_i              (cmd_trig_bcr_i),
+      .table_bcast_positions_valid_i(table_bcast_positions_valid),
+      .table_bcast_positions_i      (table_bcast_positions),
+      .queue_bcast_read_valid_i     (queue_bcast_read_valid),
+      .queue_bcast_read_tag_i       (queue_bcast_read_tag),
+      .cal_trig_inject_samples_i    (cal_trig_inject_samples_i),
+      .bcast_bc_count_o             (bcast_bc_count),
+      .bcast_table_bcid_valid_o     (bcast_table_bcid_valid),
+      .bcast_table_bcid_tag_o       (bcast_table_bcid_tag),
+      .bcast_table_bcid_o           (bcast_table_bcid),
+      .bcast_table_matrix_reset_o   (bcast_table_matrix_reset),
+      .trig_col_bcast_o             (trig_col_bcast_o)
+  );
+
+endmodule

@@ -1,0 +1,337 @@
+// Trigger broadcast and BCID
+
+module jr_trig_bcast
+  import jr_pkg::*;
+  import jr_trig_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                bx_valid_i,
+    input  logic           [    PhaseWidth-1:0] bx_phase_i,
+    input  logic           [       TsWidth-1:0] bx_ts_i,
+    input  logic           [  LatencyWidth-1:0] cfg_bcast_latency_i,
+    input  logic                                matrix_in_reset_i,
+    input  logic                                cmd_bcast_bcr_i,
+    input  logic                                table_bcast_positions_valid_i,
+    input  trig_position_t [FramePositions-1:0] table_bcast_positions_i,
+    input  logic                                queue_bcast_read_valid_i,
+    input  logic           [      TagWidth-1:0] queue_bcast_read_tag_i,
+    input  logic           [   PhasesPerBc-1:0] cal_trig_inject_samples_i,
+    output logic           [  BcCountWidth-1:0] bcast_bc_count_o,
+    output logic                                bcast_table_bcid_valid_o,
+    output logic           [      TagWidth-1:0] bcast_table_bcid_tag_o,
+    output logic           [     BcidWidth-1:0] bcast_table_bcid_o,
+    output logic                                bcast_table_matrix_reset_o,
+    output bcast_t                              trig_col_bcast_o
+);
+
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
+
+  // BCR history: one mark bit per BC in words of 64 BCs, each word with the BCID of its first
+  // BC, over the last 2048 BCs
+  localparam int unsigned HistoryWidth = TsWidth;
+  localparam int unsigned OffsetWidth = 6;
+  localparam int unsigned BlockBcs = 1 << OffsetWidth;
+  localparam int unsigned BlockWidth = HistoryWidth - OffsetWidth;
+  localparam int unsigned NumBlocks = 1 << BlockWidth;
+  localparam logic [HistoryWidth-1:0] DistanceMax = '1;
+
+  // Frame positions reach the slots in phase 11 of the decode BC, which is BC c + 4 for command
+  // BC c, and go out 2 to 5 BCs later
+  localparam int unsigned DecodeLag = 4;
+  localparam int unsigned FirstWordBcs = 2;
+
+  // Trigger timestamps name the hit label of the window, RegionWindowDelay BCs after it
+  localparam int unsigned TsLag = TrigDelayK - RegionWindowDelay;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    accepted;
+    logic [TagWidth-1:0]     tag;
+    logic [TsWidth-1:0]      trig_ts;
+    logic [HistoryWidth-1:0] window;
+  } slot_t;
+
+  typedef struct packed {
+    logic [BcidWidth-1:0] first_bcid;
+    logic [BlockBcs-1:0]  marks;
+  } block_t;
+
+  localparam int unsigned BlockDataWidth = $bits(block_t);
+
+  logic                      bc_end;
+  logic   [BcCountWidth-1:0] bc_count_q;
+  logic   [HistoryWidth-1:0] history_now;
+  logic   [ OffsetWidth-1:0] offset_now;
+  logic   [     TsWidth-1:0] ts_base_q;
+  logic   [HistoryWidth-1:0] window_base_q;
+  slot_t  [FramePositions:1] slot_q;
+  slot_t  [FramePositions:1] slot_d;
+  logic                      bcr_seen_q;
+  logic   [   BcidWidth-1:0] bcid_now_q;
+  block_t                    block_q;
+  block_t                    block_d;
+  logic   [   NumBlocks-1:0] block_valid_q;
+  block_t                    history_word;
+  logic   [  BlockWidth-1:0] lookup_block;
+  logic   [ OffsetWidth-1:0] lookup_offset;
+  logic                      lookup_valid_q;
+  block_t                    lookup_word_q;
+  logic   [ OffsetWidth-1:0] lookup_offset_q;
+  logic   [    BlockBcs-1:0] earlier_marks;
+  logic                      mark_found;
+  logic   [ OffsetWidth-1:0] mark_offset;
+  logic                      found_q;
+  logic   [ OffsetWidth-1:0] found_offset_q;
+  logic   [ OffsetWidth-1:0] search_offset_q;
+  logic   [   BcidWidth-1:0] search_first_q;
+  logic                      search_valid_q;
+  logic   [   BcidWidth-1:0] window_bcid_q;
+  logic   [HistoryWidth-1:0] window_distance;
+  logic                      reset_seen_q;
+  logic   [HistoryWidth-1:0] since_reset_q;
+  bcast_t                    bcast_q;
+  bcast_t                    bcast_d;
+
+  assign bc_end = bx_valid_i && (bx_phase_i == LastPhase);
+
+  // ---------------------------------------------------------------------------
+  // BC counter of the periphery
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bc_count_q <= '0;
+    end else if (bc_end) begin
+      bc_count_q <= bc_count_q + 1'b1;
+    end
+  end
+
+  assign history_now = bc_count_q[HistoryWidth-1:0];
+  assign offset_now  = history_now[OffsetWidth-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Trigger slots, one per coming BC
+
+  // Label of the first word's window and the window itself, from the latency at decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ts_base_q     <= '0;
+      window_base_q <= '0;
+    end else begin
+      ts_base_q <= bx_ts_i + TsWidth'(FirstWordBcs) - TsWidth'(cfg_bcast_latency_i)
+          - TsWidth'(TsLag);
+      window_base_q <= history_now - HistoryWidth'(DecodeLag) - HistoryWidth'(cfg_bcast_latency_i);
+    end
+  end
+
+  always_comb begin
+    slot_d = slot_q;
+    if (bc_end) begin
+      for (int unsigned slot = 1; slot < FramePositions; slot++) begin
+        slot_d[slot] = slot_q[slot+1];
+      end
+      slot_d[FramePositions] = '0;
+    end
+    if (table_bcast_positions_valid_i) begin
+      for (int unsigned position = 0; position < FramePositions; position++) begin
+        slot_d[position+1].valid = table_bcast_positions_i[position].valid;
+        slot_d[position+1].accepted = table_bcast_positions_i[position].accepted;
+        slot_d[position+1].tag = table_bcast_positions_i[position].tag;
+        slot_d[position+1].trig_ts = ts_base_q + TsWidth'(position);
+        slot_d[position+1].window = window_base_q + HistoryWidth'(position);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else if (bc_end || table_bcast_positions_valid_i) begin
+      slot_q <= slot_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BCR history
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bcr_seen_q <= 1'b0;
+    end else if (cmd_bcast_bcr_i || bc_end) begin
+      bcr_seen_q <= cmd_bcast_bcr_i;
+    end
+  end
+
+  // Count the BCID of the command timeline; a BCR decoded in a BC makes that BC BCID 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bcid_now_q <= '0;
+    end else if (bc_end) begin
+      bcid_now_q <= bcr_seen_q ? BcidWidth'(1) : bcid_now_q + 1'b1;
+    end
+  end
+
+  // Add this BC's mark to the current word, which is written back every BC
+  always_comb begin
+    block_d = block_q;
+    if (offset_now == '0) begin
+      block_d.first_bcid = bcid_now_q;
+      block_d.marks = '0;
+    end
+    block_d.marks[offset_now] = bcr_seen_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q <= '0;
+    end else if (bc_end) begin
+      block_q <= block_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_valid_q <= '0;
+    end else if (bc_end && (offset_now == '0)) begin
+      block_valid_q[history_now[HistoryWidth-1:OffsetWidth]] <= 1'b1;
+    end
+  end
+
+  jr_ram_1r1w #(
+      .Width(BlockDataWidth),
+      .Depth(NumBlocks)
+  ) u_history (
+      .clk_i          (clk_i),
+      .write_enable_i (bc_end),
+      .write_address_i(history_now[HistoryWidth-1:OffsetWidth]),
+      .write_data_i   (block_d),
+      .read_address_i (lookup_block),
+      .read_data_o    (history_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // BCID of the window of the trigger that goes out next, over three cycles
+
+  assign lookup_block  = slot_q[1].window[HistoryWidth-1:OffsetWidth];
+  assign lookup_offset = slot_q[1].window[OffsetWidth-1:0];
+
+  // Read the word of the window; a word not written since the reset holds no marks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q  <= 1'b0;
+      lookup_word_q   <= '0;
+      lookup_offset_q <= '0;
+    end else begin
+      lookup_valid_q  <= block_valid_q[lookup_block];
+      lookup_word_q   <= block_valid_q[lookup_block] ? history_word : '0;
+      lookup_offset_q <= lookup_offset;
+    end
+  end
+
+  // Find the last BCR at or before the window within its word
+  always_comb begin
+    for (int unsigned offset = 0; offset < BlockBcs; offset++) begin
+      earlier_marks[offset] = lookup_word_q.marks[offset]
+          && (OffsetWidth'(offset) <= lookup_offset_q);
+    end
+  end
+
+  always_comb begin
+    mark_found  = 1'b0;
+    mark_offset = '0;
+    for (int unsigned offset = 0; offset < BlockBcs; offset++) begin
+      if (earlier_marks[offset]) begin
+        mark_found  = 1'b1;
+        mark_offset = OffsetWidth'(offset);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      found_q         <= 1'b0;
+      found_offset_q  <= '0;
+      search_offset_q <= '0;
+      search_first_q  <= '0;
+      search_valid_q  <= 1'b0;
+    end else begin
+      found_q         <= mark_found;
+      found_offset_q  <= mark_offset;
+      search_offset_q <= lookup_offset_q;
+      search_first_q  <= lookup_word_q.first_bcid;
+      search_valid_q  <= lookup_valid_q;
+    end
+  end
+
+  // Count from that BCR, or from the first BC of the word; unspecified before any history
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_bcid_q <= '0;
+    end else if (found_q) begin
+      window_bcid_q <= BcidWidth'(search_offset_q - found_offset_q);
+    end else if (search_valid_q) begin
+      window_bcid_q <= search_first_q + BcidWidth'(search_offset_q);
+    end else begin
+      window_bcid_q <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BCs since the last BC in which the matrix was seen in reset
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b0;
+    end else if (bc_end || matrix_in_reset_i) begin
+      reset_seen_q <= matrix_in_reset_i && !bc_end;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= DistanceMax;
+    end else if (bc_end) begin
+      if (reset_seen_q || matrix_in_reset_i) begin
+        since_reset_q <= '0;
+      end else if (since_reset_q != DistanceMax) begin
+        since_reset_q <= since_reset_q + 1'b1;
+      end
+    end
+  end
+
+  // Record BCID and reset flag of the trigger that goes out next. Its window is at or before
+  // the last BC with the matrix in reset when it lies further back than that BC.
+  assign window_distance = history_now - slot_q[1].window;
+
+  assign bcast_table_bcid_valid_o = bc_end && slot_q[1].valid && slot_q[1].accepted;
+  assign bcast_table_bcid_tag_o = slot_q[1].tag;
+  assign bcast_table_bcid_o = window_bcid_q;
+  assign bcast_table_matrix_reset_o = matrix_in_reset_i || reset_seen_q
+      || (window_distance > since_reset_q);
+
+  // ---------------------------------------------------------------------------
+  // Broadcast word, changed only as a BC starts
+
+  always_comb begin
+    bcast_d.ts = bx_ts_i + 1'b1;
+    bcast_d.trig_valid = slot_q[1].valid;
+    bcast_d.trig_ts = slot_q[1].trig_ts;
+    bcast_d.trig_tag = slot_q[1].tag;
+    bcast_d.trig_discard = slot_q[1].valid && !slot_q[1].accepted;
+    bcast_d.read_valid = queue_bcast_read_valid_i;
+    bcast_d.read_tag = queue_bcast_read_valid_i ? queue_bcast_read_tag_i : '0;
+    bcast_d.inject_samples = cal_trig_inject_samples_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bcast_q <= '0;
+    end else if (bc_end) begin
+      bcast_q <= bcast_d;
+    end
+  end
+
+  assign bcast_bc_count_o = bc_count_q;
+  assign trig_col_bcast_o = bcast_q;
+
+endmodule

@@ -1,0 +1,243 @@
+// Read queue and read issue
+
+module jr_trig_queue
+  import jr_pkg::*;
+  import jr_trig_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           bx_valid_i,
+    input  logic        [  PhaseWidth-1:0] bx_phase_i,
+    input  logic        [BcCountWidth-1:0] bcast_queue_bc_count_i,
+    input  logic                           matrix_in_reset_i,
+    input  logic                           table_queue_push_valid_i,
+    input  read_entry_t                    table_queue_push_i,
+    output logic                           queue_table_other_full_o,
+    output logic        [    TagWidth-1:0] queue_table_lookup_tag_o,
+    input  logic        [BcCountWidth-1:0] table_queue_start_i,
+    input  logic        [   BcidWidth-1:0] table_queue_bcid_i,
+    input  logic                           table_queue_matrix_reset_i,
+    output logic                           trig_evb_desc_valid_o,
+    output read_desc_t                     trig_evb_desc_o,
+    input  logic                           evb_trig_desc_ready_i,
+    input  logic                           evb_trig_issue_ok_i,
+    output logic                           queue_bcast_read_valid_o,
+    output logic        [    TagWidth-1:0] queue_bcast_read_tag_o
+);
+
+  localparam int unsigned AddressWidth = $clog2(ReadQueueDepth);
+  localparam int unsigned CountWidth = $clog2(ReadQueueDepth + 1);
+  localparam int unsigned OtherWidth = $clog2(ReadQueueOtherPlaces + 1);
+  localparam logic [AddressWidth-1:0] LastAddress = AddressWidth'(ReadQueueDepth - 1);
+  localparam logic [OtherWidth-1:0] OtherFull = OtherWidth'(ReadQueueOtherPlaces);
+  localparam int unsigned EntryWidth = $bits(read_entry_t);
+
+  // Owner reads are decided in this phase and go on the broadcast at the next phase 0
+  localparam logic [PhaseWidth-1:0] IssuePhase = PhaseWidth'(10);
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
+
+  // A trigger is at most 16 BCs from reaching the matrix when its read reaches the head, so a
+  // hold distance beyond this window can only come from a counter wrap and is ignored.
+  localparam logic [BcCountWidth-1:0] HoldWindow = BcCountWidth'(32);
+
+  // Cycles from loading the head to a settled hold check
+  localparam int unsigned SettleWidth = 2;
+  localparam logic [SettleWidth-1:0] Settled = SettleWidth'(2);
+
+  typedef struct packed {
+    logic [AddressWidth-1:0] write_pointer;
+    logic [AddressWidth-1:0] read_pointer;
+    logic [CountWidth-1:0]   count;
+    logic [OtherWidth-1:0]   other_count;
+    logic                    head_valid;
+    read_entry_t             head;
+  } queue_state_t;
+
+  localparam int unsigned QueueStateWidth = $bits(queue_state_t);
+
+  queue_state_t                    state;
+  queue_state_t                    state_d;
+  logic                            state_enable;
+  logic                            push;
+  logic                            load;
+  logic                            pop;
+  logic                            other_push;
+  logic                            other_pop;
+  read_entry_t                     read_entry;
+  logic         [ SettleWidth-1:0] settle_q;
+  logic         [BcCountWidth-1:0] start_q;
+  logic         [   BcidWidth-1:0] bcid_q;
+  logic                            matrix_reset_q;
+  logic         [BcCountWidth-1:0] hold_distance;
+  logic                            early_q;
+  logic                            owner_go;
+  logic                            other_go;
+  logic                            desc_valid_q;
+  read_desc_t                      desc_q;
+  read_desc_t                      desc_d;
+  logic                            handshake;
+  logic                            broadcast_now;
+  logic                            read_pending_q;
+  logic         [    TagWidth-1:0] read_tag_q;
+
+  // ---------------------------------------------------------------------------
+  // Queue storage
+
+  assign push = table_queue_push_valid_i;
+  assign load = !state.head_valid && (state.count != '0);
+  assign pop = handshake;
+  assign other_push = push && !table_queue_push_i.owner;
+  assign other_pop = pop && !state.head.owner;
+
+  jr_ram_1r1w #(
+      .Width(EntryWidth),
+      .Depth(ReadQueueDepth)
+  ) u_ram (
+      .clk_i          (clk_i),
+      .write_enable_i (push),
+      .write_address_i(state.write_pointer),
+      .write_data_i   (table_queue_push_i),
+      .read_address_i (state.read_pointer),
+      .read_data_o    (read_entry)
+  );
+
+  // Pointers, counts and head, triplicated
+  always_comb begin
+    state_d = state;
+    if (push) begin
+      state_d.write_pointer = (state.write_pointer == LastAddress) ? '0
+          : state.write_pointer + 1'b1;
+    end
+    if (load) begin
+      state_d.read_pointer = (state.read_pointer == LastAddress) ? '0 : state.read_pointer + 1'b1;
+      state_d.head_valid = 1'b1;
+      state_d.head = read_entry;
+    end else if (pop) begin
+      state_d.head_valid = 1'b0;
+    end
+    if (push && !load) begin
+      state_d.count = state.count + 1'b1;
+    end else if (load && !push) begin
+      state_d.count = state.count - 1'b1;
+    end
+    if (other_push && !other_pop) begin
+      state_d.other_count = state.other_count + 1'b1;
+    end else if (other_pop && !other_push) begin
+      state_d.other_count = state.other_count - 1'b1;
+    end
+  end
+
+  assign state_enable = push || load || pop;
+
+  jr_tmr_reg #(
+      .Width     (QueueStateWidth),
+      .ResetValue('0)
+  ) u_state (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(state_enable),
+      .data_i  (state_d),
+      .data_o  (state)
+  );
+
+  assign queue_table_other_full_o = (state.other_count == OtherFull);
+
+  // ---------------------------------------------------------------------------
+  // Head lookup and read hold
+
+  assign queue_table_lookup_tag_o = state.head.tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (load || pop) begin
+      settle_q <= '0;
+    end else if (state.head_valid && (settle_q != Settled)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q        <= '0;
+      bcid_q         <= '0;
+      matrix_reset_q <= 1'b0;
+    end else begin
+      start_q        <= table_queue_start_i;
+      bcid_q         <= table_queue_bcid_i;
+      matrix_reset_q <= table_queue_matrix_reset_i;
+    end
+  end
+
+  // Hold while the next BC is before the trigger's matrix BC plus the margin
+  assign hold_distance = start_q + BcCountWidth'(ReadHoldMargin) - bcast_queue_bc_count_i - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q <= 1'b0;
+    end else begin
+      early_q <= (hold_distance != '0) && (hold_distance <= HoldWindow);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue, in queue order
+
+  assign owner_go = bx_valid_i && (bx_phase_i == IssuePhase) && state.head_valid
+      && state.head.owner && (settle_q == Settled) && !early_q && !matrix_in_reset_i
+      && evb_trig_issue_ok_i && !desc_valid_q;
+  assign other_go = state.head_valid && !state.head.owner && !desc_valid_q;
+
+  always_comb begin
+    desc_d.owner = state.head.owner;
+    desc_d.discard = state.head.discard;
+    desc_d.tag = state.head.tag;
+    desc_d.matrix_reset = state.head.owner && matrix_reset_q;
+    desc_d.bcid = state.head.owner ? bcid_q : '0;
+  end
+
+  assign handshake = desc_valid_q && evb_trig_desc_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_valid_q <= 1'b0;
+    end else if (owner_go || other_go) begin
+      desc_valid_q <= 1'b1;
+    end else if (handshake) begin
+      desc_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_q <= '0;
+    end else if (owner_go || other_go) begin
+      desc_q <= desc_d;
+    end
+  end
+
+  // Put an accepted owner read on the next broadcast word
+  assign broadcast_now = bx_valid_i && (bx_phase_i == LastPhase);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+    end else if (broadcast_now || (handshake && desc_q.owner)) begin
+      read_pending_q <= !broadcast_now;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_tag_q <= '0;
+    end else if (handshake && desc_q.owner) begin
+      read_tag_q <= desc_q.tag;
+    end
+  end
+
+  assign trig_evb_desc_valid_o = desc_valid_q;
+  assign trig_evb_desc_o = desc_q;
+  assign queue_bcast_read_valid_o = read_pending_q || (handshake && desc_q.owner);
+  assign queue_bcast_read_tag_o = (handshake && desc_q.owner) ? desc_q.tag : read_tag_q;
+
+endmodule
