@@ -1,0 +1,137 @@
+// Monitoring unit checker
+
+module jr_mon_chk
+  import jr_pkg::*;
+#(
+    parameter  int unsigned NUM_CORE_COLS  = 2,
+    localparam int unsigned LossCountWidth = 5,
+    localparam int unsigned PendWidth      = $clog2(PhasesPerBc * ((1 << LossCountWidth) - 1) + 1),
+    localparam int unsigned NumLossCauses  = 2
+) (
+    input logic                                                               clk_i,
+    input logic                                                               rst_ni,
+    input logic        [    PhaseWidth-1:0]                                   bx_phase_i,
+    input logic                                                               bx_start_i,
+    input logic        [ NumHitOrLines-1:0]                                   hitor_mask,
+    input logic                                                               evb_mon_loss_valid_i,
+    input logic        [  CoreColWidth-1:0]                                   evb_mon_loss_column_i,
+    input loss_cause_e                                                        evb_mon_loss_cause_i,
+    input logic                                                               mon_out_svc_valid_o,
+    input svc_kind_e                                                          mon_out_svc_kind,
+    input logic        [ MonIndexWidth-1:0]                                   mon_out_svc_index,
+    input logic                                                               out_mon_svc_ready_i,
+    input logic        [              31:0]                                   mon_cfg_value_o,
+    input logic        [ NumHitOrLines-1:0]                                   hit_or_o,
+    input logic                                                               loss_valid,
+    input logic        [  CoreColWidth-1:0]                                   loss_column,
+    input logic                                                               loss_truncated,
+    input logic        [LossCountWidth-1:0]                                   loss_count,
+    input logic        [ NUM_CORE_COLS-1:0][NumLossCauses-1:0][PendWidth-1:0] pend
+);
+
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
+
+  logic [PendWidth:0] pend_next;
+  logic               timer_running_q;
+
+  // Timer contract, from its first BC start on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_running_q <= 1'b0;
+    end else if (bx_start_i) begin
+      timer_running_q <= 1'b1;
+    end
+  end
+
+  phase_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bx_phase_i <= LastPhase);
+
+  start_phase_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bx_start_i |-> bx_phase_i == '0);
+
+  phase_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timer_running_q |=> bx_phase_i == (($past(
+      bx_phase_i
+  ) == LastPhase) ? '0 : $past(
+      bx_phase_i
+  ) + 1'b1));
+
+  // Loss reports name a column and an event builder cause
+  loss_column_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evb_mon_loss_valid_i |-> 32'(evb_mon_loss_column_i) < NUM_CORE_COLS);
+
+  loss_cause_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evb_mon_loss_valid_i |-> evb_mon_loss_cause_i inside {LOSS_TAG_TIMEOUT, LOSS_TRUNCATED});
+
+  // Pending losses never wrap between folds
+  assign pend_next = (PendWidth + 1)'(pend[loss_column][loss_truncated])
+      + (PendWidth + 1)'(loss_count);
+
+  pend_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) loss_valid |-> !pend_next[PendWidth]);
+
+  // Monitor words: one per BC, offered from phase 1, held until taken
+  word_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mon_out_svc_valid_o && !out_mon_svc_ready_i |=> mon_out_svc_valid_o
+      && $stable(
+      mon_out_svc_kind
+  ) && $stable(
+      mon_out_svc_index
+  ));
+
+  word_offer_phase_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      mon_out_svc_valid_o
+  ) |-> bx_phase_i == PhaseWidth'(1));
+
+  word_kind_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mon_out_svc_valid_o |-> mon_out_svc_kind == SVC_MONITOR);
+
+  // Register value and hit-OR change only at a BC boundary
+  register_value_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bx_phase_i != '0 |-> $stable(
+      mon_cfg_value_o
+  ));
+
+  hit_or_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bx_phase_i != '0 |-> $stable(hit_or_o));
+
+  hit_or_mask_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bx_phase_i == '0 |-> (hit_or_o & ~$past(
+      hitor_mask
+  )) == '0);
+
+  // Nothing is offered in reset
+  reset_quiet_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !mon_out_svc_valid_o && hit_or_o == '0
+      && mon_cfg_value_o == '0);
+
+endmodule
+
+bind jr_mon jr_mon_chk #(
+    .NUM_CORE_COLS(NUM_CORE_COLS)
+) u_jr_mon_chk (
+    .clk_i                (clk_480_i),
+    .rst_ni               (rst_ni),
+    .bx_phase_i           (bx_phase_i),
+    .bx_start_i           (bx_start_i),
+    .hitor_mask           (cfg_i.hitor_mask),
+    .evb_mon_loss_valid_i (evb_mon_loss_valid_i),
+    .evb_mon_loss_column_i(evb_mon_loss_column_i),
+    .evb_mon_loss_cause_i (evb_mon_loss_cause_i),
+    .mon_out_svc_valid_o  (mon_out_svc_valid_o),
+    .mon_out_svc_kind     (mon_out_svc_o.kind),
+    .mon_out_svc_index    (mon_out_svc_o.index),
+    .out_mon_svc_ready_i  (out_mon_svc_ready_i),
+    .mon_cfg_value_o      (mon_cfg_value_o),
+    .hit_or_o             (hit_or_o),
+    .loss_valid           (loss_valid_q),
+    .loss_column          (loss_column_q),
+    .loss_truncated       (loss_truncated_q),
+    .loss_count           (loss_count_q),
+    .pend                 (u_counters.pend_q)
+);
