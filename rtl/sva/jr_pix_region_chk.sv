@@ -1,0 +1,308 @@
+// Pixel region checker
+
+module jr_pix_region_chk
+  import jr_pkg::*;
+  import jr_pix_region_pkg::*;
+#(
+    parameter  int unsigned NUM_ENTRIES    = DefaultNumEntries,
+    parameter  int unsigned NUM_SLOT_ROWS  = DefaultNumSlotRows,
+    localparam int unsigned OccupancyWidth = $clog2(NUM_ENTRIES + 1)
+) (
+    input logic                                 clk_bx_i,
+    input logic                                 rst_bx_ni,
+    input logic                                 periph_rst_i,
+    input logic           [        TsWidth-1:0] bcast_ts_i,
+    input logic           [     PhaseWidth-1:0] cfg_window_phase_i,
+    input logic                                 seg_region_read_valid_i,
+    input logic           [       TagWidth-1:0] seg_region_read_tag_i,
+    input logic                                 region_seg_pend_o,
+    input logic                                 region_seg_ready_o,
+    input logic                                 seg_region_grant_i,
+    input region_report_t                       region_col_report_o,
+    input logic           [ OccupancyWidth-1:0] region_col_occupancy_o,
+    input logic                                 col_region_cfg_shift_i,
+    input logic           [RegionPixelCols-1:0] region_col_cfg_chain_o,
+    input logic                                 region_gate_enable,
+    input logic           [        TsWidth-1:0] region_trigger_window,
+    input logic           [   RegionPixels-1:0] tot_staging_edge,
+    input logic                                 retire_valid,
+    input row_trig_e                            retire_trig,
+    input logic           [       TagWidth-1:0] retire_tag,
+    input logic           [        TsWidth-1:0] retire_label,
+    input logic           [ NumStagingRows-1:0] row_match,
+    input logic           [ NumStagingRows-1:0] row_leave,
+    input logic           [ NumStagingRows-1:0] row_free,
+    input logic           [ NumStagingRows-1:0] row_allocate,
+    input logic           [ NumStagingRows-1:0] row_enable,
+    input logic                                 row_older_enable,
+    input logic           [    NUM_ENTRIES-1:0] entry_match,
+    input logic           [    NUM_ENTRIES-1:0] entry_refused,
+    input logic           [    NUM_ENTRIES-1:0] entry_read,
+    input logic           [    NUM_ENTRIES-1:0] entry_drained,
+    input logic           [    NUM_ENTRIES-1:0] entry_freed,
+    input logic           [    NUM_ENTRIES-1:0] entry_allocate,
+    input logic           [    NUM_ENTRIES-1:0] entry_enable,
+    input logic           [  NUM_SLOT_ROWS-1:0] slot_used_q,
+    input logic           [  NUM_SLOT_ROWS-1:0] slot_released,
+    input logic           [  NUM_SLOT_ROWS-1:0] slot_write,
+    input logic           [  NUM_SLOT_ROWS-1:0] slot_write_second,
+    input logic                                 retire_stored,
+    input logic           [    HitCountWidth:0] refused_sum
+);
+
+  logic [NUM_ENTRIES-1:0]              shadow_valid_q;
+  logic [NUM_ENTRIES-1:0]              shadow_triggered_q;
+  logic [NUM_ENTRIES-1:0][TsWidth-1:0] shadow_label_q;
+  logic [NUM_ENTRIES-1:0][TsWidth-1:0] shadow_age;
+  logic [NUM_ENTRIES-1:0]              shadow_early_free;
+  logic                                retired_triggered_q;
+  logic [   TagWidth-1:0]              retired_tag_q;
+  logic [    TsWidth-1:0]              ts_q;
+  logic                                ts_known_q;
+  logic                                trigger_matches_once;
+  logic                                waiting_kept;
+  logic                                gate_covers_state;
+
+  // Shadow of each entry, built from the retire port and the trigger broadcast
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      shadow_valid_q <= '0;
+      shadow_triggered_q <= '0;
+      shadow_label_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (periph_rst_i || entry_freed[entry]) begin
+          shadow_valid_q[entry] <= 1'b0;
+          shadow_triggered_q[entry] <= 1'b0;
+        end else if (entry_allocate[entry]) begin
+          shadow_valid_q[entry] <= 1'b1;
+          shadow_triggered_q[entry] <= (retire_trig == ROW_TRIGGERED);
+          shadow_label_q[entry] <= retire_label;
+        end else if (entry_match[entry]) begin
+          shadow_triggered_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Age against the trigger window, from the shadow label
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      shadow_age[entry] = bcast_ts_i - shadow_label_q[entry];
+      shadow_early_free[entry] = shadow_valid_q[entry] && !shadow_triggered_q[entry]
+          && entry_freed[entry] && !entry_refused[entry]
+          && (shadow_age[entry] <= region_trigger_window);
+    end
+  end
+
+  // Remember a triggered row that became an entry
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      retired_triggered_q <= 1'b0;
+      retired_tag_q <= '0;
+    end else begin
+      retired_triggered_q <= retire_stored && (retire_trig == ROW_TRIGGERED);
+      retired_tag_q <= retire_tag;
+    end
+  end
+
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      ts_q <= '0;
+      ts_known_q <= 1'b0;
+    end else begin
+      ts_q <= bcast_ts_i;
+      ts_known_q <= !periph_rst_i;
+    end
+  end
+
+  // Read handshake
+  grant_needs_ready_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      seg_region_grant_i |-> region_seg_ready_o && region_seg_pend_o);
+
+  ready_needs_pend_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      region_seg_ready_o |-> region_seg_pend_o && seg_region_read_valid_i);
+
+  one_entry_per_tag_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) $onehot0(entry_read));
+
+  drain_only_triggered_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      (entry_read & ~shadow_triggered_q) == '0);
+
+  // A triggered row stays visible once it is an entry
+  pend_across_retire_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      retired_triggered_q && seg_region_read_valid_i && !periph_rst_i
+      && (seg_region_read_tag_i == retired_tag_q) |-> region_seg_ready_o);
+
+  // Nothing moves while the periphery is in reset
+  reset_blocks_read_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      periph_rst_i |-> !region_seg_pend_o && !region_seg_ready_o);
+
+  reset_counts_nothing_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      periph_rst_i |=> region_col_report_o == '0);
+
+  reset_frees_all_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      periph_rst_i |=> region_col_occupancy_o == '0);
+
+  // Trigger matching and expiry
+  assign trigger_matches_once = $onehot0({row_match, entry_match});
+  assign waiting_kept = (shadow_early_free == '0);
+
+  trigger_matches_once_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) trigger_matches_once);
+
+  no_early_expiry_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) waiting_kept);
+
+  // Same properties in the single-expression form that formal tools read
+  trigger_matches_once_f :
+  assert property (@(posedge clk_bx_i) !rst_bx_ni || trigger_matches_once);
+
+  no_early_expiry_f :
+  assert property (@(posedge clk_bx_i) !rst_bx_ni || waiting_kept);
+
+  // Staging rows
+  one_row_leaves_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) $onehot0(row_leave));
+
+  allocate_free_row_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) $onehot0(
+      row_allocate
+  ) && ((row_allocate & ~row_free) == '0));
+
+  no_edges_while_shifting_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      col_region_cfg_shift_i || periph_rst_i |-> tot_staging_edge == '0);
+
+  // Latency buffer entries and slot rows
+  entry_written_when_free_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) $onehot0(
+      entry_allocate
+  ) && ((entry_allocate & shadow_valid_q) == '0));
+
+  slot_release_used_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      (slot_released & ~slot_used_q) == '0);
+
+  slot_write_free_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      ((slot_write | slot_write_second) & slot_used_q) == '0
+      && (slot_write & slot_write_second) == '0);
+
+  entry_drain_frees_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      (entry_drained & ~entry_read) == '0);
+
+  occupancy_range_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      32'(region_col_occupancy_o) <= NUM_ENTRIES);
+
+  occupancy_shadow_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      32'(region_col_occupancy_o) == $countones(
+      shadow_valid_q
+  ));
+
+  refused_fits_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) !refused_sum[HitCountWidth]);
+
+  report_range_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      32'(region_col_report_o.hits_written) <= RegionPixels
+      && 32'(region_col_report_o.lost_staging) <= RegionPixels
+      && 32'(region_col_report_o.lost_buffer) <= RegionPixels);
+
+  // The clock gate closes only when no buffer state would change. A periphery
+  // reset may enable the slot flags then, but they are all free already.
+  assign gate_covers_state = region_gate_enable || ((row_enable == '0) && !row_older_enable
+      && (entry_enable == '0) && (slot_used_q == '0) && (slot_write == '0)
+      && (slot_write_second == '0));
+
+  gate_covers_state_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) gate_covers_state);
+
+  // Configuration and broadcast inputs
+  chain_holds_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) !col_region_cfg_shift_i |=> $stable(
+      region_col_cfg_chain_o
+  ));
+
+  window_phase_range_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      32'(cfg_window_phase_i) < PhasesPerBc);
+
+  timestamp_counts_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      ts_known_q && !periph_rst_i |-> bcast_ts_i == ts_q + 1'b1);
+
+  // Scenarios the tests must reach
+  staging_match_c :
+  cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      (row_match & row_leave) != '0 && retire_stored);
+
+  buffer_full_c :
+  cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      retire_valid && !retire_stored
+      && (retire_trig inside {ROW_OPEN, ROW_TRIGGERED}));
+
+  same_bc_free_c :
+  cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      (entry_drained != '0) && retire_valid && !retire_stored);
+
+  gate_closed_c :
+  cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) !region_gate_enable);
+
+endmodule
+
+bind jr_pix_region jr_pix_region_chk #(
+    .NUM_ENTRIES  (NUM_ENTRIES),
+    .NUM_SLOT_ROWS(NUM_SLOT_ROWS)
+) u_jr_pix_region_chk (
+    .clk_bx_i               (clk_bx_i),
+    .rst_bx_ni              (rst_bx_ni),
+    .periph_rst_i           (periph_rst_i),
+    .bcast_ts_i             (bcast_i.ts),
+    .cfg_window_phase_i     (cfg_i.window_phase),
+    .seg_region_read_valid_i(seg_region_read_valid_i),
+    .seg_region_read_tag_i  (seg_region_read_tag_i),
+    .region_seg_pend_o      (region_seg_pend_o),
+    .region_seg_ready_o     (region_seg_ready_o),
+    .seg_region_grant_i     (seg_region_grant_i),
+    .region_col_report_o    (region_col_report_o),
+    .region_col_occupancy_o (region_col_occupancy_o),
+    .col_region_cfg_shift_i (col_region_cfg_shift_i),
+    .region_col_cfg_chain_o (region_col_cfg_chain_o),
+    .region_gate_enable     (region_gate_enable),
+    .region_trigger_window  (region_trigger_window),
+    .tot_staging_edge       (tot_staging_edge),
+    .retire_valid           (staging_lbuf_retire.valid),
+    .retire_trig            (staging_lbuf_retire.trig),
+    .retire_tag             (staging_lbuf_retire.tag),
+    .retire_label           (staging_lbuf_retire.label),
+    .row_match              (u_staging.row_match),
+    .row_leave              (u_staging.row_leave),
+    .row_free               (u_staging.row_free),
+    .row_allocate           (u_staging.row_allocate),
+    .row_enable             (u_staging.row_enable),
+    .row_older_enable       (u_staging.row_older_enable),
+    .entry_match            (u_lbuf.entry_match),
+    .entry_refused          (u_lbuf.entry_refused),
+    .entry_read             (u_lbuf.entry_read),
+    .entry_drained          (u_lbuf.entry_drained),
+    .entry_freed            (u_lbuf.entry_freed),
+    .entry_allocate         (u_lbuf.entry_allocate),
+    .entry_enable           (u_lbuf.entry_enable),
+    .slot_used_q            (u_lbuf.slot_used_q),
+    .slot_released          (u_lbuf.slot_released),
+    .slot_write             (u_lbuf.slot_write),
+    .slot_write_second      (u_lbuf.slot_write_second),
+    .retire_stored          (u_lbuf.retire_stored),
+    .refused_sum            (u_lbuf.refused_sum)
+);
