@@ -214,6 +214,11 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
 	  --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) --sim $(SIM)
 
+# Equivalence proofs of the surviving rows marked equivalent
+.PHONY: mutants-equiv
+mutants-equiv:
+	@for script in dv/mutants/equiv/row*.sh; do echo "[mutants] $$script"; bash $$script; done
+
 # Draw rows for units of the units file that the table lacks; commit the table before any run
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --units $(MUTANT_UNITS) --table $(MUTANT_TABLE)

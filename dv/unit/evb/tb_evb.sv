@@ -115,6 +115,10 @@ module tb_evb #(
   int unsigned records_checked;
   int unsigned reads_issued;
   int unsigned issue_in_reset;
+  int unsigned issue_drops;
+  int unsigned queue_full_trials;
+  bit issue_ok_seen;
+  bit handoff_seen;
   int unsigned frees_seen;
   int unsigned sent_seen;
   int unsigned last_progress;
@@ -729,9 +733,22 @@ module tb_evb #(
         issue_in_reset++;
       end
 
+      // Outstanding tags and queued reads grow only when a read is handed over, and the
+      // registered permission follows one cycle later, so it may fall only then
+      if (issue_ok_seen && !issue_ok) begin
+        issue_drops++;
+        if (!handoff_seen) begin
+          fail("issue permission withdrawn with no read handed over");
+        end
+      end
+      issue_ok_seen = issue_ok;
+      handoff_seen  = desc_valid && desc_ready;
+
       measure_cost();
     end else begin
       desc_valid <= 1'b0;
+      issue_ok_seen = 1'b0;
+      handoff_seen  = 1'b0;
     end
   end
 
@@ -996,6 +1013,30 @@ module tb_evb #(
     wait_drained();
   endtask
 
+  // Fill the read queue of the builder while the output is stopped, then let it drain with
+  // no further read, so that the permission is watched as the queue empties
+  task automatic run_queue_full(bit owner_last);
+    int unsigned refused;
+    out_percent = 0;
+    refused = 0;
+    while (refused < 40) begin
+      if (read_queue.size() == 0) begin
+        read_queue.push_back(new_read(0, 0));
+      end
+      @(posedge clk_480);
+      refused = (desc_valid && !desc_ready) ? refused + 1 : 0;
+    end
+    if (owner_last) begin
+      read_item read;
+      read = new_read(1, 0);
+      fill_column(read, 0, 2);
+      read_queue.push_back(read);
+    end
+    queue_full_trials++;
+    out_percent = 100;
+    wait_drained();
+  endtask
+
   initial begin
     cfg = '0;
     cfg.size_cap = 12'd256;
@@ -1043,6 +1084,13 @@ module tb_evb #(
     end
     wait_drained();
     check_losses("directed");
+
+    $display("[tb_evb] read queue filled with the output stopped, then drained");
+    for (int trial = 0; trial < 4; trial++) begin
+      run_queue_full(trial[0]);
+    end
+    $display("[tb_evb] %0d full read queues drained, issue permission fell %0d times",
+             queue_full_trials, issue_drops);
 
     $display("[tb_evb] preloaded columns, cycle cost per column switch");
     cfg.tot_suppress = 1'b1;
@@ -1126,14 +1174,15 @@ module tb_evb #(
       fail($sformatf("%0d event ends sent, %0d checked", sent_seen, events_checked));
     end
     if ((truncated_events == 0) || (busy_events == 0) || (events_closed == 0) ||
-        (column_switches == 0) || (issue_in_reset == 0)) begin
+        (column_switches == 0) || (issue_in_reset == 0) || (issue_drops == 0)) begin
       fail($sformatf(
-           "not reached: truncated %0d busy %0d closed %0d switches %0d issue in reset %0d",
+           "not reached: truncated %0d busy %0d closed %0d switches %0d in reset %0d drops %0d",
            truncated_events,
            busy_events,
            events_closed,
            column_switches,
-           issue_in_reset
+           issue_in_reset,
+           issue_drops
            ));
     end
     $display("[tb_evb] %0d reads, %0d events, %0d records, %0d truncated, %0d closed by reset",
