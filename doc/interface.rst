@@ -145,7 +145,9 @@ Sample *k* of a pixel is the value of ``pix_disc_i`` at clk_480 edge *k*.
 With the window phase *p* (register WINDOW_PHASE, 0 to 11), the window of BC *w* holds the twelve samples 12 *w* + *p* to 12 *w* + *p* + 11.
 A pixel has a rising step in window *w* when one of these samples is 1 and the sample before it is 0.
 Digital injection acts as if the pixel's discriminator were high during the injected samples (`Calibration`_).
-A masked pixel, and every pixel of a core column while its configuration chains shift, is seen as low.
+A masked pixel, and every pixel of a core column in a BC in which its configuration chains shift, is seen as low, also against digital injection.
+A window seen low counts as low also as the sample before the next window, so a pulse still high when the mask ends makes a leading edge in the first unmasked window.
+A window uses the pixel configuration in force in the BC in which the region handles it.
 
 Leading edge and ToT
 ~~~~~~~~~~~~~~~~~~~~
@@ -177,11 +179,12 @@ The ToT is computed from *n* in the mode that was selected when the hit's stagin
 A pixel's measurement ends in the first window whose last sample is low, or in the window in which *n* reaches *S*.
 A pixel whose measurement ended by saturation stays *busy* until a window ends low, and it cannot make a leading edge before the window after that one.
 A pulse that rises and falls inside its own window has *n* = 0 and ToT 0.
+A pixel whose leading edge was lost to STAGING_FULL is measured all the same, so it makes no new edge before its pulse has ended.
 
 Region buffering
 ----------------
 
-Each region has three staging rows, a latency buffer of ``NUM_ENTRIES`` entries (24 by default) and a pool of ``NUM_SLOT_ROWS`` ToT slot rows (16 by default) of eight 4-bit slots.
+Each region has three staging rows, a latency buffer of ``NUM_ENTRIES`` entries (24 by default) and a pool of ``NUM_SLOT_ROWS`` ToT slot rows (24 by default) of eight 4-bit slots.
 All its decisions are made once per BC on clk_bx.
 The rules below are stated for the region's BC *t*, and the region handles the hits of window *w* = *t* - 3 in BC *t*.
 
@@ -191,7 +194,8 @@ Each step sees the results of the steps before it in the same BC.
 1. **Trigger match.** The trigger broadcast of this BC, if any, is compared with every staging row and every waiting entry (`Trigger timing`_).
    A row or entry of the named BC that is not yet triggered takes the tag and becomes triggered.
    If the trigger carries the discard flag, a matched entry is freed and its hits are counted TAG_REFUSED, and a matched row is marked to be dropped.
-   A triggered row or entry ignores later triggers.
+   A triggered row or entry ignores later triggers, and so does a row marked to be dropped.
+A row marked by a discard trigger is not pending for any read.
 2. **Expiry.** An untriggered entry whose age exceeds the trigger window is freed.
    An untriggered row whose age exceeds the trigger window is marked to be dropped.
    The age of a row or entry of BC *w* in the region's BC *t* is *t* - *w*, and the trigger window is *L* + *K* (`Trigger timing`_).
@@ -229,7 +233,8 @@ The trigger reaches every region at the same BC, *K* = 14 BCs after it was named
 Untriggered hits of window *w* expire one BC later, in BC *w* + *L* + *K* + 1.
 A hit is therefore never freed before its trigger could arrive, at any latency from 16 to 1,023, and the timestamp (11 bits) wraps far outside the window.
 
-A read request for a tag is never sent to the columns before the BC *c* + *K* + 2 of that tag's trigger (the read hold margin of two BCs), so every region has matched the trigger before the read reaches it.
+The periphery puts a trigger on the column broadcast in BC *c* + 6, and the columns pass the broadcast to every region 8 BCs later.
+An owner read is put on the column broadcast no earlier than BC *c* + *K* + 2 of its tag's trigger (the read hold margin), so it reaches the regions at least 10 BCs after they matched the trigger.
 
 Command stream
 --------------
@@ -593,9 +598,11 @@ A trigger frame T\ *p*, D\ *b* has the 4-bit pattern *p* = p[3:0] and the tag ba
 Frame position *i* (0 to 3) is the *i*-th BC of the frame's four BCs, and p[3 - *i*] set triggers that BC with tag {*b*, *i*}.
 So T8 (pattern 1000) triggers position 0 and T15 triggers all four.
 
-A frame starts at command BC *f* when its first bit starts at clk_480 edge 12 *f* + *s* with *s* from 0 to 3 (*in phase*).
+A frame starts at command BC *f* when its first bit starts at clk_480 edge 12 *f* + *s* with *s* from 0 to 4 (*in phase*).
 Its position *i* is command BC *f* + *i*.
-Frames that start at another phase are decoded all the same, and their triggers name the same BCs or one BC later; tests of trigger timing send frames in phase.
+The decoder releases every command of an in-phase frame in phase 10 of BC *f* + 4, and the command takes effect in that cycle.
+A frame that starts at phase 5 to 11 is released one BC later, so its triggers name BCs one later.
+Tests of trigger timing send frames in phase.
 A sync frame that is not in phase is still recognized.
 
 Tags
@@ -618,13 +625,19 @@ A tag that stays pending for TAG_TIMEOUT BCs after its trigger reached the matri
 Its hits are drained from the columns and counted TAG_TIMEOUT, no event is sent, and the tag is counted in TAG_TIMEOUTS.
 A later read of that tag is a non-owner read.
 TAG_TIMEOUT = 0 disables the timeout.
+The timeout of a tag fires in BC *c* + *K* + TAG_TIMEOUT, before any command released in that BC, and uses the register value of that BC.
+Timeouts of the same BC are queued in ascending tag order.
 
-A tag becomes free in the clk_480 cycle after the trailer of its owner event (or the end of its discard read) leaves the event builder.
-A trigger decoded in that cycle or later is accepted.
+A tag becomes free in the clk_480 cycle after the event end of its owner event enters the block queue of the output unit, or after the last record of its discard read leaves the encoder.
+Triggers are checked against the tag table when their frame is released, in phase 10, so a trigger released in a later cycle finds the tag free.
 
 Reads go out in queue order.
-An owner read at the head of the queue is sent to the columns no earlier than the read hold margin allows (`Trigger timing`_), not while the matrix is in reset, at most one per BC, and only while every column has fewer than four read tags outstanding (`Core column readout`_).
+An owner read at the head of the queue is put on the column broadcast no earlier than the read hold margin allows (`Trigger timing`_), and no earlier than two BCs after the BC in which it was released.
+It waits while the matrix is in reset, goes at most one per BC, and only while every column has fewer than four read tags outstanding (`Core column readout`_) and the event builder has room for it.
+The event builder holds up to eight reads, owner or not, that it has not yet started, and it has room while it holds fewer than eight after the reads handed to it in the same cycle.
+These conditions are sampled in phase 10, and the read goes on the broadcast of the next BC.
 A non-owner read at the head goes to the event builder without waiting.
+A non-owner read is counted in READ_UNKNOWN, and one dropped for lack of places in READ_DROPPED as well.
 
 BCID
 ~~~~
@@ -654,8 +667,10 @@ A column with no hits for the tag sends one empty marker instead (a beat with th
 A column then takes its next tag.
 
 Each column sends at most one beat per BC to its own FIFO in the periphery.
+A beat sent in BC *t* is written into the FIFO in phase 1 of BC *t* + 1.
 The FIFO holds eight beats.
-The column holds eight credits after a reset, spends one per beat, and gets one back for every beat taken out of the FIFO; a credit returned in BC *t* can be spent in BC *t* + 2.
+The column holds eight credits after a reset, spends one per beat, and gets one back for every beat taken out of the FIFO.
+The beats taken during BC *t* are returned during BC *t* + 1, and the column can spend them for beats sent in BC *t* + 2 and later.
 So a column stops only when its FIFO is full.
 
 A read tag is *outstanding* at a column from the BC it is sent to the columns until the column's last beat or empty marker for it has entered the FIFO.
@@ -677,7 +692,8 @@ Busy and truncation
 
 The output unit holds a queue of 128 blocks in front of the lanes.
 Busy is set when the number of blocks in the queue is at or above BUSY_HIGH and cleared when it is at or below BUSY_LOW; in between it keeps its value.
-Busy drives ``busy_o`` and is sampled for the event start in the clk_480 cycle in which the event builder starts the event; the header then carries the BUSY flag.
+Busy drives ``busy_o``.
+The event builder takes reads one at a time; BUSY, ENC_CTRL.tot_suppress and SIZE_CAP are sampled in the cycle in which it takes the read, and the event start carries the BUSY flag.
 
 An event whose header carries BUSY is truncated at SIZE_CAP data blocks.
 Its region records are coded in order until the first record whose coded bits would end beyond SIZE_CAP x 64 bits of hit data.
@@ -751,7 +767,7 @@ A region with two beats gives one record.
      - 1, 5 or 10
      - Region *q* as a step from the previous record of the same core column (the step from -1 at a new column): ``1`` for a step of 1; ``01`` and 3 bits of step - 2 for a step of 2 to 9; ``00`` and 8 bits of *q* otherwise.
    * - hitmap
-     - 3 to 45
+     - 4 to 30
      - The 16-pixel hitmap as a binary tree (below).
    * - ToT
      - 4 per hit
@@ -775,8 +791,9 @@ In each slot the output unit sends, in order of priority:
 5. an idle block.
 
 A stripe is the *N* slots from a slot *k* with *k* mod *N* = 0.
-The first stripe after a periphery reset or a write of LANES is an alignment stripe, and so is every ALIGN_PERIOD-th stripe after it.
-All blocks of an alignment stripe carry the same sequence number, which counts alignment stripes since the periphery reset (wrapping at 16 bits).
+The first stripe after a periphery reset or a change of LANES is an alignment stripe, and so is the first stripe of every further group of ALIGN_PERIOD stripes (a value below 2 acts as 2, so data always has slots).
+After a reset or a change of LANES the slot count *k* restarts at 0.
+All blocks of an alignment stripe carry the same sequence number, which counts alignment stripes since the periphery reset, starting at 0 and wrapping at 16 bits; a change of LANES does not restart it.
 A receiver aligns the lanes by this number, so it removes any lane skew shorter than half of ALIGN_PERIOD stripes; with the default of 64 that is 32 blocks per lane, or 550 ns.
 
 Each lane scrambles the 64 payload bits of each block with the self-synchronizing scrambler of IEEE 802.3 clause 49, x^58 + x^39 + 1, in payload bit order 0 to 63; the sync header is not scrambled.
@@ -786,15 +803,17 @@ Each scrambler starts from all ones after a periphery reset.
 Each lane sends the block's sync header bit 0 first, then bit 1, then scrambled payload bits 0 to 63, and the gearbox puts these 66 bits on ``lane_data_o`` eight at a time, bit 0 of each byte first.
 A data block's sync header is sent as 0 then 1, and a control block's as 1 then 0.
 Four blocks fill exactly 33 cycles, and after a periphery reset each lane starts with a block boundary at bit 0.
-Lanes that are not active send zeros.
+Lanes that are not active send zeros, and their scramblers hold their state.
 
 Service data
 ~~~~~~~~~~~~
 
 A register read (RDREG) gives a service word of kind 0x01 with the address as index and the 16-bit value.
 Register reads are sent in command order and before any monitor word that is pending at the same time.
+Up to four register reads wait for a service slot; a further read is dropped and counted in RDREG_DROPPED.
 While MON_CTRL.enable is set, the monitor sends monitor words (kind 0x02) continuously, one at a time, cycling through: for each core column in ascending order, its six counters (`Monitoring`_) with index 8 x column + counter; then the fill histogram bins with index 0x8000 + bin.
-A monitor word carries the value of its counter when it is sent.
+At most one monitor word is offered per BC. A monitor word carries the value its counter had at the end of the BC before the one in which the word is sent.
+Clearing MON_CTRL.enable still sends the word already offered, and setting it again restarts the cycle at column 0, counter 0.
 
 Registers
 ---------
@@ -907,6 +926,45 @@ Meeting requests
    * - service word and data
      - Service words take the reserved slots, data the others (`Output lanes`_).
 
+Cycle timing of the periphery
+-----------------------------
+
+The reference model needs the cycle of every periphery decision that changes an event or a counter.
+Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - step
+     - timing
+   * - command release
+     - Phase 10 of BC *f* + 4 for a frame in phase (`Trigger command`_).
+   * - owner read to the columns
+     - In the broadcast of BC *d* + 2 or later for a read released in BC *d*, and of BC *c* + *K* + 2 or later for its trigger at command BC *c*; the conditions are checked in phase 10 of the BC before.
+   * - beat into the FIFO
+     - Phase 1 of the BC after the column sent it.
+   * - credits
+     - Pops of BC *t* are returned during BC *t* + 1 and spent from BC *t* + 2.
+   * - event start
+     - The builder takes a read in cycle *p*, samples BUSY, SIZE_CAP and ENC_CTRL in cycle *p*, and offers the event start block to the block queue in cycle *p* + 8 when nothing stalls.
+   * - column beats
+     - The first beat of the event is taken in cycle *p* + 2, then one beat per cycle. No cycle is lost at a column switch when the next column's beat is already in its FIFO; a two-beat region takes two cycles.
+   * - event end
+     - The end follows the last beat by one cycle, and the next read is taken one cycle after that. A partial last data block costs one cycle before the event end.
+   * - encoder
+     - Six cycles from a record to the packer; the packer emits at most one block per cycle, and a record that completes a second block stalls one cycle.
+   * - tag free
+     - In the cycle the event end block enters the block queue; triggers released in later cycles find the tag free.
+   * - busy
+     - Busy in cycle *t* + 1 follows the queue level in cycle *t*, high watermark first. The level counts blocks in the 128-block queue only.
+   * - slots
+     - Each stripe is decided one lane per cycle, lane 0 first; a block leaves the queue in the cycle its slot is decided and reaches its lane four cycles later. At most two stripes are decided ahead of the gearboxes, which start in the cycle after every lane holds the first stripe.
+   * - counters
+     - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports.
+   * - MON_DATA
+     - The selected counter is sampled in phase 11 of every BC.
+
 Pixel configuration
 -------------------
 
@@ -920,7 +978,8 @@ In each step every chain shifts one place toward its tail, and its head takes bi
 PIXCFG_RDATA holds the tail bits of core column PIXCFG_COL.col seen in the last two steps, the first step in bits 7:0.
 So to load a column of *R* pixel rows, write 4 *R* words; the first bit shifted in ends in bit 7 of the top pixel.
 To read it back without changing it, set recirculate and read PIXCFG_RDATA after each write.
-PIXCFG_STATUS.busy is set while steps are still queued; a write to PIXCFG_DATA while two steps are still queued waits for them.
+The column, PIXCFG_COL.all and PIXCFG_CTRL.recirculate are taken when PIXCFG_DATA is written, and the two steps run in the next two BCs.
+PIXCFG_STATUS.busy is set until they have run; a register write takes three frames, so a second PIXCFG_DATA write always finds the steps done.
 The pixels of a column are masked in every BC in which its chains shift.
 
 Calibration
@@ -929,4 +988,5 @@ Calibration
 A CAL frame that starts at command BC *f* fires an injection that starts at clk_480 edge *e* = 12 (*f* + 12 + CAL_DELAY) + CAL_PHASE and lasts 12 x CAL_WIDTH clk_480 cycles.
 A digital injection acts as if the discriminator of every pixel with injection enable set were high from sample *e* to sample *e* + 12 x CAL_WIDTH - 1.
 An analog injection drives ``cal_strobe_o`` high in the same clk_480 cycles, and the front ends of enabled pixels inject a charge set by ``cal_amp_o``.
-A CAL command that arrives while an injection is pending or running is ignored.
+CAL_DELAY, CAL_PHASE and CAL_WIDTH are taken when the CAL command is released.
+A CAL command that arrives while an injection is pending or running is ignored, and one with m = 0 does nothing.
