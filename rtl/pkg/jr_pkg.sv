@@ -48,7 +48,7 @@ package jr_pkg;
   localparam int unsigned SlotsPerRow = 8;
   localparam int unsigned NumStagingRows = 3;
   localparam int unsigned DefaultNumEntries = 24;
-  localparam int unsigned DefaultNumSlotRows = 16;
+  localparam int unsigned DefaultNumSlotRows = 24;
   localparam int unsigned HitCountWidth = $clog2(RegionPixels + 1);
 
   // Column read flow

@@ -111,7 +111,7 @@ module jr_enc_chk
 
   // Packer bits above the fill level stay zero
   pack_clean_a :
-  assert property (@(posedge clk_i) !rst_ni || (acc_above_fill == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_above_fill == '0);
 
   // Side outputs follow the leaving entry
   tag_free_a :
