@@ -1,0 +1,7 @@
+// Core column testbench, half segment
+
+module tb_core_col_8;
+
+  tb_core_col #(.NUM_REGION_ROWS(8)) u_tb ();
+
+endmodule
