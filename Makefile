@@ -143,7 +143,9 @@ test_list = dv/$(1).f
 test_top = $(or $($(1).top),$(notdir $(1)))
 test_seeds = $(or $(SEED),$($(1).seeds),$(SEEDS))
 test_timeout = $(or $($(1).timeout),$(TEST_TIMEOUT))
-test_kind = $(if $(filter %.cpp,$(shell cat $(call test_list,$(1)) 2>/dev/null)),cpp,sv)
+# A list is a C++ harness when it, or a list it names with -f, holds a .cpp file
+test_sources = $(shell list=$(call test_list,$(1)); cat $$list $$(sed -n 's/^-f *//p' $$list) 2>/dev/null)
+test_kind = $(if $(filter %.cpp,$(call test_sources,$(1))),cpp,sv)
 test_build = $(call $(SIM)_build_$(call test_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(TEST_DIR)/$(1))
 test_run = $(call $(SIM)_run_$(call test_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(TEST_DIR)/$(1),$(2))
 
