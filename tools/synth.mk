@@ -1,0 +1,317 @@
+# Synthesis, layout and equivalence with the team tools
+
+SHELL := /bin/bash
+BUILD_DIR ?= build
+RTL_LIST ?= rtl/jr_rtl.f
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+FLOW_HOME ?= /opt/orfs/flow
+
+SYNTH_DIR := $(BUILD_DIR)/synth
+SYNTH_THREADS ?= 2
+SYNTH_JOBS ?= 2
+PNR_JOBS ?= 2
+PNR_STOP ?= finish
+
+.PHONY: synth synth-table pnr pnr-table eqcheck
+
+# ------------------------------------------------------------------------------
+# Libraries
+
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(ASAP7_DIR)/lib/NLDM
+ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,SEQ_RVT_SS_nldm_220123.lib \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+QUEUE_RAM_LIB := $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+
+# The register file wrapper has no macro mapping yet and stops synthesis, so the
+# block queue RAM is a black box; clear this once the wrapper maps it.
+QUEUE_RAM_BOXES ?= jr_ram_1r1w_sync
+
+# ------------------------------------------------------------------------------
+# Synthesis runs
+
+CHIP_COLS := 50
+CHIP_ROWS := 96
+PERIPH_UNITS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_evb jr_enc jr_out jr_mon
+SYNTH_RUNS := $(PERIPH_UNITS) region col8 col16 slice col96 chip
+TMR_RUNS := jr_cmd jr_trig jr_cfg slice chip
+
+$(foreach unit,$(PERIPH_UNITS),$(eval $(unit).top := $(unit))$(eval $(unit).sdc := syn/jr_periph.sdc))
+jr_cfg.params := NUM_CORE_COLS=$(CHIP_COLS)
+jr_evb.params := NUM_CORE_COLS=$(CHIP_COLS)
+jr_mon.params := NUM_CORE_COLS=$(CHIP_COLS)
+jr_out.boxes := $(QUEUE_RAM_BOXES)
+jr_out.macros := $(QUEUE_RAM_LIB)
+
+region.top := jr_pix_region
+region.sdc := syn/jr_matrix.sdc
+
+$(foreach rows,8 16 96,$(eval col$(rows).top := jr_core_col)$(eval col$(rows).sdc := syn/jr_matrix.sdc) \
+  $(eval col$(rows).params := NUM_REGION_ROWS=$(rows))$(eval col$(rows).uses := region))
+
+slice.top := jr_top
+slice.sdc := syn/jr_top.sdc
+slice.params := NUM_CORE_COLS=2 NUM_REGION_ROWS=8
+slice.boxes := $(QUEUE_RAM_BOXES)
+slice.macros := $(QUEUE_RAM_LIB)
+
+# The pixel pins of the full chip go straight to the bumps, without port buffers
+chip.top := jr_top
+chip.sdc := syn/jr_top.sdc
+chip.params := NUM_CORE_COLS=$(CHIP_COLS) NUM_REGION_ROWS=$(CHIP_ROWS)
+chip.boxes := $(QUEUE_RAM_BOXES)
+chip.macros := $(QUEUE_RAM_LIB)
+chip.uses := col96
+chip.options := port_buffers=0
+
+abstract_of = $(if $($(1).uses),$(SYNTH_DIR)/$($(1).uses)/abstract.lib)
+
+# Synthesize one run into its folder, and check its triplicated registers
+# $(call synth_run,run,folder)
+define synth_run
+	@mkdir -p $(2)
+	@rm -f $(2)/summary.txt $(2)/tmr.log
+	@echo "[synth] $(1): $($(1).top) $($(1).params)"
+	@start=$$(date +%s); set +e; \
+	TMPDIR=/tmp $(GATESYN) tools/synth.tcl top=$($(1).top) out=$(2) sdc=$($(1).sdc) \
+	  list=$(RTL_LIST) "libs=$(ASAP7_SLOW_LIBS)" "params=$($(1).params)" \
+	  "macro_libs=$($(1).macros) $(call abstract_of,$(1))" "blackboxes=$($(1).boxes)" \
+	  threads=$(SYNTH_THREADS) $($(1).options) $(3) 2>&1 \
+	  | tee $(2)/synth.log | grep --line-buffered -E '^\[synth\]|ERROR|FLOW-04[02]'; \
+	code=$${PIPESTATUS[0]}; set -e; \
+	echo "seconds $$(( $$(date +%s) - start ))" >> $(2)/summary.txt; \
+	[ $$code -eq 0 ] || { echo "[synth] $(1): FAILED, see $(2)/synth.log"; exit 1; }
+	@bits=$$(awk '$$1 == "tmr_bits" { print $$2 }' $(2)/summary.txt); \
+	if [ "$$bits" != 0 ] || [ -n "$(filter $(1),$(TMR_RUNS))" ]; then \
+	  CHECK_LIBS="$(ASAP7_SLOW_LIBS) $($(1).macros) $(call abstract_of,$(1))" \
+	  CHECK_NETLIST=$(2)/net.v CHECK_TOP=$($(1).top) CHECK_EXPECTED=$(2)/tmr_expected.txt \
+	  $(LAYPNR) -exit syn/check_tmr.tcl > $(2)/tmr.log 2>&1 && result=pass || result=fail; \
+	  { grep '^\[tmr\]' $(2)/tmr.log || true; }; echo "tmr $$result" >> $(2)/summary.txt; \
+	  [ $$result = pass ]; \
+	else \
+	  echo "tmr none" >> $(2)/summary.txt; \
+	fi
+endef
+
+$(foreach run,$(SYNTH_RUNS),$(eval .PHONY: synth-$(run)))
+$(foreach run,$(SYNTH_RUNS),$(eval synth-$(run): $(if $($(run).uses),abstract-$($(run).uses))))
+$(foreach run,$(SYNTH_RUNS),$(eval synth-$(run): ; $$(call synth_run,$(run),$(SYNTH_DIR)/$(run))))
+
+# Timing abstract of a block; made again only when its netlist or constraints change
+abstract-region: synth-region
+abstract-col96: synth-col96
+abstract-%:
+	@dir=$(SYNTH_DIR)/$*; \
+	sum=$$(cat $$dir/net.v $($*.sdc) $(call abstract_of,$*) | sha256sum | cut -c1-16); \
+	if [ -f $$dir/abstract.lib ] && [ "$$(cat $$dir/abstract.sum 2>/dev/null)" = "$$sum" ]; then \
+	  echo "[abstract] $*: netlist unchanged, abstract kept"; \
+	else \
+	  echo "[abstract] $*: writing the timing abstract of $($*.top)"; start=$$(date +%s); \
+	  rm -f $$dir/abstract.lib $$dir/abstract.sum; \
+	  ABSTRACT_LIBS="$(ASAP7_SLOW_LIBS) $(call abstract_of,$*)" ABSTRACT_NETLIST=$$dir/net.v \
+	  ABSTRACT_TOP=$($*.top) ABSTRACT_SDC=$($*.sdc) ABSTRACT_OUT=$$dir/abstract.lib \
+	  $(LAYPNR) -exit syn/write_abstract.tcl > $$dir/abstract.log 2>&1 \
+	    || { echo "[abstract] $*: FAILED, see $$dir/abstract.log"; exit 1; }; \
+	  echo $$sum > $$dir/abstract.sum; \
+	  echo "[abstract] $*: done in $$(( $$(date +%s) - start )) s"; \
+	fi
+
+# Every run, then one table; any failed run, negative slack or lost copy fails the target
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@echo "[synth] $(words $(SYNTH_RUNS)) runs at the ASAP7 slow corner, $(SYNTH_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
+	  $(addprefix synth-,$(SYNTH_RUNS)) || true
+	@$(call synth_table,$(SYNTH_RUNS))
+
+# The table alone, from the results in place
+synth-table:
+	@$(call synth_table,$(SYNTH_RUNS))
+
+# One line of the table: $(call synth_row,run)
+synth_row = row $(1) $($(1).top) "$(or $($(1).params),-)";
+
+# $(call synth_table,runs)
+define synth_table
+failed=0; table=$(SYNTH_DIR)/summary.txt; \
+format='%-12s %-14s %-32s %9s %9s %11s %8s %8s %8s %-5s %6s\n'; \
+value() { awk -v key=$$2 '$$1 == key { found = $$2 } END { print (found == "" ? "-" : found) }' \
+  $(SYNTH_DIR)/$$1/summary.txt 2>/dev/null; }; \
+row() { \
+  if [ "$$(value $$1 cells)" = - ] || [ "$$(value $$1 tmr)" = - ]; then \
+    echo "[synth] FAILED: $$1 has no result"; failed=1; return; fi; \
+  for key in slack_clk_480 slack_clk_bx slack_ports; do \
+    case "$$(value $$1 $$key)" in -[0-9]*) \
+      echo "[synth] FAILED: $$1 misses setup, $$key $$(value $$1 $$key) ps"; failed=1;; esac; \
+  done; \
+  [ "$$(value $$1 tmr)" != fail ] || { echo "[synth] FAILED: $$1 lost a triplicated copy"; failed=1; }; \
+  printf "$$format" $$1 $$2 "$$3" $$(value $$1 cells) $$(value $$1 registers) $$(value $$1 area) \
+    $$(value $$1 slack_clk_480) $$(value $$1 slack_clk_bx) $$(value $$1 slack_ports) \
+    $$(value $$1 tmr) $$(value $$1 seconds) >> $$table; \
+}; \
+printf "$$format" run top parameters cells registers area_um2 clk_480 clk_bx ports tmr sec > $$table; \
+$(foreach run,$(1),$(call synth_row,$(run))) \
+if [ "$$(value chip cells)" != - ] && [ "$$(value col96 cells)" != - ] && [ "$$(value region cells)" != - ]; then \
+  regions=$$(( 2 * $(CHIP_ROWS) )); \
+  echo "full chip, from the chip top, $(CHIP_COLS) columns and $$(( $(CHIP_COLS) * regions )) regions:" \
+    "$$(( $$(value chip cells) - $(CHIP_COLS) + $(CHIP_COLS) * ($$(value col96 cells) - regions + regions * $$(value region cells)) )) cells," \
+    "$$(( $$(value chip registers) + $(CHIP_COLS) * ($$(value col96 registers) + regions * $$(value region registers)) )) registers," \
+    "$$(value chip area) um2" >> $$table; \
+fi; \
+echo; cat $$table; \
+if [ $$failed -eq 0 ]; then echo "[synth] all runs met timing and kept every copy"; \
+else echo "[synth] failed, see above"; exit 1; fi
+endef
+
+# ------------------------------------------------------------------------------
+# Equivalence of synthesized periphery units against their RTL
+
+EQ_UNITS ?= jr_cmd jr_out
+EQ_DIR := $(SYNTH_DIR)/eq
+
+# eqcheck refuses inputs in its working folder, so they go one folder below
+# $(call eq_job,unit)
+define eq_job
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(1)'
+verilog_design2_top: '$(1)'
+liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(ASAP7_SLOW_LIBS) $($(1).macros),'$(lib)')))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['$(or $($(1).clock),clk_480_i)']
+hints: ['in/stages']
+budget_wall_s: 1800
+report_json: report.json
+log_file: check.log
+endef
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+$(foreach unit,$(EQ_UNITS),$(eval .PHONY: eq-synth-$(unit)))
+$(foreach unit,$(EQ_UNITS),$(eval eq-synth-$(unit): ; \
+  $$(call synth_run,$(unit),$(EQ_DIR)/$(unit)/in,stages=$(abspath $(EQ_DIR)/$(unit)/in/stages))))
+
+eqcheck-%: eq-synth-%
+	@dir=$(EQ_DIR)/$*; rm -f $$dir/result.txt; \
+	echo "[eqcheck] $*: writing the reference"; \
+	$(GATESYN) ref --top $* -D JR_SYNTH_ASAP7 $(addprefix -G ,$($*.params)) \
+	  $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $($*.macros)) $(addprefix --blackbox ,$($*.boxes)) \
+	  $(if $($*.boxes),--boxes-by-parameters) --findings $$dir/in/ref.findings -o $$dir/in/ref.v -f $(RTL_LIST) > $$dir/ref.log 2>&1 \
+	  || { echo "[eqcheck] $*: FAILED to write the reference, see $$dir/ref.log"; exit 1; }
+	@$(file > $(EQ_DIR)/$*/job.yaml,$(call eq_job,$*))
+	@dir=$(EQ_DIR)/$*; start=$$(date +%s); \
+	echo "[eqcheck] $*: proving the netlist against the reference"; \
+	set +e; (cd $$(realpath $$dir) && $(EQCHECK) --config job.yaml > run.log 2>&1); code=$$?; set -e; \
+	tail -3 $$dir/run.log; \
+	echo "[eqcheck] $*: exit $$code in $$(( $$(date +%s) - start )) s"; \
+	echo "$$code $$(( $$(date +%s) - start ))" > $$dir/result.txt; \
+	[ $$code -eq 0 ]
+
+eqcheck:
+	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) \
+	  $(addprefix eqcheck-,$(EQ_UNITS)) || true
+	@failed=0; for unit in $(EQ_UNITS); do \
+	  code=$$(cut -d' ' -f1 $(EQ_DIR)/$$unit/result.txt 2>/dev/null || echo none); \
+	  if [ "$$code" = 0 ]; then echo "[eqcheck] $$unit: equivalent"; \
+	  else echo "[eqcheck] FAILED: $$unit (exit $$code)"; failed=1; fi; \
+	done; [ $$failed -eq 0 ]
+
+# ------------------------------------------------------------------------------
+# Layout of the slice, unit by unit: laypnr under OpenROAD-flow-scripts, from
+# netlists synthesized at the slice size
+
+PNR_BLOCKS ?= jr_pix_region jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_evb jr_out jr_mon
+PNR_DIR := $(SYNTH_DIR)/pnr
+PNR_TMR_BLOCKS := jr_cmd jr_trig jr_cfg jr_top
+
+$(foreach unit,$(PERIPH_UNITS),$(eval pnr-$(unit).top := $(unit))$(eval pnr-$(unit).sdc := syn/jr_periph.sdc) \
+  $(eval pnr-$(unit).boxes := $($(unit).boxes))$(eval pnr-$(unit).macros := $($(unit).macros)))
+pnr-jr_cfg.params := NUM_CORE_COLS=2
+pnr-jr_evb.params := NUM_CORE_COLS=2
+pnr-jr_mon.params := NUM_CORE_COLS=2
+pnr-jr_pix_region.top := jr_pix_region
+pnr-jr_pix_region.sdc := syn/jr_matrix.sdc
+pnr-jr_top.top := jr_top
+pnr-jr_top.sdc := syn/jr_top.sdc
+pnr-jr_top.params := $(slice.params)
+pnr-jr_top.boxes := $(slice.boxes)
+pnr-jr_top.macros := $(slice.macros)
+
+$(foreach block,$(PNR_BLOCKS) jr_top,$(eval .PHONY: pnr-synth-$(block)))
+$(foreach block,$(PNR_BLOCKS) jr_top,$(eval pnr-synth-$(block): ; \
+  $$(call synth_run,pnr-$(block),$(PNR_DIR)/$(block)/synth)))
+
+# Place and route one block to $(PNR_STOP), then check copies and collect slack and faults
+pnr-%: pnr-synth-%
+	@dir=$(abspath $(PNR_DIR))/$*; rm -f $$dir/result.txt; start=$$(date +%s); \
+	echo "[pnr] $*: layout to $(PNR_STOP) in $$dir/flow"; \
+	set +e; MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$$dir/flow \
+	  PNR_BLOCK=$* PNR_NETLIST=$$dir/synth/net.v PNR_SDC=$(abspath $(pnr-$*.sdc)) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(SYNTH_THREADS) $(PNR_STOP) \
+	  > $$dir/flow.log 2>&1; code=$$?; set -e; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "[pnr] $*: flow exit $$code after $$seconds s, log $$dir/flow.log"; \
+	echo "seconds $$seconds" > $$dir/result.txt; echo "flow $$code" >> $$dir/result.txt; \
+	reports=$$dir/flow/reports/asap7/jigsaw_roc/$*; results=$$dir/flow/results/asap7/jigsaw_roc/$*; \
+	if [ -f $$reports/5_route_drc.rpt ]; then \
+	  echo "drc $$(grep -c 'violation type' $$reports/5_route_drc.rpt)" >> $$dir/result.txt; fi; \
+	if [ -f $$dir/flow/logs/asap7/jigsaw_roc/$*/6_report.log ]; then \
+	  awk '/^  Fill cell|^  Tap cell/ { skip += $$3 } /^  Total/ { total = $$2 } \
+	    /^  Sequential cell/ { print "flops", $$3 } /^Design area/ { print "area", $$3 } \
+	    END { if (total) print "cells", total - skip }' \
+	    $$dir/flow/logs/asap7/jigsaw_roc/$*/6_report.log >> $$dir/result.txt; fi; \
+	if [ -f $$reports/corner_slack.txt ]; then \
+	  awk '{ print "slack_" $$1 "_" $$2 "_" $$3, $$4 }' $$reports/corner_slack.txt >> $$dir/result.txt; fi; \
+	if [ -n "$(filter $*,$(PNR_TMR_BLOCKS))" ] && [ -f $$results/6_final.v ]; then \
+	  CHECK_LIBS="$(ASAP7_SLOW_LIBS) $(pnr-$*.macros)" CHECK_NETLIST=$$results/6_final.v \
+	  CHECK_TOP=$* CHECK_EXPECTED=$$dir/synth/tmr_expected.txt \
+	  $(LAYPNR) -exit syn/check_tmr.tcl > $$dir/tmr.log 2>&1 && tmr=pass || tmr=fail; \
+	  { grep '^\[tmr\]' $$dir/tmr.log || true; }; echo "tmr $$tmr" >> $$dir/result.txt; fi; \
+	sed 's/^/[pnr] $*: /' $$dir/result.txt; \
+	[ $$code -eq 0 ]
+
+pnr:
+	@echo "[pnr] $(words $(PNR_BLOCKS)) blocks to $(PNR_STOP), $(PNR_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
+	  $(addprefix pnr-,$(PNR_BLOCKS)) || true
+	@$(call pnr_table,$(PNR_BLOCKS))
+
+pnr-table:
+	@$(call pnr_table,$(PNR_BLOCKS))
+
+# Worst slack of each corner and check over all clocks, with the routing faults and copies
+# $(call pnr_table,blocks)
+define pnr_table
+failed=0; table=$(PNR_DIR)/summary.txt; \
+format='%-14s %8s %7s %9s %8s %8s %8s %8s %5s %-5s %6s\n'; \
+printf "$$format" block cells flops area_um2 WC_setup WC_hold BC_setup BC_hold drc tmr sec > $$table; \
+for block in $(1); do \
+  file=$(PNR_DIR)/$$block/result.txt; \
+  value() { awk -v key=$$1 '$$1 == key { found = $$2 } END { print (found == "" ? "-" : found) }' \
+    $$file 2>/dev/null; }; \
+  worst() { awk -v prefix=slack_$$1_ 'index($$1, prefix) == 1 && (found == "" || $$2 < found) { found = $$2 } \
+    END { print (found == "" ? "-" : found) }' $$file 2>/dev/null; }; \
+  [ "$$(value flow)" = 0 ] || { echo "[pnr] FAILED: $$block did not reach $(PNR_STOP)"; failed=1; }; \
+  [ "$$(value drc)" = 0 ] || [ "$$(value flow)" != 0 ] \
+    || { echo "[pnr] FAILED: $$block has $$(value drc) routing violations"; failed=1; }; \
+  [ "$$(value tmr)" != fail ] || { echo "[pnr] FAILED: $$block lost a triplicated copy"; failed=1; }; \
+  for check in WC_max WC_min BC_max BC_min; do \
+    case "$$(worst $$check)" in -[0-9]*) \
+      echo "[pnr] FAILED: $$block misses $$check by $$(worst $$check) ps"; failed=1;; esac; \
+  done; \
+  printf "$$format" $$block $$(value cells) $$(value flops) $$(value area) $$(worst WC_max) \
+    $$(worst WC_min) $$(worst BC_max) $$(worst BC_min) $$(value drc) $$(value tmr) \
+    $$(value seconds) >> $$table; \
+done; \
+echo; cat $$table; \
+if [ $$failed -eq 0 ]; then echo "[pnr] every block routed clean and met timing at both corners"; \
+else echo "[pnr] failed, see above"; exit 1; fi
+endef
