@@ -1,11 +1,12 @@
-# Jigsaw-ROC timing constraints (times in ps)
+# Jigsaw-ROC chip timing constraints (times in ps)
 
 # Clocks from one PLL, phase aligned: every 12th clk_480 edge is a clk_bx edge
 create_clock -name clk_480 -period 2083.333 [get_ports clk_480_i]
 create_clock -name clk_bx -period 25000.0 [get_ports clk_bx_i]
-set_clock_uncertainty 50 [all_clocks]
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
 
-# Periphery inputs and outputs, timed against clk_480
+# Periphery pins, timed against clk_480
 set periph_inputs [get_ports {cmd_i}]
 set periph_outputs [get_ports {lane_data_o* hit_or_o* busy_o cal_strobe_o cal_amp_o*}]
 set_input_delay -clock clk_480 -max 600 $periph_inputs
@@ -13,22 +14,34 @@ set_input_delay -clock clk_480 -min 100 $periph_inputs
 set_output_delay -clock clk_480 -max 600 $periph_outputs
 set_output_delay -clock clk_480 -min 100 $periph_outputs
 
-# Discriminator inputs feed only the samplers, timed against clk_480 like the command input
+# Discriminators are sampled on every clk_480 edge
 set pixel_inputs [get_ports {pix_disc_i*}]
 set_input_delay -clock clk_480 -max 600 $pixel_inputs
 set_input_delay -clock clk_480 -min 100 $pixel_inputs
 
-# Front-end configuration outputs change on clk_bx only
+# Front-end configuration changes on clk_bx only
 set pixel_outputs [get_ports {pix_trim_o* pix_inj_en_o*}]
 set_output_delay -clock clk_bx -max 5000 $pixel_outputs
 set_output_delay -clock clk_bx -min 100 $pixel_outputs
 
-# Resets enter through synchronizers; only their data pins are timed
-set reset_inputs [get_ports {rst_bx_ni rst_480_ni}]
+# Resets reach only the clear pins of their synchronizers
 set_input_delay -clock clk_bx -max 5000 [get_ports rst_bx_ni]
 set_input_delay -clock clk_bx -min 100 [get_ports rst_bx_ni]
 set_input_delay -clock clk_480 -max 600 [get_ports rst_480_ni]
 set_input_delay -clock clk_480 -min 100 [get_ports rst_480_ni]
 
+# Buffer wide nets, so that broadcasts do not reach their pins through one driver
+set_max_fanout 16 [current_design]
+
+# The pixel configuration step registers load only in the last clk_480 cycle of a BC, so they
+# change with a clk_bx edge and hold for the whole BC that the matrix shifts in
+set pixcfg_step_registers [get_cells -quiet {u_cfg.u_pixcfg.shift_q* u_cfg.u_pixcfg.data_q*
+  u_cfg.u_pixcfg.recirculate_q*}]
+if {[llength $pixcfg_step_registers] > 0} {
+  set_multicycle_path -setup -start 12 -from $pixcfg_step_registers -to [get_clocks clk_bx]
+  set_multicycle_path -hold -start 11 -from $pixcfg_step_registers -to [get_clocks clk_bx]
+}
+
+# Pad loads
 set_load 5 [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports {clk_bx_i clk_480_i}]]

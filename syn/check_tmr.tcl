@@ -1,0 +1,65 @@
+# Triplicated register check
+
+proc say {text} {
+  puts "\[tmr\] $::env(CHECK_TOP): $text"
+}
+
+# Read the netlist
+foreach library $::env(CHECK_LIBS) {
+  read_liberty $library
+}
+read_verilog $::env(CHECK_NETLIST)
+link_design $::env(CHECK_TOP)
+
+# Read the bits that the source triplicates, as owner, copy and bit
+set expected_file [open $::env(CHECK_EXPECTED)]
+set expected_count 0
+foreach line [split [read $expected_file] "\n"] {
+  if {[llength $line] != 3} {
+    continue
+  }
+  lassign $line owner copy bit
+  set expected($owner,$copy,$bit) 1
+  set owners($owner) 1
+  incr expected_count
+}
+close $expected_file
+
+# Find the flip-flop of each copy bit in the netlist by its name
+set faults 0
+set flops 0
+foreach cell [get_cells -hierarchical *value_q*] {
+  set name [string map {"\\" ""} [get_full_name $cell]]
+  if {![regexp {^(.*)u_copy_([abc])[./]value_q\[([0-9]+)\]} $name match owner copy bit]} {
+    continue
+  }
+  # Pass over cells that layout named after a copy, such as its tie cells
+  if {![string match DFF* [get_property $cell ref_name]]} {
+    continue
+  }
+  if {![info exists expected($owner,$copy,$bit)]} {
+    say "$name is not a triplicated bit of the source"
+    incr faults
+    continue
+  }
+  set found($owner,$copy,$bit) $name
+  incr flops
+}
+
+# Every source bit needs its own flip-flop in each of the three copies
+foreach key [array names expected] {
+  if {![info exists found($key)]} {
+    lassign [split $key ,] owner copy bit
+    say "missing: ${owner}u_copy_$copy/value_q\[$bit\]"
+    incr faults
+  }
+}
+
+set registers [array size owners]
+say "$registers triplicated registers, $expected_count bits over their three copies in the source, $flops flip-flops for them in the netlist"
+if {$faults > 0 || $expected_count == 0} {
+  say "FAIL: $faults faults"
+  exit 1
+}
+say "pass: all three copies of every bit are separate flip-flops"
+exit 0
