@@ -1,0 +1,41 @@
+# Column drain: two segments (two regions below, one above) and the column output, with
+# stand-in regions, at most four read tags outstanding and a FIFO of eight beats.
+# safety: full proof by 4-induction.
+# bounds: full proof by 26-induction of the drain bound (16 BCs) and the close bound
+#   (22 BCs), with the FIFO popped at least once in two BCs and rows that leave staging
+#   within two BCs of reaching the head.
+# cover: reachability within 24 BCs, with the FIFO popped at least once in eight BCs.
+
+[tasks]
+safety
+bounds
+cover
+
+[options]
+safety: mode prove
+safety: depth 4
+bounds: mode prove
+bounds: depth 26
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+safety: read_slang --no-implicit-memories --top tb_core_col_formal jr_pkg.sv jr_ram_1r1w.sv jr_fifo.sv jr_col_repeater.sv jr_col_segment.sv jr_col_output.sv jr_region_standin.sv tb_core_col_formal.sv
+bounds: read_slang --no-implicit-memories --top tb_core_col_formal jr_pkg.sv jr_ram_1r1w.sv jr_fifo.sv jr_col_repeater.sv jr_col_segment.sv jr_col_output.sv jr_region_standin.sv tb_core_col_formal.sv
+cover: read_slang --no-implicit-memories --top tb_core_col_formal -G POP_GAP=8 -G LONG_WAIT=4 jr_pkg.sv jr_ram_1r1w.sv jr_fifo.sv jr_col_repeater.sv jr_col_segment.sv jr_col_output.sv jr_region_standin.sv tb_core_col_formal.sv
+prep -top tb_core_col_formal
+safety: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
+cover: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
+
+[files]
+../../../rtl/pkg/jr_pkg.sv
+../../../rtl/lib/jr_ram_1r1w.sv
+../../../rtl/lib/jr_fifo.sv
+../../../rtl/matrix/jr_col_repeater.sv
+../../../rtl/matrix/jr_col_segment.sv
+../../../rtl/matrix/jr_col_output.sv
+jr_region_standin.sv
+tb_core_col_formal.sv

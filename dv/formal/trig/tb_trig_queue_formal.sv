@@ -1,0 +1,333 @@
+// Read queue formal harness
+
+module tb_trig_queue_formal
+  import jr_pkg::*;
+  import jr_trig_pkg::*;
+(
+    input logic                    clk_480_i,
+    input logic                    reset_i,
+    input logic [BcCountWidth-1:0] bc_count_i,
+    input logic                    matrix_in_reset_i,
+    input logic                    push_valid_i,
+    input read_entry_t             push_i,
+    input logic [BcCountWidth-1:0] start_i,
+    input logic [   BcidWidth-1:0] bcid_i,
+    input logic                    matrix_reset_i,
+    input logic                    desc_ready_i,
+    input logic                    issue_ok_i,
+    input logic                    free_valid_i,
+    input logic [    TagWidth-1:0] free_tag_i
+);
+
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
+  localparam int unsigned AddressWidth = $clog2(ReadQueueDepth);
+  localparam int unsigned CountWidth = $clog2(ReadQueueDepth + 1);
+  localparam int unsigned OtherWidth = $clog2(ReadQueueOtherPlaces + 1);
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumTagGroups = NumTags / GroupSize;
+  localparam int unsigned NumPlaceGroups = ReadQueueDepth / GroupSize;
+  localparam int unsigned GroupWidth = $clog2(NumTagGroups);
+  localparam int unsigned GroupCountWidth = $clog2(GroupSize + 1);
+
+  // Where a tag's owner read is: a queue place, the head, the event builder, or none
+  localparam logic [AddressWidth-1:0] PlaceNone = '1;
+  localparam logic [AddressWidth-1:0] PlaceHead = PlaceNone - 1'b1;
+  localparam logic [AddressWidth-1:0] PlaceHanded = PlaceNone - 2'd2;
+
+  logic                                                 started_q = 1'b0;
+  logic                                                 rst_ni;
+  logic        [    PhaseWidth-1:0]                     phase_q;
+  logic                                                 other_full;
+  logic        [      TagWidth-1:0]                     lookup_tag;
+  logic                                                 desc_valid;
+  read_desc_t                                           desc;
+  logic                                                 read_valid;
+  logic        [      TagWidth-1:0]                     read_tag;
+
+  logic        [  AddressWidth-1:0]                     queue_read;
+  logic        [  AddressWidth-1:0]                     queue_write;
+  logic        [    CountWidth-1:0]                     queue_count;
+  logic        [    OtherWidth-1:0]                     queue_other;
+  logic                                                 queue_head_valid;
+  read_entry_t                                          queue_head;
+  read_entry_t [ReadQueueDepth-1:0]                     queue_entry;
+  logic        [ReadQueueDepth-1:0]                     queue_live;
+  logic                                                 push;
+  logic                                                 load;
+  logic                                                 desc_owner_taken;
+
+  logic        [      TagWidth-1:0]                     watch_tag_q;
+  logic        [       NumTags-1:0][AddressWidth-1:0]   owner_place_q;
+  logic        [       NumTags-1:0]                     owner_out_q;
+  logic        [       NumTags-1:0]                     handed_q;
+  logic        [    CountWidth-1:0]                     owners_out_q;
+  logic        [    CountWidth-1:0]                     queued_owners_q;
+  logic        [  NumTagGroups-1:0][GroupCountWidth-1:0] handed_group_q;
+  logic        [NumPlaceGroups-1:0][GroupCountWidth-1:0] other_group_q;
+  logic        [    CountWidth-1:0]                     handed_count;
+  logic        [    CountWidth-1:0]                     other_live;
+  logic                                                 groups_ok;
+  logic                                                 queue_ok;
+  logic                                                 watch_once;
+  logic                                                 owners_ok;
+  logic                                                 copies_ok;
+
+  // Hold reset for the first cycle, then take resets from the input
+  always_ff @(posedge clk_480_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q && !reset_i;
+
+  // Count phases from an arbitrary start; the BC timer keeps running through a reset
+  always_ff @(posedge clk_480_i) begin
+    phase_q <= (phase_q == LastPhase) ? '0 : phase_q + 1'b1;
+  end
+
+  phase_range_m :
+  assume property (@(posedge clk_480_i) phase_q <= LastPhase);
+
+  // Watch one tag, chosen freely and held, so that its properties hold for every tag
+  always_ff @(posedge clk_480_i) begin
+    watch_tag_q <= watch_tag_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment: the tag table and the event builder, as the table proof shows them
+
+  // A non-owner read is pushed only while its places are not all taken, and an owner read only
+  // for a tag without one, so never more than one per tag
+  push_rule_m :
+  assume property (@(posedge clk_480_i) !push_valid_i || (rst_ni && (push_i.owner ?
+      (!owner_out_q[push_i.tag] && (32'(owners_out_q) < NumTags)) : !other_full)));
+
+  // The event builder frees a tag only at the end of an owner read it was handed
+  free_owner_m :
+  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && handed_q[free_tag_i]));
+
+  // ---------------------------------------------------------------------------
+  // Queue under test
+
+  jr_trig_queue u_queue (
+      .clk_i                     (clk_480_i),
+      .rst_ni                    (rst_ni),
+      .bx_valid_i                (1'b1),
+      .bx_phase_i                (phase_q),
+      .bcast_queue_bc_count_i    (bc_count_i),
+      .matrix_in_reset_i         (matrix_in_reset_i),
+      .table_queue_push_valid_i  (push_valid_i),
+      .table_queue_push_i        (push_i),
+      .queue_table_other_full_o  (other_full),
+      .queue_table_lookup_tag_o  (lookup_tag),
+      .table_queue_start_i       (start_i),
+      .table_queue_bcid_i        (bcid_i),
+      .table_queue_matrix_reset_i(matrix_reset_i),
+      .trig_evb_desc_valid_o     (desc_valid),
+      .trig_evb_desc_o           (desc),
+      .evb_trig_desc_ready_i     (desc_ready_i),
+      .evb_trig_issue_ok_i       (issue_ok_i),
+      .queue_bcast_read_valid_o  (read_valid),
+      .queue_bcast_read_tag_o    (read_tag)
+  );
+
+  assign queue_write      = u_queue.state.write_pointer;
+  assign queue_read       = u_queue.state.read_pointer;
+  assign queue_count      = u_queue.state.count;
+  assign queue_other      = u_queue.state.other_count;
+  assign queue_head_valid = u_queue.state.head_valid;
+  assign queue_head       = u_queue.state.head;
+  assign push             = u_queue.push;
+  assign load             = u_queue.load;
+  assign desc_owner_taken = desc_valid && desc_ready_i && desc.owner;
+
+  // Mark the live places between the read and write pointers
+  always_comb begin
+    for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
+      logic [AddressWidth:0] offset;
+      queue_entry[place] = u_queue.u_ram.memory_q[place];
+      if (AddressWidth'(place) >= queue_read) begin
+        offset = (AddressWidth + 1)'(place) - (AddressWidth + 1)'(queue_read);
+      end else begin
+        offset = (AddressWidth + 1)'(place) + (AddressWidth + 1)'(ReadQueueDepth)
+            - (AddressWidth + 1)'(queue_read);
+      end
+      queue_live[place] = (CountWidth'(offset) < queue_count);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shadow of the owner reads
+
+  // Owner reads pushed, and handed to the event builder, until their end
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_out_q <= '0;
+      handed_q    <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < NumTags; tag++) begin
+        if (push && push_i.owner && (push_i.tag == TagWidth'(tag))) begin
+          owner_out_q[tag] <= 1'b1;
+        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
+          owner_out_q[tag] <= 1'b0;
+        end
+        if (desc_owner_taken && (desc.tag == TagWidth'(tag))) begin
+          handed_q[tag] <= 1'b1;
+        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
+          handed_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count owner reads out, owner reads queued, and per group those handed over and the non-owner
+  // reads in the queue places, as they enter and leave
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owners_out_q    <= '0;
+      queued_owners_q <= '0;
+      handed_group_q  <= '0;
+      other_group_q   <= '0;
+    end else begin
+      owners_out_q <= owners_out_q + CountWidth'(push && push_i.owner) - CountWidth'(free_valid_i);
+      queued_owners_q <= queued_owners_q + CountWidth'(push && push_i.owner)
+          - CountWidth'(desc_owner_taken);
+      for (int unsigned group = 0; group < NumTagGroups; group++) begin
+        handed_group_q[group] <= handed_group_q[group]
+            + GroupCountWidth'(desc_owner_taken && (desc.tag[TagWidth-1-:GroupWidth] == group))
+            - GroupCountWidth'(free_valid_i && (free_tag_i[TagWidth-1-:GroupWidth] == group));
+      end
+      for (int unsigned group = 0; group < NumPlaceGroups; group++) begin
+        other_group_q[group] <= other_group_q[group]
+            + GroupCountWidth'(push && !push_i.owner && (32'(queue_write) / GroupSize == group))
+            - GroupCountWidth'(load && !queue_entry[queue_read].owner
+                && (32'(queue_read) / GroupSize == group));
+      end
+    end
+  end
+
+  always_comb begin
+    groups_ok = 1'b1;
+    handed_count = '0;
+    other_live = '0;
+    for (int unsigned group = 0; group < NumTagGroups; group++) begin
+      groups_ok &= (handed_group_q[group]
+          == GroupCountWidth'($countones(handed_q[GroupSize*group+:GroupSize])));
+      handed_count += CountWidth'(handed_group_q[group]);
+    end
+    for (int unsigned group = 0; group < NumPlaceGroups; group++) begin
+      logic [GroupCountWidth-1:0] members;
+      members = '0;
+      for (int unsigned member = 0; member < GroupSize; member++) begin
+        members += GroupCountWidth'(queue_live[GroupSize*group+member]
+            && !queue_entry[GroupSize*group+member].owner);
+      end
+      groups_ok &= (members == other_group_q[group]);
+      other_live += CountWidth'(other_group_q[group]);
+    end
+  end
+
+  // Place of each tag's owner read
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_place_q <= {NumTags{PlaceNone}};
+    end else begin
+      for (int unsigned tag = 0; tag < NumTags; tag++) begin
+        if (push && push_i.owner && (push_i.tag == TagWidth'(tag))) begin
+          owner_place_q[tag] <= queue_write;
+        end else if (load && queue_entry[queue_read].owner
+                     && (queue_entry[queue_read].tag == TagWidth'(tag))) begin
+          owner_place_q[tag] <= PlaceHead;
+        end else if (desc_owner_taken && (desc.tag == TagWidth'(tag))) begin
+          owner_place_q[tag] <= PlaceHanded;
+        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
+          owner_place_q[tag] <= PlaceNone;
+        end
+      end
+    end
+  end
+
+  // Each owner read is where the shadow says, and every queued one is its tag's only one
+  always_comb begin
+    watch_once = ((owner_place_q[watch_tag_q] != PlaceNone) == owner_out_q[watch_tag_q]);
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      logic [AddressWidth-1:0] place;
+      place = owner_place_q[tag];
+      watch_once &= ((place != PlaceNone) == owner_out_q[tag])
+          && ((place == PlaceHanded) == handed_q[tag])
+          && ((place != PlaceHead) || (queue_head_valid && queue_head.owner
+              && (queue_head.tag == TagWidth'(tag))))
+          && ((32'(place) >= ReadQueueDepth) || (queue_live[place] && queue_entry[place].owner
+              && (queue_entry[place].tag == TagWidth'(tag))));
+    end
+    watch_once &= !queue_head_valid || !queue_head.owner
+        || (owner_place_q[queue_head.tag] == PlaceHead);
+    for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
+      watch_once &= !queue_live[place] || !queue_entry[place].owner
+          || (owner_place_q[queue_entry[place].tag] == AddressWidth'(place));
+    end
+  end
+
+  // Every queued owner read is out and not yet handed over, and every handed one is out
+  always_comb begin
+    owners_ok = ((handed_q & ~owner_out_q) == '0) && (!queue_head_valid || !queue_head.owner
+        || (owner_out_q[queue_head.tag] && !handed_q[queue_head.tag]));
+    for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
+      owners_ok &= !queue_live[place] || !queue_entry[place].owner
+          || (owner_out_q[queue_entry[place].tag] && !handed_q[queue_entry[place].tag]);
+    end
+  end
+
+  // Queue pointers and counts agree with what the shadow counted
+  always_comb begin
+    logic [AddressWidth:0] span;
+    if (queue_write >= queue_read) begin
+      span = (AddressWidth + 1)'(queue_write) - (AddressWidth + 1)'(queue_read);
+    end else begin
+      span = (AddressWidth + 1)'(queue_write) + (AddressWidth + 1)'(ReadQueueDepth)
+          - (AddressWidth + 1)'(queue_read);
+    end
+    queue_ok = (32'(queue_read) < ReadQueueDepth) && (32'(queue_write) < ReadQueueDepth)
+        && (32'(queue_count) < ReadQueueDepth) && (CountWidth'(span) == queue_count)
+        && (32'(queue_other) <= ReadQueueOtherPlaces)
+        && (32'(queue_other) == 32'(other_live) + 32'(queue_head_valid && !queue_head.owner))
+        && (32'(queue_count) + 32'(queue_head_valid)
+            == 32'(queued_owners_q) + 32'(queue_other))
+        && (32'(owners_out_q) == 32'(queued_owners_q) + 32'(handed_count))
+        && (32'(owners_out_q) <= NumTags)
+        && (!u_queue.desc_valid_q || (queue_head_valid
+            && (u_queue.desc_q.owner == queue_head.owner)
+            && (u_queue.desc_q.discard == queue_head.discard)
+            && (u_queue.desc_q.tag == queue_head.tag)));
+  end
+
+  // Triplicated copies agree
+  assign copies_ok = (u_queue.u_state.u_copy_a.value_q == u_queue.u_state.u_copy_b.value_q)
+      && (u_queue.u_state.u_copy_b.value_q == u_queue.u_state.u_copy_c.value_q);
+
+  // ---------------------------------------------------------------------------
+  // Properties
+
+  // A push never lands on a place still in use
+  push_room_f :
+  assert property (@(posedge clk_480_i) !rst_ni || !push_valid_i
+      || (32'(queue_count) < ReadQueueDepth));
+
+  // An owner read that entered the queue stays in exactly one place until its end, so a tag has
+  // at most one owner read in the queue and none is lost
+  owner_once_f :
+  assert property (@(posedge clk_480_i) !rst_ni || watch_once);
+
+  // Invariants that make the proof inductive
+  queue_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || queue_ok);
+
+  groups_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || groups_ok);
+
+  owners_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || owners_ok);
+
+  copies_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || copies_ok);
+
+endmodule
