@@ -13,7 +13,9 @@ JOBS ?= 2
 BUILD_JOBS ?= 2
 
 include tools/tools.mk
+include tools/synth.mk
 include dv/tests.mk
+include dv/formal/formal.mk
 
 RTL_LIST ?= rtl/jr_rtl.f
 SVA_LIST ?= rtl/jr_sva.f
@@ -30,7 +32,7 @@ SLANG ?= slang
 PYTHON ?= python3
 
 .PHONY: help ci lint lint-files elab elab-slice elab-stat elab-full test run-test mutants mutants-draw \
-  coverage formal synth pnr model clean print-team-tools
+  coverage model clean print-team-tools
 
 help:
 	@echo "make ci        lint, test, elab and mutants, as CI runs them"
@@ -245,7 +247,7 @@ regs:
 # ------------------------------------------------------------------------------
 # Not built yet
 
-coverage formal synth pnr model:
+coverage model:
 	@echo "make $@: not built yet"; exit 1
 
 # ------------------------------------------------------------------------------
