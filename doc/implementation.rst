@@ -85,7 +85,7 @@ PNR_TABLE
 Equivalence
 -----------
 
-``make eqcheck`` proves the synthesized netlist of ``jr_cmd`` and of ``jr_out`` equal to their RTL.
+The equivalence target of ``tools/synth.mk`` proves the synthesized netlist of ``jr_cmd`` and of ``jr_out`` equal to their RTL.
 The black box of ``jr_out`` (the block queue RAM) is compared at its pins.
 
 EQ_TABLE
