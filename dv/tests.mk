@@ -7,3 +7,49 @@ unit/lib/tb_jr_lib.seeds := 1 2 3
 TESTS += unit/lib/tb_jr_fifo_cpp
 unit/lib/tb_jr_fifo_cpp.top := jr_fifo
 unit/lib/tb_jr_fifo_cpp.seeds := 1 2
+
+# Top-level C++ harness on the 2 x 8 slice: every CI scenario in one build, as
+# the slice takes minutes to compile
+TESTS += top/jr_top_ci
+top/jr_top_ci.top := jr_top
+top/jr_top_ci.timeout := 2400
+
+# Reference model self-tests (C++ only, around an empty top)
+TESTS += model/test/test_model
+model/test/test_model.top := jr_model_test_top
+TESTS += model/test/test_model_random
+model/test/test_model_random.top := jr_model_test_top
+
+# Event builder and encoder unit testbenches
+TESTS += unit/enc/tb_enc
+unit/enc/tb_enc.seeds := 1 2 3
+TESTS += unit/evb/tb_evb
+unit/evb/tb_evb.seeds := 1 2
+
+# Command decoder, trigger and register unit testbenches
+TESTS += unit/cmd/tb_jr_cmd
+unit/cmd/tb_jr_cmd.seeds := 1 2
+TESTS += unit/trig/tb_jr_trig
+unit/trig/tb_jr_trig.seeds := 1 2
+TESTS += unit/cfg/tb_jr_cfg
+unit/cfg/tb_jr_cfg.seeds := 1 2
+
+# Output unit and monitoring unit testbenches
+TESTS += unit/out/tb_jr_out
+unit/out/tb_jr_out.seeds := 1 2 3
+TESTS += unit/mon/tb_jr_mon
+unit/mon/tb_jr_mon.seeds := 1 2
+TESTS += unit/mon/tb_jr_mon_small
+unit/mon/tb_jr_mon_small.seeds := 1 2
+
+# Core column unit testbenches with real regions: 2 x 16 rows, the half segment and the full height
+TESTS += unit/core_col/tb_core_col
+unit/core_col/tb_core_col.seeds := 1 2
+TESTS += unit/core_col/tb_core_col_8
+unit/core_col/tb_core_col_8.seeds := 1 2 3
+TESTS += unit/core_col/tb_core_col_96
+unit/core_col/tb_core_col_96.timeout := 1800
+
+# Pixel region unit testbench
+TESTS += unit/pix_region/tb_pix_region
+unit/pix_region/tb_pix_region.seeds := 1 2 3

@@ -1,0 +1,251 @@
+Top-level test plan
+===================
+
+The top-level tests drive ``jr_top`` from a C++ harness and compare everything it sends with the transaction-level reference model.
+The harness is written from the interface specification and the port list of ``jr_top`` alone.
+It builds with Verilator, and the clocks are driven from C++, so no timing support is needed.
+Every test starts from a random initial state (``--x-initial unique`` and ``+verilator+rand+reset+2`` with the test's seed), with assertions on.
+
+Harness
+-------
+
+The harness holds one chip, one reference model and the parts below.
+All stimulus goes to the chip and to the model together, in time order, a few BCs ahead of the chip.
+Inputs change between clk_480 edges, so sample *k* of a pixel or of ``cmd_i`` is the value at edge *k* without doubt.
+``clk_bx_i`` rises with every twelfth rising edge of ``clk_480_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - part
+     - what it does
+   * - front end
+     - Turns charge into a discriminator pulse on the 480 MHz grid. The threshold follows ``pix_trim_o`` plus a fixed per-pixel offset, small signals rise up to four clk_480 cycles late (timewalk), and the pulse length grows with the charge above threshold. Charge that arrives while a pulse is still high stretches it. When ``cal_strobe_o`` rises, every pixel with ``pix_inj_en_o`` set gets the charge of ``cal_amp_o``.
+   * - cluster generator
+     - Draws a Poisson number of tracks per BC from the interaction point, so that the mean hit rate per pixel is the one asked for. The cluster length along the column follows the track angle at the module position (longer at larger pseudorapidity), and the charge is shared between rows in proportion to the path length, and between neighbouring columns near their boundary.
+   * - command source
+     - Sends sync frames at lock and at least every 32 frames, Poisson triggers at a set rate packed into trigger frames with tag allocation, reads after a set delay, register writes and reads, BCR and CAL. Any frame can be placed at any command BC, trigger frames are placed between the frames of multi-frame commands, and the stream can be shifted by bits and clk_480 cycles. The host never reuses a tag before it has received the tag's event, unless a test places the trigger itself.
+   * - lane receiver
+     - De-gearboxes each lane (bit 0 first), finds block lock from 32 good sync headers, descrambles, aligns the lanes by the alignment sequence number, destripes, and decodes event start, data, event end and service blocks. It decodes the hit data into hits and checks the structure (no data outside an event, block count, valid bits, zero padding, hit count, ascending columns and regions, tag of the event end).
+   * - scoreboard
+     - Compares every event (all fields and every hit in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. A watchdog fails the test when a predicted event or register read has not arrived within a bound.
+   * - pin monitors
+     - Compare ``hit_or_o`` with the model at every edge, ``busy_o`` with the model at every BC within 16 clk_480 cycles of a change, ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
+
+At the end of a test, triggers and clusters stop, every host read is answered, and the untriggered hits expire.
+The test then reads the status registers and every per-column counter through MON_SEL and MON_DATA, and compares each with the model.
+It prints the hit efficiency, the read-to-last-block latency percentiles and the tag overflow count, and ends with a PASS or FAIL line and its error count.
+
+Running
+-------
+
+The CI scenarios are registered in ``dv/tests.mk`` as one test, ``top/jr_top_ci``, on the 2 x 8 layout slice.
+They share one build, because the slice takes several minutes to compile, and each scenario runs on a fresh chip and model.
+The run prints a PASS or FAIL line per scenario and ends with the counts of both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - command
+     - runs
+   * - ``make test``
+     - ``top/jr_top_ci`` with the other tests
+   * - ``make -f dv/top/top.mk top-suite SUITE=flow``
+     - one suite (``flow``, ``commands``, ``corners`` or ``stress``), outside the test runner
+   * - ``make -f dv/top/top.mk top-efficiency``
+     - the design point on the 2 x 96 slice
+   * - ``make -f dv/top/top.mk top-efficiency-table``
+     - the efficiency table on the 2 x 96 slice, from ``dv/tests/cases/efficiency_grid.csv``
+   * - ``make -f dv/top/top.mk top-selftest``
+     - the lane receiver against a reference transmitter
+
+The targets of ``dv/top/top.mk`` build with the team simulator unless ``SIM=verilator`` is given, into ``build/top/<simulator>/``.
+A single scenario runs with ``+test=NAME`` on the simulation binary of its suite.
+A failed assertion in the design fails the scenario and the run goes on, so that later failures are seen as well.
+After 200 failed assertions the harness turns assertions off for the rest of the scenario, to keep the log readable.
+Before its first scenario, every run checks the harness's command symbol table against the specification and decodes 180 events from a reference transmitter on 1, 2 and 4 lanes, so a fault in the receiver is not taken for a fault of the chip.
+
+Tests
+-----
+
+The design point is 95 kHz per pixel, L = 500 and 1 MHz triggers.
+The short latency is 100 BCs, and every scenario checks all counters at its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - scenario
+     - suite
+     - what it covers
+   * - ``e2e_low_rate_1_lane``, ``_2_lanes``, ``_4_lanes``
+     - flow
+     - End to end at 10 kHz per pixel and 1 MHz triggers, L = 100, on each lane count.
+   * - ``e2e_design_point_1_lane``, ``_2_lanes``, ``_4_lanes``
+     - flow
+     - End to end at the design point on each lane count.
+   * - ``min_latency_16``
+     - flow
+     - A write of 5 to LATENCY reads back 16, then traffic at L = 16 with reads 8 BCs after their triggers.
+   * - ``bcr_during_traffic``
+     - flow
+     - BCR frames every few hundred BCs during traffic at 2 MHz triggers, so that resets fall between windows and their triggers. The host checks every BCID.
+   * - ``lanes_change``
+     - flow
+     - LANES written during traffic through 1, 2 and 4 lanes. No block is lost and each lane count starts with an alignment stripe.
+   * - ``registers_all``
+     - commands
+     - Reset value of every register, patterns written and read back in command order (with the stored limits of LATENCY, WINDOW_PHASE and CAL_PHASE), writes to read-only registers, reads of unused addresses, every LANES value, and MON_CLEAR.
+   * - ``bad_frames``
+     - commands
+     - Each kind of bad frame once (invalid symbol, trigger base of 16 or more, continuation without a command, mismatched second symbol, sync symbol in a frame), a write ended by a read (one bad frame, the read is decoded), a register read split by a trigger frame, and four bad frames in a row (lock lost once, later frames not counted).
+   * - ``lock_regain``
+     - commands
+     - Loss of lock and relock at each of the 16 bit offsets of the frame, with the three clk_480 phases of the bit spread over them (24 relocks), each followed by a register read. The lock-loss and bad-frame counters are checked exactly.
+   * - ``pixel_config``
+     - commands
+     - Load of every core column at once and of one column, the pins checked against the harness's own chain image and the model, readback with recirculation (the chain stays unchanged), and masked pixels during data taking.
+   * - ``calibration``
+     - commands
+     - Digital, analog and combined injection with CAL_DELAY, CAL_PHASE, CAL_WIDTH and CAL_AMP set, triggers on the BCs around each injection, and a second CAL while one is pending (ignored).
+   * - ``service_ratios``
+     - commands
+     - Monitor words and register reads at SERVICE_RATIO 2, 5, 16 and 1 (behaves as 2) during traffic.
+   * - ``hit_or``
+     - commands
+     - Hit-OR enable on one core column, lone hits on every line under several HITOR_MASK values, then traffic.
+   * - ``tag_limit``
+     - corners
+     - Triggers on 64 consecutive BCs with one hit each (all 64 tags pending, TAGS_PENDING = 64), then one more trigger, which is refused and counted once in TRIG_REFUSED and TAG_REFUSED.
+   * - ``latency_edge_at_wrap``
+     - corners
+     - L = 1023 and hits on every BC across the first timestamp wrap, with triggers on every other BC. Each event holds exactly its own BC's hit.
+   * - ``read_after_trigger``
+     - corners
+     - For each of the four frame positions, a read in the frame right after its trigger. The event holds its hit.
+   * - ``non_owner_reads``
+     - corners
+     - On one lane: an unknown read behind a backlog of eight full-matrix events, then reuse of its tag; a duplicate read; a read after a timeout discard. TAG_TIMEOUTS and READ_UNKNOWN are checked exactly.
+   * - ``column_all_pixels``
+     - corners
+     - Every pixel of one core column hit in one BC.
+   * - ``region_long_tot``
+     - corners
+     - In two regions, pixel 0 saturates while all other 15 pixels are hit, then hit again while pixel 0 is still busy, and pixel 0 makes a new edge after it falls.
+   * - ``idle_matrix_wake``
+     - corners
+     - A hit in every region in the first BC after matrix-wide idle, at several sampling phases, near the first timestamp wrap and in the first BC after a BCR, then a lone hit in an idle region at each of the 12 sampling phases.
+   * - ``readout_stuck``
+     - corners
+     - Two tags per round with the second read 0 to 23 BCs after the first, so that some reads reach the columns as their last regions empty, under a short watchdog.
+   * - ``single_lane_saturation``
+     - stress
+     - Every pixel hit every fourth BC and each of those BCs triggered, on one lane with half its slots reserved for monitor words (a 2-column slice drains at most two beats per BC, which a whole lane carries), SIZE_CAP = 4, BUSY_HIGH = 24 and BUSY_LOW = 8. Busy must rise and events must be truncated, with exact TRUNCATED counts.
+   * - ``reads_into_saturated_lane``
+     - stress
+     - Every pixel hit every other BC and 1 MHz triggers and reads on one lane with half the slots reserved for monitor words. Nothing may hang.
+   * - ``periphery_reset_under_backpressure``
+     - stress
+     - Periphery reset in mid-traffic with a saturated lane, hits in the first cycles after the reset ends, lock from sync frames sent through the reset, and a register read as the first command.
+   * - ``matrix_reset_in_flight``
+     - stress
+     - Matrix reset with tags pending and in readout, triggers naming BCs before the end of the reset, and a trigger and read in the first frame after it.
+   * - ``efficiency_design_point``
+     - efficiency
+     - 20,000 BCs at the design point on four lanes, on the 2 x 96 slice. Efficiency of at least 99% and no tag overflow are required.
+   * - ``efficiency_table``
+     - efficiency table
+     - Efficiency over the latencies and rates of the grid file, on the 2 x 96 slice. Points with latency times rate at or below the design point must reach 99%.
+
+The forced upset of one register copy is a separate test (``dv/top/upset_test.cpp``), because it needs a hierarchical path into the triplicated registers.
+
+Cover points
+------------
+
+Each cover point is reached by the scenarios named beside it, and the scenario fails when its directed check does not see it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - cover point
+     - scenarios
+   * - events on 1, 2 and 4 lanes, and a change of lane count
+     - ``e2e_*``, ``lanes_change``
+   * - BUSY set in an event start, and TRUNCATED in an event end
+     - ``single_lane_saturation``
+   * - TAG_UNKNOWN event for an unknown, a duplicate and a late read
+     - ``non_owner_reads``, ``bad_frames``
+   * - MATRIX_RESET in an event start and end
+     - ``matrix_reset_in_flight``
+   * - 64 tags pending, and a refused trigger
+     - ``tag_limit``
+   * - tag timeout discard
+     - ``non_owner_reads``
+   * - every bad-frame kind, and loss of lock
+     - ``bad_frames``, ``lock_regain``
+   * - relock at each of 16 bit offsets and each of 3 sampling phases
+     - ``lock_regain``
+   * - read in the frame after its trigger, at each position
+     - ``read_after_trigger``
+   * - region step codes of 1, 2 to 9 and absolute, and a full region
+     - ``column_all_pixels``, ``region_long_tot``, ``idle_matrix_wake``
+   * - saturated ToT and a busy pixel
+     - ``region_long_tot``
+   * - hit in the first BC after idle at each sampling phase
+     - ``idle_matrix_wake``
+   * - BCR between a window and its trigger
+     - ``bcr_during_traffic``
+   * - digital and analog injection, and an ignored CAL
+     - ``calibration``
+   * - service blocks at ratios 2, 5 and 16
+     - ``service_ratios``
+   * - each reset alone in mid-traffic, and an access right after it
+     - ``periphery_reset_under_backpressure``, ``matrix_reset_in_flight``
+
+Assumptions
+-----------
+
+The harness keeps each choice that the specification leaves open in ``dv/top/spec_constants.h``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - question
+     - assumption
+   * - Which tail bit PIXCFG_RDATA holds for a step
+     - The bit that leaves the chain tail in that step.
+   * - Tolerance of ``busy_o`` against the model
+     - 16 clk_480 cycles around a change on either side.
+
+Status
+------
+
+The CI scenarios have been run on the 2 x 8 slice with the design as integrated so far.
+Every scenario fails on design assertions that fire in the first BCs after reset, and the remaining disagreements between the design and the model are tracked in the known-issues list.
+Verilator runs out of memory on the 24 GiB machine when it builds the 2 x 96 slice, so the efficiency runs use the team simulator.
+At the design point on the 2 x 96 slice (21,000 BCs, seed 1) all 548 events and every counter matched the model, the hit efficiency was 100.0% (8,289 of 8,289 leading edges on triggered BCs), the host never ran out of tags, and the read-to-last-block time was 598 ns at the median and 858 ns at the 99th percentile.
+That latency covers two core columns only. The 10 us target needs the full matrix, which has not been run.
+A first efficiency table with 3,000 BCs per point gave 100.0% at 15 of its 16 points (latencies 160 to 1,023, rates 10 to 95 kHz), on 70 to 1,190 leading edges per point, so it resolves about 0.1% at the highest rates only.
+The point at L = 1,023 and 95 kHz did not finish in the time the machine allowed.
+The forced-upset test has been built against the empty top only, and needs the hierarchical paths of two copies of the LATENCY register (``+upset_path_a=`` and ``+upset_path_b=``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - build
+     - measured
+   * - 2 x 8 slice, Verilator build
+     - 9.5 to 23 minutes on 2 jobs, depending on the load of the machine
+   * - 2 x 8 slice, Verilator simulation
+     - 100 to 320 BCs per second; all 28 CI scenarios take about 100,000 BCs and 6 to 12 minutes
+   * - 2 x 8 slice, team simulator
+     - build in about 2 minutes, all 28 CI scenarios in 4.3 minutes (300 to 500 BCs per second)
+   * - 2 x 96 slice, Verilator build
+     - stopped by the operating system after 10 to 13 minutes for lack of memory
+   * - 2 x 96 slice, team simulator
+     - build in 1.5 minutes, 43 BCs per second

@@ -1,0 +1,313 @@
+// Scoreboard against the reference model
+
+#include "scoreboard.h"
+
+#include <cstdio>
+#include <sstream>
+
+#include "../model/jr_model.h"
+#include "spec_constants.h"
+
+namespace harness {
+
+namespace {
+
+constexpr int kDetailedMismatchesMax = 5;
+constexpr size_t kHitsShownMax = 24;
+constexpr size_t kResyncWindow = 6;
+
+std::string describe(const ReceivedEvent& event) {
+  std::ostringstream text;
+  text << "tag " << event.tag << " bcid " << event.bcid << " flags start " << event.busy
+       << event.tag_unknown << event.matrix_reset_start << event.tot_present << " end "
+       << event.truncated << event.matrix_reset_end << event.tag_unknown_end << " hits "
+       << event.hit_count << " blocks " << event.data_blocks << " valid " << event.last_valid_bits;
+  return text.str();
+}
+
+std::string describe(const jr::Event& event) {
+  std::ostringstream text;
+  text << "tag " << event.tag << " bcid " << event.bcid << " flags start " << event.busy
+       << event.tag_unknown << event.matrix_reset_start << event.tot_present << " end "
+       << event.truncated << event.matrix_reset_end << event.tag_unknown_end << " hits "
+       << event.hit_count << " blocks " << event.data_blocks << " valid " << event.last_valid_bits;
+  return text.str();
+}
+
+}  // namespace
+
+Scoreboard::Scoreboard(jr::Model& model, CommandSource& commands, ErrorReport report)
+    : model_(model), commands_(commands), report_(std::move(report)) {}
+
+void Scoreboard::error(const std::string& message) { report_("scoreboard: " + message); }
+
+bool Scoreboard::register_value(int address, uint32_t& value) const {
+  for (auto it = register_values_.rbegin(); it != register_values_.rend(); ++it) {
+    if (it->first == address) {
+      value = it->second;
+      return true;
+    }
+  }
+  return false;
+}
+
+void Scoreboard::compare_event(const ReceivedEvent& received) {
+  // Skip predicted events that never came, when a later one carries this tag,
+  // so that one lost event does not fail every comparison after it
+  auto& predicted = model_.events();
+  size_t match = 0;
+  while (match < predicted.size() && match < kResyncWindow && predicted[match].tag != received.tag) match++;
+  if (match > 0 && match < predicted.size() && match < kResyncWindow) {
+    for (size_t i = 0; i < match; i++) {
+      error("predicted event of tag " + std::to_string(predicted.front().tag) + " did not arrive: " +
+            describe(predicted.front()));
+      predicted.pop_front();
+    }
+  } else if (match > 0 && predicted.size() >= kResyncWindow) {
+    // No prediction carries this tag soon: the event is an extra one
+    error("event that the model does not predict: " + describe(received));
+    return;
+  }
+
+  jr::Event expected = predicted.front();
+  predicted.pop_front();
+  events_compared_++;
+
+  // Header and trailer fields
+  std::vector<std::string> differences;
+  auto field = [&](const char* name, long long seen, long long wanted) {
+    if (seen != wanted) {
+      differences.push_back(std::string(name) + " " + std::to_string(seen) + " expected " +
+                            std::to_string(wanted));
+    }
+  };
+  field("tag", received.tag, expected.tag);
+  if (expected.bcid_known) field("bcid", received.bcid, expected.bcid);
+  field("BUSY", received.busy, expected.busy);
+  field("TAG_UNKNOWN (start)", received.tag_unknown, expected.tag_unknown);
+  field("MATRIX_RESET (start)", received.matrix_reset_start, expected.matrix_reset_start);
+  field("TOT_PRESENT", received.tot_present, expected.tot_present);
+  field("TRUNCATED", received.truncated, expected.truncated);
+  field("MATRIX_RESET (end)", received.matrix_reset_end, expected.matrix_reset_end);
+  field("TAG_UNKNOWN (end)", received.tag_unknown_end, expected.tag_unknown_end);
+  field("hit count", received.hit_count, expected.hit_count);
+  field("data blocks", received.data_blocks, expected.data_blocks);
+  field("last valid bits", received.last_valid_bits, expected.last_valid_bits);
+
+  // Hits in stream order
+  size_t common = std::min(received.hits.size(), expected.hits.size());
+  for (size_t i = 0; i < common; i++) {
+    const auto& seen = received.hits[i];
+    const auto& wanted = expected.hits[i];
+    if (seen.col != wanted.col || seen.row != wanted.row || seen.tot != wanted.tot) {
+      std::ostringstream text;
+      text << "hit " << i << " (" << seen.col << "," << seen.row << ") ToT " << seen.tot
+           << " expected (" << wanted.col << "," << wanted.row << ") ToT " << wanted.tot;
+      differences.push_back(text.str());
+      break;
+    }
+  }
+  if (received.hits.size() != expected.hits.size()) {
+    differences.push_back(std::to_string(received.hits.size()) + " hits expected " +
+                          std::to_string(expected.hits.size()));
+  }
+  hits_compared_ += static_cast<int64_t>(common);
+  if (differences.empty()) return;
+
+  // Report
+  std::ostringstream text;
+  text << "event " << events_compared_ << " differs at edge " << received.end_edge << ":";
+  for (const auto& difference : differences) text << " [" << difference << "]";
+  error(text.str());
+  if (detailed_mismatches_++ < kDetailedMismatchesMax) {
+    std::printf("  seen     %s\n  expected %s\n", describe(received).c_str(),
+                describe(expected).c_str());
+    std::string seen_hits;
+    std::string expected_hits;
+    for (size_t i = 0; i < received.hits.size() && i < kHitsShownMax; i++) {
+      const auto& hit = received.hits[i];
+      seen_hits += " (" + std::to_string(hit.col) + "," + std::to_string(hit.row) + ")" + std::to_string(hit.tot);
+    }
+    for (size_t i = 0; i < expected.hits.size() && i < kHitsShownMax; i++) {
+      const auto& hit = expected.hits[i];
+      expected_hits += " (" + std::to_string(hit.col) + "," + std::to_string(hit.row) + ")" + std::to_string(hit.tot);
+    }
+    std::printf("  seen hits    %s\n  expected hits%s\n", seen_hits.c_str(), expected_hits.c_str());
+  }
+}
+
+void Scoreboard::check_read_order(const ReceivedEvent& received) {
+  auto& reads = commands_.reads();
+
+  // Events answer the host reads in the order they were sent; a read whose
+  // event was lost is reported and skipped
+  size_t match = 0;
+  while (match < reads.size() && match < kResyncWindow && reads[match].tag != received.tag) match++;
+  if (match > 0 && match < reads.size() && match < kResyncWindow) {
+    for (size_t i = 0; i < match; i++) {
+      if (!allow_dropped_reads_) {
+        error("read of tag " + std::to_string(reads.front().tag) + " was not answered in order");
+      }
+      if (reads.front().after_trigger) commands_.tags().answered(reads.front().tag);
+      reads.pop_front();
+    }
+  }
+  if (reads.empty() || reads.front().tag != received.tag) {
+    error("event of tag " + std::to_string(received.tag) + " answers no host read in order" +
+          (reads.empty() ? std::string(" (no read outstanding)")
+                         : " (next read is tag " + std::to_string(reads.front().tag) + ")"));
+    return;
+  }
+  ReadRecord read = reads.front();
+  reads.pop_front();
+  read_latencies_.push_back(received.end_edge - read.sent_edge);
+
+  // Owner events free the host tag and carry the BCID of their window
+  bool owner_read = read.after_trigger;
+  if (owner_read) {
+    if (received.tag_unknown) {
+      unknown_answers_++;
+    } else {
+      owner_hits_delivered_ += static_cast<int64_t>(received.hits.size());
+      if (bcid_of_window_) {
+        int expected = bcid_of_window_(commands_.tags().trigger(read.tag).window);
+        if (expected >= 0 && expected != received.bcid) {
+          error("event of tag " + std::to_string(received.tag) + " has BCID " +
+                std::to_string(received.bcid) + ", the host expects " + std::to_string(expected));
+        }
+      }
+    }
+    commands_.tags().answered(read.tag);
+  }
+}
+
+void Scoreboard::update(BlockStream& stream, int64_t edge) {
+  // Host checks as soon as an event arrives
+  auto& events = stream.events();
+  while (!events.empty()) {
+    ReceivedEvent received = events.front();
+    events.pop_front();
+    check_read_order(received);
+    received_.push_back(received);
+    pending_events_.push_back(received);
+  }
+  while (!pending_events_.empty() && !model_.events().empty()) {
+    compare_event(pending_events_.front());
+    pending_events_.pop_front();
+  }
+
+  // Service words: register reads in command order, then against the model
+  auto& words = stream.service_words();
+  while (!words.empty()) {
+    ServiceWord word = words.front();
+    words.pop_front();
+    if (word.kind != kServiceRegisterRead) {
+      if (compare_monitor_words_) pending_monitor_words_.push_back(word);
+      continue;
+    }
+    if (register_reads_.empty() || register_reads_.front() != word.index) {
+      char text[96];
+      std::snprintf(text, sizeof(text), "register read service word for 0x%02x answers no read in order",
+                    word.index);
+      error(text);
+    } else {
+      register_reads_.pop_front();
+    }
+    register_values_.emplace_back(word.index, word.value);
+    pending_register_words_.push_back(word);
+  }
+  while (!pending_register_words_.empty() && !model_.register_reads().empty()) {
+    const ServiceWord& word = pending_register_words_.front();
+    jr::ServiceWord expected = model_.register_reads().front();
+    model_.register_reads().pop_front();
+    service_compared_++;
+    if (word.index != expected.index || word.value != expected.value) {
+      char text[160];
+      std::snprintf(text, sizeof(text), "register read of 0x%02x returned 0x%04x, expected 0x%02x = 0x%04x",
+                    word.index, word.value, expected.index, expected.value);
+      error(text);
+    }
+    pending_register_words_.pop_front();
+  }
+  while (!pending_monitor_words_.empty() && !model_.monitor_words().empty()) {
+    const ServiceWord& word = pending_monitor_words_.front();
+    jr::ServiceWord expected = model_.monitor_words().front();
+    model_.monitor_words().pop_front();
+    monitor_compared_++;
+    if (word.index != expected.index || word.value != expected.value) {
+      char text[160];
+      std::snprintf(text, sizeof(text), "monitor word 0x%04x = 0x%08x, expected 0x%04x = 0x%08x", word.index,
+                    word.value, expected.index, expected.value);
+      error(text);
+    }
+    pending_monitor_words_.pop_front();
+  }
+
+  // Something arrived that the model does not predict
+  bool unmatched = !pending_events_.empty() || !pending_register_words_.empty() || !pending_monitor_words_.empty();
+  if (!unmatched) {
+    unmatched_since_ = -1;
+  } else if (unmatched_since_ < 0) {
+    unmatched_since_ = edge;
+  } else if (edge - unmatched_since_ > watchdog_edges_) {
+    if (!pending_events_.empty()) {
+      error("unexpected event: " + describe(pending_events_.front()));
+      pending_events_.pop_front();
+    } else if (!pending_register_words_.empty()) {
+      char text[96];
+      std::snprintf(text, sizeof(text), "unexpected register read word of 0x%02x", pending_register_words_.front().index);
+      error(text);
+      pending_register_words_.pop_front();
+    } else {
+      char text[96];
+      std::snprintf(text, sizeof(text), "unexpected monitor word 0x%04x", pending_monitor_words_.front().index);
+      error(text);
+      pending_monitor_words_.pop_front();
+    }
+    unmatched_since_ = -1;
+  }
+
+  // Watchdog on predicted output that does not arrive
+  if (model_.events().empty() && model_.register_reads().empty()) {
+    waiting_since_ = -1;
+  } else if (waiting_since_ < 0) {
+    waiting_since_ = edge;
+  } else if (!hung_ && edge - waiting_since_ > watchdog_edges_) {
+    hung_ = true;
+    error("watchdog: predicted output not received for " + std::to_string(watchdog_edges_) + " edges (" +
+          std::to_string(model_.events().size()) + " events, " + std::to_string(model_.register_reads().size()) +
+          " register reads waiting)");
+  }
+  if (waiting_since_ >= 0 && !received_.empty() && received_.back().end_edge > waiting_since_) {
+    waiting_since_ = received_.back().end_edge;
+  }
+}
+
+bool Scoreboard::settled(BlockStream& stream) const {
+  return model_.events().empty() && model_.register_reads().empty() && stream.events().empty() &&
+         pending_events_.empty() && pending_register_words_.empty() && register_reads_.empty() &&
+         !stream.in_event();
+}
+
+void Scoreboard::final_check(BlockStream& stream) {
+  if (!model_.events().empty()) {
+    error(std::to_string(model_.events().size()) + " predicted events never arrived, first: " +
+          describe(model_.events().front()));
+  }
+  if (!pending_events_.empty()) {
+    error(std::to_string(pending_events_.size()) + " events arrived that the model does not predict");
+  }
+  if (!pending_register_words_.empty() || !pending_monitor_words_.empty()) {
+    error(std::to_string(pending_register_words_.size() + pending_monitor_words_.size()) +
+          " service words arrived that the model does not predict");
+  }
+  if (!model_.register_reads().empty()) {
+    error(std::to_string(model_.register_reads().size()) + " predicted register reads never arrived");
+  }
+  if (!register_reads_.empty()) {
+    error(std::to_string(register_reads_.size()) + " register reads never answered");
+  }
+  if (stream.in_event()) error("the output stopped inside an event");
+}
+
+}  // namespace harness
