@@ -72,10 +72,11 @@ Model::Impl::Impl(const ModelConfig& model_config) : config(model_config) {
   pixel_cfg.assign(pixel_cols, std::vector<uint8_t>(pixel_rows, 0));
   pixel_view = pixel_cfg;
   shift_bcs.resize(num_columns);
+  counter_snapshot.assign(num_columns, {});
+  histogram_snapshot = histogram;
 
   reset_registers();
-  stripe_epoch = timing::kFirstStripeEdges;
-  next_stripe_edge = stripe_epoch;
+  end_periph_reset(0);
 }
 
 // Registers
@@ -107,8 +108,40 @@ void Model::Impl::set_matrix_value(std::vector<std::pair<int64_t, int>>& history
 }
 
 void Model::Impl::count(int column, int counter, uint32_t amount) {
-  if (periph_in_reset(now)) return;
-  columns[column].counters[counter] += amount;
+  matrix_reports.push_back({matrix_bc + timing::kReportCaptureBcs, column, counter, amount});
+}
+
+// Count the column reports and occupancy samples that the periphery captures in this BC
+void Model::Impl::capture_reports(int64_t bc) {
+  bool in_reset = periph_in_reset(timing::kEdgesPerBc * bc + timing::kReportCapturePhase);
+  while (!matrix_reports.empty() && matrix_reports.front().bc <= bc) {
+    const MatrixReport& report = matrix_reports.front();
+    if (!in_reset) columns[report.column].counters[report.counter] += report.amount;
+    matrix_reports.pop_front();
+  }
+  while (!occupancy_samples.empty() && occupancy_samples.front().first <= bc) {
+    if (!in_reset) ++histogram[occupancy_samples.front().second];
+    occupancy_samples.pop_front();
+  }
+}
+
+void Model::Impl::report_loss(int column, int counter, uint32_t amount, int64_t edge) {
+  loss_reports.push_back({edge + timing::kLossReportEdges, column, counter, amount});
+}
+
+// Column j takes the periphery's loss reports in its own phase, at least two cycles after they were made
+void Model::Impl::apply_loss_reports(int64_t edge) {
+  int phase = static_cast<int>(edge % timing::kEdgesPerBc) - timing::kPeripheryReportFirstPhase;
+  if (phase < 0 || phase >= timing::kPeripheryReportPhases) return;
+  for (auto report = loss_reports.begin(); report != loss_reports.end();) {
+    if (report->edge + timing::kPeripheryReportMinEdges > edge) break;
+    if (report->column % timing::kPeripheryReportPhases != phase) {
+      ++report;
+      continue;
+    }
+    columns[report->column].counters[report->counter] += report->amount;
+    report = loss_reports.erase(report);
+  }
 }
 
 void Model::Impl::write_register(int address, int value, int64_t edge) {
@@ -118,10 +151,7 @@ void Model::Impl::write_register(int address, int value, int64_t edge) {
       queue_config_steps(value & 0xFFFF, edge);
       return;
     case kRegMonClear:
-      if (value & 1) {
-        for (Column& column : columns) column.counters.fill(0);
-        std::fill(histogram.begin(), histogram.end(), 0);
-      }
+      if (value & 1) clear_pending = true;
       return;
     default:
       break;
@@ -134,6 +164,7 @@ void Model::Impl::write_register(int address, int value, int64_t edge) {
   int stored = value & field->mask;
   if (address == kRegLatency) stored = std::max(stored, 16);
   if (address == kRegWindowPhase || address == kRegCalPhase) stored = std::min(stored, 11);
+  int previous = regs[address];
   regs[address] = static_cast<uint16_t>(stored);
 
   switch (address) {
@@ -147,10 +178,16 @@ void Model::Impl::write_register(int address, int value, int64_t edge) {
       set_matrix_value(matrix_phase, matrix_from, stored);
       break;
     case kRegLanes:
-      lanes_change = true;
+      if (timing::kLanesRestartOnAnyChange ? stored != previous : lane_count(stored) != lane_count(previous)) {
+        lanes_change = true;
+      }
       break;
     case kRegMonCtrl:
-      if ((stored & 1) && !monitor_enabled && timing::kMonitorRestartsOnEnable) monitor_position = 0;
+      if ((stored & 1) && !monitor_enabled) {
+        monitor_position = 0;
+        int64_t next_bc = edge / timing::kEdgesPerBc + 1;
+        monitor_next_offer_edge = std::max(monitor_next_offer_edge, timing::kEdgesPerBc * next_bc);
+      }
       monitor_enabled = stored & 1;
       break;
     default:
@@ -184,19 +221,16 @@ uint32_t Model::Impl::read_register(int address, int64_t edge, bool side_effects
       return read_dropped;
     case kRegEventsSent:
       return events_sent;
+    case kRegRdregDropped:
+      return rdreg_dropped;
     case kRegTagsPending: {
       uint32_t total = 0;
       for (const TagEntry& entry : tags) total += entry.state != kTagFree ? 1 : 0;
       return total;
     }
-    case kRegMonDataLo: {
-      int column = regs[kRegMonSel] & 0x3F;
-      int counter = (regs[kRegMonSel] >> 8) & 7;
-      uint32_t value = 0;
-      if (column < num_columns && counter < kNumColumnCounters) value = columns[column].counters[counter];
-      if (side_effects) mon_data_hi = static_cast<uint16_t>(value >> 16);
-      return value & 0xFFFF;
-    }
+    case kRegMonDataLo:
+      if (side_effects) mon_data_hi = static_cast<uint16_t>(mon_data_sample >> 16);
+      return mon_data_sample & 0xFFFF;
     case kRegMonDataHi:
       return mon_data_hi;
     default:
@@ -220,7 +254,24 @@ bool Model::Impl::periph_in_reset(int64_t edge) const {
 bool Model::Impl::periph_sees_matrix_reset(int64_t edge) const {
   for (const Interval& reset : matrix_resets) {
     int64_t end_bc = ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
-    if (edge >= reset.from && edge < timing::kEdgesPerBc * end_bc) return true;
+    if (edge >= reset.from && edge < timing::kEdgesPerBc * end_bc + timing::kMatrixStateSyncEdges) return true;
+  }
+  return false;
+}
+
+// A trigger decoded after a reset began names a window that the reset may have cut when the window
+// is no later than the BC in which the periphery sees the matrix leave reset, or, after a periphery
+// reset, earlier than the BC from which the matrix runs again
+bool Model::Impl::window_in_reset(int64_t window, int64_t edge) const {
+  for (const Interval& reset : matrix_resets) {
+    int64_t end_bc = ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
+    int64_t seen_bc = (timing::kEdgesPerBc * end_bc + timing::kMatrixStateSyncEdges) / timing::kEdgesPerBc;
+    if (reset.from <= edge && window <= seen_bc) return true;
+  }
+  for (const Interval& reset : periph_resets) {
+    int64_t release = reset.to + timing::kPeriphResetSyncEdges;
+    int64_t end_bc = ceil_div(release, timing::kEdgesPerBc) + timing::kMatrixSeesPeriphResetBcs;
+    if (reset.from <= edge && window < end_bc) return true;
   }
   return false;
 }
@@ -240,6 +291,10 @@ bool Model::Impl::matrix_dead(int64_t bc) const {
 
 void Model::Impl::begin_matrix_reset(int64_t edge) {
   close_reads_for_matrix_reset(edge);
+
+  // Drop the column reports still on their way to the periphery
+  matrix_reports.clear();
+  occupancy_samples.clear();
   if (timing::kMatrixResetClearsPixelConfig) {
     for (auto& bits : pixel_cfg) std::fill(bits.begin(), bits.end(), 0);
     for (auto& bits : pixel_view) std::fill(bits.begin(), bits.end(), 0);
@@ -268,9 +323,10 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   owner_places = non_owner_places = 0;
   evb = EventBuilder{};
   encoder_pipe.clear();
+  packer_carry = 0;
   block_queue.clear();
   busy_state = busy_out = false;
-  next_stripe_edge = kNever;
+  next_decision_edge = kNever;
   triggers.clear();
   config_steps.clear();
   view_steps.clear();
@@ -284,21 +340,31 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   injection_busy_until = -1;
   reset_registers();
   cmd_bad_frames = cmd_lock_loss = trig_accepted = trig_refused = 0;
-  tag_timeouts = read_unknown = read_dropped = events_sent = 0;
+  tag_timeouts = read_unknown = read_dropped = events_sent = rdreg_dropped = 0;
   for (Column& column : columns) {
     column.counters.fill(0);
     column.fifo.clear();
   }
   std::fill(histogram.begin(), histogram.end(), 0);
+  loss_reports.clear();
+  matrix_reports.clear();
+  occupancy_samples.clear();
+  clear_pending = false;
+  mon_data_sample = 0;
+  monitor_offered = false;
+  monitor_next_offer_edge = 0;
+  monitor_free_edge = 0;
+  monitor_visible_edge = 0;
+  monitor_words_on_way.clear();
   monitor_position = 0;
 }
 
 void Model::Impl::end_periph_reset(int64_t edge) {
-  stripe_epoch = edge + timing::kFirstStripeEdges;
-  stripe_time = 0;
-  next_stripe_edge = stripe_epoch;
-  int count = regs[kRegLanes] & 3;
-  lanes = count == 0 ? 1 : (count == 1 ? 2 : 4);
+  next_decision_edge = edge + timing::kFirstStripeEdges;
+  gearbox_start = kNever;
+  stripe_index = 0;
+  stripe_lane = 0;
+  lanes = lane_count(regs[kRegLanes]);
   lanes_change = false;
   slot_index = 0;
   stripes_since_align = 0;
@@ -309,8 +375,12 @@ void Model::Impl::end_periph_reset(int64_t edge) {
 void Model::Impl::step_edge(int64_t edge) {
   now = edge;
 
-  // Run the matrix BC that ends at this edge
-  if (edge % timing::kEdgesPerBc == 0) matrix_step(edge / timing::kEdgesPerBc - 1);
+  // Close the BC for the monitor, then run the matrix BC that ends at this edge
+  if (edge % timing::kEdgesPerBc == 0) {
+    start_bc(edge);
+    matrix_step(edge / timing::kEdgesPerBc - 1);
+    capture_reports(edge / timing::kEdgesPerBc);
+  }
 
   // Resets starting at this edge also flush what the matrix BC just wrote
   for (const Interval& reset : matrix_resets) {
@@ -337,24 +407,49 @@ void Model::Impl::step_edge(int64_t edge) {
   if (!periph_resets.empty() && old(periph_resets.front())) periph_resets.erase(periph_resets.begin());
 }
 
+// Counter values at the end of a BC, and MON_CLEAR, which acts at the next BC start
+void Model::Impl::start_bc(int64_t edge) {
+  if (periph_in_reset(edge)) return;
+  for (int column = 0; column < num_columns; ++column) counter_snapshot[column] = columns[column].counters;
+  histogram_snapshot = histogram;
+  while (!monitor_words_on_way.empty() && monitor_words_on_way.front().first <= edge / timing::kEdgesPerBc) {
+    fill_monitor_word(monitor_words_on_way.front().second);
+    monitor_words_on_way.pop_front();
+  }
+  if (!clear_pending) return;
+  for (Column& column : columns) column.counters.fill(0);
+  std::fill(histogram.begin(), histogram.end(), 0);
+  clear_pending = false;
+}
+
 void Model::Impl::periph_edge(int64_t edge) {
   busy_out = busy_state;
   if (periph_in_reset(edge)) return;
+  update_busy();
+  int phase = static_cast<int>(edge % timing::kEdgesPerBc);
 
+  apply_loss_reports(edge);
+  if (phase == timing::kTimeoutPhase) timeouts(edge);
+  offer_monitor_word(edge);
   while (!actions.empty() && actions.front().edge <= edge) {
     CmdAction action = actions.front();
     actions.pop_front();
     run_action(action);
   }
-  if (edge % timing::kEdgesPerBc == timing::kTimeoutPhase) timeouts(edge);
+  if (phase == timing::kMonDataSamplePhase) {
+    int column = regs[kRegMonSel] & 0x3F;
+    int counter = (regs[kRegMonSel] >> 8) & 7;
+    bool valid = column < num_columns && counter < kNumColumnCounters;
+    mon_data_sample = valid ? columns[column].counters[counter] : 0;
+  }
+
   move_non_owner_reads(edge);
-  if (edge % timing::kEdgesPerBc == 0) {
-    dispatch_reads(edge / timing::kEdgesPerBc);
+  if (phase == timing::kReadDispatchPhase) {
+    dispatch_reads(edge);
     move_non_owner_reads(edge);
   }
   evb_edge(edge);
   output_edge(edge);
-  update_busy();
   while (!event_sent.empty() && event_sent.front().second < edge) event_sent.pop_front();
 }
 

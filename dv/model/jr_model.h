@@ -13,7 +13,7 @@ struct ModelConfig {
   int core_cols;
   int region_rows;
   int num_entries = 24;
-  int num_slot_rows = 16;
+  int num_slot_rows = 24;
 };
 
 // Chip pixel column, pixel row counted from the periphery, ToT as sent (0 when ToT is absent)
@@ -39,10 +39,12 @@ struct Event {
   // Payload of each data block, stream bit j in payload bit j mod 64
   std::vector<uint64_t> payload;
 
-  // Clk_480 edges of the read request decode and of the event start and end in the event builder
+  // Clk_480 cycles of the read release and of the event start and end in the event builder, and the BC
+  // whose column broadcast carried an owner read (-1 for a read that never went to the columns)
   int64_t read_edge = 0;
   int64_t start_edge = 0;
   int64_t end_edge = 0;
+  int64_t dispatch_bc = -1;
 };
 
 enum ServiceKind { kServiceRegisterRead = 0x01, kServiceMonitorWord = 0x02 };

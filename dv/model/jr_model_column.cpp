@@ -32,23 +32,29 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
   if (!work) return;
 
   std::array<int, 8> occupancy{};
-  for (int s = 0; s < num_segments; ++s) occupancy[s] = static_cast<int>(column.segments[s].repeater.size());
+  for (int s = 0; s < num_segments; ++s) {
+    for (const Beat& beat : column.segments[s].repeater) occupancy[s] += beat.ready_bc <= bc ? 1 : 0;
+  }
 
-  // Send one beat to the FIFO; a beat waits at the column foot until it is known whether it is the last
+  // Send one beat to the FIFO; a beat that may still be the last waits until that is known
   std::deque<Beat>& foot = column.segments[0].repeater;
-  if (!foot.empty() && column.credits > 0 && (foot.front().last || foot.size() >= 2)) {
+  bool known = !foot.empty() && (foot.front().last || !foot.front().hold || foot.size() >= 2);
+  bool send = known && foot.front().ready_bc <= bc && (timing::kCreditAtGrant || column.credits > 0);
+  if (send) {
     Beat beat = foot.front();
     foot.pop_front();
-    --column.credits;
-    column.fifo.push_back({beat, timing::kEdgesPerBc * (bc + 1) + timing::kFifoReadEdges});
-    if (beat.last) column.release_bcs.push_back(bc + timing::kOutstandingReleaseBcs);
+    if (!timing::kCreditAtGrant) --column.credits;
+    int64_t write_edge = timing::kEdgesPerBc * (bc + 1) + timing::kFifoWritePhase;
+    column.fifo.push_back({beat, write_edge + timing::kFifoReadAfterWriteEdges});
+    if (beat.last) column.release_edges.push_back(write_edge);
   }
 
   for (int s = 0; s < num_segments; ++s) {
     Segment& segment = column.segments[s];
-    if (segment.tags.empty() || segment.tags.front().second > bc) continue;
+    if (segment.tags.empty() || segment.tags.front().second + timing::kReadTagToGrantBcs > bc) continue;
     int tag = segment.tags.front().first;
-    bool ready = occupancy[s] < timing::kRepeaterDepth;
+    bool room = occupancy[s] < timing::kRepeaterDepth;
+    bool ready = room && (!timing::kCreditAtGrant || column.credits > 0);
     int low = s * 2 * timing::kSegmentRegionRows;
     int high = std::min(low + 2 * timing::kSegmentRegionRows, regions_per_column);
 
@@ -58,17 +64,20 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
       Region& region = regions[column.index * regions_per_column + q];
       if (ready && triggered_entry(region, tag)) {
         Beat beat = drain(region, tag, bc);
-        beat.ready_bc = bc + 1;
+        if (timing::kCreditAtGrant) --column.credits;
+        beat.ready_bc = bc + timing::kGrantToOutputBcs;
+        q = lowest_pending(column, tag, low, high);
+        beat.hold = q < 0 && s + 1 < num_segments;
         segment.repeater.push_back(beat);
         ready = false;
-        q = lowest_pending(column, tag, low, high);
       }
     } else if (s + 1 < num_segments) {
       std::deque<Beat>& above = column.segments[s + 1].repeater;
-      if (ready && !above.empty() && above.front().tag == tag && above.front().ready_bc <= bc) {
+      if (room && !above.empty() && above.front().tag == tag && above.front().ready_bc <= bc) {
         Beat beat = above.front();
         above.pop_front();
         beat.ready_bc = bc + 1;
+        beat.hold = true;
         segment.repeater.push_back(beat);
         ready = false;
       }
@@ -93,7 +102,8 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
         marker.tag = tag;
         marker.empty = true;
         marker.last = true;
-        marker.ready_bc = bc + 1;
+        marker.ready_bc = bc + timing::kMarkerToOutputBcs;
+        if (timing::kCreditAtGrant) --column.credits;
         segment.repeater.push_back(marker);
       } else {
         continue;
@@ -104,22 +114,22 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
   }
 }
 
-// Send the owner read at the head of the read queue to the columns
+// Put the owner read at the head of the read queue on the column broadcast of the next BC
 
-void Model::Impl::dispatch_reads(int64_t bc) {
+void Model::Impl::dispatch_reads(int64_t edge) {
   for (Column& column : columns) {
-    while (!column.release_bcs.empty() && column.release_bcs.front() <= bc) {
+    while (!column.release_edges.empty() && column.release_edges.front() <= edge) {
       --column.outstanding;
-      column.release_bcs.pop_front();
+      column.release_edges.pop_front();
     }
   }
-  int64_t edge = timing::kEdgesPerBc * bc;
+  int64_t bc = edge / timing::kEdgesPerBc + 1;
   if (periph_sees_matrix_reset(edge) || matrix_dead(bc)) return;
-  if (read_queue.empty() || last_dispatch_bc == bc) return;
+  if (read_queue.empty()) return;
 
   Read& read = read_queue.front();
   if (read.kind == kReadNonOwner) return;
-  if (read.decode_edge + timing::kReadDispatchEdges > edge) return;
+  if (bc < read.decode_edge / timing::kEdgesPerBc + timing::kReadReleaseToBroadcastBcs) return;
   if (bc < read.command_bc + timing::kTriggerDelay + timing::kReadHoldMargin) return;
   for (const Column& column : columns) {
     if (column.outstanding >= timing::kSegmentTagQueue) return;
@@ -128,14 +138,14 @@ void Model::Impl::dispatch_reads(int64_t bc) {
   for (Column& column : columns) {
     ++column.outstanding;
     for (Segment& segment : column.segments) {
-      segment.tags.push_back({read.tag, bc + timing::kReadTagSegmentBcs});
+      segment.tags.push_back({read.tag, bc + timing::kBroadcastToRegionBcs});
       segment.done_bc[read.tag] = kNever;
     }
   }
+  read.dispatch_bc = bc;
   read.available_edge = edge + timing::kEvbReadEdges;
   evb_reads.push_back(read);
   read_queue.pop_front();
-  last_dispatch_bc = bc;
 }
 
 }  // namespace jr

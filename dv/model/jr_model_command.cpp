@@ -137,7 +137,7 @@ void Model::Impl::decode_bit(const CmdBit& bit) {
   if (++d.frame_bits < timing::kBitsPerFrame) return;
   d.frame_bits = 0;
   int64_t first_edge = d.bit_edges[(d.bit_count - timing::kBitsPerFrame) % 16];
-  decode_frame(d.window, first_edge, bit.start + timing::kEdgesPerBit);
+  decode_frame(d.window, first_edge);
 }
 
 void Model::Impl::bad_frame() {
@@ -157,12 +157,12 @@ void Model::Impl::schedule(int64_t edge, int kind, int a, int b, int64_t frame_b
 
 // Frame level: command decode
 
-void Model::Impl::decode_frame(uint16_t frame, int64_t first_edge, int64_t end_edge) {
+void Model::Impl::decode_frame(uint16_t frame, int64_t first_edge) {
   CmdDecoder& d = decoder;
   const Symbol first = symbols().decode[frame >> 8];
   const Symbol second = symbols().decode[frame & 0xFF];
   int64_t frame_bc = floor_div(first_edge + (timing::kEdgesPerBc - 1 - timing::kCmdInPhaseLast), timing::kEdgesPerBc);
-  int64_t edge = end_edge + timing::kCmdDecodeEdges;
+  int64_t edge = timing::kEdgesPerBc * (frame_bc + timing::kCmdReleaseBcs) + timing::kCmdReleasePhase;
 
   // Drop frames with an unknown or unfitting symbol
   bool sync = first.kind == kSymbolSyncFirst && second.kind == kSymbolSyncSecond;
@@ -265,6 +265,10 @@ void Model::Impl::run_action(const CmdAction& action) {
       write_register(action.a, action.b, action.edge);
       break;
     case kActionRegisterRead: {
+      if (static_cast<int>(service_pending.size()) >= timing::kRegisterReadsWaiting) {
+        if (rdreg_dropped != 0xFFFF) ++rdreg_dropped;
+        break;
+      }
       uint32_t value = read_register(action.a, action.edge, true);
       register_reads.push_back({kServiceRegisterRead, action.a, value});
       service_pending.push_back({action.edge + timing::kServiceWordEdges, register_read_serial++});
@@ -309,11 +313,7 @@ void Model::Impl::accept_triggers(int pattern, int base, int64_t frame_bc, int64
       entry.command_bc = command_bc;
       entry.window = window;
       entry.bcid_known = bcid_of(window, entry.bcid);
-      entry.matrix_reset = false;
-      for (const Interval& reset : matrix_resets) {
-        int64_t end_bc = ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
-        if (reset.from <= edge && window < end_bc) entry.matrix_reset = true;
-      }
+      entry.matrix_reset = window_in_reset(window, edge);
       ++trig_accepted;
       const auto& slot = window_edges[window & (kTimestampSpan - 1)];
       if (slot.first == window) triggered_edge_count += slot.second;
@@ -346,7 +346,7 @@ void Model::Impl::read_request(int tag, int64_t edge) {
 
   // Queue a non-owner read, or drop it when its places are taken
   bool dropped = non_owner_places >= timing::kNonOwnerReadPlaces;
-  if ((!dropped || timing::kDroppedReadCountsUnknown) && read_unknown != 0xFFFF) ++read_unknown;
+  if (read_unknown != 0xFFFF) ++read_unknown;
   if (dropped) {
     if (read_dropped != 0xFFFF) ++read_dropped;
     return;

@@ -23,6 +23,9 @@ constexpr int kTimestampSpan = 2048;
 inline int64_t floor_div(int64_t a, int64_t b) { return a >= 0 ? a / b : -((-a + b - 1) / b); }
 inline int64_t ceil_div(int64_t a, int64_t b) { return -floor_div(-a, b); }
 
+// Active lanes of a LANES value
+inline int lane_count(int value) { return (value & 3) == 0 ? 1 : ((value & 3) == 1 ? 2 : 4); }
+
 enum TotMode { kTotLinear = 0, kTotDualSlope = 1, kTotBinary = 2 };
 
 // Register addresses
@@ -60,6 +63,7 @@ enum Address {
   kRegReadDropped = 0x27,
   kRegEventsSent = 0x28,
   kRegTagsPending = 0x29,
+  kRegRdregDropped = 0x2A,
   kRegMonSel = 0x30,
   kRegMonDataLo = 0x31,
   kRegMonDataHi = 0x32,
@@ -136,8 +140,10 @@ struct Record {
 struct Beat {
   int tag = 0;
   bool empty = false;
+  bool region_first = false;
   bool region_final = false;
   bool last = false;
+  bool hold = false;
   int64_t ready_bc = 0;
   Record record;
 };
@@ -160,7 +166,7 @@ struct Column {
   int credits = timing::kColumnFifoDepth;
   std::deque<int64_t> credit_returns;
   int outstanding = 0;
-  std::deque<int64_t> release_bcs;
+  std::deque<int64_t> release_edges;
   std::array<std::vector<uint64_t>, kNumTags> pending;
   std::array<uint32_t, kNumColumnCounters> counters{};
 };
@@ -211,6 +217,7 @@ struct Read {
   int bcid = 0;
   bool matrix_reset_start = false;
   bool closed_by_reset = false;
+  int64_t dispatch_bc = -1;
   int64_t available_edge = 0;
 };
 
@@ -218,6 +225,30 @@ struct Block {
   int64_t edge;
   int64_t event_serial;
   bool event_end;
+};
+
+// Work item between the event builder and the packer of the encoder
+struct Token {
+  int64_t arrival;
+  int blocks;
+  bool event_end;
+  int64_t event_serial;
+  int free_tag;
+};
+
+struct LossReport {
+  int64_t edge;
+  int column;
+  int counter;
+  uint32_t amount;
+};
+
+// A column report of the matrix on its way to the periphery
+struct MatrixReport {
+  int64_t bc;
+  int column;
+  int counter;
+  uint32_t amount;
 };
 
 struct PendingService {
@@ -231,7 +262,7 @@ struct BitStream {
   void put(uint64_t value, int width);
 };
 
-enum EvbStage { kEvbIdle, kEvbSelect, kEvbStream, kEvbTrailer };
+enum EvbStage { kEvbIdle, kEvbStream, kEvbTrailer };
 
 struct EventBuilder {
   EvbStage stage = kEvbIdle;
@@ -239,12 +270,15 @@ struct EventBuilder {
   int column = 0;
   int64_t action_edge = 0;
   int64_t next_start_edge = 0;
+  bool flushed = false;
+  bool tag_released = false;
   Event event;
   BitStream stream;
   int last_record_column = -1;
   int previous_q = -1;
   bool truncate = false;
   bool dropping = false;
+  bool dropping_record = false;
   int64_t cap_bits = 0;
   int64_t hits = 0;
   int64_t serial = 0;
@@ -356,26 +390,45 @@ struct Model::Impl {
   std::deque<Read> evb_reads;
   int owner_places = 0;
   int non_owner_places = 0;
-  int64_t last_dispatch_bc = -1;
   EventBuilder evb;
   int64_t event_serial = 0;
 
-  // Block queue and lanes
-  std::deque<Block> encoder_pipe;
+  // Encoder pipeline, block queue and lanes
+  std::deque<Token> encoder_pipe;
+  int packer_carry = 0;
+  int64_t packer_carry_serial = 0;
   std::deque<Block> block_queue;
   bool busy_state = false;
   bool busy_out = false;
-  int64_t stripe_epoch = 0;
-  int64_t stripe_time = 0;
-  int64_t next_stripe_edge = kNever;
+  int64_t stripe_index = 0;
+  int stripe_lane = 0;
+  int stripe_width = 1;
+  bool stripe_alignment = false;
+  int64_t next_decision_edge = kNever;
+  int64_t gearbox_start = kNever;
   int lanes = 4;
   int64_t slot_index = 0;
   int stripes_since_align = 0;
   bool lanes_change = false;
   std::deque<std::pair<int64_t, int64_t>> event_sent;
   std::deque<PendingService> service_pending;
+
+  // Monitor words and counter updates
   bool monitor_enabled = false;
+  bool monitor_offered = false;
+  int64_t monitor_next_offer_edge = 0;
+  int64_t monitor_free_edge = 0;
+  int64_t monitor_visible_edge = 0;
   int64_t monitor_position = 0;
+  int64_t monitor_offered_position = 0;
+  std::vector<std::array<uint32_t, kNumColumnCounters>> counter_snapshot;
+  std::vector<uint32_t> histogram_snapshot;
+  std::deque<std::pair<int64_t, int64_t>> monitor_words_on_way;
+  std::deque<LossReport> loss_reports;
+  std::deque<MatrixReport> matrix_reports;
+  std::deque<std::pair<int64_t, int>> occupancy_samples;
+  bool clear_pending = false;
+  uint32_t mon_data_sample = 0;
 
   // Registers and counters
   std::array<uint16_t, 256> regs{};
@@ -388,6 +441,7 @@ struct Model::Impl {
   uint16_t read_unknown = 0;
   uint16_t read_dropped = 0;
   uint16_t events_sent = 0;
+  uint16_t rdreg_dropped = 0;
 
   // Results
   std::deque<Event> events;
@@ -401,6 +455,7 @@ struct Model::Impl {
   bool periph_in_reset(int64_t edge) const;
   bool periph_sees_matrix_reset(int64_t edge) const;
   bool matrix_dead(int64_t bc) const;
+  bool window_in_reset(int64_t window, int64_t edge) const;
   void begin_periph_reset(int64_t edge);
   void end_periph_reset(int64_t edge);
   void begin_matrix_reset(int64_t edge);
@@ -414,10 +469,14 @@ struct Model::Impl {
   void set_matrix_value(std::vector<std::pair<int64_t, int>>& history, int64_t bc, int value);
   int latency_at(int64_t bc) const { return matrix_value(matrix_latency, bc); }
   void count(int column, int counter, uint32_t amount);
+  void report_loss(int column, int counter, uint32_t amount, int64_t edge);
+  void capture_reports(int64_t bc);
+  void apply_loss_reports(int64_t edge);
+  void start_bc(int64_t edge);
 
   // Commands
   void decode_bit(const CmdBit& bit);
-  void decode_frame(uint16_t frame, int64_t first_edge, int64_t end_edge);
+  void decode_frame(uint16_t frame, int64_t first_edge);
   void bad_frame();
   void schedule(int64_t edge, int kind, int a, int b, int64_t frame_bc);
   void run_action(const CmdAction& action);
@@ -449,23 +508,29 @@ struct Model::Impl {
   int lowest_pending(const Column& column, int tag, int low, int high) const;
   Entry* triggered_entry(Region& region, int tag);
   Beat drain(Region& region, int tag, int64_t bc);
-  void dispatch_reads(int64_t bc);
+  void dispatch_reads(int64_t edge);
 
   // Event builder and output
   void periph_edge(int64_t edge);
   void move_non_owner_reads(int64_t edge);
   void timeouts(int64_t edge);
+  bool packer_edge(int64_t edge);
   void evb_edge(int64_t edge);
   void evb_start(const Read& read, int64_t edge);
+  void evb_stream(int64_t edge);
   void evb_take(const Beat& beat, int64_t edge);
   void evb_finish(int64_t edge);
   int64_t record_bits(const Record& record, int column) const;
-  void encode_record(const Record& record, int column);
-  void push_blocks(int64_t edge, int count, bool event_end);
-  bool stalled() const;
+  void encode_head(const Record& record, int column);
+  void encode_tots(const Record& record, int first_hit, int end_hit);
+  void push_token(int64_t arrival, int blocks, bool event_end, int free_tag);
   void output_edge(int64_t edge);
+  void decide_slot(int64_t edge);
+  int64_t gearbox_block_start(int64_t stripe) const;
   bool service_ready(int64_t edge) const;
   void send_service(int64_t edge);
+  void offer_monitor_word(int64_t edge);
+  void fill_monitor_word(int64_t position);
   void update_busy();
   void close_reads_for_matrix_reset(int64_t edge);
 };

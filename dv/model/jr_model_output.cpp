@@ -64,7 +64,8 @@ int64_t Model::Impl::record_bits(const Record& record, int column) const {
   return bits;
 }
 
-void Model::Impl::encode_record(const Record& record, int column) {
+// Address and hitmap of a record, and the hits it adds to the event
+void Model::Impl::encode_head(const Record& record, int column) {
   BitStream& stream = evb.stream;
   bool new_column = column != evb.last_record_column;
   int step = record.q - (new_column ? -1 : evb.previous_q);
@@ -82,12 +83,11 @@ void Model::Impl::encode_record(const Record& record, int column) {
     stream.put(static_cast<uint64_t>(record.q), 8);
   }
 
-  // Write the hitmap tree and the ToT
+  // Write the hitmap tree
   put_tree(stream, record.hitmap, 0, kPixelsPerRegion);
   for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
     if (!(record.hitmap >> pixel & 1)) continue;
     int tot = evb.event.tot_present ? record.tot[pixel] : 0;
-    if (evb.event.tot_present) stream.put(static_cast<uint64_t>(tot), 4);
     int pixel_col = column * 8 + (record.q & 1) * 4 + (pixel & 3);
     int pixel_row = (record.q >> 1) * 4 + (pixel >> 2);
     evb.event.hits.push_back({pixel_col, pixel_row, tot});
@@ -96,19 +96,64 @@ void Model::Impl::encode_record(const Record& record, int column) {
   evb.previous_q = record.q;
 }
 
-// Block queue
-
-void Model::Impl::push_blocks(int64_t edge, int count, bool event_end) {
-  for (int block = 0; block < count; ++block) {
-    encoder_pipe.push_back({edge, evb.serial, event_end && block == count - 1});
+// ToT of the hits first_hit to end_hit - 1 of a record, counted in pixel order
+void Model::Impl::encode_tots(const Record& record, int first_hit, int end_hit) {
+  if (!evb.event.tot_present) return;
+  int hit = 0;
+  for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
+    if (!(record.hitmap >> pixel & 1)) continue;
+    if (hit >= first_hit && hit < end_hit) evb.stream.put(record.tot[pixel], 4);
+    ++hit;
   }
 }
 
-bool Model::Impl::stalled() const {
-  return static_cast<int>(block_queue.size() + encoder_pipe.size()) >= timing::kQueueStallLevel;
+// Encoder pipeline and block queue
+
+void Model::Impl::push_token(int64_t arrival, int blocks, bool event_end, int free_tag) {
+  encoder_pipe.push_back({arrival, blocks, event_end, evb.serial, free_tag});
 }
 
-// busy_o in cycle x is this state after cycle x - 1
+// The packer offers at most one block per cycle to the block queue. In a cycle in which it cannot
+// offer what it holds, the whole pipeline back to the event builder holds; returns whether it did.
+bool Model::Impl::packer_edge(int64_t edge) {
+  bool full = static_cast<int>(block_queue.size()) >= timing::kQueueStallLevel;
+  bool stall = false;
+  if (packer_carry > 0) {
+    if (!full) {
+      block_queue.push_back({edge, packer_carry_serial, false});
+      --packer_carry;
+    }
+    stall = true;
+  } else {
+    bool offered = false;
+    while (!encoder_pipe.empty() && encoder_pipe.front().arrival <= edge) {
+      const Token& token = encoder_pipe.front();
+      if (token.blocks > 0) {
+        if (offered || full) {
+          stall = true;
+          break;
+        }
+        block_queue.push_back({edge, token.event_serial, token.event_end});
+        offered = true;
+        packer_carry = token.blocks - 1;
+        packer_carry_serial = token.event_serial;
+      }
+
+      // Free the tag once its event end is in the block queue, or its discard read has left the encoder
+      if (token.free_tag >= 0) {
+        tags[token.free_tag].state = kTagFree;
+        tags[token.free_tag].free_edge = edge + 1;
+      }
+      encoder_pipe.pop_front();
+      if (packer_carry > 0) break;
+    }
+  }
+  if (!stall) return false;
+  for (Token& token : encoder_pipe) token.arrival = std::max(token.arrival, edge) + 1;
+  return true;
+}
+
+// busy_o in cycle x + 1 follows the queue level in cycle x
 void Model::Impl::update_busy() {
   int level = static_cast<int>(block_queue.size());
   if (level >= regs[kRegBusyHigh]) {
@@ -138,6 +183,8 @@ void Model::Impl::evb_start(const Read& read, int64_t edge) {
   evb.last_record_column = -1;
   evb.previous_q = -1;
   evb.dropping = false;
+  evb.flushed = false;
+  evb.tag_released = false;
   evb.hits = 0;
   evb.serial = event_serial++;
 
@@ -154,54 +201,104 @@ void Model::Impl::evb_start(const Read& read, int64_t edge) {
   event.matrix_reset_end = read.matrix_reset_start || read.closed_by_reset;
   event.read_edge = read.decode_edge;
   event.start_edge = edge;
+  event.dispatch_bc = read.dispatch_bc;
   evb.truncate = event.busy;
   evb.cap_bits = static_cast<int64_t>(regs[kRegSizeCap]) * 64;
 
-  if (read.kind != kReadDiscard) push_blocks(edge + timing::kEncoderEdges, 1, false);
+  if (read.kind != kReadDiscard) push_token(edge + timing::kEvbStartBlockEdges, 1, false, -1);
   if (read.kind == kReadNonOwner || read.closed_by_reset) {
     evb.stage = kEvbTrailer;
-    evb.action_edge = edge + 1;
+    evb.action_edge = edge + timing::kEvbEmptyEventEndEdges;
   } else {
-    evb.stage = kEvbSelect;
-    evb.action_edge = edge + timing::kEvbHeaderToSelectEdges;
+    evb.stage = kEvbStream;
+    evb.action_edge = edge + timing::kEvbFirstBeatEdges;
   }
 }
 
 void Model::Impl::evb_take(const Beat& beat, int64_t edge) {
   Column& column = columns[evb.column];
   column.credit_returns.push_back(edge / timing::kEdgesPerBc + timing::kCreditReturnBcs);
-  if (!beat.region_final || beat.empty) return;
+  if (beat.empty) return;
 
+  // Decide a record on its first beat, with the length of the whole record
   int hits = popcount16(beat.record.hitmap);
-  if (evb.read.kind == kReadDiscard) {
-    count(evb.column, kCounterTagTimeout, hits);
-    return;
-  }
-  if (!evb.dropping && evb.truncate && evb.stream.bits + record_bits(beat.record, evb.column) > evb.cap_bits) {
-    evb.dropping = true;
-  }
-  if (evb.dropping) {
-    count(evb.column, kCounterTruncated, hits);
-    return;
-  }
-
-  // Code the record and queue the blocks it completes
   int64_t before = evb.stream.bits / 64;
-  encode_record(beat.record, evb.column);
-  evb.hits += hits;
+  if (beat.region_first) {
+    evb.dropping_record = true;
+    if (evb.read.kind == kReadDiscard) {
+      report_loss(evb.column, kCounterTagTimeout, hits, edge);
+      return;
+    }
+    if (!evb.dropping && evb.truncate && evb.stream.bits + record_bits(beat.record, evb.column) > evb.cap_bits) {
+      evb.dropping = true;
+    }
+    if (evb.dropping) {
+      report_loss(evb.column, kCounterTruncated, hits, edge);
+      return;
+    }
+    evb.dropping_record = false;
+    encode_head(beat.record, evb.column);
+    evb.hits += hits;
+  }
+  if (evb.dropping_record) return;
+
+  // Code the ToT of the beat's slot row; the packer offers the blocks it completes
+  int first_hit = beat.region_first ? 0 : timing::kSlotsPerSlotRow;
+  int end_hit = beat.region_final ? kPixelsPerRegion : timing::kSlotsPerSlotRow;
+  encode_tots(beat.record, first_hit, end_hit);
   int completed = static_cast<int>(evb.stream.bits / 64 - before);
-  if (completed) push_blocks(edge + timing::kEncoderEdges, completed, false);
+  if (completed) push_token(edge + timing::kEncoderEdges, completed, false, -1);
+}
+
+// One cycle of the column merge: empty markers of the current tag are passed at no cost, before and
+// after the one beat taken in the cycle
+void Model::Impl::evb_stream(int64_t edge) {
+  bool taken = false;
+  while (true) {
+    while (evb.column < num_columns) {
+      std::deque<FifoItem>& fifo = columns[evb.column].fifo;
+      if (fifo.empty() || fifo.front().visible_edge > edge || !fifo.front().beat.empty) break;
+      Beat marker = fifo.front().beat;
+      fifo.pop_front();
+      evb_take(marker, edge);
+      ++evb.column;
+    }
+    if (evb.column == num_columns) {
+      evb.stage = kEvbTrailer;
+      evb.action_edge = edge + timing::kEvbEndAfterLastBeatEdges;
+      if (evb.read.kind == kReadDiscard) {
+        push_token(edge + timing::kEncoderEdges, 0, false, evb.read.tag);
+        evb.tag_released = true;
+      }
+      return;
+    }
+    if (taken) return;
+
+    std::deque<FifoItem>& fifo = columns[evb.column].fifo;
+    if (fifo.empty() || fifo.front().visible_edge > edge) return;
+    Beat beat = fifo.front().beat;
+    fifo.pop_front();
+    evb_take(beat, edge);
+    taken = true;
+    if (!beat.last) return;
+    ++evb.column;
+  }
 }
 
 void Model::Impl::evb_finish(int64_t edge) {
   const Read& read = evb.read;
   Event& event = evb.event;
 
-  // Close the event
+  // Flush a partial last data block, then close the event
   if (read.kind != kReadDiscard) {
+    if (evb.stream.bits % 64 != 0 && !evb.flushed) {
+      push_token(edge + timing::kEncoderEdges, 1, false, -1);
+      evb.flushed = true;
+      evb.action_edge = edge + 1;
+      return;
+    }
+    push_token(edge + timing::kEncoderEdges, 1, true, read.kind == kReadNonOwner ? -1 : read.tag);
     int64_t blocks = (evb.stream.bits + 63) / 64;
-    int partial = (evb.stream.bits % 64) != 0 ? 1 : 0;
-    push_blocks(edge + timing::kEncoderEdges, partial + 1, true);
     event.hit_count = static_cast<int>(std::min<int64_t>(evb.hits, 65535));
     event.data_blocks = static_cast<int>(blocks);
     event.last_valid_bits = blocks ? static_cast<int>(evb.stream.bits - 64 * (blocks - 1)) : 0;
@@ -211,72 +308,48 @@ void Model::Impl::evb_finish(int64_t edge) {
     events.push_back(event);
     event_sent.push_back({evb.serial, kNever});
     ++events_sent;
+  } else if (!evb.tag_released) {
+    push_token(edge + timing::kEncoderEdges, 0, false, read.tag);
   }
 
-  // Free the tag and the read's place
+  // Give back the read's place
   if (read.kind == kReadNonOwner) {
     if (timing::kNonOwnerPlaceUntilEventEnd) --non_owner_places;
   } else {
     --owner_places;
-    tags[read.tag].state = kTagFree;
-    tags[read.tag].free_edge = edge + 1;
   }
   evb.stage = kEvbIdle;
   evb.next_start_edge = edge + timing::kEvbNextEventEdges;
 }
 
 void Model::Impl::evb_edge(int64_t edge) {
-  if (evb.stage == kEvbIdle) {
-    if (evb_reads.empty() || evb_reads.front().available_edge > edge || edge < evb.next_start_edge || stalled()) return;
-    Read read = evb_reads.front();
-    evb_reads.pop_front();
-    evb_start(read, edge);
-    return;
-  }
-  if (edge < evb.action_edge || stalled()) return;
-
-  if (evb.stage == kEvbTrailer) {
-    evb_finish(edge);
+  if (packer_edge(edge)) {
+    if (evb.action_edge > edge) ++evb.action_edge;
+    if (evb.next_start_edge > edge) ++evb.next_start_edge;
     return;
   }
 
-  // Pass empty markers of the current tag, then stop at the next column with hits
-  if (evb.stage == kEvbSelect) {
-    while (true) {
-      if (evb.column == num_columns) {
-        evb_finish(edge);
-        return;
-      }
-      std::deque<FifoItem>& fifo = columns[evb.column].fifo;
-      if (fifo.empty() || fifo.front().visible_edge > edge) return;
-      if (!fifo.front().beat.empty) break;
-      Beat beat = fifo.front().beat;
-      fifo.pop_front();
-      evb_take(beat, edge);
-      ++evb.column;
-    }
-    evb.stage = kEvbStream;
-    evb.action_edge = edge + timing::kEvbSwitchEdges;
-    return;
-  }
-
-  // Take one beat per cycle up to the column's last beat
-  std::deque<FifoItem>& fifo = columns[evb.column].fifo;
-  if (fifo.empty() || fifo.front().visible_edge > edge) return;
-  Beat beat = fifo.front().beat;
-  fifo.pop_front();
-  evb_take(beat, edge);
-  if (beat.last) {
-    ++evb.column;
-    evb.stage = kEvbSelect;
-    evb.action_edge = edge + 1;
+  switch (evb.stage) {
+    case kEvbIdle:
+      if (evb_reads.empty() || evb_reads.front().available_edge > edge || edge < evb.next_start_edge) return;
+      evb_start(evb_reads.front(), edge);
+      evb_reads.pop_front();
+      return;
+    case kEvbStream:
+      if (edge >= evb.action_edge) evb_stream(edge);
+      return;
+    case kEvbTrailer:
+      if (edge >= evb.action_edge) evb_finish(edge);
+      return;
   }
 }
 
 void Model::Impl::close_reads_for_matrix_reset(int64_t edge) {
   for (Column& column : columns) column.fifo.clear();
-  if (evb.stage == kEvbSelect || evb.stage == kEvbStream) {
+  if (evb.stage == kEvbStream || (evb.stage == kEvbTrailer && evb.read.kind != kReadNonOwner)) {
     evb.event.matrix_reset_end = true;
+  }
+  if (evb.stage == kEvbStream) {
     evb.stage = kEvbTrailer;
     evb.action_edge = edge + 1;
   }
@@ -291,75 +364,112 @@ void Model::Impl::close_reads_for_matrix_reset(int64_t edge) {
   }
 }
 
-// Output slots
+// Monitor words and service slots
+
+void Model::Impl::offer_monitor_word(int64_t edge) {
+  if (edge % timing::kEdgesPerBc != timing::kMonitorOfferPhase) return;
+  if (!monitor_enabled || monitor_offered || edge < monitor_next_offer_edge || edge < monitor_free_edge) return;
+  int64_t cycle = static_cast<int64_t>(num_columns) * kNumColumnCounters + config.num_entries + 1;
+  monitor_offered_position = monitor_position;
+  monitor_position = (monitor_position + 1) % cycle;
+  monitor_offered = true;
+  monitor_next_offer_edge = timing::kEdgesPerBc * (edge / timing::kEdgesPerBc + 1);
+  monitor_visible_edge = edge + timing::kMonitorOfferEdges;
+}
 
 bool Model::Impl::service_ready(int64_t edge) const {
   if (!service_pending.empty() && service_pending.front().ready_edge <= edge) return true;
-  return monitor_enabled;
+  return monitor_offered && edge >= monitor_visible_edge;
 }
 
+void Model::Impl::fill_monitor_word(int64_t position) {
+  int64_t counter_words = static_cast<int64_t>(num_columns) * kNumColumnCounters;
+  if (position < counter_words) {
+    int column = static_cast<int>(position / kNumColumnCounters);
+    int counter = static_cast<int>(position % kNumColumnCounters);
+    monitor_words.push_back({kServiceMonitorWord, 8 * column + counter, counter_snapshot[column][counter]});
+  } else {
+    int bin = static_cast<int>(position - counter_words);
+    monitor_words.push_back({kServiceMonitorWord, 0x8000 + bin, histogram_snapshot[bin]});
+  }
+}
+
+// A monitor word carries its counter as it stood at the end of the BC before the one in which the
+// word reaches its lane, so a word decided late in a BC waits for the next BC start
 void Model::Impl::send_service(int64_t edge) {
   if (!service_pending.empty() && service_pending.front().ready_edge <= edge) {
     service_pending.pop_front();
     ++register_read_sent;
     return;
   }
-  int64_t counter_words = static_cast<int64_t>(num_columns) * kNumColumnCounters;
-  int64_t cycle = counter_words + config.num_entries + 1;
-  int64_t position = monitor_position++ % cycle;
-  if (monitor_position >= cycle) monitor_position = 0;
-  if (position < counter_words) {
-    int column = static_cast<int>(position / kNumColumnCounters);
-    int counter = static_cast<int>(position % kNumColumnCounters);
-    monitor_words.push_back({kServiceMonitorWord, 8 * column + counter, columns[column].counters[counter]});
+  monitor_offered = false;
+  monitor_free_edge = edge + timing::kMonitorTakenEdges;
+  int64_t lane_bc = (edge + timing::kSlotToLaneEdges) / timing::kEdgesPerBc;
+  if (lane_bc == edge / timing::kEdgesPerBc) {
+    fill_monitor_word(monitor_offered_position);
   } else {
-    int bin = static_cast<int>(position - counter_words);
-    monitor_words.push_back({kServiceMonitorWord, 0x8000 + bin, histogram[bin]});
+    monitor_words_on_way.push_back({lane_bc, monitor_offered_position});
+  }
+}
+
+// Gearbox cycle in which the lanes start the blocks of a stripe
+int64_t Model::Impl::gearbox_block_start(int64_t stripe) const {
+  return gearbox_start + timing::kBlockBits * stripe / timing::kLaneBits;
+}
+
+void Model::Impl::decide_slot(int64_t edge) {
+  // Start a stripe, on the new lanes with an alignment stripe after a change of LANES
+  if (stripe_lane == 0) {
+    if (lanes_change) {
+      lanes = lane_count(regs[kRegLanes]);
+      slot_index = 0;
+      stripes_since_align = 0;
+      lanes_change = false;
+    }
+    int period = std::max<int>(regs[kRegAlignPeriod] & 0xFF, timing::kAlignPeriodMin);
+    stripe_alignment = stripes_since_align == 0;
+    stripes_since_align = (stripes_since_align + 1) % period;
+    stripe_width = lanes;
+  }
+
+  // Fill the slot of this lane
+  int ratio = std::max<int>(regs[kRegServiceRatio] & 0xFF, timing::kServiceRatioMin);
+  int64_t slot = slot_index;
+  if (!stripe_alignment || timing::kAlignmentSlotsCounted) ++slot_index;
+  if (!stripe_alignment) {
+    if (slot % ratio == ratio - 1 && service_ready(edge)) {
+      send_service(edge);
+    } else if (!block_queue.empty() && block_queue.front().edge + timing::kQueueToSlotEdges <= edge) {
+      Block block = block_queue.front();
+      block_queue.pop_front();
+      if (block.event_end) {
+        int64_t last_byte = kNever;
+        if (gearbox_start != kNever) {
+          last_byte = gearbox_start + (timing::kBlockBits * (stripe_index + 1) - 1) / timing::kLaneBits;
+        }
+        for (auto& sent : event_sent) {
+          if (sent.first == block.event_serial) sent.second = last_byte;
+        }
+      }
+    } else if (service_ready(edge)) {
+      send_service(edge);
+    }
+  }
+
+  // Next lane in the next cycle; the next stripe no more than two stripes ahead of the gearboxes
+  next_decision_edge = edge + 1;
+  if (++stripe_lane < stripe_width) return;
+  if (stripe_index == 0) gearbox_start = edge + timing::kSlotToLaneEdges + 1;
+  ++stripe_index;
+  stripe_lane = 0;
+  if (stripe_index >= timing::kStripesAhead) {
+    int64_t started = gearbox_block_start(stripe_index - timing::kStripesAhead);
+    next_decision_edge = std::max(next_decision_edge, started + timing::kStripeDecideAfterStartEdges);
   }
 }
 
 void Model::Impl::output_edge(int64_t edge) {
-  while (!encoder_pipe.empty() && encoder_pipe.front().edge <= edge) {
-    block_queue.push_back(encoder_pipe.front());
-    encoder_pipe.pop_front();
-  }
-  if (edge < next_stripe_edge) return;
-
-  // Start an alignment stripe on the new lanes after a LANES write
-  if (lanes_change) {
-    int count = regs[kRegLanes] & 3;
-    lanes = count == 0 ? 1 : (count == 1 ? 2 : 4);
-    slot_index = 0;
-    stripes_since_align = 0;
-    lanes_change = false;
-  }
-  int period = std::max<int>(regs[kRegAlignPeriod] & 0xFF, 1);
-  bool alignment = stripes_since_align == 0;
-  stripes_since_align = (stripes_since_align + 1) % period;
-
-  int ratio = std::max<int>(regs[kRegServiceRatio] & 0xFF, 2);
-  for (int lane = 0; lane < lanes; ++lane) {
-    int64_t slot = slot_index++;
-    if (alignment) continue;
-    if (slot % ratio == ratio - 1 && service_ready(edge)) {
-      send_service(edge);
-      continue;
-    }
-    if (!block_queue.empty() && block_queue.front().edge + timing::kQueueToSlotEdges <= edge) {
-      Block block = block_queue.front();
-      block_queue.pop_front();
-      if (block.event_end) {
-        for (auto& sent : event_sent) {
-          if (sent.first == block.event_serial) sent.second = edge + timing::kSlotToLaneEdges;
-        }
-      }
-      continue;
-    }
-    if (service_ready(edge)) send_service(edge);
-  }
-
-  ++stripe_time;
-  next_stripe_edge = stripe_epoch + (timing::kEdgesPerFourBlocks * stripe_time) / 4;
+  if (edge >= next_decision_edge) decide_slot(edge);
 }
 
 }  // namespace jr

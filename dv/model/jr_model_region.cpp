@@ -140,11 +140,12 @@ Beat Model::Impl::drain(Region& region, int tag, int64_t bc) {
   Beat beat;
   beat.tag = tag;
   int beats = entry.slot_rows == 2 ? 2 : 1;
-  if (++entry.beats_sent < beats) return beat;
-  beat.region_final = true;
+  beat.region_first = entry.beats_sent == 0;
   beat.record.q = region.q;
   beat.record.hitmap = entry.hitmap;
   beat.record.tot = entry.tot;
+  if (++entry.beats_sent < beats) return beat;
+  beat.region_final = true;
   free_entry(region, entry, bc);
   set_pending(region, tag, false);
   return beat;
@@ -177,9 +178,8 @@ uint32_t Model::Impl::window_samples(Region& region, int pixel, int64_t low, int
   if (cfg & 2) {
     for (const Injection& injection : injections) injected |= sample_span(injection.from, injection.to, base);
   }
-  if (timing::kMaskOverridesInjection) bits |= injected;
+  bits |= injected;
   if (cfg & 1) bits = 0;
-  if (!timing::kMaskOverridesInjection) bits |= injected;
   for (int64_t shift_bc : shift_bcs[region.column]) {
     bits &= ~sample_span(shift_bc * timing::kEdgesPerBc, (shift_bc + 1) * timing::kEdgesPerBc, base);
   }
@@ -410,11 +410,11 @@ void Model::Impl::apply_config_step(const ConfigStep& step, std::vector<std::vec
 // Occupancy samples for the fill histogram
 
 void Model::Impl::sample_occupancy(int64_t bc) {
-  if (periph_in_reset(timing::kEdgesPerBc * bc)) return;
-  int64_t position = timing::kOccupancyPointerFromReset ? bc - occupancy_origin : bc;
+  int64_t position = bc - occupancy_origin + timing::kOccupancyPointerLead;
   int q = static_cast<int>(((position % regions_per_column) + regions_per_column) % regions_per_column);
   for (int column = 0; column < num_columns; ++column) {
-    ++histogram[regions[column * regions_per_column + q].used_entries];
+    int bin = regions[column * regions_per_column + q].used_entries;
+    occupancy_samples.push_back({bc + timing::kOccupancyCaptureBcs, bin});
   }
 }
 
@@ -536,7 +536,7 @@ void Model::Impl::clear_matrix() {
     column.credits = timing::kColumnFifoDepth;
     column.credit_returns.clear();
     column.outstanding = 0;
-    column.release_bcs.clear();
+    column.release_edges.clear();
     for (auto& words : column.pending) std::fill(words.begin(), words.end(), 0);
   }
   for (auto& bucket : expiry_wheel) bucket.clear();

@@ -20,74 +20,125 @@ constexpr int kSegmentRegionRows = 16;
 constexpr int kSegmentTagQueue = 4;
 constexpr int kRepeaterDepth = 2;
 constexpr int kColumnFifoDepth = 8;
-constexpr int kCreditReturnBcs = 2;
 constexpr int kBlockQueueDepth = 128;
 constexpr int kNonOwnerReadPlaces = 16;
+constexpr int kRegisterReadsWaiting = 4;
 constexpr int kSyncFramesToLock = 4;
 constexpr int kBadFramesToLoseLock = 4;
 constexpr int kBcrToZeroBcs = 4;
 constexpr int kCalDelayBase = 12;
 constexpr int kHitOrDelayBcs = 6;
-constexpr int kEdgesPerFourBlocks = 33;
+constexpr int kBlockBits = 66;
+constexpr int kLaneBits = 8;
+constexpr int kAlignPeriodMin = 2;
+constexpr int kServiceRatioMin = 2;
+
+// Command release: a frame whose first bit starts at phase 0 to 4 of BC f starts at command BC f,
+// and its commands are released in phase 10 of BC f + 4
+constexpr int kCmdInPhaseLast = 4;
+constexpr int kCmdReleaseBcs = 4;
+constexpr int kCmdReleasePhase = 10;
+
+// Read dispatch: decided in phase 10 for the broadcast of the next BC, no earlier than BC d + 2 for a
+// read released in BC d, and seen by every segment 8 BCs after it is put on the broadcast
+constexpr int kReadDispatchPhase = 10;
+constexpr int kReadReleaseToBroadcastBcs = 2;
+constexpr int kBroadcastToRegionBcs = 8;
+
+// Column FIFO: a beat sent in BC t is written in phase 1 of BC t + 1; pops of BC t are spent from BC t + 2
+constexpr int kFifoWritePhase = 1;
+constexpr int kCreditReturnBcs = 2;
+
+// Event builder and encoder, in clk_480 cycles from the cycle p in which a read is taken
+constexpr int kEvbFirstBeatEdges = 2;
+constexpr int kEvbStartBlockEdges = 8;
+constexpr int kEncoderEdges = 6;
+constexpr int kEvbEndAfterLastBeatEdges = 1;
+constexpr int kEvbNextEventEdges = 1;
+
+// Output: a block reaches its lane four cycles after its slot is decided, and at most two stripes
+// are decided ahead of the gearboxes
+constexpr int kSlotToLaneEdges = 4;
+constexpr int kStripesAhead = 2;
+
+// Monitoring: column reports are captured in phase 0, and column j takes its periphery reports in
+// phase 1 + (j mod 8), at least two cycles after they were made; MON_DATA is sampled in phase 11
+constexpr int kReportCapturePhase = 0;
+constexpr int kPeripheryReportFirstPhase = 1;
+constexpr int kPeripheryReportPhases = 8;
+constexpr int kPeripheryReportMinEdges = 2;
+constexpr int kMonDataSamplePhase = 11;
+
+// The two pixel configuration steps of a PIXCFG_DATA write released in BC b run in BCs b + 1 and b + 2
+constexpr int kPixcfgFirstStepBcs = 1;
 
 // Not stated by the specification. Each value below is the model's choice.
-
-// Edges from the end of a frame's last bit to the cycle in which its command takes effect
-constexpr int kCmdDecodeEdges = 2;
-
-// A frame whose first bit starts at phase 0 to 3 of BC f starts at command BC f, a later phase at f + 1
-constexpr int kCmdInPhaseLast = 3;
 
 // A matrix-side register (LATENCY for expiry, TOT_CTRL, WINDOW_PHASE) written in BC b applies from BC b + 1
 constexpr int kRegisterToMatrixBcs = 1;
 
-// An owner read decoded at edge d can be sent to the columns in BC n only when 12 n >= d + this
-constexpr int kReadDispatchEdges = 12;
+// A segment grants from the BC after a read tag reaches it; a beat granted in BC g leaves the column
+// for its FIFO in BC g + 3, and an empty marker made in BC g in BC g + 2
+constexpr int kReadTagToGrantBcs = 1;
+constexpr int kGrantToOutputBcs = 3;
+constexpr int kMarkerToOutputBcs = 2;
 
-// A read tag sent to the columns in BC n can be granted in every segment from BC n + this
-constexpr int kReadTagSegmentBcs = 0;
+// A column spends its credit when it grants a beat or makes an empty marker, not when the beat leaves it
+constexpr bool kCreditAtGrant = false;
 
-// A column whose last beat of a tag enters the FIFO in BC t no longer has it outstanding from BC t + this
-constexpr int kOutstandingReleaseBcs = 1;
+// A FIFO entry written in cycle e can be taken by the event builder from cycle e + this
+constexpr int kFifoReadAfterWriteEdges = 3;
 
-// A beat that enters the column FIFO in BC t can be taken by the event builder from edge 12 (t + 1) + this
-constexpr int kFifoReadEdges = 0;
+// An owner read dispatched in cycle x can be taken by the event builder from cycle x + this;
+// a non-owner read leaving the read queue likewise
+constexpr int kEvbReadEdges = 2;
 
-// A read that leaves the read queue at edge x reaches the event builder at x + this
-constexpr int kEvbReadEdges = 1;
+// A non-owner read, and an owner read closed by a matrix reset before it started, ends this many
+// cycles after it is taken
+constexpr int kEvbEmptyEventEndEdges = 3;
 
-// The event builder looks at the first column this many cycles after the event start
-constexpr int kEvbHeaderToSelectEdges = 1;
+// The encoder pipeline stalls as a whole while the block queue holds this many blocks
+constexpr int kQueueStallLevel = kBlockQueueDepth;
 
-// Cycles lost when the event builder moves to a column with hits
-constexpr int kEvbSwitchEdges = 1;
-
-// The next event can start this many cycles after the event end
-constexpr int kEvbNextEventEdges = 1;
-
-// Blocks of an event builder cycle enter the block queue this many cycles later
-constexpr int kEncoderEdges = 4;
-
-// The event builder stalls while the block queue plus the blocks still in the encoder reach this level
-constexpr int kQueueStallLevel = kBlockQueueDepth - 4;
-
-// A block that enters the queue at edge e can fill a slot decided at e + this
+// A block offered to the queue in cycle e can fill a slot decided in cycle e + this
 constexpr int kQueueToSlotEdges = 1;
 
-// The first stripe after a periphery reset is decided this many cycles after the reset has ended
-constexpr int kFirstStripeEdges = 16;
+// Stripe s is decided this many cycles after the gearboxes start stripe s - 2, in cycle
+// G + floor(66 (s - 2) / 8), G being the first gearbox cycle
+constexpr int kStripeDecideAfterStartEdges = 1;
 
-// A slot decided at edge e has left the lane completely at e + this
-constexpr int kSlotToLaneEdges = 24;
+// The first stripe after a periphery reset is decided this many cycles after the periphery leaves reset
+constexpr int kFirstStripeEdges = 0;
 
 // A register read service word is pending this many cycles after the RDREG takes effect
 constexpr int kServiceWordEdges = 2;
 
-// The tag timeout is checked at this phase of every BC
+// The monitor offers at most one word per BC, in this phase, once the last word was taken, and a
+// slot can take the word from the cycle after the offer
+constexpr int kMonitorOfferPhase = 0;
+constexpr int kMonitorTakenEdges = 1;
+constexpr int kMonitorOfferEdges = 1;
+
+// Slots of alignment stripes count in the slot number k of the service reservation
+constexpr bool kAlignmentSlotsCounted = true;
+
+// The column reports of the region's BC t are captured in BC t + this
+constexpr int kReportCaptureBcs = 8;
+
+// The occupancy sample of the region's BC t is counted in BC t + this
+constexpr int kOccupancyCaptureBcs = 2;
+
+// A TAG_TIMEOUT or TRUNCATED report is made this many cycles after the event builder takes the beat
+constexpr int kLossReportEdges = 0;
+
+// The tag timeout is checked in this phase of every BC (any phase before command release fits)
 constexpr int kTimeoutPhase = 0;
 
 // Reset synchronizers: the matrix leaves reset at BC ceil(release / 12) + this
 constexpr int kMatrixResetSyncBcs = 1;
+
+// The periphery sees the matrix leave reset this many cycles after the BC from which the matrix runs
+constexpr int kMatrixStateSyncEdges = 2;
 
 // The periphery leaves reset this many cycles after rst_480_ni rises
 constexpr int kPeriphResetSyncEdges = 2;
@@ -95,22 +146,13 @@ constexpr int kPeriphResetSyncEdges = 2;
 // The matrix sees the periphery in reset until this many BCs after the BC in which the periphery leaves reset
 constexpr int kMatrixSeesPeriphResetBcs = 1;
 
-// The first pixel configuration step of a PIXCFG_DATA write decoded in BC b runs in BC b + this
-constexpr int kPixcfgFirstStepBcs = 1;
-
-// The occupancy pointer of each column starts at region 0 in the first BC after a matrix reset
-constexpr bool kOccupancyPointerFromReset = true;
+// The occupancy pointer of each column is at region 1 in the first BC the matrix runs after a reset
+constexpr int kOccupancyPointerLead = 1;
 
 // Open choices of behaviour
 
-// A masked pixel stays low during a digital injection
-constexpr bool kMaskOverridesInjection = true;
-
 // A non-owner read holds its place until its event end leaves the event builder
 constexpr bool kNonOwnerPlaceUntilEventEnd = true;
-
-// A non-owner read dropped for lack of places is also counted in READ_UNKNOWN
-constexpr bool kDroppedReadCountsUnknown = true;
 
 // An owner read still in the read queue at a matrix reset gets MATRIX_RESET in its event start and end
 constexpr bool kFlagQueuedReadsAtMatrixReset = true;
@@ -118,8 +160,8 @@ constexpr bool kFlagQueuedReadsAtMatrixReset = true;
 // A matrix reset also clears the pixel configuration
 constexpr bool kMatrixResetClearsPixelConfig = true;
 
-// The monitor starts its cycle at column 0, counter 0 whenever MON_CTRL.enable is set
-constexpr bool kMonitorRestartsOnEnable = true;
+// A write that changes the LANES value restarts the stripes, even from one four-lane code to the other
+constexpr bool kLanesRestartOnAnyChange = true;
 
 }  // namespace timing
 }  // namespace jr

@@ -38,11 +38,11 @@ class Checker {
   int failed_ = 0;
 };
 
-// Drives the model with frames in phase on the frame grid of the sync frames (command BCs 4 k).
-// Every frame slot without a command carries NOOP, as cmd_i never stops.
+// Drives the model with frames on the frame grid of the sync frames (command BCs 4 k), each starting
+// at the given phase of its BC. Every frame slot without a command carries NOOP, as cmd_i never stops.
 class Bench {
  public:
-  explicit Bench(const ModelConfig& config) : model(config) {}
+  explicit Bench(const ModelConfig& config, int frame_phase = 0) : model(config), frame_phase_(frame_phase) {}
 
   // Reset both domains over BCs 0 and 1, then lock with eight sync frames from BC 4
   int64_t start() {
@@ -76,7 +76,8 @@ class Bench {
   void run_to_bc(int64_t bc) {
     for (; next_frame_ < bc; next_frame_ += 4) {
       auto found = frames_.find(next_frame_);
-      model.cmd_frame(kEdgesPerBc * next_frame_, found == frames_.end() ? command::noop() : found->second);
+      uint16_t frame = found == frames_.end() ? command::noop() : found->second;
+      model.cmd_frame(kEdgesPerBc * next_frame_ + frame_phase_, frame);
     }
     model.advance_to(kEdgesPerBc * bc);
   }
@@ -86,6 +87,7 @@ class Bench {
  private:
   std::map<int64_t, uint16_t> frames_;
   int64_t next_frame_ = 4;
+  int frame_phase_ = 0;
 };
 
 }  // namespace test

@@ -26,6 +26,10 @@ constexpr int kTagTimeouts = 0x25;
 constexpr int kReadUnknown = 0x26;
 constexpr int kEventsSent = 0x28;
 constexpr int kTagsPending = 0x29;
+constexpr int kRdregDropped = 0x2A;
+constexpr int kLanes = 0x04;
+constexpr int kServiceRatio = 0x08;
+constexpr int kAlignPeriod = 0x0C;
 
 ModelConfig slice() { return ModelConfig{2, 8}; }
 
@@ -137,8 +141,8 @@ void test_single_hit(Checker& check) {
   check.equal(event.last_valid_bits, static_cast<int>(bits.size()), "valid bits");
   check.check(event.payload == payload_from_bits(bits), "payload bit stream");
 
-  // The read is not sent before BC c + K + 2
-  check.check(event.start_edge >= kEdgesPerBc * (120 + 14 + 2), "event after the read hold");
+  // The read goes on the column broadcast of BC c + K + 2, after its own release in BC 128
+  check.equal(event.dispatch_bc, 120 + 14 + 2, "broadcast BC of the read");
   expect_counters(check, model, 0, {1, 0, 0, 0, 0, 0});
   expect_counters(check, model, 1, {0, 0, 0, 0, 0, 0});
   check.equal(model.reg_value(kTrigAccepted), 1, "TRIG_ACCEPTED");
@@ -334,7 +338,7 @@ void test_read_after_trigger(Checker& check) {
     int64_t command_bc = 200 + 40 * position + position;
     std::string name = "position " + std::to_string(position);
     check.equal(event.tag, position << 2 | position, name + " tag");
-    check.check(event.start_edge > kEdgesPerBc * (command_bc + 14 + 2), name + " read held until BC c + K + 2");
+    check.equal(event.dispatch_bc, command_bc + 14 + 2, name + " read held until BC c + K + 2");
     check.check(event.hits.size() == 1 && event.hits[0].col == 4 * position && event.hits[0].row == 8, name + " hit");
   }
   expect_counters(check, model, 0, {2, 0, 0, 0, 0, 0});
@@ -525,6 +529,89 @@ void test_matrix_reset(Checker& check) {
   expect_counters(check, model, 0, {2, 0, 0, 0, 0, 0});
 }
 
+// Frames starting at phase 4 are in phase; at phase 5 their commands name BCs one later and are
+// released one BC later
+
+void test_frame_phase(Checker& check) {
+  for (int phase : {4, 5}) {
+    Bench bench(slice(), phase);
+    int64_t bc = bench.start();
+    bench.write(bc, kLatency, 20);
+    hit(bench, 0, 0, 100, 12);
+    trigger(bench, 120, 0);
+    bench.send(160, command::read(0));
+    bench.run_to_bc(300);
+
+    Model& model = bench.model;
+    std::string name = "phase " + std::to_string(phase);
+    check.equal(static_cast<int64_t>(model.events().size()), 1, name + " one event");
+    if (model.events().empty()) continue;
+    const Event& event = model.events().front();
+    check.equal(static_cast<int64_t>(event.hits.size()), phase <= 4 ? 1 : 0, name + " hit of window 100");
+    check.equal(event.dispatch_bc, 160 + (phase <= 4 ? 6 : 7), name + " read on the broadcast two BCs after its release");
+  }
+}
+
+// A trigger that names a window in which the matrix still saw the periphery in reset flags its event
+
+void test_periph_reset_flag(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.model.periph_reset(12 * 200 + 5, 12 * 203 + 5);
+  for (int frame = 0; frame < 8; ++frame) bench.send(204 + 4 * frame, command::sync());
+  bench.write(236, kLatency, 20);
+  hit(bench, 0, 0, 204, 12);
+  hit(bench, 1, 0, 260, 12);
+  trigger(bench, 224, 0);
+  trigger(bench, 280, 1);
+  bench.send(300, command::read(0));
+  bench.send(304, command::read(4));
+  bench.run_to_bc(500);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 2, "two events after the periphery reset");
+  if (model.events().size() < 2) return;
+  const Event& cut = model.events()[0];
+  const Event& after = model.events()[1];
+  check.check(cut.matrix_reset_start && cut.matrix_reset_end && cut.hits.empty(), "window in the reset flagged");
+  check.check(!after.matrix_reset_start && !after.matrix_reset_end && after.hits.size() == 1, "later window normal");
+}
+
+// Register reads beyond four waiting for a service slot are dropped and counted
+
+void test_register_reads_dropped(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bc = bench.write(bc, kLatency, 20);
+  bc = bench.write(bc, kLanes, 0);
+  bc = bench.write(bc, kAlignPeriod, 2);
+  bench.write(bc, kServiceRatio, 255);
+
+  // Two events of every pixel keep the block queue busy while six reads arrive
+  for (int64_t window : {100, 104}) {
+    for (int col = 0; col < 16; ++col) {
+      for (int row = 0; row < 32; ++row) hit(bench, col, row, window, 24);
+    }
+  }
+  trigger(bench, 120, 0);
+  trigger(bench, 124, 1);
+  bench.send(128, command::read(0));
+  bench.send(132, command::read(4));
+  for (int read = 0; read < 6; ++read) bench.read_register(180 + 8 * read, kChipId);
+  bench.run_to_bc(700);
+  bench.read_register(700, kRdregDropped);
+  bench.run_to_bc(1500);
+
+  Model& model = bench.model;
+  int64_t words = static_cast<int64_t>(model.register_reads().size());
+  check.check(words >= 1, "the read of RDREG_DROPPED is answered");
+  int64_t dropped = words >= 1 ? model.register_reads().back().value : -1;
+  check.check(dropped >= 1, "at least one read dropped while the queue was busy");
+  check.equal(words - 1 + dropped, 6, "every read answered or dropped");
+  check.equal(model.reg_value(kRdregDropped), dropped, "RDREG_DROPPED");
+}
+
 }  // namespace
 
 }  // namespace test
@@ -552,6 +639,9 @@ int main() {
       {"dual-slope ToT", jr::test::test_dual_slope},
       {"commands and registers", jr::test::test_commands},
       {"matrix reset", jr::test::test_matrix_reset},
+      {"frame phase", jr::test::test_frame_phase},
+      {"periphery reset flag", jr::test::test_periph_reset_flag},
+      {"register reads dropped", jr::test::test_register_reads_dropped},
   };
 
   int failed_cases = 0;
