@@ -14,7 +14,7 @@ SYNTH_JOBS ?= 2
 PNR_JOBS ?= 2
 PNR_STOP ?= finish
 
-.PHONY: synth synth-table pnr pnr-table eqcheck
+.PHONY: synth synth-table pnr pnr-table equiv
 
 # ------------------------------------------------------------------------------
 # Libraries
@@ -173,54 +173,60 @@ EQ_UNITS ?= jr_cmd jr_out
 EQ_DIR := $(SYNTH_DIR)/eq
 
 # eqcheck refuses inputs in its working folder, so they go one folder below
-# $(call eq_job,unit)
+# $(call eq_job,top,macro libraries,clocks,hints)
 define eq_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$(1)'
 verilog_design2_top: '$(1)'
-liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(ASAP7_SLOW_LIBS) $($(1).macros),'$(lib)')))]
+liberty_files: [$(call quoted_list,$(ASAP7_SLOW_LIBS) $(2))]
 mode: replace
 golden_x: free
 coarse_cells: true
-clock: ['$(or $($(1).clock),clk_480_i)']
-hints: ['in/stages']
+clock: [$(call quoted_list,$(3))]
+$(if $(word 2,$(3)),control_rule: off)
+$(if $(4),hints: ['$(4)'])
 budget_wall_s: 1800
 report_json: report.json
 log_file: check.log
 endef
+
 comma := ,
 empty :=
 space := $(empty) $(empty)
+quoted_list = $(subst $(space),$(comma)$(space),$(strip $(foreach word,$(1),'$(word)')))
 
-$(foreach unit,$(EQ_UNITS),$(eval .PHONY: eq-synth-$(unit)))
-$(foreach unit,$(EQ_UNITS),$(eval eq-synth-$(unit): ; \
+# $(call eq_reference,top,parameters,black boxes,macro libraries,folder)
+eq_reference = $(GATESYN) ref --top $(1) -D JR_SYNTH_ASAP7 $(addprefix -G ,$(2)) \
+  $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(4)) $(addprefix --blackbox ,$(3)) \
+  $(if $(3),--boxes-by-parameters) --findings $(5)/ref.findings -o $(5)/ref.v -f $(RTL_LIST)
+
+$(foreach unit,$(EQ_UNITS),$(eval .PHONY: equiv-synth-$(unit)))
+$(foreach unit,$(EQ_UNITS),$(eval equiv-synth-$(unit): ; \
   $$(call synth_run,$(unit),$(EQ_DIR)/$(unit)/in,stages=$(abspath $(EQ_DIR)/$(unit)/in/stages))))
 
-eqcheck-%: eq-synth-%
+equiv-%: equiv-synth-%
 	@dir=$(EQ_DIR)/$*; rm -f $$dir/result.txt; \
-	echo "[eqcheck] $*: writing the reference"; \
-	$(GATESYN) ref --top $* -D JR_SYNTH_ASAP7 $(addprefix -G ,$($*.params)) \
-	  $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $($*.macros)) $(addprefix --blackbox ,$($*.boxes)) \
-	  $(if $($*.boxes),--boxes-by-parameters) --findings $$dir/in/ref.findings -o $$dir/in/ref.v -f $(RTL_LIST) > $$dir/ref.log 2>&1 \
-	  || { echo "[eqcheck] $*: FAILED to write the reference, see $$dir/ref.log"; exit 1; }
-	@$(file > $(EQ_DIR)/$*/job.yaml,$(call eq_job,$*))
+	echo "[equiv] $*: writing the reference"; \
+	$(call eq_reference,$*,$($*.params),$($*.boxes),$($*.macros),$$dir/in) > $$dir/ref.log 2>&1 \
+	  || { echo "[equiv] $*: FAILED to write the reference, see $$dir/ref.log"; exit 1; }
+	@$(file > $(EQ_DIR)/$*/job.yaml,$(call eq_job,$*,$($*.macros),$(or $($*.clocks),clk_480_i),in/stages))
 	@dir=$(EQ_DIR)/$*; start=$$(date +%s); \
-	echo "[eqcheck] $*: proving the netlist against the reference"; \
+	echo "[equiv] $*: proving the netlist against the reference"; \
 	set +e; (cd $$(realpath $$dir) && $(EQCHECK) --config job.yaml > run.log 2>&1); code=$$?; set -e; \
 	tail -3 $$dir/run.log; \
-	echo "[eqcheck] $*: exit $$code in $$(( $$(date +%s) - start )) s"; \
+	echo "[equiv] $*: exit $$code in $$(( $$(date +%s) - start )) s"; \
 	echo "$$code $$(( $$(date +%s) - start ))" > $$dir/result.txt; \
 	[ $$code -eq 0 ]
 
-eqcheck:
+equiv:
 	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) \
-	  $(addprefix eqcheck-,$(EQ_UNITS)) || true
+	  $(addprefix equiv-,$(EQ_UNITS)) || true
 	@failed=0; for unit in $(EQ_UNITS); do \
 	  code=$$(cut -d' ' -f1 $(EQ_DIR)/$$unit/result.txt 2>/dev/null || echo none); \
-	  if [ "$$code" = 0 ]; then echo "[eqcheck] $$unit: equivalent"; \
-	  else echo "[eqcheck] FAILED: $$unit (exit $$code)"; failed=1; fi; \
+	  if [ "$$code" = 0 ]; then echo "[equiv] $$unit: equivalent"; \
+	  else echo "[equiv] FAILED: $$unit (exit $$code)"; failed=1; fi; \
 	done; [ $$failed -eq 0 ]
 
 # ------------------------------------------------------------------------------
@@ -243,14 +249,17 @@ pnr-jr_top.sdc := syn/jr_top.sdc
 pnr-jr_top.params := $(slice.params)
 pnr-jr_top.boxes := $(slice.boxes)
 pnr-jr_top.macros := $(slice.macros)
+pnr-jr_top.clocks := clk_480_i clk_bx_i
+pnr-jr_pix_region.clocks := clk_480_i clk_bx_i
+pnr-jr_bx_timer.clocks := clk_480_i clk_bx_i
 
 $(foreach block,$(PNR_BLOCKS) jr_top,$(eval .PHONY: pnr-synth-$(block)))
 $(foreach block,$(PNR_BLOCKS) jr_top,$(eval pnr-synth-$(block): ; \
   $$(call synth_run,pnr-$(block),$(PNR_DIR)/$(block)/synth)))
 
-# Place and route one block to $(PNR_STOP), then check copies and collect slack and faults
-pnr-%: pnr-synth-%
-	@dir=$(abspath $(PNR_DIR))/$*; rm -f $$dir/result.txt; start=$$(date +%s); \
+# Place and route one block to $(PNR_STOP)
+pnr-flow-%: pnr-synth-%
+	@dir=$(abspath $(PNR_DIR))/$*; rm -f $$dir/flow_result.txt; start=$$(date +%s); \
 	echo "[pnr] $*: layout to $(PNR_STOP) in $$dir/flow"; \
 	set +e; MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$$dir/flow \
@@ -259,24 +268,46 @@ pnr-%: pnr-synth-%
 	  > $$dir/flow.log 2>&1; code=$$?; set -e; \
 	seconds=$$(( $$(date +%s) - start )); \
 	echo "[pnr] $*: flow exit $$code after $$seconds s, log $$dir/flow.log"; \
-	echo "seconds $$seconds" > $$dir/result.txt; echo "flow $$code" >> $$dir/result.txt; \
-	reports=$$dir/flow/reports/asap7/jigsaw_roc/$*; results=$$dir/flow/results/asap7/jigsaw_roc/$*; \
+	printf 'seconds %s\nflow %s\n' $$seconds $$code > $$dir/flow_result.txt
+
+# Check a laid-out block: routing faults, slack, copies and equivalence of the routed netlist
+# $(call pnr_check,block)
+define pnr_check
+	@$(file > $(PNR_DIR)/$(1)/eq.yaml,$(call eq_job,$(pnr-$(1).top),$(pnr-$(1).macros),$(or $(pnr-$(1).clocks),clk_480_i),))
+	@dir=$(abspath $(PNR_DIR))/$(1); \
+	reports=$$dir/flow/reports/asap7/jigsaw_roc/$(1); results=$$dir/flow/results/asap7/jigsaw_roc/$(1); \
+	cp $$dir/flow_result.txt $$dir/result.txt; \
 	if [ -f $$reports/5_route_drc.rpt ]; then \
 	  echo "drc $$(grep -c 'violation type' $$reports/5_route_drc.rpt)" >> $$dir/result.txt; fi; \
-	if [ -f $$dir/flow/logs/asap7/jigsaw_roc/$*/6_report.log ]; then \
+	if [ -f $$dir/flow/logs/asap7/jigsaw_roc/$(1)/6_report.log ]; then \
 	  awk '/^  Fill cell|^  Tap cell/ { skip += $$3 } /^  Total/ { total = $$2 } \
 	    /^  Sequential cell/ { print "flops", $$3 } /^Design area/ { print "area", $$3 } \
 	    END { if (total) print "cells", total - skip }' \
-	    $$dir/flow/logs/asap7/jigsaw_roc/$*/6_report.log >> $$dir/result.txt; fi; \
+	    $$dir/flow/logs/asap7/jigsaw_roc/$(1)/6_report.log >> $$dir/result.txt; fi; \
 	if [ -f $$reports/corner_slack.txt ]; then \
 	  awk '{ print "slack_" $$1 "_" $$2 "_" $$3, $$4 }' $$reports/corner_slack.txt >> $$dir/result.txt; fi; \
-	if [ -n "$(filter $*,$(PNR_TMR_BLOCKS))" ] && [ -f $$results/6_final.v ]; then \
-	  CHECK_LIBS="$(ASAP7_SLOW_LIBS) $(pnr-$*.macros)" CHECK_NETLIST=$$results/6_final.v \
-	  CHECK_TOP=$* CHECK_EXPECTED=$$dir/synth/tmr_expected.txt \
+	if [ -n "$(filter $(1),$(PNR_TMR_BLOCKS))" ] && [ -f $$results/6_final.v ]; then \
+	  CHECK_LIBS="$(ASAP7_SLOW_LIBS) $(pnr-$(1).macros)" CHECK_NETLIST=$$results/6_final.v \
+	  CHECK_TOP=$(1) CHECK_EXPECTED=$$dir/synth/tmr_expected.txt \
 	  $(LAYPNR) -exit syn/check_tmr.tcl > $$dir/tmr.log 2>&1 && tmr=pass || tmr=fail; \
 	  { grep '^\[tmr\]' $$dir/tmr.log || true; }; echo "tmr $$tmr" >> $$dir/result.txt; fi; \
-	sed 's/^/[pnr] $*: /' $$dir/result.txt; \
-	[ $$code -eq 0 ]
+	if [ -f $$results/6_final.v ]; then \
+	  echo "[pnr] $(1): proving the routed netlist against the RTL"; \
+	  rm -rf $$dir/eq; mkdir -p $$dir/eq/in; cp $$results/6_final.v $$dir/eq/in/net.v; \
+	  cp $$dir/eq.yaml $$dir/eq/job.yaml; \
+	  set +e; \
+	  $(call eq_reference,$(pnr-$(1).top),$(pnr-$(1).params),$(pnr-$(1).boxes),$(pnr-$(1).macros),$$dir/eq/in) \
+	    > $$dir/eq/ref.log 2>&1 && ( cd $$dir/eq && $(EQCHECK) --config job.yaml > run.log 2>&1 ); \
+	  eq=$$?; set -e; echo "eq $$eq" >> $$dir/result.txt; fi; \
+	sed 's/^/[pnr] $(1): /' $$dir/result.txt; \
+	[ "$$(awk '$$1 == "flow" { print $$2 }' $$dir/result.txt)" = 0 ]
+endef
+
+pnr-%: pnr-flow-%
+	$(call pnr_check,$*)
+
+pnr-check-%:
+	$(call pnr_check,$*)
 
 pnr:
 	@echo "[pnr] $(words $(PNR_BLOCKS)) blocks to $(PNR_STOP), $(PNR_JOBS) at a time"
@@ -291,8 +322,8 @@ pnr-table:
 # $(call pnr_table,blocks)
 define pnr_table
 failed=0; table=$(PNR_DIR)/summary.txt; \
-format='%-14s %8s %7s %9s %8s %8s %8s %8s %5s %-5s %6s\n'; \
-printf "$$format" block cells flops area_um2 WC_setup WC_hold BC_setup BC_hold drc tmr sec > $$table; \
+format='%-14s %8s %7s %9s %8s %8s %8s %8s %5s %-5s %3s %6s\n'; \
+printf "$$format" block cells flops area_um2 WC_setup WC_hold BC_setup BC_hold drc tmr eq sec > $$table; \
 for block in $(1); do \
   file=$(PNR_DIR)/$$block/result.txt; \
   value() { awk -v key=$$1 '$$1 == key { found = $$2 } END { print (found == "" ? "-" : found) }' \
@@ -303,12 +334,14 @@ for block in $(1); do \
   [ "$$(value drc)" = 0 ] || [ "$$(value flow)" != 0 ] \
     || { echo "[pnr] FAILED: $$block has $$(value drc) routing violations"; failed=1; }; \
   [ "$$(value tmr)" != fail ] || { echo "[pnr] FAILED: $$block lost a triplicated copy"; failed=1; }; \
+  [ "$$(value eq)" = 0 ] || [ "$$(value flow)" != 0 ] \
+    || { echo "[pnr] FAILED: routed $$block not proved equal to its RTL (exit $$(value eq))"; failed=1; }; \
   for check in WC_max WC_min BC_max BC_min; do \
     case "$$(worst $$check)" in -[0-9]*) \
       echo "[pnr] FAILED: $$block misses $$check by $$(worst $$check) ps"; failed=1;; esac; \
   done; \
   printf "$$format" $$block $$(value cells) $$(value flops) $$(value area) $$(worst WC_max) \
-    $$(worst WC_min) $$(worst BC_max) $$(worst BC_min) $$(value drc) $$(value tmr) \
+    $$(worst WC_min) $$(worst BC_max) $$(worst BC_min) $$(value drc) $$(value tmr) $$(value eq) \
     $$(value seconds) >> $$table; \
 done; \
 echo; cat $$table; \
