@@ -56,7 +56,7 @@ foreach key [array names expected] {
 }
 
 set registers [array size owners]
-say "$registers triplicated registers, $expected_count bits over their three copies in the source, $flops flip-flops for them in the netlist"
+say "$registers jr_tmr_reg instances, $expected_count copy bits in the source, $flops of them found as flip-flops"
 if {$faults > 0 || $expected_count == 0} {
   say "FAIL: $faults faults"
   exit 1
