@@ -28,12 +28,13 @@ Results
 -------
 
 A full proof holds for every reachable state.
-A bounded proof holds for every trace of the stated number of clock cycles from reset.
-The times were measured with two jobs at a time on a shared eight-core machine.
+A bounded proof holds for every trace of the stated length from reset.
+The times were taken with two jobs at a time on a shared eight-core machine.
+They grow severalfold when the machine is loaded: with a load average of 20 and swapping, the bounds and bmc jobs ran past the 30-minute limit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 13 21 13 12 12 15
+   :widths: 15 18 19 12 14 10 12
 
    * - job
      - unit
@@ -48,35 +49,49 @@ The times were measured with two jobs at a time on a shared eight-core machine.
      - smtbmc yices
      - full (4-induction)
      - pass
-     - RESULT_SAFETY
+     - 11 s
    * - core_col bounds
      - ``jr_col_segment``, ``jr_col_output``
      - as above
      - smtbmc yices
      - full (26-induction)
      - pass
-     - RESULT_BOUNDS
+     - 6 min
    * - core_col cover
      - ``jr_col_segment``, ``jr_col_output``
      - as above
      - smtbmc yices
-     - 32 BCs
+     - 24 BCs
      - pass
-     - RESULT_COVER
-   * - trig prove
+     - 18 s
+   * - trig table
+     - ``jr_trig_table``
+     - 64 tags
+     - smtbmc yices
+     - full (3-induction)
+     - pass
+     - 7 s
+   * - trig queue
+     - ``jr_trig_queue``
+     - 80 places
+     - smtbmc yices
+     - 3-induction
+     - undecided
+     - 15 min (limit)
+   * - trig bmc
      - ``jr_trig``
      - 64 tags, 80 queue places
-     - smtbmc yices
-     - TRIG_DEPTH clk_480 cycles
-     - TRIG_RESULT
-     - RESULT_TRIG
+     - abc bmc3
+     - 16 clk_480 cycles
+     - pass
+     - 3.5 min
    * - pix_region prove
      - ``jr_region_staging``, ``jr_region_lbuf``
      - 4 entries, 2 slot rows
-     - smtbmc yices
-     - 24 BCs
-     - PIX_RESULT
-     - PIX_TIME
+     - smtbmc bitwuzla
+     - 14 BCs
+     - pass
+     - 6 min
 
 Column drain
 ------------
@@ -90,8 +105,8 @@ Tags are limited to four values, which is enough because at most four are outsta
 
 The environment obeys these rules:
 
-* a read tag enters the column only while fewer than four are outstanding (issued and not yet closed by a last beat or empty marker at the column output), and never while it is itself outstanding;
-* the FIFO is popped at least once in every two BCs in which it holds a beat (bounds task only; safety holds for any pops);
+* a read tag enters the column only while fewer than four are outstanding (sent and not yet closed by a last beat or empty marker at the column output), and never while it is itself outstanding;
+* in the bounds task, the FIFO is popped at least once in every two BCs in which it holds a beat (safety holds for any pops);
 * a staging wait counts down only while its tag is at the head of the segment, and lasts at most two BCs.
 
 .. list-table::
@@ -103,7 +118,7 @@ The environment obeys these rules:
    * - ``low_queue_room_f``, ``high_queue_room_f``
      - A segment tag queue has room for every read tag sent under the credit rule.
    * - ``credit_sum_f``
-     - Credits, beats in the FIFO, credits on their way back and the beat in the output register add up to eight.
+     - Credits, the beat in the output register, beats in the FIFO and credits on their way back add up to eight.
    * - ``beat_order_f``
      - Every beat leaves for the oldest outstanding tag.
    * - ``closed_drained_f``
@@ -115,27 +130,23 @@ The environment obeys these rules:
    * - ``close_bound_f``
      - The oldest outstanding tag is closed within 22 BCs of becoming the oldest.
 
-The bounds task proves the last two by induction over 26 steps.
 Both bounds hold with four tags outstanding, up to six beats per tag, a staging wait on every tag and the output stalled for credit.
 With a FIFO popped in every BC and a staging wait of one BC, the drain bound drops to 10 BCs.
-The helper properties ``order_ok_f``, ``low_queue_ok_f``, ``high_queue_ok_f``, ``path_ok_f`` and ``region_ok_f`` describe the column state against the outstanding tags (queue contents, beats in flight, held beats), and make both inductions close.
-The cover task shows that a full tag queue, a beat forwarded from the upper segment, an empty marker, a second beat, a dropped staging row, a credit stall and a wait of 12 BCs are all reached.
+The helper properties ``order_ok_f``, ``low_queue_ok_f``, ``high_queue_ok_f``, ``path_ok_f`` and ``region_ok_f`` state the column state against the outstanding tags (queue contents, beats in flight, held beats), and make both inductions close.
+The cover task runs with a FIFO popped only once in eight BCs and shows that a full tag queue, a beat forwarded from the upper segment, an empty marker, a second beat, a dropped staging row, a credit stall and a wait of four BCs are all reached.
 
 The proof leaves out the broadcast delay stages, the report adders and the configuration chains of ``jr_core_col``, and columns of more than two segments.
-Real regions are replaced by the stand-ins, so the proof relies on the region keeping its pend line up, and its beat count fixed, from the moment the read tag reaches its segment, which the read hold margin provides.
+Real regions are replaced by the stand-ins, so the proof relies on a region keeping its pend line up, and its beat count fixed, from the moment the read tag reaches its segment, which the read hold margin provides.
 
 Tag ownership
 -------------
 
-The harness ``tb_trig_formal`` drives ``jr_trig`` with the tag table and read queue at full size.
-The broadcast unit ``jr_trig_bcast`` is replaced by a cut point, so the BC counter, the BCID and the matrix-reset marks it returns are free in every cycle.
-This covers every hold distance and every timeout age, including a tag that times out in the BC after its trigger.
-The harness counts phases 0 to 11 from an arbitrary start, as the BC timer does.
+The tag table and the read queue have harnesses of their own at full size, and the whole unit is proved over a short bound.
+All three count the phases 0 to 11 from an arbitrary start, as the BC timer does, and take triggers and reads only in phase 10, never together and not in reset, as the command decoder releases them.
+The event builder ends an owner read only after it was handed over, at any time after that.
 
-The environment obeys these rules:
-
-* triggers and reads arrive only in phase 10 of a BC, never together, and not in reset, as the command decoder releases them;
-* the event builder frees a tag only after it has taken an owner read of that tag and not yet freed it.
+The table harness ``tb_trig_table_formal`` drives ``jr_trig_table`` alone, with the BC count, the timeout and the BCID inputs free in every cycle, so every timeout age is covered.
+The queue and the event builder are an environment that may end an owner read at any time after its push.
 
 .. list-table::
    :header-rows: 1
@@ -147,30 +158,35 @@ The environment obeys these rules:
      - A tag is never given to a second trigger while it is pending or reading.
    * - ``held_state_f``
      - A tag is pending or reading exactly from the trigger that took it to the end of its owner read.
-   * - ``owner_once_f``
-     - No tag has two owner reads anywhere between the table, the read queue and the event builder.
+   * - ``owner_push_once_f``
+     - A tag gets a second owner read only after the first has ended.
    * - ``owner_reading_f``
-     - Every tag in reading has its owner read in that path, and no other tag has one.
-   * - ``handed_reading_f``
-     - An owner read is handed to the event builder only for a tag in reading.
+     - A tag is in reading exactly while its owner read is on its way or at the event builder.
 
-TRIG_TEXT
+The queue harness ``tb_trig_queue_formal`` drives ``jr_trig_queue`` alone and takes the table rules as assumptions: a non-owner read is pushed only while its 16 places are not all taken, and an owner read only for a tag that has none out, so never more than 64.
+It checks that a push never lands on a place in use (``push_room_f``) and that the owner read of a freely chosen tag stays in exactly one of the queue places, the head or the event builder until it ends (``owner_once_f``).
+Its induction has not closed within 15 minutes, so the job ends undecided and fails.
+
+The unit harness ``tb_trig_formal`` drives ``jr_trig`` with the broadcast unit replaced by a cut point, so the BC count, the BCID and the matrix-reset marks it returns are free in every cycle.
+It checks the table properties end to end, that no tag has two owner reads anywhere between the table and the event builder (``owner_once_f``), that every tag in reading has one (``owner_reading_f``), and that every queued or handed owner read belongs to a tag in reading (``owners_reading_f``).
+Its bound of 16 clk_480 cycles covers a trigger and the read of its tag in the next BC, but not the reuse of a tag.
+The queue is therefore covered in full only by the simulation copies, which check in every cycle that no tag has two owner reads in the queue and that every tag in reading has one.
 
 Region trigger matching
 -----------------------
 
-The job ``pix_region`` drives the staging rows, the compressor and the latency buffer of one region with four entries and two slot rows, at a latency of up to four BCs.
+The job ``pix_region`` drives the staging rows, the compressor and the latency buffer of one region with four entries and two slot rows.
 It checks that each trigger matches at most one row or entry, that no untriggered entry is freed before its trigger window has passed, and that every slot row in use belongs to exactly one entry.
-It is a bounded proof of 24 BCs.
-PIX_TEXT
+It is a bounded proof of 14 BCs from reset, and its job file says why that bound reaches the earliest expiry.
 It does not check that a triggered entry keeps its first tag, that no entry is both free and triggered, or that the occupancy stays at or below the entry count.
 
 Assertions in simulation
 ------------------------
 
-Each formal property has a concurrent copy that the simulator runs in the unit and top-level tests.
+Each formal property has a concurrent copy that the simulator runs.
 The copies refer only to the design, so where the harness had a shadow or a stand-in, the copy keeps its own.
-The drain bound becomes a bound on the BCs in which a region waits while a lower region is granted, which is two beats per lower region, and the close bound excludes BCs without credit or with a row in staging, because a simulation has no bound on either.
+The drain bound becomes a bound on the BCs in which a region waits while a lower region is granted, which is two beats per lower region, and the close bound leaves out BCs without credit or with a row in staging, because a simulation has no bound on either.
+The event-builder rule that the trigger proofs assume (``free_owner_a``) is checked in simulation against the real event builder.
 
 .. list-table::
    :header-rows: 1
@@ -189,4 +205,4 @@ The drain bound becomes a bound on the BCs in which a region waits while a lower
      - ``jr_trig_tags_sva`` (``jr_trig``)
      - ``rtl/sva/jr_trig_chk.sv``
 
-SIM_TEXT
+The copies were run with Verilator in the unit testbenches of the core column (16 region rows, 14 tests) and of the trigger unit (5 tests), each with seeds 1 and 2, and held.

@@ -56,12 +56,14 @@ echo "[formal] $$job: started"; \
 (cd $$folder && MAKEFLAGS= MFLAGS= timeout --kill-after=10 $(FORMAL_TIMEOUT) \
   $(SBY) -f -d $(FORMAL_DIR)/$(2) $$file $$task) > $$log 2>&1 || code=$$?; \
 if [ $$code -eq 0 ] && grep -q 'DONE (PASS' $$log; then result=pass; \
-elif [ $$code -eq 124 ] || [ $$code -eq 137 ]; then result=timeout; \
+elif [ $$code -eq 124 ] || [ $$code -eq 137 ] || grep -q 'DONE (TIMEOUT' $$log; then \
+  result=timeout; \
 elif grep -q 'DONE (FAIL' $$log; then result=fail; \
 else result=undecided; fi; \
 echo $$result > $(FORMAL_DIR)/$(2).result; \
 printf '[formal] %-32s %-9s %5ss  %s\n' "$$job" "$$result" "$$(( $$(date +%s) - start ))" \
-  "$$(grep -o 'summary: .*' $$log | grep -v 'Elapsed\|did not\|complete summary' | tail -1 | cut -c10-)"
+  "$$(grep -o 'summary: .*' $$log | grep 'returned\|successful\|failed\|reached' | tail -1 \
+    | cut -c10-)"
 endef
 
 $(FORMAL_DIR)/%.result: FORCE

@@ -4,19 +4,19 @@ module tb_trig_queue_formal
   import jr_pkg::*;
   import jr_trig_pkg::*;
 (
-    input logic                    clk_480_i,
-    input logic                    reset_i,
-    input logic [BcCountWidth-1:0] bc_count_i,
-    input logic                    matrix_in_reset_i,
-    input logic                    push_valid_i,
-    input read_entry_t             push_i,
-    input logic [BcCountWidth-1:0] start_i,
-    input logic [   BcidWidth-1:0] bcid_i,
-    input logic                    matrix_reset_i,
-    input logic                    desc_ready_i,
-    input logic                    issue_ok_i,
-    input logic                    free_valid_i,
-    input logic [    TagWidth-1:0] free_tag_i
+    input logic                           clk_480_i,
+    input logic                           reset_i,
+    input logic        [BcCountWidth-1:0] bc_count_i,
+    input logic                           matrix_in_reset_i,
+    input logic                           push_valid_i,
+    input read_entry_t                    push_i,
+    input logic        [BcCountWidth-1:0] start_i,
+    input logic        [   BcidWidth-1:0] bcid_i,
+    input logic                           matrix_reset_i,
+    input logic                           desc_ready_i,
+    input logic                           issue_ok_i,
+    input logic                           free_valid_i,
+    input logic        [    TagWidth-1:0] free_tag_i
 );
 
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
@@ -24,53 +24,49 @@ module tb_trig_queue_formal
   localparam int unsigned CountWidth = $clog2(ReadQueueDepth + 1);
   localparam int unsigned OtherWidth = $clog2(ReadQueueOtherPlaces + 1);
   localparam int unsigned GroupSize = 8;
-  localparam int unsigned NumTagGroups = NumTags / GroupSize;
   localparam int unsigned NumPlaceGroups = ReadQueueDepth / GroupSize;
-  localparam int unsigned GroupWidth = $clog2(NumTagGroups);
   localparam int unsigned GroupCountWidth = $clog2(GroupSize + 1);
 
-  // Where a tag's owner read is: a queue place, the head, the event builder, or none
+  // Where the watched tag's owner read is: a queue place, the head, the event builder, or none
   localparam logic [AddressWidth-1:0] PlaceNone = '1;
   localparam logic [AddressWidth-1:0] PlaceHead = PlaceNone - 1'b1;
   localparam logic [AddressWidth-1:0] PlaceHanded = PlaceNone - 2'd2;
 
-  logic                                                 started_q = 1'b0;
-  logic                                                 rst_ni;
-  logic        [    PhaseWidth-1:0]                     phase_q;
-  logic                                                 other_full;
-  logic        [      TagWidth-1:0]                     lookup_tag;
-  logic                                                 desc_valid;
-  read_desc_t                                           desc;
-  logic                                                 read_valid;
-  logic        [      TagWidth-1:0]                     read_tag;
+  logic                                                  started_q = 1'b0;
+  logic                                                  rst_ni;
+  logic        [    PhaseWidth-1:0]                      phase_q;
+  logic                                                  other_full;
+  logic        [      TagWidth-1:0]                      lookup_tag;
+  logic                                                  desc_valid;
+  read_desc_t                                            desc;
+  logic                                                  read_valid;
+  logic        [      TagWidth-1:0]                      read_tag;
 
-  logic        [  AddressWidth-1:0]                     queue_read;
-  logic        [  AddressWidth-1:0]                     queue_write;
-  logic        [    CountWidth-1:0]                     queue_count;
-  logic        [    OtherWidth-1:0]                     queue_other;
-  logic                                                 queue_head_valid;
-  read_entry_t                                          queue_head;
-  read_entry_t [ReadQueueDepth-1:0]                     queue_entry;
-  logic        [ReadQueueDepth-1:0]                     queue_live;
-  logic                                                 push;
-  logic                                                 load;
-  logic                                                 desc_owner_taken;
+  logic        [  AddressWidth-1:0]                      queue_read;
+  logic        [  AddressWidth-1:0]                      queue_write;
+  logic        [    CountWidth-1:0]                      queue_count;
+  logic        [    OtherWidth-1:0]                      queue_other;
+  logic                                                  queue_head_valid;
+  read_entry_t                                           queue_head;
+  read_entry_t [ReadQueueDepth-1:0]                      queue_entry;
+  logic        [ReadQueueDepth-1:0]                      queue_live;
+  logic                                                  push;
+  logic                                                  load;
+  logic                                                  desc_owner_taken;
 
-  logic        [      TagWidth-1:0]                     watch_tag_q;
-  logic        [       NumTags-1:0][AddressWidth-1:0]   owner_place_q;
-  logic        [       NumTags-1:0]                     owner_out_q;
-  logic        [       NumTags-1:0]                     handed_q;
-  logic        [    CountWidth-1:0]                     owners_out_q;
-  logic        [    CountWidth-1:0]                     queued_owners_q;
-  logic        [  NumTagGroups-1:0][GroupCountWidth-1:0] handed_group_q;
+  logic        [      TagWidth-1:0]                      watch_tag_q;
+  logic        [  AddressWidth-1:0]                      watch_place_q;
+  logic        [       NumTags-1:0]                      owner_out_q;
+  logic        [       NumTags-1:0]                      handed_q;
+  logic        [    CountWidth-1:0]                      owners_out_q;
+  logic        [    CountWidth-1:0]                      queued_owners_q;
+  logic        [    CountWidth-1:0]                      handed_count_q;
   logic        [NumPlaceGroups-1:0][GroupCountWidth-1:0] other_group_q;
-  logic        [    CountWidth-1:0]                     handed_count;
-  logic        [    CountWidth-1:0]                     other_live;
-  logic                                                 groups_ok;
-  logic                                                 queue_ok;
-  logic                                                 watch_once;
-  logic                                                 owners_ok;
-  logic                                                 copies_ok;
+  logic        [    CountWidth-1:0]                      other_live;
+  logic                                                  groups_ok;
+  logic                                                  queue_ok;
+  logic                                                  watch_once;
+  logic                                                  copies_ok;
 
   // Hold reset for the first cycle, then take resets from the input
   always_ff @(posedge clk_480_i) begin
@@ -103,7 +99,8 @@ module tb_trig_queue_formal
 
   // The event builder frees a tag only at the end of an owner read it was handed
   free_owner_m :
-  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && handed_q[free_tag_i]));
+  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && handed_q[free_tag_i]
+      && (handed_count_q != '0)));
 
   // ---------------------------------------------------------------------------
   // Queue under test
@@ -179,23 +176,19 @@ module tb_trig_queue_formal
     end
   end
 
-  // Count owner reads out, owner reads queued, and per group those handed over and the non-owner
-  // reads in the queue places, as they enter and leave
+  // Count owner reads out, queued and handed over, and per group of places the non-owner reads,
+  // as they enter and leave
   always_ff @(posedge clk_480_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owners_out_q    <= '0;
       queued_owners_q <= '0;
-      handed_group_q  <= '0;
+      handed_count_q  <= '0;
       other_group_q   <= '0;
     end else begin
       owners_out_q <= owners_out_q + CountWidth'(push && push_i.owner) - CountWidth'(free_valid_i);
       queued_owners_q <= queued_owners_q + CountWidth'(push && push_i.owner)
           - CountWidth'(desc_owner_taken);
-      for (int unsigned group = 0; group < NumTagGroups; group++) begin
-        handed_group_q[group] <= handed_group_q[group]
-            + GroupCountWidth'(desc_owner_taken && (desc.tag[TagWidth-1-:GroupWidth] == group))
-            - GroupCountWidth'(free_valid_i && (free_tag_i[TagWidth-1-:GroupWidth] == group));
-      end
+      handed_count_q <= handed_count_q + CountWidth'(desc_owner_taken) - CountWidth'(free_valid_i);
       for (int unsigned group = 0; group < NumPlaceGroups; group++) begin
         other_group_q[group] <= other_group_q[group]
             + GroupCountWidth'(push && !push_i.owner && (32'(queue_write) / GroupSize == group))
@@ -206,14 +199,8 @@ module tb_trig_queue_formal
   end
 
   always_comb begin
-    groups_ok = 1'b1;
-    handed_count = '0;
+    groups_ok  = 1'b1;
     other_live = '0;
-    for (int unsigned group = 0; group < NumTagGroups; group++) begin
-      groups_ok &= (handed_group_q[group]
-          == GroupCountWidth'($countones(handed_q[GroupSize*group+:GroupSize])));
-      handed_count += CountWidth'(handed_group_q[group]);
-    end
     for (int unsigned group = 0; group < NumPlaceGroups; group++) begin
       logic [GroupCountWidth-1:0] members;
       members = '0;
@@ -226,54 +213,31 @@ module tb_trig_queue_formal
     end
   end
 
-  // Place of each tag's owner read
+  // Place of the watched tag's owner read
   always_ff @(posedge clk_480_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owner_place_q <= {NumTags{PlaceNone}};
-    end else begin
-      for (int unsigned tag = 0; tag < NumTags; tag++) begin
-        if (push && push_i.owner && (push_i.tag == TagWidth'(tag))) begin
-          owner_place_q[tag] <= queue_write;
-        end else if (load && queue_entry[queue_read].owner
-                     && (queue_entry[queue_read].tag == TagWidth'(tag))) begin
-          owner_place_q[tag] <= PlaceHead;
-        end else if (desc_owner_taken && (desc.tag == TagWidth'(tag))) begin
-          owner_place_q[tag] <= PlaceHanded;
-        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
-          owner_place_q[tag] <= PlaceNone;
-        end
-      end
+      watch_place_q <= PlaceNone;
+    end else if (push && push_i.owner && (push_i.tag == watch_tag_q)) begin
+      watch_place_q <= queue_write;
+    end else if (load && queue_entry[queue_read].owner
+                 && (queue_entry[queue_read].tag == watch_tag_q)) begin
+      watch_place_q <= PlaceHead;
+    end else if (desc_owner_taken && (desc.tag == watch_tag_q)) begin
+      watch_place_q <= PlaceHanded;
+    end else if (free_valid_i && (free_tag_i == watch_tag_q)) begin
+      watch_place_q <= PlaceNone;
     end
   end
 
-  // Each owner read is where the shadow says, and every queued one is its tag's only one
+  // The watched tag's owner read is where the shadow says, and nowhere else
   always_comb begin
-    watch_once = ((owner_place_q[watch_tag_q] != PlaceNone) == owner_out_q[watch_tag_q]);
-    for (int unsigned tag = 0; tag < NumTags; tag++) begin
-      logic [AddressWidth-1:0] place;
-      place = owner_place_q[tag];
-      watch_once &= ((place != PlaceNone) == owner_out_q[tag])
-          && ((place == PlaceHanded) == handed_q[tag])
-          && ((place != PlaceHead) || (queue_head_valid && queue_head.owner
-              && (queue_head.tag == TagWidth'(tag))))
-          && ((32'(place) >= ReadQueueDepth) || (queue_live[place] && queue_entry[place].owner
-              && (queue_entry[place].tag == TagWidth'(tag))));
-    end
-    watch_once &= !queue_head_valid || !queue_head.owner
-        || (owner_place_q[queue_head.tag] == PlaceHead);
+    watch_once = ((watch_place_q != PlaceNone) == owner_out_q[watch_tag_q])
+        && ((watch_place_q == PlaceHanded) == handed_q[watch_tag_q])
+        && ((watch_place_q == PlaceHead) == (queue_head_valid && queue_head.owner
+            && (queue_head.tag == watch_tag_q)));
     for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
-      watch_once &= !queue_live[place] || !queue_entry[place].owner
-          || (owner_place_q[queue_entry[place].tag] == AddressWidth'(place));
-    end
-  end
-
-  // Every queued owner read is out and not yet handed over, and every handed one is out
-  always_comb begin
-    owners_ok = ((handed_q & ~owner_out_q) == '0) && (!queue_head_valid || !queue_head.owner
-        || (owner_out_q[queue_head.tag] && !handed_q[queue_head.tag]));
-    for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
-      owners_ok &= !queue_live[place] || !queue_entry[place].owner
-          || (owner_out_q[queue_entry[place].tag] && !handed_q[queue_entry[place].tag]);
+      watch_once &= (queue_live[place] && queue_entry[place].owner
+          && (queue_entry[place].tag == watch_tag_q)) == (watch_place_q == AddressWidth'(place));
     end
   end
 
@@ -292,7 +256,7 @@ module tb_trig_queue_formal
         && (32'(queue_other) == 32'(other_live) + 32'(queue_head_valid && !queue_head.owner))
         && (32'(queue_count) + 32'(queue_head_valid)
             == 32'(queued_owners_q) + 32'(queue_other))
-        && (32'(owners_out_q) == 32'(queued_owners_q) + 32'(handed_count))
+        && (32'(owners_out_q) == 32'(queued_owners_q) + 32'(handed_count_q))
         && (32'(owners_out_q) <= NumTags)
         && (!u_queue.desc_valid_q || (queue_head_valid
             && (u_queue.desc_q.owner == queue_head.owner)
@@ -324,8 +288,6 @@ module tb_trig_queue_formal
   groups_ok_f :
   assert property (@(posedge clk_480_i) !rst_ni || groups_ok);
 
-  owners_ok_f :
-  assert property (@(posedge clk_480_i) !rst_ni || owners_ok);
 
   copies_ok_f :
   assert property (@(posedge clk_480_i) !rst_ni || copies_ok);

@@ -27,32 +27,32 @@ module tb_trig_table_formal
   localparam logic [PhaseWidth-1:0] CommandPhase = PhaseWidth'(10);
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
 
-  logic                                      started_q = 1'b0;
-  logic                                      rst_ni;
-  logic           [    PhaseWidth-1:0]       phase_q;
-  cmd_trig_t                                 trigger;
-  logic                                      push_valid;
-  read_entry_t                               push;
-  logic                                      positions_valid;
-  trig_position_t [FramePositions-1:0]       positions;
-  logic           [  BcCountWidth-1:0]       start;
-  logic           [     BcidWidth-1:0]       bcid;
-  logic                                      matrix_reset;
-  logic           [               2:0]       accepted_count;
-  logic           [               2:0]       refused_count;
-  logic                                      timeout_event;
-  logic                                      read_unknown;
-  logic                                      read_dropped;
-  logic           [        TagWidth:0]       tags_pending;
+  logic                                started_q = 1'b0;
+  logic                                rst_ni;
+  logic           [    PhaseWidth-1:0] phase_q;
+  cmd_trig_t                           trigger;
+  logic                                push_valid;
+  read_entry_t                         push;
+  logic                                positions_valid;
+  trig_position_t [FramePositions-1:0] positions;
+  logic           [  BcCountWidth-1:0] start;
+  logic           [     BcidWidth-1:0] bcid;
+  logic                                matrix_reset;
+  logic           [               2:0] accepted_count;
+  logic           [               2:0] refused_count;
+  logic                                timeout_event;
+  logic                                read_unknown;
+  logic                                read_dropped;
+  logic           [        TagWidth:0] tags_pending;
 
-  logic           [       NumTags-1:0]       accept;
-  logic           [       NumTags-1:0]       reading;
-  logic           [       NumTags-1:0]       busy;
-  logic           [       NumTags-1:0]       held_q;
-  logic           [       NumTags-1:0]       owner_out_q;
-  logic           [       NumTags-1:0]       owner_pushed;
-  logic                                      scan_ok;
-  logic                                      copies_ok;
+  logic           [       NumTags-1:0] accept;
+  logic           [       NumTags-1:0] reading;
+  logic           [       NumTags-1:0] busy;
+  logic           [       NumTags-1:0] held_q;
+  logic           [       NumTags-1:0] owner_out_q;
+  logic           [       NumTags-1:0] owner_pushed;
+  logic                                scan_ok;
+  logic                                copies_ok;
 
   // Hold reset for the first cycle, then take resets from the input
   always_ff @(posedge clk_480_i) begin

@@ -1,7 +1,8 @@
 # Tag ownership in the trigger unit at full size: 64 tags, 80 read queue places.
 # table: full proof by 3-induction of the tag table, with the read queue and the event
 #   builder as an environment that may end an owner read at any time after its push.
-# queue: full proof by 3-induction of the read queue, with the table rules as assumptions.
+# queue: 3-induction of the read queue alone, with the table rules as assumptions. It has
+#   not closed within its 15-minute limit, so it ends undecided and the job fails.
 # bmc: bounded proof of the whole unit over 16 clk_480 cycles from reset, with the
 #   broadcast unit cut so that its BC count, BCID and matrix-reset marks are free.
 
@@ -15,6 +16,7 @@ table: mode prove
 table: depth 3
 queue: mode prove
 queue: depth 3
+queue: timeout 900
 bmc: mode bmc
 bmc: depth 16
 
