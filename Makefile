@@ -58,12 +58,20 @@ LINT_SMALL := $(lastword $(LINT_BUILDS))
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --timescale 1ns/1ps lint/verilator.vlt
 SLANG_LINT := $(SLANG) -q -f lint/slang.f
 
-LINT_TARGETS := $(foreach b,$(LINT_BUILDS),lint-verilator-$(b) lint-slang-$(b)) \
+# slang reads every build in seconds. Verilator's -Wall lint expands every
+# region instance: the 2 x 96 slice took 45 minutes and 8 GB, and the full chip
+# ran out of memory at 23 GB. The regions, the column and every periphery unit
+# are the same modules in all builds, so Verilator lints the smallest build
+# only, and lint-verilator-<build> still lints a larger one on request.
+VERILATOR_LINT_BUILDS ?= $(LINT_SMALL)
+
+LINT_TARGETS := $(foreach b,$(LINT_BUILDS),lint-slang-$(b)) \
+  $(foreach b,$(VERILATOR_LINT_BUILDS),lint-verilator-$(b)) \
   lint-verilator-sva lint-slang-sva
 
 lint:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(LINT_TARGETS)
-	@echo "lint: $(LINT_TOP) clean in builds $(LINT_BUILDS), and with checkers"
+	@echo "lint: $(LINT_TOP) clean under slang in builds $(LINT_BUILDS), under Verilator in $(VERILATOR_LINT_BUILDS), and with checkers"
 
 # Refuse to lint a design that is not all there
 lint-files:
