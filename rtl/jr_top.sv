@@ -32,6 +32,8 @@ module jr_top
   logic rst_480_n;
   logic matrix_out_of_reset_480;
   logic periph_out_of_reset_bx;
+  logic periph_running_bx;
+  logic periph_released_bx;
   logic matrix_in_reset_480;
   logic periph_in_reset_bx;
   logic bx_valid;
@@ -59,21 +61,33 @@ module jr_top
       .data_o(matrix_out_of_reset_480)
   );
 
-  // Hold the matrix as if the periphery were in reset until the BC phase is found.
-  // The extra stages keep it there until the first broadcast word with a running
-  // timestamp has passed the column delay line.
+  // Show the matrix a periphery reset within two BCs, and its end only once the
+  // BC phase is found and the first broadcast word with a running timestamp has
+  // passed the column delay line
   jr_sync #(
       .Width (1),
-      .Stages(2 + ColBcastStages)
+      .Stages(2)
   ) u_periph_state_sync (
       .clk_i (clk_bx_i),
       .rst_ni(rst_bx_n),
       .data_i(bx_valid),
-      .data_o(periph_out_of_reset_bx)
+      .data_o(periph_running_bx)
   );
 
+  jr_sync #(
+      .Width (1),
+      .Stages(2 + ColBcastStages)
+  ) u_periph_release_sync (
+      .clk_i (clk_bx_i),
+      .rst_ni(rst_bx_n),
+      .data_i(bx_valid),
+      .data_o(periph_released_bx)
+  );
+
+  assign periph_out_of_reset_bx = periph_running_bx && periph_released_bx;
+
   assign matrix_in_reset_480 = !matrix_out_of_reset_480;
-  assign periph_in_reset_bx  = !periph_out_of_reset_bx;
+  assign periph_in_reset_bx = !periph_out_of_reset_bx;
 
   // Periphery signals
   logic         [   PhaseWidth-1:0]                     bx_phase;
