@@ -124,7 +124,11 @@ Harness::Harness(const HarnessOptions& options) : options_(options) {
   periphery_reset_active_ = true;
   matrix_reset_active_ = true;
   dut_->eval();
-  context_->assertOn(assertions);
+
+  // Keep assertions off through the first clock edge too. A two-state simulator
+  // sees no falling edge on an internal reset whose synchronizer flop started at
+  // 0, so the flops behind it take their reset values only at that edge.
+  assertions_from_second_edge_ = assertions;
 }
 
 Harness::~Harness() { dut_->final(); }
@@ -272,8 +276,10 @@ void Harness::release_stimulus(int64_t horizon) {
           segment.length = kEdgesPerCmdBit;
           line_.push_back(segment);
         }
+        // Count a frame that starts after the in-phase edges from the next BC
         bool in_phase = item.edge % kEdgesPerBc <= kInPhaseLatestEdge;
-        if (item.frame == kFrameBcr && in_phase) bcr_bcs_.push_back(item.edge / kEdgesPerBc);
+        int64_t frame_bc = item.edge / kEdgesPerBc + (in_phase ? 0 : 1);
+        if (item.frame == kFrameBcr) bcr_bcs_.push_back(frame_bc);
         if ((item.frame >> 8) == kSymbolCal) {
           CalWindow window;
           window.frame_bc = item.edge / kEdgesPerBc;
@@ -453,6 +459,7 @@ void Harness::tick() {
   dut_->clk_480_i = 1;
   if (edge_ % kEdgesPerBc == 0) dut_->clk_bx_i = 1;
   dut_->eval();
+  if (edge_ == 0) context_->assertOn(assertions_from_second_edge_);
   monitor_outputs(edge_);
   uint64_t simulator_errors = static_cast<uint64_t>(context_->errorCount());
   if (simulator_errors != simulator_errors_) {

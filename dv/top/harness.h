@@ -178,6 +178,7 @@ class Harness : public CommandSink {
   bool periphery_reset_active_ = false;
   bool matrix_reset_active_ = false;
   bool assertions_after_reset_ = false;
+  bool assertions_from_second_edge_ = true;
   int reset_release_phase_ = 5;
   uint64_t simulator_errors_ = 0;
   int64_t periphery_reset_since_ = 0;
