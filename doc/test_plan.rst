@@ -29,7 +29,7 @@ Inputs change between clk_480 edges, so sample *k* of a pixel or of ``cmd_i`` is
    * - lane receiver
      - De-gearboxes each lane (bit 0 first), finds block lock from 32 good sync headers, descrambles, aligns the lanes by the alignment sequence number, destripes, and decodes event start, data, event end and service blocks. It decodes the hit data into hits and checks the structure (no data outside an event, block count, valid bits, zero padding, hit count, ascending columns and regions, tag of the event end).
    * - scoreboard
-     - Compares every event (all fields and every hit in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. A watchdog fails the test when a predicted event or register read has not arrived within a bound.
+     - Compares every event (all fields and every hit in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. A watchdog fails the test when a predicted event, register read or monitor word has not arrived within a bound, and anything still predicted or unmatched at the end of the test is an error. Monitor words count as progress for the watchdog only while no event or register read is outstanding, so a hung event is not hidden by a running monitor.
    * - pin monitors
      - Compare ``hit_or_o`` with the model at every edge, ``busy_o`` with the model at every BC within 16 clk_480 cycles of a change, ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
 
@@ -113,6 +113,9 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``service_ratios``
      - commands
      - Monitor words and register reads at SERVICE_RATIO 2, 5, 16 and 1 (behaves as 2) during traffic.
+   * - ``monitor_at_rest``
+     - commands
+     - Monitor words at SERVICE_RATIO 2, 3 and 16 on one lane without hits, with register reads between them. Only fill histogram bin 0 moves, by one sample per core column and BC, so a word sent in another BC than predicted shows in its value.
    * - ``hit_or``
      - commands
      - Hit-OR enable on one core column, lone hits on every line under several HITOR_MASK values, then traffic.
@@ -143,15 +146,24 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``single_lane_saturation``
      - stress
      - Every pixel hit every fourth BC and each of those BCs triggered, on one lane with half its slots reserved for monitor words (a 2-column slice drains at most two beats per BC, which a whole lane carries), SIZE_CAP = 4, BUSY_HIGH = 24 and BUSY_LOW = 8. Busy must rise and events must be truncated, with exact TRUNCATED counts.
+   * - ``busy_without_service``
+     - stress
+     - Every pixel hit every eighth BC and each of those BCs triggered, on one lane with BUSY_HIGH = 6, BUSY_LOW = 2 and SIZE_CAP = 2, and no service word at all. Busy and truncation must match the model without the service reservation.
    * - ``reads_into_saturated_lane``
      - stress
      - Every pixel hit every other BC and 1 MHz triggers and reads on one lane with half the slots reserved for monitor words. Nothing may hang.
    * - ``periphery_reset_under_backpressure``
      - stress
-     - Periphery reset in mid-traffic with a saturated lane, hits in the first cycles after the reset ends, lock from sync frames sent through the reset, and a register read as the first command.
+     - Periphery reset in mid-traffic with a saturated lane and hits in the first cycles after the reset ends. Exactly eight sync frames start after the reset, and a register read follows in the next frame as the first command.
    * - ``matrix_reset_in_flight``
      - stress
-     - Matrix reset with tags pending and in readout, triggers naming BCs before the end of the reset, and a trigger and read in the first frame after it.
+     - Matrix reset during random traffic at 2 MHz triggers, with tags pending and in readout, triggers naming BCs before the end of the reset, and a trigger and read in the first frame after it.
+   * - ``matrix_reset_stages``
+     - stress
+     - Matrix reset with one tag at each stage: draining every pixel through the columns, read but held by the read hold margin, pending and unread, triggered during the reset, and triggered just after it for a BC before its end. A register read takes effect five cycles after the reset ends, and the pending tag is read in the next frame. Each event must carry the MATRIX_RESET flags of the reset rule, and a window after the reset must deliver every hit.
+   * - ``matrix_reset_release``, ``periphery_reset_release``
+     - stress
+     - One short hit on every BC from four BCs before to 31 BCs after the end of a reset of one domain, each BC triggered. Every hit must be delivered or its event must carry MATRIX_RESET, and the scenario prints which windows gave which.
    * - ``efficiency_design_point``
      - efficiency
      - 20,000 BCs at the design point on four lanes, on the 2 x 96 slice. Efficiency of at least 99% and no tag overflow are required.
@@ -175,11 +187,11 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
    * - events on 1, 2 and 4 lanes, and a change of lane count
      - ``e2e_*``, ``lanes_change``
    * - BUSY set in an event start, and TRUNCATED in an event end
-     - ``single_lane_saturation``
+     - ``single_lane_saturation``, ``busy_without_service``
    * - TAG_UNKNOWN event for an unknown, a duplicate and a late read
      - ``non_owner_reads``, ``bad_frames``
-   * - MATRIX_RESET in an event start and end
-     - ``matrix_reset_in_flight``
+   * - MATRIX_RESET in an event start and end, and in an event end only
+     - ``matrix_reset_in_flight``, ``matrix_reset_stages``
    * - 64 tags pending, and a refused trigger
      - ``tag_limit``
    * - tag timeout discard
@@ -203,7 +215,9 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
    * - service blocks at ratios 2, 5 and 16
      - ``service_ratios``
    * - each reset alone in mid-traffic, and an access right after it
-     - ``periphery_reset_under_backpressure``, ``matrix_reset_in_flight``
+     - ``periphery_reset_under_backpressure``, ``matrix_reset_in_flight``, ``matrix_reset_stages``
+   * - a hit in each BC around the end of each reset
+     - ``matrix_reset_release``, ``periphery_reset_release``
 
 Assumptions
 -----------
@@ -220,12 +234,22 @@ The harness keeps each choice that the specification leaves open in ``dv/top/spe
      - The bit that leaves the chain tail in that step.
    * - Tolerance of ``busy_o`` against the model
      - 16 clk_480 cycles around a change on either side.
+   * - BCID zero of a BCR frame that starts in phase 5 to 11
+     - Four BCs after the next BC, as for the triggers of such a frame.
+
+The reference model keeps its own choices, where the specification gives no cycle, as named constants in ``dv/model/jr_model_timing.h``.
 
 Status
 ------
 
-The CI scenarios have been run on the 2 x 8 slice with the design as integrated so far.
-Every scenario fails on design assertions that fire in the first BCs after reset, and the remaining disagreements between the design and the model are tracked in the known-issues list.
+The 33 CI scenarios have been run on the 2 x 8 slice with seeds 1, 2 and 3.
+23 pass on every seed.
+The ten that fail fall in three groups.
+
+* After a matrix reset with tags in the columns, the event builder's beat tag assertion fires, later events carry hits of another tag of the same core column, and the output stops inside an event (``matrix_reset_stages``, ``matrix_reset_in_flight``).
+* After either reset the design records no hit for about ten BCs, but flags only the windows up to two or three BCs after the end of the reset, so hits are lost without MATRIX_RESET (``matrix_reset_release``, ``periphery_reset_release``, and the hits just after the reset in ``periphery_reset_under_backpressure``).
+* Monitor words whose slot is decided late in a BC carry a value one BC older than predicted, even without hits (``monitor_at_rest``). Under a full block queue ``busy_o`` differs from the model for more than 16 cycles, also without any service word, and truncation and buffer losses then drift apart (``busy_without_service``, ``service_ratios``, ``single_lane_saturation``, ``reads_into_saturated_lane``).
+
 Verilator runs out of memory on the 24 GiB machine when it builds the 2 x 96 slice, so the efficiency runs use the team simulator.
 At the design point on the 2 x 96 slice (21,000 BCs, seed 1) all 548 events and every counter matched the model, the hit efficiency was 100.0% (8,289 of 8,289 leading edges on triggered BCs), the host never ran out of tags, and the read-to-last-block time was 598 ns at the median and 858 ns at the 99th percentile.
 That latency covers two core columns only. The 10 us target needs the full matrix, which has not been run.
@@ -242,9 +266,9 @@ The forced-upset test has been built against the empty top only, and needs the h
    * - 2 x 8 slice, Verilator build
      - 9.5 to 23 minutes on 2 jobs, depending on the load of the machine
    * - 2 x 8 slice, Verilator simulation
-     - 100 to 320 BCs per second; all 28 CI scenarios take about 100,000 BCs and 6 to 12 minutes
+     - 100 to 320 BCs per second, so the 33 CI scenarios (about 100,000 BCs) take 6 to 12 minutes
    * - 2 x 8 slice, team simulator
-     - build in about 2 minutes, all 28 CI scenarios in 4.3 minutes (300 to 500 BCs per second)
+     - build in about 2 minutes, all 33 CI scenarios in 6 minutes on a shared machine (150 to 700 BCs per second)
    * - 2 x 96 slice, Verilator build
      - stopped by the operating system after 10 to 13 minutes for lack of memory
    * - 2 x 96 slice, team simulator

@@ -279,6 +279,8 @@ struct EventBuilder {
   bool truncate = false;
   bool dropping = false;
   bool dropping_record = false;
+  bool record_open = false;
+  Record open_record;
   int64_t cap_bits = 0;
   int64_t hits = 0;
   int64_t serial = 0;

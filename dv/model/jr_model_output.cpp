@@ -183,6 +183,7 @@ void Model::Impl::evb_start(const Read& read, int64_t edge) {
   evb.last_record_column = -1;
   evb.previous_q = -1;
   evb.dropping = false;
+  evb.record_open = false;
   evb.flushed = false;
   evb.tag_released = false;
   evb.hits = 0;
@@ -246,6 +247,8 @@ void Model::Impl::evb_take(const Beat& beat, int64_t edge) {
   int first_hit = beat.region_first ? 0 : timing::kSlotsPerSlotRow;
   int end_hit = beat.region_final ? kPixelsPerRegion : timing::kSlotsPerSlotRow;
   encode_tots(beat.record, first_hit, end_hit);
+  evb.record_open = !beat.region_final;
+  evb.open_record = beat.record;
   int completed = static_cast<int>(evb.stream.bits / 64 - before);
   if (completed) push_token(edge + timing::kEncoderEdges, completed, false, -1);
 }
@@ -346,6 +349,16 @@ void Model::Impl::evb_edge(int64_t edge) {
 
 void Model::Impl::close_reads_for_matrix_reset(int64_t edge) {
   for (Column& column : columns) column.fifo.clear();
+
+  // Complete a two-beat record whose first beat was coded, so that the event
+  // stays decodable
+  if (evb.stage == kEvbStream && evb.record_open && timing::kCompleteRecordAtMatrixReset) {
+    int64_t before = evb.stream.bits / 64;
+    encode_tots(evb.open_record, timing::kSlotsPerSlotRow, kPixelsPerRegion);
+    int completed = static_cast<int>(evb.stream.bits / 64 - before);
+    if (completed) push_token(edge + timing::kEncoderEdges, completed, false, -1);
+  }
+  evb.record_open = false;
   if (evb.stage == kEvbStream || (evb.stage == kEvbTrailer && evb.read.kind != kReadNonOwner)) {
     evb.event.matrix_reset_end = true;
   }

@@ -157,6 +157,10 @@ constexpr bool kNonOwnerPlaceUntilEventEnd = true;
 // An owner read still in the read queue at a matrix reset gets MATRIX_RESET in its event start and end
 constexpr bool kFlagQueuedReadsAtMatrixReset = true;
 
+// A matrix reset that cuts a two-beat region record after its first beat still
+// sends the ToT values of its second slot row
+constexpr bool kCompleteRecordAtMatrixReset = true;
+
 // A matrix reset also clears the pixel configuration
 constexpr bool kMatrixResetClearsPixelConfig = true;
 

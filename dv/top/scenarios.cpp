@@ -503,6 +503,29 @@ void service_ratios(Harness& h) {
   conclude(h);
 }
 
+void monitor_at_rest(Harness& h) {
+  setup(h, kShortLatency, kLanesOne);
+
+  // Without hits only fill histogram bin 0 moves, by one sample per column and
+  // BC, so a word sent in another BC than predicted shows in its value
+  for (int ratio : {2, 3, 16}) {
+    h.write("SERVICE_RATIO", static_cast<uint16_t>(ratio));
+    h.write("MON_CTRL", 1);
+    h.wait_commands();
+    h.run_bcs(200);
+    h.read_async(h.registers().address("CHIP_ID"));
+    h.read_async(h.registers().address("SERVICE_RATIO"));
+    h.run_bcs(100);
+    h.write("MON_CTRL", 0);
+    h.wait_commands();
+    h.run_bcs(20);
+    h.progress("service ratio " + std::to_string(ratio) + ": " + std::to_string(h.scoreboard().monitor_compared()) +
+               " monitor words compared");
+  }
+  h.check(h.scoreboard().monitor_compared() > 0, "no monitor word was compared");
+  conclude(h);
+}
+
 void hit_or(Harness& h) {
   setup(h, kShortLatency, kLanesFour);
   int rows = h.pixel_rows();
@@ -837,6 +860,42 @@ void single_lane_saturation(Harness& h) {
   conclude(h);
 }
 
+void busy_without_service(Harness& h) {
+  // Low watermarks make busy and truncation without a saturated lane, so no
+  // service word takes a slot
+  setup(h, kLatencyMin, kLanesOne);
+  h.write("SIZE_CAP", 2);
+  h.write("BUSY_HIGH", 6);
+  h.write("BUSY_LOW", 2);
+  h.wait_commands();
+
+  // Every pixel hit every eighth BC, and every such BC triggered
+  h.set_bc_hook([&h](int64_t bc) {
+    int64_t window = bc + 6;
+    if (window % 8 == 0) {
+      for (int col = 0; col < h.pixel_cols(); col++) {
+        for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, 2);
+      }
+    }
+    int64_t trigger_bc = bc + 24;
+    if ((trigger_bc - kLatencyMin) % 8 == 0) h.commands().trigger_at(trigger_bc, -1);
+  });
+  h.commands().set_read_delay(4);
+  run_traffic(h, 1200);
+  h.set_bc_hook(nullptr);
+
+  int truncated = 0;
+  int busy = 0;
+  for (const auto& event : h.scoreboard().received()) {
+    truncated += event.truncated;
+    busy += event.busy;
+  }
+  h.progress("busy events " + std::to_string(busy) + ", truncated events " + std::to_string(truncated));
+  h.check(busy > 0, "no event start carried BUSY");
+  h.check(truncated > 0, "no event was truncated");
+  conclude(h);
+}
+
 void reads_into_saturated_lane(Harness& h) {
   // One lane with every other slot reserved for monitor words
   setup(h, kLatencyMin, kLanesOne);
@@ -870,12 +929,11 @@ void periphery_reset_under_backpressure(Harness& h) {
   h.commands().set_read_delay(4);
   run_traffic(h, 800);
 
-  // Reset the periphery alone; sync frames run through it, so lock comes at once
+  // Reset the periphery alone
   int64_t from = h.edge() + 200;
   int64_t to = from + 12 * 30 + 7;
   h.periphery_reset(from, to);
   h.commands().set_trigger_rate(0.0);
-  h.commands().send_sync_frames(static_cast<int>((to - h.edge()) / kEdgesPerFrame) + kSyncFramesAfterReset + 2);
   h.progress("periphery reset");
 
   // Hits in the first cycles after the reset ends, triggered at the reset latency
@@ -884,15 +942,21 @@ void periphery_reset_under_backpressure(Harness& h) {
   h.pulse(5, 5, to + 1, to + 30);
   h.pulse(6, 6, to + 11, to + 30);
   h.set_bc_hook(nullptr);
-  run_to_bc(h, to / 12 + 2);
-  h.wait_commands();
+
+  // Enter the reset first, as it forgets the register reads the host expects
+  h.run_edges(from + 1 - h.edge());
+
+  // Sync frames up to eight whole frames after the reset, then the first access
+  // in the very next frame
+  int64_t frames_before = (to + kEdgesPerBc - h.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
+  h.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
+  expect_register(h, "CHIP_ID", h.registers().by_name("CHIP_ID").reset_value());
   int latency = h.registers().by_name("LATENCY").reset_value();
   h.commands().set_read_delay(10);
   h.commands().trigger_at(window + latency, -1);
   h.commands().trigger_at(window + 1 + latency, -1);
 
-  // First accesses after the reset, then traffic on one lane
-  expect_register(h, "CHIP_ID", h.registers().by_name("CHIP_ID").reset_value());
+  // Then traffic on one lane
   h.commands().queue({{kFrameBcr}, "bcr"});
   h.write("LANES", kLanesOne);
   h.wait_commands();
@@ -924,6 +988,136 @@ void matrix_reset_in_flight(Harness& h) {
   run_traffic(h, 800);
   conclude(h);
 }
+
+void matrix_reset_stages(Harness& h) {
+  setup(h, kShortLatency, kLanesTwo);
+  h.commands().set_auto_reads(false);
+  int regions = 2 * h.region_rows();
+  auto grid = [&h](int64_t bc) { return h.commands().frame_start_bc_at_or_after(bc); };
+  auto every_pixel = [&h](int64_t window) {
+    for (int col = 0; col < h.pixel_cols(); col++) {
+      for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, 2);
+    }
+  };
+
+  // Tag 4 drains every pixel through the columns when the reset starts, tag 8 is
+  // read but held by the read hold margin, and tag 12 is pending and unread
+  int64_t base = grid(h.bc() + kShortLatency + 40);
+  int64_t reset_bc = base + 40;
+  int64_t reset_end_bc = base + 60;
+  every_pixel(base - kShortLatency);
+  h.commands().trigger_at(base, 1);
+  h.hit(1, 1, base + 4 - kShortLatency, 2);
+  h.commands().trigger_at(base + 4, 3);
+  h.commands().place_frame(base + 16, read_frame(4));
+  h.hit(2, 2, base + 28 - kShortLatency, 2);
+  h.commands().trigger_at(base + 28, 2);
+  h.commands().place_frame(base + 32, read_frame(8));
+
+  // Tag 20 is triggered during the reset, tag 24 just after it, both naming
+  // BCs before its end, and tag 28 names the first BCs after the end
+  h.commands().trigger_at(reset_bc + 4, 5);
+  h.commands().trigger_at(reset_end_bc + 4, 6);
+  int64_t window = reset_end_bc + 4;
+  h.hit(3, 5, window, 2);
+  for (int region = 0; region < regions; region++) {
+    int pixel = region % kPixelsPerRegion;
+    h.hit(region_pixel_col(1, region, pixel), region_pixel_row(region, pixel), window, 1);
+  }
+  h.commands().trigger_at(window + kShortLatency, 7);
+
+  // Reset, with a register read released in the first cycles after its end and
+  // the read of the pending tag in the frame after that
+  h.matrix_reset(kEdgesPerBc * reset_bc + 3, kEdgesPerBc * reset_end_bc + 5);
+  int64_t access = reset_end_bc - 2 * kBcsPerFrame;
+  auto rdreg = read_register_frames(h.registers().address("TRIG_ACCEPTED"));
+  h.scoreboard().expect_register_read(h.registers().address("TRIG_ACCEPTED"));
+  h.commands().place_frame(access, rdreg[0]);
+  h.commands().place_frame(access + kBcsPerFrame, rdreg[1]);
+  h.commands().place_frame(access + 2 * kBcsPerFrame, read_frame(12));
+  h.commands().place_frame(access + 4 * kBcsPerFrame, read_frame(20));
+  h.commands().place_frame(access + 6 * kBcsPerFrame, read_frame(24));
+  h.progress("matrix reset from BC " + std::to_string(reset_bc) + " to " + std::to_string(reset_end_bc));
+  run_to_bc(h, window + kShortLatency + 8);
+  h.commands().read_tag(28);
+  h.drain();
+
+  // Flags as the matrix reset rule gives them
+  auto flags = [&h](int tag, bool start, bool end, const std::string& what) {
+    auto events = events_of_tag(h, tag);
+    bool match = events.size() == 1 && events[0]->matrix_reset_start == start &&
+                 events[0]->matrix_reset_end == end && !events[0]->tag_unknown;
+    h.check(match, "tag " + std::to_string(tag) + " (" + what + "): expected one event with MATRIX_RESET " +
+                       (start ? "in start and end" : "in its end only"));
+  };
+  flags(4, false, true, "in the columns at the reset");
+  auto held = events_of_tag(h, 8);
+  h.check(held.size() == 1 && held[0]->matrix_reset_end, "tag 8 (read held at the reset): expected MATRIX_RESET in its end");
+  flags(12, true, true, "pending at the reset");
+  flags(20, true, true, "triggered during the reset");
+  flags(24, true, true, "triggered after the reset for a BC before its end");
+  auto fresh = events_of_tag(h, 28);
+  h.check(fresh.size() == 1 && !fresh[0]->matrix_reset_start && !fresh[0]->matrix_reset_end &&
+              fresh[0]->hits.size() == static_cast<size_t>(regions + 1),
+          "the first window after the reset: expected one event without MATRIX_RESET and every hit");
+  h.check_counters();
+}
+
+// A short hit on every BC around the end of a reset, each BC triggered. Every
+// hit must be delivered, or its event carry MATRIX_RESET, and the model decides
+// which.
+void release_windows(Harness& h, bool periphery) {
+  setup(h, kShortLatency, kLanesFour);
+  h.commands().set_read_delay(30);
+  constexpr int kBefore = 4;
+  constexpr int kAfter = 32;
+  int64_t from_bc = h.commands().frame_start_bc_at_or_after(h.bc() + 40);
+  int64_t to = kEdgesPerBc * (from_bc + 20) + 5;
+  int64_t to_bc = to / kEdgesPerBc;
+  if (periphery) {
+    h.periphery_reset(kEdgesPerBc * from_bc + 3, to);
+  } else {
+    h.matrix_reset(kEdgesPerBc * from_bc + 3, to);
+  }
+  for (int k = -kBefore; k < kAfter; k++) {
+    int index = k + kBefore;
+    h.hit(index % h.pixel_cols(), (2 * index + index / h.pixel_cols()) % h.pixel_rows(), to_bc + k, 1, 4);
+  }
+
+  // Enter the reset, and after a periphery reset lock again and set the latency
+  h.run_edges(kEdgesPerBc * from_bc + 4 - h.edge());
+  if (periphery) {
+    int64_t frames_before = (to + kEdgesPerBc - h.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
+    h.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
+    h.wait_commands();
+    h.write("LATENCY", kShortLatency);
+  }
+  int64_t first_trigger = h.commands().frame_start_bc_at_or_after(to_bc - kBefore + kShortLatency);
+  int64_t first_window = first_trigger - kShortLatency;
+  for (int64_t window = first_window; window < to_bc + kAfter; window++) {
+    h.commands().trigger_at(window + kShortLatency, static_cast<int>((window - first_window) / kBcsPerFrame));
+  }
+  run_to_bc(h, to_bc + kAfter + kShortLatency + 80);
+  h.drain();
+
+  // Report each window, and check the reset exemption
+  std::string outcome;
+  for (int64_t window = first_window; window < to_bc + kAfter; window++) {
+    int tag = static_cast<int>(window - first_window);
+    auto events = events_of_tag(h, tag);
+    if (!h.check(events.size() == 1, "window " + std::to_string(window - to_bc) + " gave no single event")) continue;
+    bool flagged = events[0]->matrix_reset_start || events[0]->matrix_reset_end;
+    bool hit = events[0]->hits.size() == 1;
+    outcome += " " + std::to_string(window - to_bc) + (hit ? "h" : "-") + (flagged ? "f" : "");
+    h.check(hit || flagged,
+            "window " + std::to_string(window - to_bc) + " after the reset lost its hit without MATRIX_RESET");
+  }
+  h.progress("windows from the BC of the reset end (h hit, f MATRIX_RESET):" + outcome);
+  h.check_counters();
+}
+
+void matrix_reset_release(Harness& h) { release_windows(h, false); }
+void periphery_reset_release(Harness& h) { release_windows(h, true); }
 
 // ---------------------------------------------------------------------------
 // Efficiency on the statistical slice
@@ -1018,6 +1212,7 @@ const std::vector<Scenario>& scenarios() {
       {"pixel_config", "commands", pixel_config, 50000},
       {"calibration", "commands", calibration, 50000},
       {"service_ratios", "commands", service_ratios, 50000},
+      {"monitor_at_rest", "commands", monitor_at_rest, 50000},
       {"hit_or", "commands", hit_or, 50000},
       {"tag_limit", "corners", tag_limit, 50000},
       {"latency_edge_at_wrap", "corners", latency_edge_at_wrap, 50000},
@@ -1028,9 +1223,13 @@ const std::vector<Scenario>& scenarios() {
       {"idle_matrix_wake", "corners", idle_matrix_wake, 50000},
       {"readout_stuck", "corners", readout_stuck, 20000},
       {"single_lane_saturation", "stress", single_lane_saturation, 200000},
+      {"busy_without_service", "stress", busy_without_service, 200000},
       {"reads_into_saturated_lane", "stress", reads_into_saturated_lane, 200000},
       {"periphery_reset_under_backpressure", "stress", periphery_reset_under_backpressure, 200000},
       {"matrix_reset_in_flight", "stress", matrix_reset_in_flight, 50000},
+      {"matrix_reset_stages", "stress", matrix_reset_stages, 50000},
+      {"matrix_reset_release", "stress", matrix_reset_release, 50000},
+      {"periphery_reset_release", "stress", periphery_reset_release, 50000},
       {"efficiency_design_point", "efficiency", efficiency_design_point, 200000},
       {"efficiency_table", "efficiency_table", efficiency_table, 200000},
   };

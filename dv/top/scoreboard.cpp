@@ -235,9 +235,11 @@ void Scoreboard::update(BlockStream& stream, int64_t edge) {
     model_.monitor_words().pop_front();
     monitor_compared_++;
     if (word.index != expected.index || word.value != expected.value) {
-      char text[160];
-      std::snprintf(text, sizeof(text), "monitor word 0x%04x = 0x%08x, expected 0x%04x = 0x%08x", word.index,
-                    word.value, expected.index, expected.value);
+      char text[200];
+      std::snprintf(text, sizeof(text),
+                    "monitor word 0x%04x = 0x%08x, expected 0x%04x = 0x%08x (slot %lld, on its lane at edge %lld)",
+                    word.index, word.value, expected.index, expected.value, static_cast<long long>(word.slot),
+                    static_cast<long long>(word.edge));
       error(text);
     }
     pending_monitor_words_.pop_front();
@@ -267,8 +269,13 @@ void Scoreboard::update(BlockStream& stream, int64_t edge) {
     unmatched_since_ = -1;
   }
 
-  // Watchdog on predicted output that does not arrive
-  if (model_.events().empty() && model_.register_reads().empty()) {
+  // Watchdog on predicted output that does not arrive. Monitor words keep
+  // arriving while an event hangs, so they count as progress only when nothing
+  // else is outstanding.
+  bool data_waiting = !model_.events().empty() || !model_.register_reads().empty();
+  bool monitor_waiting = compare_monitor_words_ && !model_.monitor_words().empty();
+  int64_t arrived = data_waiting ? events_compared_ + service_compared_ : monitor_compared_;
+  if (!data_waiting && !monitor_waiting) {
     waiting_since_ = -1;
   } else if (waiting_since_ < 0) {
     waiting_since_ = edge;
@@ -276,11 +283,10 @@ void Scoreboard::update(BlockStream& stream, int64_t edge) {
     hung_ = true;
     error("watchdog: predicted output not received for " + std::to_string(watchdog_edges_) + " edges (" +
           std::to_string(model_.events().size()) + " events, " + std::to_string(model_.register_reads().size()) +
-          " register reads waiting)");
+          " register reads, " + std::to_string(model_.monitor_words().size()) + " monitor words waiting)");
   }
-  if (waiting_since_ >= 0 && !received_.empty() && received_.back().end_edge > waiting_since_) {
-    waiting_since_ = received_.back().end_edge;
-  }
+  if (waiting_since_ >= 0 && arrived != arrived_before_) waiting_since_ = edge;
+  arrived_before_ = arrived;
 }
 
 bool Scoreboard::settled(BlockStream& stream) const {
@@ -303,6 +309,9 @@ void Scoreboard::final_check(BlockStream& stream) {
   }
   if (!model_.register_reads().empty()) {
     error(std::to_string(model_.register_reads().size()) + " predicted register reads never arrived");
+  }
+  if (compare_monitor_words_ && !model_.monitor_words().empty()) {
+    error(std::to_string(model_.monitor_words().size()) + " predicted monitor words never arrived");
   }
   if (!register_reads_.empty()) {
     error(std::to_string(register_reads_.size()) + " register reads never answered");

@@ -71,6 +71,7 @@ class Scoreboard {
   bool hung_ = false;
   int64_t waiting_since_ = -1;
   int64_t unmatched_since_ = -1;
+  int64_t arrived_before_ = 0;
   int detailed_mismatches_ = 0;
 
   std::deque<int> register_reads_;
