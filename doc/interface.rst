@@ -812,7 +812,9 @@ A register read (RDREG) gives a service word of kind 0x01 with the address as in
 Register reads are sent in command order and before any monitor word that is pending at the same time.
 Up to four register reads wait for a service slot; a further read is dropped and counted in RDREG_DROPPED.
 While MON_CTRL.enable is set, the monitor sends monitor words (kind 0x02) continuously, one at a time, cycling through: for each core column in ascending order, its six counters (`Monitoring`_) with index 8 x column + counter; then the fill histogram bins with index 0x8000 + bin.
-At most one monitor word is offered per BC. A monitor word carries the value its counter had at the end of the BC before the one in which the word is sent.
+At most one monitor word is offered per BC, from phase 1.
+A monitor word carries the value its counter had at the end of the BC before the one in which the output unit takes it, which is the cycle in which its slot is decided (`Cycle timing of the periphery`_).
+While a word waits for a slot, its value is refreshed in every phase 0.
 Clearing MON_CTRL.enable still sends the word already offered, and setting it again restarts the cycle at column 0, counter 0.
 
 Registers
