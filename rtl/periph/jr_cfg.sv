@@ -102,6 +102,13 @@ module jr_cfg
       mon_counter: RegMonSelReset[RegMonSelCounterLsb+:RegMonSelCounterWidth]
   };
 
+  localparam matrix_cfg_t MatrixReset = '{
+      latency: GlobalReset.latency,
+      tot_mode: GlobalReset.tot_mode[1] ? TOT_BINARY : tot_mode_e'(GlobalReset.tot_mode),
+      tot_knee: GlobalReset.tot_knee,
+      window_phase: GlobalReset.window_phase
+  };
+
   typedef struct packed {
     logic [CounterWidth-1:0] bad_frames;
     logic [CounterWidth-1:0] lock_loss;
@@ -123,6 +130,8 @@ module jr_cfg
   logic         [      RegDataWidth-1:0] pixcfg_read_data;
   logic                                  pixcfg_busy;
   logic                                  mon_clear_q;
+  logic                                  matrix_load;
+  matrix_cfg_t                           matrix_voted;
   counters_t                             counters;
   logic                                  read_valid_q;
   logic         [      RegAddrWidth-1:0] read_address_q;
@@ -261,16 +270,34 @@ module jr_cfg
     cfg_periph_o.cal_amp = global_q.cal_amp;
   end
 
-  always_comb begin
-    cfg_col_matrix_cfg_o.latency = cfg_periph_o.latency;
-    cfg_col_matrix_cfg_o.tot_mode = cfg_periph_o.tot_mode;
-    cfg_col_matrix_cfg_o.tot_knee = cfg_periph_o.tot_knee;
-    cfg_col_matrix_cfg_o.window_phase = cfg_periph_o.window_phase;
-  end
-
   assign cfg_mon_sel_column_o = global_q.mon_column;
   assign cfg_mon_sel_counter_o = global_q.mon_counter;
   assign cfg_mon_clear_o = mon_clear_q;
+
+  // ---------------------------------------------------------------------------
+  // Matrix configuration copy
+
+  // Load the matrix copy in the last cycle of a BC only, so that it changes with a clk_bx edge and
+  // the matrix has the whole BC to take it. It reloads every BC and is triplicated like its source.
+  assign matrix_load = bx_valid_i && (bx_phase_i == MaxPhase);
+
+  always_comb begin
+    matrix_voted.latency = cfg_periph_o.latency;
+    matrix_voted.tot_mode = cfg_periph_o.tot_mode;
+    matrix_voted.tot_knee = cfg_periph_o.tot_knee;
+    matrix_voted.window_phase = cfg_periph_o.window_phase;
+  end
+
+  jr_tmr_reg #(
+      .Width     ($bits(matrix_cfg_t)),
+      .ResetValue(MatrixReset)
+  ) u_matrix (
+      .clk_i   (clk_480_i),
+      .rst_ni  (rst_480_ni),
+      .enable_i(matrix_load),
+      .data_i  (matrix_voted),
+      .data_o  (cfg_col_matrix_cfg_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Pixel configuration

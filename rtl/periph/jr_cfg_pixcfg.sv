@@ -37,9 +37,25 @@ module jr_cfg_pixcfg
   logic                     bc_end;
   logic                     step_start;
   logic [NUM_CORE_COLS-1:0] shift_d;
-  logic [NUM_CORE_COLS-1:0] shift_q;
-  logic [CorePixelCols-1:0] data_q;
-  logic                     recirculate_q;
+  logic [CorePixelCols-1:0] data_d;
+  logic [NUM_CORE_COLS-1:0] shift_next;
+  logic [CorePixelCols-1:0] data_next;
+  logic                     recirculate_next;
+
+  // Hold and drive copies of the step registers, kept apart in synthesis
+  (* keep = "true" *)
+  logic [NUM_CORE_COLS-1:0] shift_hold_q;
+  (* keep = "true" *)
+  logic [CorePixelCols-1:0] data_hold_q;
+  (* keep = "true" *)
+  logic                     recirculate_hold_q;
+  (* keep = "true" *)
+  logic [NUM_CORE_COLS-1:0] pixcfg_col_shift_q;
+  (* keep = "true" *)
+  logic [CorePixelCols-1:0] pixcfg_col_data_q;
+  (* keep = "true" *)
+  logic                     pixcfg_col_recirculate_q;
+
   logic                     step_active_q;
   logic                     step_second_q;
   logic                     tail_capture;
@@ -84,24 +100,28 @@ module jr_cfg_pixcfg
     end
   end
 
+  // Pick the byte of this step
+  assign data_d = (steps_left_q == 2'd1) ? write_data_q[ByteWidth+:ByteWidth]
+      : write_data_q[ByteWidth-1:0];
+
+  // Hold the step for its BC
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_q <= '0;
+      shift_hold_q <= '0;
     end else if (bc_end) begin
-      shift_q <= shift_d;
+      shift_hold_q <= shift_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      data_q        <= '0;
-      recirculate_q <= 1'b0;
-      step_second_q <= 1'b0;
+      data_hold_q        <= '0;
+      recirculate_hold_q <= 1'b0;
+      step_second_q      <= 1'b0;
     end else if (step_start) begin
-      data_q        <= (steps_left_q == 2'd1) ? write_data_q[ByteWidth+:ByteWidth]
-          : write_data_q[ByteWidth-1:0];
-      recirculate_q <= write_recirculate_q;
-      step_second_q <= (steps_left_q == 2'd1);
+      data_hold_q        <= data_d;
+      recirculate_hold_q <= write_recirculate_q;
+      step_second_q      <= (steps_left_q == 2'd1);
     end
   end
 
@@ -113,11 +133,29 @@ module jr_cfg_pixcfg
     end
   end
 
+  // Drive the columns from registers that reload every cycle from the hold copies. Their outputs
+  // reach every region of a column, so they must not also feed their own enable loops.
+  assign shift_next = bc_end ? shift_d : shift_hold_q;
+  assign data_next = step_start ? data_d : data_hold_q;
+  assign recirculate_next = step_start ? write_recirculate_q : recirculate_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pixcfg_col_shift_q       <= '0;
+      pixcfg_col_data_q        <= '0;
+      pixcfg_col_recirculate_q <= 1'b0;
+    end else begin
+      pixcfg_col_shift_q       <= shift_next;
+      pixcfg_col_data_q        <= data_next;
+      pixcfg_col_recirculate_q <= recirculate_next;
+    end
+  end
+
   always_comb begin
     for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
-      cfg_col_pixcfg_o[column].shift = shift_q[column];
-      cfg_col_pixcfg_o[column].recirculate = recirculate_q;
-      cfg_col_pixcfg_o[column].data = data_q;
+      cfg_col_pixcfg_o[column].shift = pixcfg_col_shift_q[column];
+      cfg_col_pixcfg_o[column].recirculate = pixcfg_col_recirculate_q;
+      cfg_col_pixcfg_o[column].data = pixcfg_col_data_q;
     end
   end
 

@@ -5,26 +5,39 @@ module jr_cfg_chk
 #(
     parameter int unsigned NUM_CORE_COLS = 2
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic      [   PhaseWidth-1:0] bx_phase_i,
-    input logic                          reg_write_i,
-    input logic                          reg_read_i,
-    input logic      [ LatencyWidth-1:0] latency_i,
-    input logic      [   PhaseWidth-1:0] window_phase_i,
-    input logic      [   PhaseWidth-1:0] cal_phase_i,
-    input logic      [NUM_CORE_COLS-1:0] pixcfg_shift_i,
-    input logic      [CorePixelCols-1:0] pixcfg_data_i,
-    input logic                          pixcfg_recirculate_i,
-    input logic                          svc_valid_i,
-    input svc_word_t                     svc_i,
-    input logic                          svc_ready_i,
-    input logic                          mon_clear_i,
-    input logic                          pixcfg_write_i,
-    input logic                          pixcfg_busy_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            bx_valid_i,
+    input logic        [   PhaseWidth-1:0] bx_phase_i,
+    input logic                            reg_write_i,
+    input logic                            reg_read_i,
+    input logic        [ LatencyWidth-1:0] latency_i,
+    input logic        [   PhaseWidth-1:0] window_phase_i,
+    input logic        [   PhaseWidth-1:0] cal_phase_i,
+    input matrix_cfg_t                     matrix_cfg_i,
+    input logic        [NUM_CORE_COLS-1:0] pixcfg_shift_i,
+    input logic        [CorePixelCols-1:0] pixcfg_data_i,
+    input logic                            pixcfg_recirculate_i,
+    input logic        [NUM_CORE_COLS-1:0] pixcfg_shift_hold_i,
+    input logic        [CorePixelCols-1:0] pixcfg_data_hold_i,
+    input logic                            pixcfg_recirculate_hold_i,
+    input logic        [ RegDataWidth-1:0] pixcfg_read_data_i,
+    input logic                            svc_valid_i,
+    input svc_word_t                       svc_i,
+    input logic                            svc_ready_i,
+    input logic                            mon_clear_i,
+    input logic                            pixcfg_write_i,
+    input logic                            pixcfg_busy_i
 );
 
   localparam logic [PhaseWidth-1:0] MaxPhase = PhaseWidth'(PhasesPerBc - 1);
+  localparam logic [PhaseWidth-1:0] TailPhase = PhaseWidth'(10);
+
+  logic bc_last;
+  logic tail_capture;
+
+  assign bc_last = bx_valid_i && (bx_phase_i == MaxPhase);
+  assign tail_capture = bx_valid_i && (bx_phase_i == TailPhase);
 
   // Service word handshake
   svc_stable_a :
@@ -57,32 +70,59 @@ module jr_cfg_chk
   pixcfg_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pixcfg_write_i |-> !pixcfg_busy_i);
 
-  // Shift control changes only as a BC starts
+  // Matrix copy loads only in the last cycle of a BC, which the multicycle constraint relies on
+  matrix_copy_phase_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bc_last |=> $stable(matrix_cfg_i));
+
+  // Step registers load only in the last cycle of a BC, which the multicycle constraint relies on
   pixcfg_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bc_last |=> $stable(
       {pixcfg_shift_i, pixcfg_data_i, pixcfg_recirculate_i}
-  ) |-> bx_phase_i == '0);
+  ));
+
+  pixcfg_hold_phase_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bc_last |=> $stable(
+      {pixcfg_shift_hold_i, pixcfg_data_hold_i, pixcfg_recirculate_hold_i}
+  ));
+
+  // Column drivers and hold copies agree
+  pixcfg_copies_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (pixcfg_shift_i == pixcfg_shift_hold_i) && (pixcfg_data_i == pixcfg_data_hold_i)
+      && (pixcfg_recirculate_i == pixcfg_recirculate_hold_i));
+
+  // Tails are captured only at the end of their phase
+  pixcfg_tail_phase_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tail_capture |=> $stable(
+      pixcfg_read_data_i
+  ));
 
 endmodule
 
 bind jr_cfg jr_cfg_chk #(
     .NUM_CORE_COLS(NUM_CORE_COLS)
 ) u_jr_cfg_chk (
-    .clk_i               (clk_480_i),
-    .rst_ni              (rst_480_ni),
-    .bx_phase_i          (bx_phase_i),
-    .reg_write_i         (cmd_cfg_reg_i.write),
-    .reg_read_i          (cmd_cfg_reg_i.read),
-    .latency_i           (cfg_periph_o.latency),
-    .window_phase_i      (cfg_periph_o.window_phase),
-    .cal_phase_i         (cfg_periph_o.cal_phase),
-    .pixcfg_shift_i      (u_pixcfg.shift_q),
-    .pixcfg_data_i       (u_pixcfg.data_q),
-    .pixcfg_recirculate_i(u_pixcfg.recirculate_q),
-    .svc_valid_i         (cfg_out_svc_valid_o),
-    .svc_i               (cfg_out_svc_o),
-    .svc_ready_i         (out_cfg_svc_ready_i),
-    .mon_clear_i         (cfg_mon_clear_o),
-    .pixcfg_write_i      (pixcfg_write),
-    .pixcfg_busy_i       (pixcfg_busy)
+    .clk_i                    (clk_480_i),
+    .rst_ni                   (rst_480_ni),
+    .bx_valid_i               (bx_valid_i),
+    .bx_phase_i               (bx_phase_i),
+    .reg_write_i              (cmd_cfg_reg_i.write),
+    .reg_read_i               (cmd_cfg_reg_i.read),
+    .latency_i                (cfg_periph_o.latency),
+    .window_phase_i           (cfg_periph_o.window_phase),
+    .cal_phase_i              (cfg_periph_o.cal_phase),
+    .matrix_cfg_i             (cfg_col_matrix_cfg_o),
+    .pixcfg_shift_i           (u_pixcfg.pixcfg_col_shift_q),
+    .pixcfg_data_i            (u_pixcfg.pixcfg_col_data_q),
+    .pixcfg_recirculate_i     (u_pixcfg.pixcfg_col_recirculate_q),
+    .pixcfg_shift_hold_i      (u_pixcfg.shift_hold_q),
+    .pixcfg_data_hold_i       (u_pixcfg.data_hold_q),
+    .pixcfg_recirculate_hold_i(u_pixcfg.recirculate_hold_q),
+    .pixcfg_read_data_i       (u_pixcfg.read_data_q),
+    .svc_valid_i              (cfg_out_svc_valid_o),
+    .svc_i                    (cfg_out_svc_o),
+    .svc_ready_i              (out_cfg_svc_ready_i),
+    .mon_clear_i              (cfg_mon_clear_o),
+    .pixcfg_write_i           (pixcfg_write),
+    .pixcfg_busy_i            (pixcfg_busy)
 );

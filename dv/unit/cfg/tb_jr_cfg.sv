@@ -25,35 +25,35 @@ module tb_jr_cfg;
   // ---------------------------------------------------------------------------
   // Design
 
-  logic                     rst_n;
-  logic                     bx_valid;
-  logic [   PhaseWidth-1:0] bx_phase;
-  logic                     bx_start;
-  logic [      TsWidth-1:0] bx_ts;
-  reg_req_t                 request;
-  logic                     locked;
-  logic                     bad_frame;
-  logic                     lock_loss;
-  logic [              2:0] accepted;
-  logic [              2:0] refused;
-  logic                     timeout;
-  logic                     read_unknown;
-  logic                     read_dropped;
-  logic [       TagWidth:0] tags_pending;
-  logic                     event_sent;
-  logic                     out_busy;
-  logic                     matrix_in_reset;
-  periph_cfg_t              periph;
-  matrix_cfg_t              matrix;
-  pixcfg_ctrl_t             pixcfg              [NumCols];
-  logic [CorePixelCols-1:0] tails               [NumCols];
-  logic                     svc_valid;
-  svc_word_t                svc;
-  logic                     svc_ready;
-  logic [ CoreColWidth-1:0] mon_column;
-  logic [              2:0] mon_counter;
-  logic [             31:0] mon_value;
-  logic                     mon_clear;
+  logic                             rst_n;
+  logic                             bx_valid;
+  logic         [   PhaseWidth-1:0] bx_phase;
+  logic                             bx_start;
+  logic         [      TsWidth-1:0] bx_ts;
+  reg_req_t                         request;
+  logic                             locked;
+  logic                             bad_frame;
+  logic                             lock_loss;
+  logic         [              2:0] accepted;
+  logic         [              2:0] refused;
+  logic                             timeout;
+  logic                             read_unknown;
+  logic                             read_dropped;
+  logic         [       TagWidth:0] tags_pending;
+  logic                             event_sent;
+  logic                             out_busy;
+  logic                             matrix_in_reset;
+  periph_cfg_t                      periph;
+  matrix_cfg_t                      matrix;
+  pixcfg_ctrl_t                     pixcfg          [NumCols];
+  logic         [CorePixelCols-1:0] tails           [NumCols];
+  logic                             svc_valid;
+  svc_word_t                        svc;
+  logic                             svc_ready;
+  logic         [ CoreColWidth-1:0] mon_column;
+  logic         [              2:0] mon_counter;
+  logic         [             31:0] mon_value;
+  logic                             mon_clear;
 
   jr_bx_timer u_bx_timer (
       .clk_bx_i  (clk_bx),
@@ -142,8 +142,8 @@ module tb_jr_cfg;
   function automatic void define(input logic [7:0] address, input access_e access,
                                  input logic [15:0] mask, input logic [15:0] reset_value);
     access_of[address] = access;
-    writable[address] = mask;
-    reset_of[address] = reset_value;
+    writable[address]  = mask;
+    reset_of[address]  = reset_value;
   endfunction
 
   // Registers as the map states them
@@ -204,8 +204,12 @@ module tb_jr_cfg;
     generated[RegCalWidthAddr] = RegCalWidthReset;
     foreach (generated[address]) begin
       if (generated[address] != reset_of[address]) begin
-        fail($sformatf("register 0x%02h resets to %04h in the package, %04h in the map", address,
-                       generated[address], reset_of[address]));
+        fail($sformatf(
+             "register 0x%02h resets to %04h in the package, %04h in the map",
+             address,
+             generated[address],
+             reset_of[address]
+             ));
       end
     end
   endfunction
@@ -225,6 +229,7 @@ module tb_jr_cfg;
     mon_high = 0;
     expected_reads.delete();
     expected_addresses.delete();
+    matrix_reset();
   endfunction
 
   function automatic int unsigned saturate(input int unsigned value);
@@ -294,6 +299,90 @@ module tb_jr_cfg;
   end
 
   // ---------------------------------------------------------------------------
+  // Matrix configuration as the matrix sees it. A write takes effect at the end of its cycle, and
+  // the matrix copy takes the register value in the last cycle of each BC, so a write in phase 0
+  // to 10 of BC b reaches the matrix for the whole of BC b + 1 and one in phase 11 for BC b + 2.
+
+  typedef struct {
+    int unsigned bc;
+    logic [7:0]  address;
+    logic [15:0] value;
+  } matrix_write_t;
+
+  matrix_write_t matrix_writes[$];
+  logic [15:0] matrix_latency;
+  logic [15:0] matrix_tot_ctrl;
+  logic [15:0] matrix_window_phase;
+  int unsigned matrix_checks = 0;
+  int unsigned matrix_changes = 0;
+  int unsigned matrix_change_bc = 0;
+  int unsigned matrix_change_phase = 0;
+  matrix_cfg_t matrix_last;
+
+  function automatic bit is_matrix_address(input logic [7:0] address);
+    return (address == RegLatencyAddr) || (address == RegTotCtrlAddr)
+        || (address == RegWindowPhaseAddr);
+  endfunction
+
+  function automatic void matrix_reset();
+    matrix_writes.delete();
+    matrix_latency = reset_of[RegLatencyAddr];
+    matrix_tot_ctrl = reset_of[RegTotCtrlAddr];
+    matrix_window_phase = reset_of[RegWindowPhaseAddr];
+  endfunction
+
+  // Queue a stored write for the BC in which the matrix sees it
+  function automatic void matrix_queue(input logic [7:0] address, input logic [15:0] value,
+                                       input int unsigned write_bc, input int unsigned write_phase);
+    matrix_write_t entry;
+    if (!is_matrix_address(address)) return;
+    entry.bc = write_bc + ((write_phase < EdgesPerBc - 1) ? 1 : 2);
+    entry.address = address;
+    entry.value = value;
+    matrix_writes.push_back(entry);
+  endfunction
+
+  function automatic matrix_cfg_t matrix_expected();
+    matrix_cfg_t expected;
+    expected.latency = matrix_latency[9:0];
+    expected.tot_mode = matrix_tot_ctrl[1] ? TOT_BINARY : tot_mode_e'(matrix_tot_ctrl[1:0]);
+    expected.tot_knee = matrix_tot_ctrl[7:4];
+    expected.window_phase = matrix_window_phase[3:0];
+    return expected;
+  endfunction
+
+  // Compare the matrix copy in every cycle, and note when it changes
+  always @(negedge clk_480) begin
+    if (rst_n) begin
+      while ((matrix_writes.size() != 0) && (matrix_writes[0].bc <= bc_now())) begin
+        case (matrix_writes[0].address)
+          RegLatencyAddr: matrix_latency = matrix_writes[0].value;
+          RegTotCtrlAddr: matrix_tot_ctrl = matrix_writes[0].value;
+          default: matrix_window_phase = matrix_writes[0].value;
+        endcase
+        void'(matrix_writes.pop_front());
+      end
+      matrix_checks++;
+      if (matrix != matrix_expected()) begin
+        fail($sformatf(
+             "matrix copy holds latency %0d mode %0d knee %0d phase %0d, expected %p",
+             matrix.latency,
+             matrix.tot_mode,
+             matrix.tot_knee,
+             matrix.window_phase,
+             matrix_expected()
+             ));
+      end
+      if (matrix != matrix_last) begin
+        matrix_changes++;
+        matrix_change_bc = bc_now();
+        matrix_change_phase = phase_now();
+      end
+    end
+    matrix_last = matrix;
+  end
+
+  // ---------------------------------------------------------------------------
   // Service words and pulses
 
   always @(negedge clk_480) begin
@@ -309,8 +398,14 @@ module tb_jr_cfg;
         address = expected_addresses.pop_front();
         if ((svc.kind != SVC_REG_READ) || (svc.index != 16'(address))
             || (svc.value != 32'(want))) begin
-          fail($sformatf("read of 0x%02h gave kind %0h index %0h value %0h, expected %04h", address,
-                         svc.kind, svc.index, svc.value, want));
+          fail($sformatf(
+               "read of 0x%02h gave kind %0h index %0h value %0h, expected %04h",
+               address,
+               svc.kind,
+               svc.index,
+               svc.value,
+               want
+               ));
         end
       end
     end
@@ -326,12 +421,19 @@ module tb_jr_cfg;
   endtask
 
   task automatic reg_write(input logic [7:0] address, input logic [15:0] data);
-    logic [15:0] value;
     request_slot();
+    reg_write_now(address, data);
+  endtask
+
+  // Write in the current cycle, taken at the next rising edge
+  task automatic reg_write_now(input logic [7:0] address, input logic [15:0] data);
+    logic [15:0] value;
+    int unsigned write_bc = bc_now();
+    int unsigned write_phase = phase_now();
     request.write = 1'b1;
-    request.read = 1'b0;
-    request.addr = address;
-    request.data = data;
+    request.read  = 1'b0;
+    request.addr  = address;
+    request.data  = data;
     @(negedge clk_480);
     request = '0;
     if (access_of[address] == ACCESS_RW) begin
@@ -340,6 +442,7 @@ module tb_jr_cfg;
       if ((address == RegWindowPhaseAddr) && (value > 11)) value = 11;
       if ((address == RegCalPhaseAddr) && (value > 11)) value = 11;
       stored[address] = value;
+      matrix_queue(address, value, write_bc, write_phase);
     end
     if (address == RegPixcfgDataAddr) pixcfg_steps_left = 2;
   endtask
@@ -347,9 +450,9 @@ module tb_jr_cfg;
   task automatic reg_read(input logic [7:0] address, input bit expect_kept = 1'b1);
     request_slot();
     request.write = 1'b0;
-    request.read = 1'b1;
-    request.addr = address;
-    request.data = '0;
+    request.read  = 1'b1;
+    request.addr  = address;
+    request.data  = '0;
     @(negedge clk_480);
     request = '0;
     if (expect_kept) begin
@@ -397,17 +500,13 @@ module tb_jr_cfg;
         || (periph.cal_amp != stored[RegCalAmpAddr][9:0])) begin
       fail($sformatf("%s: configuration outputs differ from the registers", step));
     end
-    if ((matrix.latency != periph.latency) || (matrix.tot_mode != periph.tot_mode)
-        || (matrix.tot_knee != periph.tot_knee) || (matrix.window_phase != periph.window_phase)) begin
-      fail($sformatf("%s: matrix configuration differs", step));
-    end
     if ((mon_column != stored[RegMonSelAddr][5:0]) || (mon_counter != stored[RegMonSelAddr][10:8])) begin
       fail($sformatf("%s: monitor selection differs", step));
     end
   endtask
 
   task automatic reset_design();
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     request = '0;
     wait_bcs(2);
     model_reset();
@@ -456,6 +555,9 @@ module tb_jr_cfg;
 
   // Write every address with random data and read it back, clamps included
   task automatic test_write_read();
+    // Wait for the BC phase, as the command decoder does before its first command
+    wait (bx_valid);
+    wait_bcs(1);
     for (int unsigned round = 0; round < 4; round++) begin
       for (int unsigned address = 0; address < 256; address++) begin
         logic [15:0] data = 16'($urandom);
@@ -598,7 +700,8 @@ module tb_jr_cfg;
           && (u_dut.u_global.u_copy_b.value_q == u_dut.u_global.u_copy_c.value_q)) begin
         fail($sformatf("upset in copy %0d did not take", trial));
       end
-      if (periph != outputs_before) fail($sformatf("upset in copy %0d visible at the outputs", trial));
+      if (periph != outputs_before)
+        fail($sformatf("upset in copy %0d visible at the outputs", trial));
       case (trial)
         0: release u_dut.u_global.u_copy_a.value_q;
         1: release u_dut.u_global.u_copy_b.value_q;
@@ -614,6 +717,96 @@ module tb_jr_cfg;
     end
     reg_read(RegLatencyAddr);
     settle_reads("forced upsets");
+
+    // The matrix copy votes and corrects like the registers
+    for (int unsigned trial = 0; trial < 3; trial++) begin
+      matrix_cfg_t matrix_before;
+      matrix_cfg_t matrix_good;
+      @(negedge clk_480);
+      matrix_before = matrix;
+      matrix_good   = u_dut.u_matrix.u_copy_b.value_q;
+      case (trial)
+        0: force u_dut.u_matrix.u_copy_a.value_q = ~matrix_good;
+        1: force u_dut.u_matrix.u_copy_b.value_q = ~matrix_good;
+        default: force u_dut.u_matrix.u_copy_c.value_q = matrix_good ^ 1;
+      endcase
+      #(HalfPeriod / 2);
+      checks++;
+      if (matrix != matrix_before) fail($sformatf("matrix upset in copy %0d visible", trial));
+      case (trial)
+        0: release u_dut.u_matrix.u_copy_a.value_q;
+        1: release u_dut.u_matrix.u_copy_b.value_q;
+        default: release u_dut.u_matrix.u_copy_c.value_q;
+      endcase
+      @(negedge clk_480);
+      checks++;
+      if ((u_dut.u_matrix.u_copy_a.value_q != matrix_good)
+          || (u_dut.u_matrix.u_copy_b.value_q != matrix_good)
+          || (u_dut.u_matrix.u_copy_c.value_q != matrix_good)) begin
+        fail($sformatf("matrix upset in copy %0d not corrected after one cycle", trial));
+      end
+    end
+    $display("[tb_jr_cfg] matrix copy upsets: %0d checks, %0d errors", checks, errors);
+  endtask
+
+  // Write one matrix register in a given phase and check the BC in which the copy changes
+  task automatic matrix_write_directed(input logic [7:0] address, input logic [15:0] value,
+                                       input int unsigned phase);
+    int unsigned changes;
+    int unsigned write_bc;
+    matrix_cfg_t matrix_at_write;
+    wait_bcs(1);
+    wait_phase(phase);
+    changes = matrix_changes;
+    write_bc = bc_now();
+    matrix_at_write = matrix;
+    reg_write_now(address, value);
+    checks++;
+    if (matrix != matrix_at_write)
+      fail($sformatf("matrix copy changed in the cycle after a phase %0d write", phase));
+    wait_bcs(3);
+    checks++;
+    if ((matrix_changes != changes + 1)
+        || (matrix_change_bc != write_bc + ((phase < EdgesPerBc - 1) ? 1 : 2))
+        || (matrix_change_phase != 0)) begin
+      fail($sformatf(
+           "write in BC %0d phase %0d: %0d changes, last in BC %0d phase %0d",
+           write_bc,
+           phase,
+           matrix_changes - changes,
+           matrix_change_bc,
+           matrix_change_phase
+           ));
+    end
+  endtask
+
+  // Matrix writes land at the start of the next BC, never within one
+  task automatic test_matrix_timing();
+    logic [7:0] addresses[3] = '{RegLatencyAddr, RegTotCtrlAddr, RegWindowPhaseAddr};
+    int unsigned start_checks = matrix_checks;
+
+    // Release phase, then the phases either side of the load
+    matrix_write_directed(RegLatencyAddr, (stored[RegLatencyAddr] == 16'd700) ? 16'd701 : 16'd700,
+                          10);
+    checks++;
+    if (periph.latency != stored[RegLatencyAddr][9:0]) fail("periphery latency not updated");
+    matrix_write_directed(RegWindowPhaseAddr, 16'((stored[RegWindowPhaseAddr] + 5) % 12), 11);
+    matrix_write_directed(RegTotCtrlAddr, stored[RegTotCtrlAddr] ^ 16'h00F1, 0);
+    matrix_write_directed(RegLatencyAddr, 16'd16, 9);
+    $display("[tb_jr_cfg] matrix copy directed writes: %0d checks, %0d errors", checks, errors);
+
+    // Random phases, values and gaps
+    for (int unsigned write = 0; write < 400; write++) begin
+      wait_phase($urandom_range(0, EdgesPerBc - 1));
+      if ($urandom_range(0, 7) == 0) wait_bcs($urandom_range(1, 3));
+      reg_write_now(addresses[$urandom_range(0, 2)], 16'($urandom));
+    end
+    wait_bcs(3);
+    checks++;
+    if (matrix_writes.size() != 0) fail("matrix writes left over");
+    check_outputs("after matrix writes");
+    $display("[tb_jr_cfg] matrix copy random writes: %0d cycle checks, %0d changes, %0d errors",
+             matrix_checks - start_checks, matrix_changes, errors);
   endtask
 
   // Expected chain contents after loading words, the first bit ending at the top pixel's bit 7
@@ -668,15 +861,15 @@ module tb_jr_cfg;
       reg_write(RegPixcfgDataAddr, 16'($urandom));
       request_slot();
       request.write = 1'b0;
-      request.read = 1'b1;
-      request.addr = RegPixcfgStatusAddr;
+      request.read  = 1'b1;
+      request.addr  = RegPixcfgStatusAddr;
       @(negedge clk_480);
       request = '0;
       expected_reads.push_back(16'h0001);
       expected_addresses.push_back(RegPixcfgStatusAddr);
       wait_bcs(3);
       pixcfg_read_expect = words[index];
-      pixcfg_steps_left = 0;
+      pixcfg_steps_left  = 0;
       reg_read(RegPixcfgRdataAddr);
       reg_read(RegPixcfgStatusAddr);
     end
@@ -696,7 +889,7 @@ module tb_jr_cfg;
       reg_write(RegPixcfgDataAddr, 16'h0000);
       wait_bcs(3);
       pixcfg_read_expect = others[index];
-      pixcfg_steps_left = 0;
+      pixcfg_steps_left  = 0;
       reg_read(RegPixcfgRdataAddr);
     end
     settle_reads("load of every column and readback of one");
@@ -734,9 +927,11 @@ module tb_jr_cfg;
     test_monitor();
     test_service_queue();
     test_upset();
+    test_matrix_timing();
     test_pixcfg();
     if (errors == 0) begin
-      $display("tb_jr_cfg: PASS, %0d checks, %0d service words", checks, svc_received);
+      $display("tb_jr_cfg: PASS, %0d checks, %0d matrix cycle checks, %0d service words", checks,
+               matrix_checks, svc_received);
     end else begin
       $display("tb_jr_cfg: FAIL, %0d errors in %0d checks", errors, checks);
     end
