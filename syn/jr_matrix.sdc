@@ -16,13 +16,13 @@ if {[get_ports -quiet evb_col_credit_i*] ne ""} {
 set_input_delay -clock clk_480 -max 600 $fast_inputs
 set_input_delay -clock clk_480 -min 100 $fast_inputs
 
-# The pixel configuration step comes from registers that load only in the last clk_480 cycle of
-# a BC, so it changes with a clk_bx edge and holds for the whole BC that the chains shift in
-set pixcfg_step_inputs [get_ports -quiet {cfg_col_pixcfg_i* col_region_cfg_shift_i
+# The matrix configuration and the pixel configuration step come from registers that load only
+# in the last clk_480 cycle of a BC, so they change with a clk_bx edge and hold for the whole BC
+set bc_stable_inputs [get_ports -quiet {cfg_i* cfg_col_pixcfg_i* col_region_cfg_shift_i
   col_region_cfg_chain_i*}]
-if {[llength $pixcfg_step_inputs] > 0} {
-  set_multicycle_path -setup -start 12 -from $pixcfg_step_inputs -to [get_clocks clk_bx]
-  set_multicycle_path -hold -start 11 -from $pixcfg_step_inputs -to [get_clocks clk_bx]
+if {[llength $bc_stable_inputs] > 0} {
+  set_multicycle_path -setup -start 12 -from $bc_stable_inputs -to [get_clocks clk_bx]
+  set_multicycle_path -hold -start 11 -from $bc_stable_inputs -to [get_clocks clk_bx]
 }
 
 # Outputs that the periphery captures on clk_480
@@ -31,6 +31,14 @@ set fast_outputs [get_ports -quiet {col_evb_beat_valid_o col_evb_beat_o* col_mon
 if {[llength $fast_outputs] > 0} {
   set_output_delay -clock clk_480 -max 600 $fast_outputs
   set_output_delay -clock clk_480 -min 100 $fast_outputs
+}
+
+# The periphery captures the chain tails at the end of phase 10, 11 clk_480 cycles after the
+# clk_bx edge that moved them
+set tail_outputs [get_ports -quiet col_cfg_tail_o*]
+if {[llength $tail_outputs] > 0} {
+  set_multicycle_path -setup -end 11 -from [get_clocks clk_bx] -to $tail_outputs
+  set_multicycle_path -hold -end 10 -from [get_clocks clk_bx] -to $tail_outputs
 }
 
 # The matrix reset is released on a clk_bx edge but also clears the clk_480 samplers, so it

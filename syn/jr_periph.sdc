@@ -19,6 +19,13 @@ set_input_delay -clock clk_480 -min 100 $unit_inputs
 set_output_delay -clock clk_480 -max 600 [all_outputs]
 set_output_delay -clock clk_480 -min 100 [all_outputs]
 
+# The chain tails move on clk_bx edges and are captured at the end of phase 10
+set tail_inputs [get_ports -quiet col_cfg_tail_i*]
+if {[llength $tail_inputs] > 0} {
+  set_multicycle_path -setup -end 11 -from $tail_inputs
+  set_multicycle_path -hold -end 10 -from $tail_inputs
+}
+
 # Buffer wide nets, so that broadcasts do not reach their pins through one driver
 set_max_fanout 16 [current_design]
 

@@ -33,13 +33,23 @@ set_input_delay -clock clk_480 -min 100 [get_ports rst_480_ni]
 # Buffer wide nets, so that broadcasts do not reach their pins through one driver
 set_max_fanout 16 [current_design]
 
-# The pixel configuration step registers load only in the last clk_480 cycle of a BC, so they
-# change with a clk_bx edge and hold for the whole BC that the matrix shifts in
-set pixcfg_step_registers [get_cells -quiet {u_cfg.u_pixcfg.shift_q* u_cfg.u_pixcfg.data_q*
-  u_cfg.u_pixcfg.recirculate_q*}]
-if {[llength $pixcfg_step_registers] > 0} {
-  set_multicycle_path -setup -start 12 -from $pixcfg_step_registers -to [get_clocks clk_bx]
-  set_multicycle_path -hold -start 11 -from $pixcfg_step_registers -to [get_clocks clk_bx]
+# The matrix configuration copy and the pixel configuration step drivers of jr_cfg load only in
+# the last clk_480 cycle of a BC (phase 11), so they change with a clk_bx edge and hold for the
+# whole BC in which the matrix uses them. The bound checker of jr_cfg asserts this load phase.
+set bc_stable_registers [get_cells -quiet {u_cfg.u_matrix.u_copy_*/value_q*
+  u_cfg.u_pixcfg.pixcfg_col_shift_q* u_cfg.u_pixcfg.pixcfg_col_data_q*
+  u_cfg.u_pixcfg.pixcfg_col_recirculate_q*}]
+if {[llength $bc_stable_registers] > 0} {
+  set_multicycle_path -setup -start 12 -from $bc_stable_registers -to [get_clocks clk_bx]
+  set_multicycle_path -hold -start 11 -from $bc_stable_registers -to [get_clocks clk_bx]
+}
+
+# The chain tails leave clk_bx registers at the start of a BC and are captured at the end of
+# phase 10, so the readback register has 11 clk_480 cycles
+set tail_capture_registers [get_cells -quiet u_cfg.u_pixcfg.read_data_q*]
+if {[llength $tail_capture_registers] > 0} {
+  set_multicycle_path -setup -end 11 -from [get_clocks clk_bx] -to $tail_capture_registers
+  set_multicycle_path -hold -end 10 -from [get_clocks clk_bx] -to $tail_capture_registers
 }
 
 # Pad loads
