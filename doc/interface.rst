@@ -892,10 +892,13 @@ Writes during traffic
 
 LATENCY, LANES and WINDOW_PHASE are meant to be written while no triggers are sent.
 
+A LATENCY, TOT_CTRL or WINDOW_PHASE write released in BC *b* is in force in the matrix from the start of BC *b* + 1, because the matrix takes its configuration from a copy that is loaded in the last clk_480 cycle of every BC.
+The periphery and register reads use the new value from the next clk_480 cycle.
+
 * LATENCY: triggers decoded after the write use the new value, and expiry uses it from the BC after the write. Hits already in the matrix may expire before a trigger that was sent for them under the old latency, and are then lost uncounted. Nothing hangs and no entry is leaked, because expiry compares age.
 * LANES: the output unit finishes the current stripe, then starts an alignment stripe on the new lanes. No block is lost.
-* WINDOW_PHASE: windows after the write use the new phase. The window in which the phase changes may see one edge twice or miss one.
-* TOT_CTRL: rows allocated after the write use the new mode and knee, rows already in staging keep theirs.
+* WINDOW_PHASE: windows *b* - 1 and later use the new phase. Window *b* - 2 is built partly with the old and partly with the new phase, so it may see one edge twice or miss one.
+* TOT_CTRL: rows allocated from BC *b* + 1 use the new mode and knee, rows already in staging keep theirs.
 * ENC_CTRL: takes effect at the next event start.
 
 Meeting requests
