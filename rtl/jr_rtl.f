@@ -9,6 +9,7 @@ rtl/lib/jr_clock_gate.sv
 rtl/lib/asap7/jr_clock_gate.sv
 rtl/lib/jr_ram_1r1w.sv
 rtl/lib/jr_ram_1r1w_sync.sv
+rtl/lib/asap7/jr_ram_1r1w_sync.sv
 rtl/lib/jr_fifo.sv
 rtl/lib/jr_tmr_copy.sv
 rtl/lib/jr_tmr_reg.sv

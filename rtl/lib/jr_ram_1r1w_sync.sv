@@ -1,5 +1,6 @@
 // Register file, registered read
 
+`ifndef JR_SYNTH_ASAP7
 module jr_ram_1r1w_sync #(
     parameter  int unsigned Width        = 8,
     parameter  int unsigned Depth        = 16,
@@ -14,18 +15,8 @@ module jr_ram_1r1w_sync #(
     output logic [       Width-1:0] read_data_o
 );
 
-  localparam int unsigned FlopBitsMax = 4096;
-
   logic [Width-1:0] memory_q[Depth];
   logic [Width-1:0] read_data_q;
-
-  // Stop synthesis above the flop limit. Such arrays belong in fakeregfile tiles, and that
-  // mapping is not written because no unit needs one yet. Simulation keeps the flop model.
-  if (Width * Depth > FlopBitsMax) begin : g_macro
-`ifdef JR_SYNTH_ASAP7
-    $error("jr_ram_1r1w_sync: %0d x %0d bits needs a macro mapping", Depth, Width);
-`endif
-  end
 
   // Write port
   always_ff @(posedge clk_i) begin
@@ -44,3 +35,4 @@ module jr_ram_1r1w_sync #(
   assign read_data_o = read_data_q;
 
 endmodule
+`endif
