@@ -61,6 +61,7 @@ module jr_trig_bcast
 
   logic                      bc_end;
   logic   [BcCountWidth-1:0] bc_count_q;
+  logic   [BcCountWidth-1:0] bc_count_next_q;
   logic   [HistoryWidth-1:0] history_now;
   logic   [ OffsetWidth-1:0] offset_now;
   logic   [     TsWidth-1:0] ts_base_q;
@@ -98,11 +99,15 @@ module jr_trig_bcast
   // ---------------------------------------------------------------------------
   // BC counter of the periphery
 
+  // Keep the next count ready in a register of its own. The phase decode arrives late, so it
+  // may only select between two registered counts and must not reach the carry chain.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bc_count_q <= '0;
+      bc_count_q      <= '0;
+      bc_count_next_q <= BcCountWidth'(1);
     end else if (bc_end) begin
-      bc_count_q <= bc_count_q + 1'b1;
+      bc_count_q      <= bc_count_next_q;
+      bc_count_next_q <= bc_count_next_q + 1'b1;
     end
   end
 
