@@ -24,11 +24,8 @@ ASAP7_LIB_DIR := $(ASAP7_DIR)/lib/NLDM
 ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,SEQ_RVT_SS_nldm_220123.lib \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# The block queue RAM of jr_out maps to this register file under JR_SYNTH_ASAP7
 QUEUE_RAM_LIB := $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
-
-# The register file wrapper has no macro mapping yet and stops synthesis, so the
-# block queue RAM is a black box; clear this once the wrapper maps it.
-QUEUE_RAM_BOXES ?= jr_ram_1r1w_sync
 
 # ------------------------------------------------------------------------------
 # Synthesis runs
@@ -43,7 +40,6 @@ $(foreach unit,$(PERIPH_UNITS),$(eval $(unit).top := $(unit))$(eval $(unit).sdc 
 jr_cfg.params := NUM_CORE_COLS=$(CHIP_COLS)
 jr_evb.params := NUM_CORE_COLS=$(CHIP_COLS)
 jr_mon.params := NUM_CORE_COLS=$(CHIP_COLS)
-jr_out.boxes := $(QUEUE_RAM_BOXES)
 jr_out.macros := $(QUEUE_RAM_LIB)
 
 region.top := jr_pix_region
@@ -55,14 +51,12 @@ $(foreach rows,8 16 96,$(eval col$(rows).top := jr_core_col)$(eval col$(rows).sd
 slice.top := jr_top
 slice.sdc := syn/jr_top.sdc
 slice.params := NUM_CORE_COLS=2 NUM_REGION_ROWS=8
-slice.boxes := $(QUEUE_RAM_BOXES)
 slice.macros := $(QUEUE_RAM_LIB)
 
 # The pixel pins of the full chip go straight to the bumps, without port buffers
 chip.top := jr_top
 chip.sdc := syn/jr_top.sdc
 chip.params := NUM_CORE_COLS=$(CHIP_COLS) NUM_REGION_ROWS=$(CHIP_ROWS)
-chip.boxes := $(QUEUE_RAM_BOXES)
 chip.macros := $(QUEUE_RAM_LIB)
 chip.uses := col96
 chip.options := port_buffers=0
@@ -169,11 +163,18 @@ endef
 # ------------------------------------------------------------------------------
 # Equivalence of synthesized periphery units against their RTL
 
-EQ_UNITS ?= jr_cmd jr_out
+EQ_UNITS ?= jr_cmd jr_trig jr_out jr_mon
 EQ_DIR := $(SYNTH_DIR)/eq
 
+# Take an x of the reference as a free choice in units with arrays whose depth
+# is not a power of two. The reference reads x past their end, and under
+# golden_x: free the check gives no answer, as it cannot show that the pointers
+# stay in range.
+jr_trig.golden_x := dont_care
+jr_mon.golden_x := dont_care
+
 # eqcheck refuses inputs in its working folder, so they go one folder below
-# $(call eq_job,top,macro libraries,clocks,hints)
+# $(call eq_job,top,macro libraries,clocks,hints,golden x)
 define eq_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -182,7 +183,7 @@ verilog_design1_top: '$(1)'
 verilog_design2_top: '$(1)'
 liberty_files: [$(call quoted_list,$(ASAP7_SLOW_LIBS) $(2))]
 mode: replace
-golden_x: free
+golden_x: $(or $(5),free)
 coarse_cells: true
 clock: [$(call quoted_list,$(3))]
 $(if $(word 2,$(3)),control_rule: off)
@@ -211,7 +212,7 @@ equiv-%: equiv-synth-%
 	echo "[equiv] $*: writing the reference"; \
 	$(call eq_reference,$*,$($*.params),$($*.boxes),$($*.macros),$$dir/in) > $$dir/ref.log 2>&1 \
 	  || { echo "[equiv] $*: FAILED to write the reference, see $$dir/ref.log"; exit 1; }
-	@$(file > $(EQ_DIR)/$*/job.yaml,$(call eq_job,$*,$($*.macros),$(or $($*.clocks),clk_480_i),in/stages))
+	@$(file > $(EQ_DIR)/$*/job.yaml,$(call eq_job,$*,$($*.macros),$(or $($*.clocks),clk_480_i),in/stages,$($*.golden_x)))
 	@dir=$(EQ_DIR)/$*; start=$$(date +%s); \
 	echo "[equiv] $*: proving the netlist against the reference"; \
 	set +e; (cd $$(realpath $$dir) && $(EQCHECK) --config job.yaml > run.log 2>&1); code=$$?; set -e; \
@@ -238,7 +239,8 @@ PNR_DIR := $(SYNTH_DIR)/pnr
 PNR_TMR_BLOCKS := jr_cmd jr_trig jr_cfg jr_top
 
 $(foreach unit,$(PERIPH_UNITS),$(eval pnr-$(unit).top := $(unit))$(eval pnr-$(unit).sdc := syn/jr_periph.sdc) \
-  $(eval pnr-$(unit).boxes := $($(unit).boxes))$(eval pnr-$(unit).macros := $($(unit).macros)))
+  $(eval pnr-$(unit).boxes := $($(unit).boxes))$(eval pnr-$(unit).macros := $($(unit).macros)) \
+  $(eval pnr-$(unit).golden_x := $($(unit).golden_x)))
 pnr-jr_cfg.params := NUM_CORE_COLS=2
 pnr-jr_evb.params := NUM_CORE_COLS=2
 pnr-jr_mon.params := NUM_CORE_COLS=2
@@ -273,7 +275,7 @@ pnr-flow-%: pnr-synth-%
 # Check a laid-out block: routing faults, slack, copies and equivalence of the routed netlist
 # $(call pnr_check,block)
 define pnr_check
-	@$(file > $(PNR_DIR)/$(1)/eq.yaml,$(call eq_job,$(pnr-$(1).top),$(pnr-$(1).macros),$(or $(pnr-$(1).clocks),clk_480_i),))
+	@$(file > $(PNR_DIR)/$(1)/eq.yaml,$(call eq_job,$(pnr-$(1).top),$(pnr-$(1).macros),$(or $(pnr-$(1).clocks),clk_480_i),,$(pnr-$(1).golden_x)))
 	@dir=$(abspath $(PNR_DIR))/$(1); \
 	reports=$$dir/flow/reports/asap7/jigsaw_roc/$(1); results=$$dir/flow/results/asap7/jigsaw_roc/$(1); \
 	cp $$dir/flow_result.txt $$dir/result.txt; \
