@@ -4,16 +4,21 @@ Formal proofs
 Three parts of the readout are proved at small sizes with SymbiYosys and the ``read_slang`` front end of Yosys: the trigger matching of the region buffers, the read drain of a core column, and the ownership of tags in the trigger unit.
 Each job drives the RTL from a harness in ``dv/formal/<job>/`` whose inputs are free except for the assumptions listed below, so the solver tries every stimulus that the environment allows.
 A harness also keeps a shadow of what the ports have done (tags issued, reads handed over, beats sent), and the properties compare the design with that shadow.
-Every property is a clocked assertion of one expression, which is the only form the front end takes, and each has a concurrent copy for simulation (`Assertions in simulation`_).
+Every property is a clocked assertion of one expression, which is the only form the front end takes, and each is also run as a concurrent assertion in simulation (`Assertions in simulation`_).
 
 Running the proofs
 ------------------
 
 ``make formal`` runs every job, and ``make -f dv/formal/formal.mk formal`` runs them without the rest of the flow.
-Work folders and logs go to ``build/formal/``, one line per job reports its result and time as it ends, and the last line gives the counts of passed and failed jobs.
+Work folders and logs go to ``$(BUILD_DIR)/formal/``, one line per job reports its result and time as it ends, and the last line gives the counts of passed and failed jobs.
 A job passes only when its proof completes.
-A counterexample, an induction that does not close, or a run past ``FORMAL_TIMEOUT`` seconds (1800 by default) fails the job.
+A counterexample, an induction that does not close, or a run past ``FORMAL_TIMEOUT`` seconds (600 by default) fails the job.
 ``FORMAL_PARALLEL`` sets how many jobs run at once (2 by default).
+In CI, run the jobs four at a time:
+
+.. code-block:: text
+
+   make formal FORMAL_PARALLEL=4
 
 To rerun one job by hand, start SymbiYosys from the job folder, because the paths of its files section are relative to it:
 
@@ -29,8 +34,11 @@ Results
 
 A full proof holds for every reachable state.
 A bounded proof holds for every trace of the stated length from reset.
-The times were taken with two jobs at a time on a shared eight-core machine.
-They grow severalfold when the machine is loaded: with a load average of 20 and swapping, the bounds and bmc jobs ran past the 30-minute limit.
+An induction depth of *k* means that the assertions of *k* steps in a row imply those of the next.
+Each clocked assertion is sampled one cycle late, so no induction closes at a depth below 2.
+
+The times below are wall-clock times of one ``make formal FORMAL_PARALLEL=4`` run on the shared eight-core machine, while other work kept its load average between 13 and 18.
+The whole run took 5 minutes 19 seconds, and the longest job took just over half of the 10-minute limit.
 
 .. list-table::
    :header-rows: 1
@@ -49,49 +57,65 @@ They grow severalfold when the machine is loaded: with a load average of 20 and 
      - smtbmc yices
      - full (4-induction)
      - pass
-     - 11 s
+     - 39 s
    * - core_col bounds
      - ``jr_col_segment``, ``jr_col_output``
      - as above
-     - smtbmc yices
+     - smtbmc bitwuzla
      - full (26-induction)
      - pass
-     - 6 min
+     - 2.8 min
    * - core_col cover
      - ``jr_col_segment``, ``jr_col_output``
      - as above
      - smtbmc yices
      - 24 BCs
      - pass
-     - 18 s
+     - 38 s
    * - trig table
      - ``jr_trig_table``
      - 64 tags
      - smtbmc yices
      - full (3-induction)
      - pass
-     - 7 s
+     - 18 s
    * - trig queue
      - ``jr_trig_queue``
      - 80 places
-     - smtbmc yices
-     - 3-induction
-     - undecided
-     - 15 min (limit)
+     - smtbmc bitwuzla
+     - full (2-induction)
+     - pass
+     - 4.7 min
+   * - trig owner
+     - ``jr_trig_queue``
+     - 80 places
+     - smtbmc bitwuzla
+     - full (2-induction)
+     - pass
+     - 98 s
    * - trig bmc
      - ``jr_trig``
      - 64 tags, 80 queue places
      - abc bmc3
-     - 16 clk_480 cycles
+     - 12 clk_480 cycles
      - pass
-     - 3.5 min
+     - 2.2 min
    * - pix_region prove
-     - ``jr_region_staging``, ``jr_region_lbuf``
-     - 4 entries, 2 slot rows
+     - ``jr_region_staging``, ``jr_region_compress``, ``jr_region_lbuf``
+     - 4 entries, 2 slot rows, latency 0 to 1,023
      - smtbmc bitwuzla
-     - 14 BCs
+     - full (2-induction)
      - pass
-     - 6 min
+     - 2.3 min
+   * - pix_region cover
+     - ``jr_region_staging``, ``jr_region_compress``, ``jr_region_lbuf``
+     - as above
+     - smtbmc bitwuzla
+     - 16 BCs
+     - pass
+     - 5.3 min
+
+The region cover task reaches a legal expiry at latency 0 in BC 14, which shows that the region assumptions leave expiry reachable.
 
 Column drain
 ------------
@@ -106,7 +130,7 @@ Tags are limited to four values, which is enough because at most four are outsta
 The environment obeys these rules:
 
 * a read tag enters the column only while fewer than four are outstanding (sent and not yet closed by a last beat or empty marker at the column output), and never while it is itself outstanding;
-* in the bounds task, the FIFO is popped at least once in every two BCs in which it holds a beat (safety holds for any pops);
+* the FIFO is popped at least once in every two BCs in which it holds a beat;
 * a staging wait counts down only while its tag is at the head of the segment, and lasts at most two BCs.
 
 .. list-table::
@@ -133,6 +157,8 @@ The environment obeys these rules:
 Both bounds hold with four tags outstanding, up to six beats per tag, a staging wait on every tag and the output stalled for credit.
 With a FIFO popped in every BC and a staging wait of one BC, the drain bound drops to 10 BCs.
 The helper properties ``order_ok_f``, ``low_queue_ok_f``, ``high_queue_ok_f``, ``path_ok_f`` and ``region_ok_f`` state the column state against the outstanding tags (queue contents, beats in flight, held beats), and make both inductions close.
+The bounds task takes every property of the safety task as an assumption, which is sound because the safety task proves them for the same harness and environment.
+Its base case then takes about a sixth of the time, but the bounds hold only when both tasks pass.
 The cover task runs with a FIFO popped only once in eight BCs and shows that a full tag queue, a beat forwarded from the upper segment, an empty marker, a second beat, a dropped staging row, a credit stall and a wait of four BCs are all reached.
 
 The proof leaves out the broadcast delay stages, the report adders and the configuration chains of ``jr_core_col``, and columns of more than two segments.
@@ -165,25 +191,59 @@ The queue and the event builder are an environment that may end an owner read at
 
 The queue harness ``tb_trig_queue_formal`` drives ``jr_trig_queue`` alone and takes the table rules as assumptions: a non-owner read is pushed only while its 16 places are not all taken, and an owner read only for a tag that has none out, so never more than 64.
 It checks that a push never lands on a place in use (``push_room_f``) and that the owner read of a freely chosen tag stays in exactly one of the queue places, the head or the event builder until it ends (``owner_once_f``).
-Its induction has not closed within 15 minutes, so the job ends undecided and fails.
+The helpers ``queue_ok_f``, ``groups_ok_f`` and ``copies_ok_f`` relate the pointers, counts and triplicated copies to the reads in the live places.
+The queue task proves the push check and the helpers.
+The owner task proves ``owner_once_f`` with those four as assumptions, which is sound because the queue task proves them for the same harness and environment, so the owner property holds only when both tasks pass.
+A queue fault that keeps an owner read at the head after its hand-over shows why: it passes the owner task, whose assumptions it breaks, and fails the queue task.
+The harness marks a place as live by comparing it with the read and write pointers.
+While it found each place by subtracting the read pointer, the induction did not close in 15 minutes.
 
 The unit harness ``tb_trig_formal`` drives ``jr_trig`` with the broadcast unit replaced by a cut point, so the BC count, the BCID and the matrix-reset marks it returns are free in every cycle.
 It checks the table properties end to end, that no tag has two owner reads anywhere between the table and the event builder (``owner_once_f``), that every tag in reading has one (``owner_reading_f``), and that every queued or handed owner read belongs to a tag in reading (``owners_reading_f``).
-Its bound of 16 clk_480 cycles covers a trigger and the read of its tag in the next BC, but not the reuse of a tag.
-The queue is therefore covered in full only by the simulation copies, which check in every cycle that no tag has two owner reads in the queue and that every tag in reading has one.
+Its bound of 12 clk_480 cycles is one BC from reset, which holds a trigger from any starting phase and its table entry but not the read of its tag.
+The read, the hand-over and the reuse of a tag are covered by the table, queue and owner proofs, and end to end only by the simulation copies.
+A bound of 16 cycles took more than four times as long.
 
 Region trigger matching
 -----------------------
 
 The job ``pix_region`` drives the staging rows, the compressor and the latency buffer of one region with four entries and two slot rows.
-It checks that each trigger matches at most one row or entry, that no untriggered entry is freed before its trigger window has passed, and that every slot row in use belongs to exactly one entry.
-It is a bounded proof of 14 BCs from reset, and its job file says why that bound reaches the earliest expiry.
-It does not check that a triggered entry keeps its first tag, that no entry is both free and triggered, or that the occupancy stays at or below the entry count.
+The trigger latency is chosen freely in reset and then held, so the proof covers every latency from 0 to 1,023.
+Edges arrive on nine pixels, which still fill two slot rows, trigger and read tags take two values, and ToT values are zero because no property depends on them.
+The segment grants only a ready region, and every other input is free in every BC, including the periphery reset.
+
+The harness keeps a shadow of each staging row (held, and the tag of the first trigger that named it) and of each entry (held, triggered, label and first tag), built from the allocate, leave, match and free events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``matched_once_f``
+     - A trigger names at most one staging row or entry.
+   * - ``expiry_in_time_f``
+     - No untriggered entry is freed before its trigger window has passed.
+   * - ``expiry_bound_f``
+     - No open row or waiting entry is kept beyond the BC after its window ends.
+   * - ``slots_owned_f``
+     - Every slot row in use belongs to exactly one entry, and no free slot row belongs to any.
+   * - ``first_tag_kept_f``
+     - A triggered row or entry keeps the tag of its first trigger, also when the row moves into the buffer, and a beat carries the read tag.
+   * - ``state_known_f``
+     - An entry is free, waiting or triggered exactly as the shadow has it, so it is never free and triggered at once and never takes the unused state code.
+   * - ``occupancy_known_f``
+     - The occupancy output counts the entries held after this BC and never exceeds the entry count.
+
+The helpers ``labels_distinct_f`` (open rows and waiting entries have distinct labels), ``rows_known_f`` (each row agrees with its shadow, free rows are clear and the row order is strict) and ``entries_known_f`` (each held entry has its shadow label and free entries are clear) make the induction close.
+
+The proof leaves out the pixel front end, the clock gate, the hit and loss counts of the report, and the packing of ToT values into slots.
+A buffer of 24 entries and 24 slot rows repeats the same logic per entry, but it is proved only at the small size.
 
 Assertions in simulation
 ------------------------
 
-Each formal property has a concurrent copy that the simulator runs.
+Each formal property also runs in the simulator, either in a copy bound to the design or in the harness itself.
 The copies refer only to the design, so where the harness had a shadow or a stand-in, the copy keeps its own.
 The drain bound becomes a bound on the BCs in which a region waits while a lower region is granted, which is two beats per lower region, and the close bound leaves out BCs without credit or with a row in staging, because a simulation has no bound on either.
 The event-builder rule that the trigger proofs assume (``free_owner_a``) is checked in simulation against the real event builder.
@@ -205,4 +265,26 @@ The event-builder rule that the trigger proofs assume (``free_owner_a``) is chec
      - ``jr_trig_tags_sva`` (``jr_trig``)
      - ``rtl/sva/jr_trig_chk.sv``
 
-The copies were run with Verilator in the unit testbenches of the core column (16 region rows, 14 tests) and of the trigger unit (5 tests), each with seeds 1 and 2, and held.
+The queue property ``push_room_f`` is checked by ``queue_not_full_a`` of ``rtl/sva/jr_trig_chk.sv``, and the region properties ``matched_once_f``, ``expiry_in_time_f`` and the occupancy range by ``jr_pix_region_chk``.
+The helper properties of the harnesses compare the design with harness shadows only, and run in simulation only in the region harness.
+
+Three tests run these checks.
+Each is a list in ``dv/formal/`` whose top module is its base name:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - test
+     - what it runs
+   * - ``formal/core_col/tb_core_col``
+     - The core column unit testbench (16 region rows, 14 tests) with both drain copies bound.
+   * - ``formal/trig/tb_jr_trig``
+     - The trigger unit testbench (5 tests) with the tag copy bound.
+   * - ``formal/pix_region/tb_pix_region_formal_sim``
+     - The region harness ``tb_pix_region_formal`` with every property and helper, driven for 40,000 BCs by a random environment that grants only a ready region.
+
+The region run takes a latency from 0 to 24 or from 16 to 1,023 by seed and aims triggers at waiting rows and entries, fewer at long latency so that some still expire.
+It fails if it reaches no row match, entry match, expiry or drain.
+Each of these faults planted in the latency buffer failed the run on every seed tried: a triggered entry that takes a second tag, an expiry one BC early or one BC late, an occupancy that counts the entries before this BC's steps, and a slot row kept after its entry expires.
+A staging row that takes a second trigger failed only one seed in three, because at long latency a trigger rarely meets a row still in staging, but the proof catches it.

@@ -53,3 +53,7 @@ unit/core_col/tb_core_col_96.timeout := 1800
 # Pixel region unit testbench
 TESTS += unit/pix_region/tb_pix_region
 unit/pix_region/tb_pix_region.seeds := 1 2 3
+
+# Region proof harness with a random environment
+TESTS += formal/pix_region/tb_pix_region_formal_sim
+formal/pix_region/tb_pix_region_formal_sim.seeds := 1 2 3

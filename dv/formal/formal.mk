@@ -1,22 +1,25 @@
 # Formal proofs
 #
 # Included by the Makefile, or run alone with make -f dv/formal/formal.mk formal.
-# A job is folder/job file:task under dv/formal; its work folder goes to build/formal.
+# A job is folder/job file:task under dv/formal; its work folder goes to $(BUILD_DIR)/formal.
 
 BUILD_DIR ?= build
 SBY ?= sby
 FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
 FORMAL_PARALLEL ?= 2
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 600
 
+# Start the long jobs first, so that the short ones fill in behind them
 FORMAL_JOBS := \
-  core_col/core_col:safety \
-  core_col/core_col:bounds \
-  core_col/core_col:cover \
-  trig/trig:table \
+  pix_region/pix_region:cover \
+  pix_region/pix_region:prove \
   trig/trig:queue \
+  core_col/core_col:bounds \
   trig/trig:bmc \
-  pix_region/pix_region:prove
+  trig/trig:owner \
+  core_col/core_col:safety \
+  core_col/core_col:cover \
+  trig/trig:table
 
 formal_name = $(subst /,_,$(subst :,_,$(1)))
 FORMAL_RESULTS := $(foreach j,$(FORMAL_JOBS),$(FORMAL_DIR)/$(call formal_name,$(j)).result)

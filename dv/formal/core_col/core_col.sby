@@ -3,7 +3,8 @@
 # safety: full proof by 4-induction.
 # bounds: full proof by 26-induction of the drain bound (16 BCs) and the close bound
 #   (22 BCs), with the FIFO popped at least once in two BCs and rows that leave staging
-#   within two BCs of reaching the head.
+#   within two BCs of reaching the head. It assumes the properties that safety proves
+#   under the same environment, so both tasks must pass for the bounds to hold.
 # cover: reachability within 24 BCs, with the FIFO popped at least once in eight BCs.
 
 [tasks]
@@ -20,13 +21,16 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+safety: smtbmc yices
+bounds: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 safety: read_slang --no-implicit-memories --top tb_core_col_formal jr_pkg.sv jr_ram_1r1w.sv jr_fifo.sv jr_col_repeater.sv jr_col_segment.sv jr_col_output.sv jr_region_standin.sv tb_core_col_formal.sv
 bounds: read_slang --no-implicit-memories --top tb_core_col_formal jr_pkg.sv jr_ram_1r1w.sv jr_fifo.sv jr_col_repeater.sv jr_col_segment.sv jr_col_output.sv jr_region_standin.sv tb_core_col_formal.sv
 cover: read_slang --no-implicit-memories --top tb_core_col_formal -G POP_GAP=8 -G LONG_WAIT=4 jr_pkg.sv jr_ram_1r1w.sv jr_fifo.sv jr_col_repeater.sv jr_col_segment.sv jr_col_output.sv jr_region_standin.sv tb_core_col_formal.sv
 prep -top tb_core_col_formal
+bounds: chformal -assert -assert2assume tb_core_col_formal/low_queue_room_f tb_core_col_formal/high_queue_room_f tb_core_col_formal/credit_sum_f tb_core_col_formal/beat_order_f tb_core_col_formal/closed_drained_f tb_core_col_formal/grant_ready_f tb_core_col_formal/order_ok_f tb_core_col_formal/low_queue_ok_f tb_core_col_formal/high_queue_ok_f tb_core_col_formal/path_ok_f tb_core_col_formal/region_ok_f
 safety: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
 cover: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
 

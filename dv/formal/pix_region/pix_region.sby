@@ -1,14 +1,15 @@
+# Region trigger matching: staging rows, compressor and latency buffer of one region with
+# four entries and two slot rows, at every latency from 0 to 1,023.
+# prove: full proof by 2-induction.
+# cover: reaches a legal expiry at latency 0 in BC 14.
+
 [tasks]
 prove
 cover
 
-# Bounded proof of 14 BCs from reset. At latency 0 the first untriggered entry
-# may expire in BC 13, so an expiry one BC early fails inside the bound. The
-# cover task reaches a legal expiry in BC 14.
-
 [options]
-prove: mode bmc
-prove: depth 14
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 16
 

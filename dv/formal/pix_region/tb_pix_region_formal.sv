@@ -6,7 +6,6 @@ module tb_pix_region_formal
 #(
     parameter int unsigned NUM_ENTRIES = 4,
     parameter int unsigned NUM_SLOT_ROWS = 2,
-    parameter int unsigned LATENCY_MAX = 3,
     parameter int unsigned PIXELS_USED = 9,
     parameter int unsigned TAGS_USED = 2
 ) (
@@ -25,44 +24,76 @@ module tb_pix_region_formal
 );
 
   localparam int unsigned SlotIndexWidth = (NUM_SLOT_ROWS > 1) ? $clog2(NUM_SLOT_ROWS) : 1;
+  localparam int unsigned OccupancyWidth = $clog2(NUM_ENTRIES + 1);
+  localparam int unsigned NumItems = NumStagingRows + NUM_ENTRIES;
+  localparam int unsigned OwnerWidth = $clog2(2 * NUM_ENTRIES + 1);
 
-  logic                                                        rst_ni;
-  logic                                                        started_q = 1'b0;
-  logic         [NumStagingRows+NUM_ENTRIES-1:0]               match_vector;
-  logic         [                   TsWidth-1:0]               ts_q;
-  logic         [              LatencyWidth-1:0]               latency_q;
-  logic         [              LatencyWidth-1:0]               latency;
-  logic         [                   TsWidth-1:0]               window;
-  logic         [              RegionPixels-1:0][TotWidth-1:0] value;
-  logic         [              RegionPixels-1:0]               edge_used;
-  region_trig_t                                                trig_used;
-  logic         [                  TagWidth-1:0]               read_tag_used;
-  tot_mode_e    [              RegionPixels-1:0]               staging_tot_mode;
-  logic         [              RegionPixels-1:0][TotWidth-1:0] staging_tot_knee;
-  row_retire_t                                                 staging_lbuf_retire;
-  logic         [              RegionPixels-1:0][TotWidth-1:0] staging_compress_tot;
-  logic                                                        staging_pend;
-  logic                                                        staging_busy;
-  logic         [             HitCountWidth-1:0]               staging_lost;
-  slot_pair_t                                                  compress_slots;
-  logic         [             HitCountWidth-1:0]               compress_hits;
-  logic                                                        compress_two_rows;
-  logic                                                        lbuf_ready;
-  col_beat_t                                                   lbuf_beat;
-  logic                                                        lbuf_busy;
-  logic         [     $clog2(NUM_ENTRIES+1)-1:0]               lbuf_occupancy;
-  logic         [             HitCountWidth-1:0]               lbuf_written;
-  logic         [             HitCountWidth-1:0]               lbuf_lost_buffer;
-  logic         [             HitCountWidth-1:0]               lbuf_lost_refused;
+  // State codes of a latency buffer entry, whose type is local to jr_region_lbuf
+  localparam logic [1:0] EntryFree = 2'd0;
+  localparam logic [1:0] EntryWaiting = 2'd1;
+  localparam logic [1:0] EntryTriggered = 2'd2;
+  localparam logic [1:0] EntryUnused = 2'd3;
 
-  logic         [               NUM_ENTRIES-1:0]               shadow_valid_q;
-  logic         [               NUM_ENTRIES-1:0]               shadow_triggered_q;
-  logic         [               NUM_ENTRIES-1:0][ TsWidth-1:0] shadow_label_q;
-  logic         [               NUM_ENTRIES-1:0]               shadow_early_free;
-  logic         [             NUM_SLOT_ROWS-1:0][         1:0] slot_owners;
-  logic                                                        matched_once;
-  logic                                                        expiry_in_time;
-  logic                                                        slots_owned;
+  logic                                              rst_ni;
+  logic                                              started_q = 1'b0;
+  logic         [      NumItems-1:0]                 match_vector;
+  logic         [       TsWidth-1:0]                 ts_q;
+  logic         [  LatencyWidth-1:0]                 latency_q;
+  logic         [  LatencyWidth-1:0]                 latency;
+  logic         [       TsWidth-1:0]                 window;
+  logic         [  RegionPixels-1:0][  TotWidth-1:0] value;
+  logic         [  RegionPixels-1:0]                 edge_used;
+  region_trig_t                                      trig_used;
+  logic         [      TagWidth-1:0]                 read_tag_used;
+  tot_mode_e    [  RegionPixels-1:0]                 staging_tot_mode;
+  logic         [  RegionPixels-1:0][  TotWidth-1:0] staging_tot_knee;
+  row_retire_t                                       staging_lbuf_retire;
+  logic         [  RegionPixels-1:0][  TotWidth-1:0] staging_compress_tot;
+  logic                                              staging_pend;
+  logic                                              staging_busy;
+  logic         [ HitCountWidth-1:0]                 staging_lost;
+  slot_pair_t                                        compress_slots;
+  logic         [ HitCountWidth-1:0]                 compress_hits;
+  logic                                              compress_two_rows;
+  logic                                              lbuf_ready;
+  col_beat_t                                         lbuf_beat;
+  logic                                              lbuf_busy;
+  logic         [OccupancyWidth-1:0]                 lbuf_occupancy;
+  logic         [ HitCountWidth-1:0]                 lbuf_written;
+  logic         [ HitCountWidth-1:0]                 lbuf_lost_buffer;
+  logic         [ HitCountWidth-1:0]                 lbuf_lost_refused;
+
+  logic         [NumStagingRows-1:0]                 row_valid_q;
+  logic         [NumStagingRows-1:0]                 row_matched_q;
+  logic         [NumStagingRows-1:0]                 row_discard_q;
+  logic         [NumStagingRows-1:0][  TagWidth-1:0] row_tag_q;
+  logic         [NumStagingRows-1:0][  TagWidth-1:0] row_first_tag;
+  logic         [      TagWidth-1:0]                 leaving_first_tag;
+
+  logic         [   NUM_ENTRIES-1:0]                 shadow_valid_q;
+  logic         [   NUM_ENTRIES-1:0]                 shadow_valid_d;
+  logic         [   NUM_ENTRIES-1:0]                 shadow_triggered_q;
+  logic         [   NUM_ENTRIES-1:0]                 shadow_triggered_d;
+  logic         [   NUM_ENTRIES-1:0][   TsWidth-1:0] shadow_label_q;
+  logic         [   NUM_ENTRIES-1:0][   TsWidth-1:0] shadow_label_d;
+  logic         [   NUM_ENTRIES-1:0][  TagWidth-1:0] shadow_tag_q;
+  logic         [   NUM_ENTRIES-1:0][  TagWidth-1:0] shadow_tag_d;
+  logic         [   NUM_ENTRIES-1:0]                 shadow_early_free;
+  logic         [OccupancyWidth-1:0]                 shadow_occupancy;
+  logic         [ NUM_SLOT_ROWS-1:0][OwnerWidth-1:0] slot_owners;
+
+  logic         [      NumItems-1:0]                 item_open;
+  logic         [      NumItems-1:0][   TsWidth-1:0] item_label;
+  logic                                              matched_once;
+  logic                                              expiry_in_time;
+  logic                                              expiry_bound;
+  logic                                              slots_owned;
+  logic                                              first_tag_kept;
+  logic                                              state_known;
+  logic                                              occupancy_known;
+  logic                                              labels_distinct;
+  logic                                              rows_known;
+  logic                                              entries_known;
 
   // Start in reset for one BC, then count BCs from an arbitrary timestamp
   always_ff @(posedge clk_i) begin
@@ -83,10 +114,7 @@ module tb_pix_region_formal
   // Hold the latency from the first BC on
   assign latency = started_q ? latency_q : latency_i;
 
-  // Keep the window short enough to expire within the bound, and grant only a ready region
-  latency_small_m :
-  assume property (@(posedge clk_i) latency <= LatencyWidth'(LATENCY_MAX));
-
+  // Grant only a ready region
   grant_ready_m :
   assume property (@(posedge clk_i) !grant_i || (lbuf_ready && read_valid_i));
 
@@ -162,25 +190,87 @@ module tb_pix_region_formal
       .lbuf_region_lost_refused_o(lbuf_lost_refused)
   );
 
-  // Shadow of each entry from the retire port and the trigger
+  // ---------------------------------------------------------------------------
+  // Shadow of the staging rows: held, and the first trigger that named each
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_valid_q <= '0;
-      shadow_triggered_q <= '0;
-      shadow_label_q <= '0;
+      row_valid_q   <= '0;
+      row_matched_q <= '0;
+      row_discard_q <= '0;
+      row_tag_q     <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-        if (periph_rst_i || u_lbuf.entry_freed[entry]) begin
-          shadow_valid_q[entry] <= 1'b0;
-          shadow_triggered_q[entry] <= 1'b0;
-        end else if (u_lbuf.entry_allocate[entry]) begin
-          shadow_valid_q[entry] <= 1'b1;
-          shadow_triggered_q[entry] <= (staging_lbuf_retire.trig == ROW_TRIGGERED);
-          shadow_label_q[entry] <= staging_lbuf_retire.label;
-        end else if (u_lbuf.entry_match[entry]) begin
-          shadow_triggered_q[entry] <= 1'b1;
+      for (int unsigned row = 0; row < NumStagingRows; row++) begin
+        if (periph_rst_i) begin
+          row_valid_q[row]   <= 1'b0;
+          row_matched_q[row] <= 1'b0;
+        end else if (u_staging.row_allocate[row]) begin
+          row_valid_q[row]   <= 1'b1;
+          row_matched_q[row] <= 1'b0;
+        end else if (u_staging.row_leave[row]) begin
+          row_valid_q[row]   <= 1'b0;
+          row_matched_q[row] <= 1'b0;
+        end else if (u_staging.row_match[row] && !row_matched_q[row]) begin
+          row_matched_q[row] <= 1'b1;
+          row_discard_q[row] <= trig_used.discard;
+          row_tag_q[row]     <= trig_used.tag;
         end
       end
+    end
+  end
+
+  // Take the tag of the first trigger, which may arrive in the BC the row leaves
+  always_comb begin
+    leaving_first_tag = '0;
+    for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      row_first_tag[row] = row_matched_q[row] ? row_tag_q[row] : trig_used.tag;
+      if (u_staging.row_leave[row]) leaving_first_tag |= row_first_tag[row];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shadow of each entry from the retire port and the trigger
+
+  always_comb begin
+    shadow_valid_d     = shadow_valid_q;
+    shadow_triggered_d = shadow_triggered_q;
+    shadow_label_d     = shadow_label_q;
+    shadow_tag_d       = shadow_tag_q;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if (periph_rst_i || u_lbuf.entry_freed[entry]) begin
+        shadow_valid_d[entry]     = 1'b0;
+        shadow_triggered_d[entry] = 1'b0;
+      end else if (u_lbuf.entry_allocate[entry]) begin
+        shadow_valid_d[entry]     = 1'b1;
+        shadow_triggered_d[entry] = (staging_lbuf_retire.trig == ROW_TRIGGERED);
+        shadow_label_d[entry]     = staging_lbuf_retire.label;
+        shadow_tag_d[entry]       = leaving_first_tag;
+      end else if (u_lbuf.entry_match[entry] && !shadow_triggered_q[entry]) begin
+        shadow_triggered_d[entry] = 1'b1;
+        shadow_tag_d[entry]       = trig_used.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q     <= '0;
+      shadow_triggered_q <= '0;
+      shadow_label_q     <= '0;
+      shadow_tag_q       <= '0;
+    end else begin
+      shadow_valid_q     <= shadow_valid_d;
+      shadow_triggered_q <= shadow_triggered_d;
+      shadow_label_q     <= shadow_label_d;
+      shadow_tag_q       <= shadow_tag_d;
+    end
+  end
+
+  // Count entries held after this BC
+  always_comb begin
+    shadow_occupancy = '0;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      shadow_occupancy += OccupancyWidth'(shadow_valid_d[entry]);
     end
   end
 
@@ -190,10 +280,41 @@ module tb_pix_region_formal
       slot_owners[slot] = '0;
       for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
         for (int unsigned half = 0; half < 2; half++) begin
-          if (u_lbuf.entry_q[entry].state != 2'd0 && u_lbuf.entry_q[entry].slot_valid[half]
+          if (u_lbuf.entry_q[entry].state != EntryFree && u_lbuf.entry_q[entry].slot_valid[half]
               && u_lbuf.entry_q[entry].slot[half] == SlotIndexWidth'(slot)) begin
             slot_owners[slot] = slot_owners[slot] + 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+
+  // Collect open rows and waiting entries, the only ones a trigger can name
+  always_comb begin
+    for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      item_open[row]  = u_staging.row_q[row].valid && (u_staging.row_q[row].trig == ROW_OPEN);
+      item_label[row] = u_staging.row_q[row].label;
+    end
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      item_open[NumStagingRows+entry]  = (u_lbuf.entry_q[entry].state == EntryWaiting);
+      item_label[NumStagingRows+entry] = u_lbuf.entry_q[entry].label;
+    end
+  end
+
+  always_comb begin
+    expiry_bound = 1'b1;
+    labels_distinct = 1'b1;
+    for (int unsigned item = 0; item < NumItems; item++) begin
+      if (item_open[item] && ((TsWidth'(ts_q - item_label[item]) == '0)
+          || (TsWidth'(ts_q - item_label[item]) > window + 1'b1))) begin
+        expiry_bound = 1'b0;
+      end
+      for (int unsigned other = item + 1; other < NumItems; other++) begin
+        if (item_open[item] && item_open[other] && (item_label[item] == item_label[other])) begin
+          labels_distinct = 1'b0;
         end
       end
     end
@@ -205,9 +326,78 @@ module tb_pix_region_formal
           && u_lbuf.entry_freed[entry] && !u_lbuf.entry_refused[entry] && !periph_rst_i
           && (TsWidth'(ts_q - shadow_label_q[entry]) <= window);
     end
+  end
+
+  always_comb begin
     slots_owned = 1'b1;
     for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
-      if (slot_owners[slot] != {1'b0, u_lbuf.slot_used_q[slot]}) slots_owned = 1'b0;
+      if (slot_owners[slot] != OwnerWidth'(u_lbuf.slot_used_q[slot])) slots_owned = 1'b0;
+    end
+  end
+
+  // Compare tags of triggered entries, a triggered leaving row and the beat with the shadow
+  always_comb begin
+    first_tag_kept = 1'b1;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if ((u_lbuf.entry_q[entry].state == EntryTriggered)
+          && (u_lbuf.entry_q[entry].tag != shadow_tag_q[entry])) begin
+        first_tag_kept = 1'b0;
+      end
+    end
+    if (staging_lbuf_retire.valid && (staging_lbuf_retire.trig == ROW_TRIGGERED)
+        && (staging_lbuf_retire.tag != leaving_first_tag)) begin
+      first_tag_kept = 1'b0;
+    end
+    if (lbuf_ready && (lbuf_beat.tag != read_tag_used)) first_tag_kept = 1'b0;
+  end
+
+  // Compare entry states with the shadow
+  always_comb begin
+    state_known = ((shadow_triggered_q & ~shadow_valid_q) == '0);
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if ((u_lbuf.entry_q[entry].state == EntryUnused)
+          || ((u_lbuf.entry_q[entry].state == EntryFree) == shadow_valid_q[entry])
+          || ((u_lbuf.entry_q[entry].state == EntryTriggered) != shadow_triggered_q[entry])) begin
+        state_known = 1'b0;
+      end
+    end
+  end
+
+  assign occupancy_known = (lbuf_occupancy == shadow_occupancy)
+      && (32'(lbuf_occupancy) <= NUM_ENTRIES);
+
+  // Relate each staging row to its shadow, and keep the row order strict
+  always_comb begin
+    rows_known = 1'b1;
+    for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      if (u_staging.row_q[row].valid != row_valid_q[row]) rows_known = 1'b0;
+      if (!row_valid_q[row] && (u_staging.row_q[row] != '0)) rows_known = 1'b0;
+      case (u_staging.row_q[row].trig)
+        ROW_OPEN, ROW_EXPIRED: if (row_matched_q[row]) rows_known = 1'b0;
+        ROW_TRIGGERED:
+        if (!row_matched_q[row] || row_discard_q[row]
+            || (u_staging.row_q[row].tag != row_tag_q[row])) begin
+          rows_known = 1'b0;
+        end
+        default: if (!row_matched_q[row] || !row_discard_q[row]) rows_known = 1'b0;
+      endcase
+      for (int unsigned other = 0; other < NumStagingRows; other++) begin
+        if (other != row && row_valid_q[row] && row_valid_q[other]
+            && (u_staging.row_older_q[row][other] == u_staging.row_older_q[other][row])) begin
+          rows_known = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Relate each entry to its shadow label, and keep free entries clear
+  always_comb begin
+    entries_known = 1'b1;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if (shadow_valid_q[entry] && (u_lbuf.entry_q[entry].label != shadow_label_q[entry])) begin
+        entries_known = 1'b0;
+      end
+      if (!shadow_valid_q[entry] && (u_lbuf.entry_q[entry] != '0)) entries_known = 1'b0;
     end
   end
 
@@ -223,9 +413,35 @@ module tb_pix_region_formal
   expiry_in_time_f :
   assert property (@(posedge clk_i) !rst_ni || expiry_in_time);
 
+  // No open row or waiting entry is kept past the BC after its window
+  expiry_bound_f :
+  assert property (@(posedge clk_i) !rst_ni || expiry_bound);
+
   // Every slot row in use belongs to exactly one entry
   slots_owned_f :
   assert property (@(posedge clk_i) !rst_ni || slots_owned);
+
+  // A triggered row or entry keeps the tag of its first trigger, and a beat carries the read tag
+  first_tag_kept_f :
+  assert property (@(posedge clk_i) !rst_ni || first_tag_kept);
+
+  // An entry is free, waiting or triggered as the shadow has it, never free and triggered
+  state_known_f :
+  assert property (@(posedge clk_i) !rst_ni || state_known);
+
+  // The occupancy counts the entries held after this BC, at most the entry count
+  occupancy_known_f :
+  assert property (@(posedge clk_i) !rst_ni || occupancy_known);
+
+  // Invariants that make the proof inductive
+  labels_distinct_f :
+  assert property (@(posedge clk_i) !rst_ni || labels_distinct);
+
+  rows_known_f :
+  assert property (@(posedge clk_i) !rst_ni || rows_known);
+
+  entries_known_f :
+  assert property (@(posedge clk_i) !rst_ni || entries_known);
 
   // Reach an expiry and a match in the bound
   expired_c :

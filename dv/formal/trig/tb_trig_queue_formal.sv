@@ -137,18 +137,21 @@ module tb_trig_queue_formal
   assign load             = u_queue.load;
   assign desc_owner_taken = desc_valid && desc_ready_i && desc.owner;
 
-  // Mark the live places between the read and write pointers
+  // Mark the live places from the read pointer up to the write pointer. Compare each place
+  // with the pointers rather than subtract, because the subtraction kept the induction from
+  // closing. A full queue cannot occur, as queue_ok_f shows.
   always_comb begin
     for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
-      logic [AddressWidth:0] offset;
       queue_entry[place] = u_queue.u_ram.memory_q[place];
-      if (AddressWidth'(place) >= queue_read) begin
-        offset = (AddressWidth + 1)'(place) - (AddressWidth + 1)'(queue_read);
+      if (queue_count == '0) begin
+        queue_live[place] = 1'b0;
+      end else if (queue_read < queue_write) begin
+        queue_live[place] = (AddressWidth'(place) >= queue_read)
+            && (AddressWidth'(place) < queue_write);
       end else begin
-        offset = (AddressWidth + 1)'(place) + (AddressWidth + 1)'(ReadQueueDepth)
-            - (AddressWidth + 1)'(queue_read);
+        queue_live[place] = (AddressWidth'(place) >= queue_read)
+            || (AddressWidth'(place) < queue_write);
       end
-      queue_live[place] = (CountWidth'(offset) < queue_count);
     end
   end
 

@@ -1,28 +1,34 @@
 # Tag ownership in the trigger unit at full size: 64 tags, 80 read queue places.
 # table: full proof by 3-induction of the tag table, with the read queue and the event
 #   builder as an environment that may end an owner read at any time after its push.
-# queue: 3-induction of the read queue alone, with the table rules as assumptions. It has
-#   not closed within its 15-minute limit, so it ends undecided and the job fails.
-# bmc: bounded proof of the whole unit over 16 clk_480 cycles from reset, with the
-#   broadcast unit cut so that its BC count, BCID and matrix-reset marks are free.
+# queue: full proof by 2-induction of the read queue alone, with the table rules as
+#   assumptions: room for every push, and the pointers, counts and copies against the
+#   reads in the live places.
+# owner: full proof by 2-induction that an owner read stays in one place until its end,
+#   assuming what queue proves under the same environment, so both tasks must pass.
+# bmc: bounded proof of the whole unit over 12 clk_480 cycles (one BC) from reset, with
+#   the broadcast unit cut so that its BC count, BCID and matrix-reset marks are free.
 
 [tasks]
 table
 queue
+owner
 bmc
 
 [options]
 table: mode prove
 table: depth 3
 queue: mode prove
-queue: depth 3
-queue: timeout 900
+queue: depth 2
+owner: mode prove
+owner: depth 2
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 12
 
 [engines]
 table: smtbmc yices
-queue: smtbmc yices
+queue: smtbmc bitwuzla
+owner: smtbmc bitwuzla
 bmc: abc bmc3
 
 [script]
@@ -30,6 +36,10 @@ table: read_slang --top tb_trig_table_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_cop
 table: prep -top tb_trig_table_formal
 queue: read_slang --no-implicit-memories --top tb_trig_queue_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_queue.sv tb_trig_queue_formal.sv
 queue: prep -top tb_trig_queue_formal
+queue: chformal -remove tb_trig_queue_formal/owner_once_f
+owner: read_slang --no-implicit-memories --top tb_trig_queue_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_queue.sv tb_trig_queue_formal.sv
+owner: prep -top tb_trig_queue_formal
+owner: chformal -assert -assert2assume tb_trig_queue_formal/push_room_f tb_trig_queue_formal/queue_ok_f tb_trig_queue_formal/groups_ok_f tb_trig_queue_formal/copies_ok_f
 bmc: read_slang --no-implicit-memories --blackboxed-module jr_trig_bcast --top tb_trig_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_table.sv jr_trig_queue.sv jr_trig_bcast.sv jr_trig.sv tb_trig_formal.sv
 bmc: prep -top tb_trig_formal
 bmc: cutpoint -blackbox

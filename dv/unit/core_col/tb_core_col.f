@@ -25,4 +25,6 @@ rtl/matrix/jr_region_compress.sv
 rtl/matrix/jr_region_lbuf.sv
 rtl/matrix/jr_pix_region.sv
 rtl/sva/jr_pix_region_chk.sv
+dv/formal/core_col/jr_col_segment_drain_sva.sv
+dv/formal/core_col/jr_core_col_drain_sva.sv
 dv/unit/core_col/tb_core_col.sv

@@ -21,4 +21,5 @@ rtl/sva/jr_cmd_chk.sv
 rtl/sva/jr_cal_chk.sv
 rtl/sva/jr_trig_chk.sv
 rtl/sva/jr_tmr_reg_chk.sv
+dv/formal/trig/jr_trig_tags_sva.sv
 dv/unit/trig/tb_jr_trig.sv
