@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who had only the requirements and the plan.
 They worked concrete cases through it and reported faults they could show.
 The table keeps each fault, its severity, the fix taken into the design, and the test or run that covers it.
-A second review of the plan added DR-13 to DR-16.
+A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gate-level upset test.
 
 .. list-table::
    :header-rows: 1
@@ -94,4 +94,9 @@ A second review of the plan added DR-13 to DR-16.
      - Synthesis merges the three copies of a triplicated register, and every planned check still passes.
      - major
      - Each copy is a kept instance of its own; the netlist is checked for three copies, and the upset test runs on it.
-     - Register unit ``test_upset``; copy count after synthesis in ``make synth``; the upset test on the netlist is not yet run (known issue).
+     - Register unit ``test_upset``; copy count after synthesis in ``make synth`` and after layout in ``make pnr``; one-copy and two-copy upsets on the synthesized periphery netlists in ``make netlist-test``; ``top/jr_top_upset`` on the RTL.
+   * - DR-17
+     - The three copies of a triplicated register load from one voter and load multiplexer. A transient on that shared net at a clock edge writes the same wrong value into all three copies, and the vote cannot repair it.
+     - major
+     - Each copy votes with the other two and chooses its own next value inside its kept wrapper, so a transient in one voter reaches one copy only. The load enable and data of a write remain shared.
+     - Register unit tests with forced upsets; ``make netlist-test`` forces the D input of one copy; the copy-count check of ``make synth``.

@@ -15,7 +15,6 @@ module jr_tmr_reg #(
   logic [Width-1:0] copy_b;
   logic [Width-1:0] copy_c;
   logic [Width-1:0] voted;
-  logic [Width-1:0] next_value;
 
   // Keep three copies apart
   (* keep = "true", dont_touch = "true" *)
@@ -23,10 +22,13 @@ module jr_tmr_reg #(
       .Width     (Width),
       .ResetValue(ResetValue)
   ) u_copy_a (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(next_value),
-      .data_o(copy_a)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (enable_i),
+      .data_i   (data_i),
+      .other_a_i(copy_b),
+      .other_b_i(copy_c),
+      .data_o   (copy_a)
   );
 
   (* keep = "true", dont_touch = "true" *)
@@ -34,10 +36,13 @@ module jr_tmr_reg #(
       .Width     (Width),
       .ResetValue(ResetValue)
   ) u_copy_b (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(next_value),
-      .data_o(copy_b)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (enable_i),
+      .data_i   (data_i),
+      .other_a_i(copy_a),
+      .other_b_i(copy_c),
+      .data_o   (copy_b)
   );
 
   (* keep = "true", dont_touch = "true" *)
@@ -45,17 +50,18 @@ module jr_tmr_reg #(
       .Width     (Width),
       .ResetValue(ResetValue)
   ) u_copy_c (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(next_value),
-      .data_o(copy_c)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (enable_i),
+      .data_i   (data_i),
+      .other_a_i(copy_a),
+      .other_b_i(copy_b),
+      .data_o   (copy_c)
   );
 
-  // Vote bit by bit
-  assign voted = (copy_a & copy_b) | (copy_b & copy_c) | (copy_a & copy_c);
+  // Vote bit by bit for the outputs
+  assign voted  = (copy_a & copy_b) | (copy_b & copy_c) | (copy_a & copy_c);
 
-  // Load new data, or write the vote back into every copy
-  assign next_value = enable_i ? data_i : voted;
 
   assign data_o = voted;
 
