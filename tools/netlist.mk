@@ -1,0 +1,172 @@
+# Gate-level tests with the team tools
+#
+# The Makefile includes this file after synth.mk, whose synth_run macro and
+# pnr-* settings it uses. doc/gate_level.rst describes the tests.
+
+SHELL := /bin/bash
+BUILD_DIR ?= build
+BUILD_JOBS ?= 2
+POPPY ?= poppy
+FLOW_HOME ?= /opt/orfs/flow
+
+NETLIST_DIR := $(BUILD_DIR)/netlist
+NETLIST_SEED ?= 1
+
+# Sub-makes read this file too, also when it was given with -f beside the Makefile
+NETLIST_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+  $(if $(filter tools/netlist.mk,$(shell cat $(firstword $(MAKEFILE_LIST)))),,-f tools/netlist.mk)
+
+# Slice netlist for the reset test: that of netlist-synth-slice where it was
+# run, else that of make synth-slice
+SLICE_NETLIST ?= $(firstword $(wildcard $(NETLIST_DIR)/synth/slice/net.v) $(BUILD_DIR)/synth/slice/net.v)
+
+# Periphery units whose netlists replace their RTL in the harness runs: synth
+# (synthesized here at the slice size) or routed (6_final.v of make pnr)
+NETLIST_STAGE ?= synth
+NETLIST_UNITS := jr_cmd jr_trig jr_cfg
+NETLIST_SCENARIO ?= e2e_low_rate_4_lanes
+
+CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS := $(sort $(wildcard $(CELL_MODEL_DIR)/*RVT*.v)) $(CELL_MODEL_DIR)/empty.v
+
+PERIPH_DIR := $(NETLIST_DIR)/periph
+RESET_DIR := $(NETLIST_DIR)/reset
+RESULTS := $(NETLIST_DIR)/results.txt
+
+# Each step appends "name result seconds" to the results file
+# $(call netlist_result,name,command)
+define netlist_result
+start=$$(date +%s); set +e; $(2); code=$$?; set -e; \
+seconds=$$(( $$(date +%s) - start )); result=$$([ $$code -eq 0 ] && echo pass || echo fail); \
+sed -i '/^$(1) /d' $(RESULTS) 2>/dev/null || true; echo "$(1) $$result $$seconds" >> $(RESULTS); \
+echo "[netlist] $(1): $$result in $$seconds s"; [ $$code -eq 0 ]
+endef
+
+.PHONY: netlist-test netlist-table netlist-reset netlist-synth netlist-prepare netlist-flow \
+  netlist-upset netlist-upset-build netlist-upset-single netlist-upset-double-latency \
+  netlist-upset-double-tag netlist-upset-rtl netlist-synth-slice
+
+# ------------------------------------------------------------------------------
+# Netlists
+
+$(foreach unit,$(NETLIST_UNITS),$(eval .PHONY: netlist-synth-$(unit)))
+$(foreach unit,$(NETLIST_UNITS),$(eval netlist-synth-$(unit): ; \
+  $$(call synth_run,pnr-$(unit),$(NETLIST_DIR)/synth/$(unit))))
+
+netlist-synth: $(if $(filter synth,$(NETLIST_STAGE)),$(addprefix netlist-synth-,$(NETLIST_UNITS)))
+
+# The 2 x 8 slice, about 25 minutes on two threads; use it with
+# SLICE_NETLIST=$(NETLIST_DIR)/synth/slice/net.v
+netlist-synth-slice:
+	$(call synth_run,slice,$(NETLIST_DIR)/synth/slice)
+
+$(BUILD_DIR)/synth/slice/net.v:
+	$(MAKE) --no-print-directory synth-slice
+
+netlist_source = $(if $(filter routed,$(NETLIST_STAGE)),$(BUILD_DIR)/synth/pnr/$(1)/flow/results/asap7/jigsaw_roc/$(1)/6_final.v,$(NETLIST_DIR)/synth/$(1)/net.v)
+
+# Rename the netlist modules apart, and list the RTL that is left around them.
+# jr_cfg takes a shell, because its unpacked column ports are flat in the netlist.
+netlist-prepare: netlist-synth
+	@mkdir -p $(PERIPH_DIR)
+	@echo "[netlist] periphery netlists ($(NETLIST_STAGE)): $(NETLIST_UNITS)"
+	@$(foreach unit,$(NETLIST_UNITS),python3 dv/netlist/prepare_netlist.py $(call netlist_source,$(unit)) \
+	  $(PERIPH_DIR)/$(unit).v --top $(unit) $(if $(filter jr_cfg,$(unit)),--top-name jr_cfg_netlist) &&) true
+	@grep -v -E 'periph/jr_(cmd|trig|cfg)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' rtl/jr_rtl.f > $(PERIPH_DIR)/rtl.f
+	@grep -v -E 'sva/jr_(cmd|trig|cfg|tmr_reg)_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
+	@printf '%s\n' dv/netlist/cells.vlt $(CELL_MODELS) \
+	  dv/netlist/jr_cfg_shell.sv $(addprefix $(PERIPH_DIR)/,$(addsuffix .v,$(NETLIST_UNITS))) > $(PERIPH_DIR)/netlist.f
+
+# ------------------------------------------------------------------------------
+# Reset from X on the slice netlist, in four states
+
+netlist-reset: $(SLICE_NETLIST)
+	@mkdir -p $(RESET_DIR)
+	@echo "[netlist] reset from X on $(SLICE_NETLIST)"
+	@python3 dv/netlist/box_models.py $(SLICE_NETLIST) $(RESET_DIR)/boxes.sv
+	@{ printf '%s\n' $(CELL_MODELS) $(SLICE_NETLIST) $(RESET_DIR)/boxes.sv rtl/pkg/jr_pkg.sv \
+	  rtl/lib/jr_ram_1r1w_sync.sv dv/netlist/tb_jr_top_reset.sv; \
+	  grep -q -m1 '^ *fakeregfile_128x64 ' $(SLICE_NETLIST) && echo dv/netlist/fakeregfile_128x64.sv; true; \
+	  } > $(RESET_DIR)/files.f
+	@$(call netlist_result,reset,$(POPPY) sim --timescale 1ns/1ps -nospecify -f $(RESET_DIR)/files.f \
+	  --top tb_jr_top_reset --seed $(NETLIST_SEED) --status $(RESET_DIR)/status.txt --status-ended \
+	  > $(RESET_DIR)/run.log 2>&1; code=$$?; grep -E '^\[reset\]|ERROR|FATAL' $(RESET_DIR)/run.log | head -20; \
+	  grep -q '^1 passed. 0 failed' $(RESET_DIR)/run.log && [ $$code -eq 0 ])
+
+# ------------------------------------------------------------------------------
+# One top-level scenario with the periphery netlists
+
+netlist-flow: netlist-prepare
+	@rm -rf $(PERIPH_DIR)/flow && mkdir -p $(PERIPH_DIR)/flow
+	@echo "[netlist] building the harness with the periphery netlists"
+	@$(call netlist_result,flow-build,$(call poppy_netlist_build,dv/netlist/jr_top_periph_flow.f,$(PERIPH_DIR)/flow) \
+	  > $(PERIPH_DIR)/flow/build.log 2>&1)
+	@echo "[netlist] scenario $(NETLIST_SCENARIO)"
+	@$(call netlist_result,flow,$(PERIPH_DIR)/flow/obj/sim +seed=$(NETLIST_SEED) +test=$(NETLIST_SCENARIO) \
+	  2>&1 | tee $(PERIPH_DIR)/flow/run.log | grep --line-buffered -E '^===|ERROR|passed'; \
+	  [ $${PIPESTATUS[0]} -eq 0 ])
+
+poppy_netlist_build = $(POPPY) verilate --cc --exe --build --assert -j $(BUILD_JOBS) --timescale 1ns/1ps \
+  -f $(1) -f $(PERIPH_DIR)/rtl.f -f $(PERIPH_DIR)/netlist.f --top-module jr_top -Mdir $(2)/obj -o sim
+
+# ------------------------------------------------------------------------------
+# Forced upsets with the periphery netlists: one copy must change nothing, and
+# two copies must be seen
+
+UPSET_DIR := $(PERIPH_DIR)/upset
+upset_run = $(call netlist_result,$(1),$(UPSET_DIR)/obj/sim +seed=$(NETLIST_SEED) $(2) \
+  > $(UPSET_DIR)/$(1).log 2>&1; code=$$?; { grep -E '\] (found|upset|after|repaired|outvoted)' $(UPSET_DIR)/$(1).log; \
+  grep -m3 ERROR $(UPSET_DIR)/$(1).log; grep -E '\] (PASS|FAIL)|change was|passed' $(UPSET_DIR)/$(1).log; } \
+  | sed 's/^/  /'; [ $$code -eq 0 ])
+
+netlist-upset-build: netlist-prepare
+	@rm -rf $(UPSET_DIR) && mkdir -p $(UPSET_DIR)
+	@echo "[netlist] building the upset test with the periphery netlists"
+	@$(call netlist_result,upset-build,$(call poppy_netlist_build,dv/netlist/jr_top_periph_upset.f,$(UPSET_DIR)) \
+	  > $(UPSET_DIR)/build.log 2>&1)
+
+netlist-upset-single: netlist-upset-build
+	@echo "[netlist] upset one copy of a LATENCY bit and of a tag state bit"
+	@$(call upset_run,upset-single,+upset_copies=1 +upset_site=both)
+
+netlist-upset-double-latency: netlist-upset-build
+	@echo "[netlist] negative control: upset two copies of the LATENCY bit"
+	@$(call upset_run,upset-double-latency,+upset_copies=2 +upset_site=latency)
+
+netlist-upset-double-tag: netlist-upset-build
+	@echo "[netlist] negative control: upset two copies of the tag state bit"
+	@$(call upset_run,upset-double-tag,+upset_copies=2 +upset_site=tag_state)
+
+netlist-upset:
+	@$(NETLIST_MAKE) netlist-upset-build
+	@$(NETLIST_MAKE) -k -j 2 -o netlist-upset-build \
+	  netlist-upset-single netlist-upset-double-latency netlist-upset-double-tag
+
+# The same test on the RTL, as a reference for the netlist runs
+netlist-upset-rtl:
+	@rm -rf $(NETLIST_DIR)/rtl_upset && mkdir -p $(NETLIST_DIR)/rtl_upset
+	@echo "[netlist] building the upset test on the RTL"
+	@$(call netlist_result,rtl-upset-build,$(POPPY) verilate --cc --exe --build --assert -j $(BUILD_JOBS) \
+	  --timescale 1ns/1ps -f dv/top/jr_top_upset.f --top-module jr_top -Mdir $(NETLIST_DIR)/rtl_upset/obj -o sim \
+	  > $(NETLIST_DIR)/rtl_upset/build.log 2>&1)
+	@$(call netlist_result,rtl-upset,$(NETLIST_DIR)/rtl_upset/obj/sim +seed=$(NETLIST_SEED) \
+	  > $(NETLIST_DIR)/rtl_upset/run.log 2>&1; code=$$?; tail -1 $(NETLIST_DIR)/rtl_upset/run.log; [ $$code -eq 0 ])
+
+# ------------------------------------------------------------------------------
+# Every gate-level test, then one table
+
+netlist-test:
+	@mkdir -p $(NETLIST_DIR) && rm -f $(RESULTS)
+	@echo "[netlist] gate-level tests, seed $(NETLIST_SEED), periphery netlists from $(NETLIST_STAGE)"
+	@$(NETLIST_MAKE) -k netlist-reset netlist-flow netlist-upset || true
+	@$(NETLIST_MAKE) netlist-table
+
+netlist-table:
+	@echo; printf '%-22s %-6s %8s\n' step result seconds; \
+	awk '{ printf "%-22s %-6s %8s\n", $$1, $$2, $$3 }' $(RESULTS); \
+	passed=$$(awk '$$1 !~ /build$$/ && $$2 == "pass"' $(RESULTS) | wc -l); \
+	failed=$$(awk '$$1 !~ /build$$/ && $$2 != "pass"' $(RESULTS) | wc -l); \
+	for step in reset flow upset-single upset-double-latency upset-double-tag; do \
+	  grep -q "^$$step " $(RESULTS) || { echo "[netlist] $$step did not run"; failed=$$(( failed + 1 )); }; \
+	done; \
+	echo "netlist: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
