@@ -14,6 +14,7 @@ BUILD_JOBS ?= 2
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/netlist.mk
 include dv/tests.mk
 include dv/formal/formal.mk
 
@@ -42,6 +43,7 @@ help:
 	@echo "               BUILD_ONLY=1 builds every test without running it"
 	@echo "make elab      synthesis lint of the layout and statistical slices (elab-full: the full chip)"
 	@echo "make mutants   the mutant table rows of units enabled in dv/mutants/units.txt"
+	@echo "make netlist-test  reset from X, a top-level scenario and forced upsets on synthesized netlists"
 
 # ------------------------------------------------------------------------------
 # Lint

@@ -14,6 +14,10 @@ TESTS += top/jr_top_ci
 top/jr_top_ci.top := jr_top
 top/jr_top_ci.timeout := 2400
 
+# Forced upsets of one and of two copies of a triplicated register
+TESTS += top/jr_top_upset
+top/jr_top_upset.top := jr_top
+
 # Reference model self-tests (C++ only, around an empty top)
 TESTS += model/test/test_model
 model/test/test_model.top := jr_model_test_top

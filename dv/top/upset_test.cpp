@@ -1,11 +1,13 @@
-// Forced upset in one register copy
+// Forced upset in register copies
 
-#include <cinttypes>
+#include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
+#include <map>
 #include <string>
+#include <vector>
 
-#include "../model/jr_model.h"
 #include "harness.h"
 #include "spec_constants.h"
 #include "verilated_vpi.h"
@@ -22,78 +24,379 @@
 #ifndef JR_NUM_SLOT_ROWS
 #define JR_NUM_SLOT_ROWS 24
 #endif
-#define JR_STRING_OF(name) #name
-#define JR_STRING(name) JR_STRING_OF(name)
 
 namespace {
 
-std::string plusarg(int argc, char** argv, const char* name) {
+constexpr int kCopies = 3;
+constexpr int kLatency = 200;
+constexpr int kLatencyBit = 3;
+constexpr int kLatencyWidth = 10;
+constexpr int kTagStateBits = 2;
+constexpr int kSearchBcs = 600;
+constexpr int kTrafficBcs = 600;
+
+std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
   std::string prefix = std::string("+") + name + "=";
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
   }
-  return "";
+  return fallback;
 }
 
-// Flip one bit of a signal through VPI; false when the path is not found
-bool flip_bit(const std::string& path, int bit) {
-  vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
-  if (!handle) return false;
+// Split a hierarchical name into its scopes. Netlist instance names hold the
+// source hierarchy as dots or slashes inside one escaped name, so both count.
+std::vector<std::string> scopes_of(const std::string& name) {
+  std::vector<std::string> scopes;
+  std::string scope;
+  for (char c : name) {
+    if (c == '\\' || c == ' ') continue;
+    if (c == '.' || c == '/') {
+      if (!scope.empty()) scopes.push_back(scope);
+      scope.clear();
+    } else {
+      scope += c;
+    }
+  }
+  if (!scope.empty()) scopes.push_back(scope);
+  return scopes;
+}
+
+// True when the scopes of a register path appear in order in a copy's path
+bool path_holds(const std::vector<std::string>& path, const std::vector<std::string>& wanted) {
+  size_t next = 0;
+  for (const auto& scope : path) {
+    if (next < wanted.size() && scope == wanted[next]) next++;
+  }
+  return next == wanted.size() && !path.empty() && path.back() == wanted.back();
+}
+
+vpiHandle child_named(vpiHandle parent, const char* name) {
+  for (int kind : {vpiReg, vpiNet}) {
+    vpiHandle iterator = vpi_iterate(kind, parent);
+    if (!iterator) continue;
+    while (vpiHandle child = vpi_scan(iterator)) {
+      const char* child_name = vpi_get_str(vpiName, child);
+      if (child_name && std::strcmp(child_name, name) == 0) {
+        vpi_free_object(iterator);
+        return child;
+      }
+    }
+  }
+  return nullptr;
+}
+
+int read_bit(vpiHandle handle, int bit) {
   s_vpi_value value;
-  value.format = vpiIntVal;
+  value.format = vpiVectorVal;
   vpi_get_value(handle, &value);
-  value.value.integer ^= 1 << bit;
-  vpi_put_value(handle, &value, nullptr, vpiNoDelay);
-  return true;
+  return (value.value.vector[bit / 32].aval >> (bit % 32)) & 1;
+}
+
+// Every copy flip-flop of the design: a value_q register of a jr_tmr_copy in
+// RTL, or one flip-flop cell per bit in a netlist
+class CopyIndex {
+ public:
+  CopyIndex() {
+    vpiHandle tops = vpi_iterate(vpiModule, nullptr);
+    if (!tops) return;
+    while (vpiHandle top = vpi_scan(tops)) visit(top);
+  }
+
+  bool netlist() const { return cells_ > 0; }
+  size_t size() const { return copies_.size(); }
+
+  // Registers found, named by their path below the top and the copies present
+  std::string names() const {
+    std::map<std::string, std::string> letters;
+    for (const auto& copy : copies_) {
+      std::string name;
+      for (size_t i = 2; i < copy.path.size(); i++) name += (name.empty() ? "" : ".") + copy.path[i];
+      letters[name] += static_cast<char>('a' + copy.letter);
+    }
+    std::string text;
+    for (const auto& [name, found] : letters) text += (text.empty() ? "" : ", ") + name + " (" + found + ")";
+    return text;
+  }
+
+  // One copy of a register: its path scopes and either the RTL variable or the cells by bit
+  struct Copy {
+    std::vector<std::string> path;
+    int letter = 0;
+    vpiHandle variable = nullptr;
+    int width = 0;
+    std::map<int, vpiHandle> cells;
+  };
+
+  const Copy* find(const std::string& register_path, int copy) const {
+    std::vector<std::string> wanted = scopes_of(register_path);
+    for (const auto& candidate : copies_) {
+      if (candidate.letter == copy && path_holds(candidate.path, wanted)) return &candidate;
+    }
+    return nullptr;
+  }
+
+ private:
+  void visit(vpiHandle module) {
+    const char* full_name = vpi_get_str(vpiFullName, module);
+    std::vector<std::string> scopes = scopes_of(full_name ? full_name : "");
+    size_t count = scopes.size();
+
+    // Record a register copy of RTL
+    if (count >= 1 && scopes[count - 1].rfind("u_copy_", 0) == 0 && scopes[count - 1].size() == 8) {
+      if (vpiHandle variable = child_named(module, "value_q")) {
+        Copy& copy = entry(std::vector<std::string>(scopes.begin(), scopes.end() - 1), scopes[count - 1][7]);
+        copy.variable = variable;
+        copy.width = vpi_get(vpiSize, variable);
+        return;
+      }
+    }
+
+    // Record one flip-flop cell of a netlist copy, named value_q[bit] after synthesis
+    if (count >= 2 && scopes[count - 2].rfind("u_copy_", 0) == 0 && scopes[count - 2].size() == 8 &&
+        scopes[count - 1].rfind("value_q[", 0) == 0) {
+      int bit = std::atoi(scopes[count - 1].c_str() + std::strlen("value_q["));
+      Copy& copy = entry(std::vector<std::string>(scopes.begin(), scopes.end() - 2), scopes[count - 2][7]);
+      copy.cells[bit] = module;
+      copy.width = std::max(copy.width, bit + 1);
+      cells_++;
+      return;
+    }
+
+    vpiHandle children = vpi_iterate(vpiModule, module);
+    if (!children) return;
+    while (vpiHandle child = vpi_scan(children)) visit(child);
+  }
+
+  Copy& entry(const std::vector<std::string>& path, char letter) {
+    for (auto& copy : copies_) {
+      if (copy.path == path && copy.letter == letter - 'a') return copy;
+    }
+    copies_.push_back(Copy{path, letter - 'a', nullptr, 0, {}});
+    return copies_.back();
+  }
+
+  std::vector<Copy> copies_;
+  size_t cells_ = 0;
+};
+
+// One bit of a triplicated register, in all three copies
+class TmrBit {
+ public:
+  TmrBit(harness::Harness& h, const CopyIndex& index, const std::string& register_path)
+      : h_(h), name_(register_path) {
+    for (int copy = 0; copy < kCopies; copy++) {
+      copies_[copy] = index.find(register_path, copy);
+      if (!copies_[copy]) {
+        h_.error("no copy " + std::string(1, static_cast<char>('a' + copy)) + " of " + register_path +
+                 " in the design");
+        found_ = false;
+      }
+    }
+  }
+
+  bool found() const { return found_; }
+  int width() const { return found_ ? copies_[0]->width : 0; }
+
+  // Value of one bit of one copy
+  int value(int copy, int bit) const {
+    const CopyIndex::Copy& c = *copies_[copy];
+    if (c.variable) return read_bit(c.variable, bit);
+    auto cell = c.cells.find(bit);
+    if (cell == c.cells.end()) return -1;
+    if (vpiHandle q = child_named(cell->second, "Q")) return read_bit(q, 0);
+    if (vpiHandle qn = child_named(cell->second, "QN")) return read_bit(qn, 0) ^ 1;
+    return -1;
+  }
+
+  // Flip one bit of the given copies. RTL takes a deposit into the register. A
+  // netlist cell holds its state in a primitive that takes no deposit, so its
+  // data pin is forced to the inverse over one clock edge and then released.
+  // Where each copy is a module of its own, its input port keeps the force inside
+  // that copy. In a flat netlist the three copies of a bit share one data net, so
+  // the force upsets all three, and the checks after the flip report it.
+  bool flip(const std::vector<int>& copies, int bit) {
+    std::vector<vpiHandle> forced;
+    for (int copy : copies) {
+      const CopyIndex::Copy& c = *copies_[copy];
+      if (c.variable) {
+        s_vpi_value value;
+        value.format = vpiVectorVal;
+        vpi_get_value(c.variable, &value);
+        value.value.vector[bit / 32].aval ^= 1u << (bit % 32);
+        vpi_put_value(c.variable, &value, nullptr, vpiNoDelay);
+        continue;
+      }
+      auto cell = c.cells.find(bit);
+      vpiHandle data = cell == c.cells.end() ? nullptr : child_named(cell->second, "D");
+      if (!data) {
+        h_.error(name_ + ": no data pin in the cell of bit " + std::to_string(bit));
+        return false;
+      }
+      s_vpi_value value;
+      value.format = vpiIntVal;
+      vpi_get_value(data, &value);
+      value.value.integer ^= 1;
+      vpi_put_value(data, &value, nullptr, vpiForceFlag);
+      forced.push_back(data);
+    }
+    if (!forced.empty()) {
+      h_.run_edges(1);
+      for (vpiHandle data : forced) {
+        s_vpi_value value;
+        value.format = vpiIntVal;
+        vpi_put_value(data, &value, nullptr, vpiReleaseFlag);
+      }
+    }
+    return true;
+  }
+
+  std::string values(int bit) const {
+    std::string text;
+    for (int copy = 0; copy < kCopies; copy++) text += std::to_string(value(copy, bit));
+    return text;
+  }
+
+ private:
+  harness::Harness& h_;
+  std::string name_;
+  const CopyIndex::Copy* copies_[kCopies] = {};
+  bool found_ = true;
+};
+
+// Upset one bit, then check that the flip took and what the next edge made of it
+void upset(harness::Harness& h, TmrBit& target, const std::string& what, int bit, int copies,
+           int& faults) {
+  std::vector<int> flipped = copies == 1 ? std::vector<int>{0} : std::vector<int>{0, 1};
+  int before = target.value(2, bit);
+  h.progress("upset " + what + " (bit " + std::to_string(bit) + ") in " + std::to_string(copies) +
+             (copies == 1 ? " copy" : " copies") + ", copies read " + target.values(bit));
+  if (!target.flip(flipped, bit)) {
+    faults++;
+    return;
+  }
+
+  // The flipped copies differ from the copy left alone
+  std::string taken = target.values(bit);
+  bool took = true;
+  for (int copy : flipped) took = took && target.value(copy, bit) == (before ^ 1);
+  took = took && target.value(2, bit) == before;
+  h.progress("after the upset the copies read " + taken);
+  if (!took) {
+    h.error(what + ": the upset did not take, copies read " + taken);
+    faults++;
+  }
+
+  // One copy is repaired from the vote; two copies outvote the third
+  h.run_edges(1);
+  int expected = copies == 1 ? before : before ^ 1;
+  std::string next = target.values(bit);
+  bool settled = true;
+  for (int copy = 0; copy < kCopies; copy++) settled = settled && target.value(copy, bit) == expected;
+  h.progress(std::string(copies == 1 ? "repaired" : "outvoted") + " at the next edge, copies read " + next);
+  if (!settled) {
+    h.error(what + ": copies read " + next + " one edge after the upset, expected all " +
+            std::to_string(expected));
+    faults++;
+  }
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
   harness::save_command_line(argc, argv);
-  uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed").empty() ? "1" : plusarg(argc, argv, "seed")));
-
-  // Paths of two copies of the LATENCY register, from the command line or the build
-  std::string copies[2] = {plusarg(argc, argv, "upset_path_a"), plusarg(argc, argv, "upset_path_b")};
-#ifdef JR_UPSET_PATH_A
-  if (copies[0].empty()) copies[0] = JR_STRING(JR_UPSET_PATH_A);
-#endif
-#ifdef JR_UPSET_PATH_B
-  if (copies[1].empty()) copies[1] = JR_STRING(JR_UPSET_PATH_B);
-#endif
+  uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed", "1")));
+  int copies = std::stoi(plusarg(argc, argv, "upset_copies", "1"));
+  std::string site = plusarg(argc, argv, "upset_site", "both");
+  bool upset_latency = site == "both" || site == "latency";
+  bool upset_tag_state = site == "both" || site == "tag_state";
+  if ((copies != 1 && copies != 2) || !(upset_latency || upset_tag_state)) {
+    std::printf("FAIL: +upset_copies must be 1 or 2 and +upset_site both, latency or tag_state\n");
+    return 1;
+  }
 
   harness::HarnessOptions options;
-  options.name = "register_upset";
+  options.name = copies == 1 ? "register_upset" : "register_double_upset";
   options.seed = seed;
   options.core_cols = JR_CORE_COLS;
   options.region_rows = JR_REGION_ROWS;
   options.num_entries = JR_NUM_ENTRIES;
   options.num_slot_rows = JR_NUM_SLOT_ROWS;
   harness::Harness h(options);
-  h.start(2);
-  h.write("LATENCY", 200);
-  h.wait_commands();
-  h.check(h.read("LATENCY") == 200, "LATENCY does not read 200 before the upset");
 
-  // Upset one copy, then the other, each while traffic runs
-  for (const auto& path : copies) {
-    if (!h.check(!path.empty() && flip_bit(path, 3),
-                 "register copy '" + path + "' not found (set +upset_path_a= and +upset_path_b=)")) {
-      break;
+  // Find the copy flip-flops of both registers
+  CopyIndex index;
+  h.progress("found " + std::to_string(index.size()) + " register copies in the " +
+             (index.netlist() ? "netlist" : "RTL") + ": " + index.names());
+  TmrBit global(h, index, "u_cfg.u_global");
+  TmrBit tag_state(h, index, "u_trig.u_table.u_state");
+  int faults = 0;
+  if (!global.found() || !tag_state.found()) faults++;
+
+  h.start(2);
+  h.write("LATENCY", kLatency);
+  h.wait_commands();
+  h.check(h.read("LATENCY") == kLatency,
+          "LATENCY does not read " + std::to_string(kLatency) + " before the upset");
+
+  // Run triggers and clusters throughout
+  h.commands().set_trigger_rate(1.0 / 40.0);
+  h.commands().set_read_delay(30);
+  harness::ClusterConfig clusters;
+  clusters.pixel_rate_hz = 50e3;
+  h.use_clusters(clusters);
+  h.run_bcs(200);
+
+  // Upset a LATENCY bit. LATENCY is the top field of the global word, so check
+  // the field in one copy before relying on that.
+  int latency_lsb = global.width() - kLatencyWidth;
+  if (upset_latency && global.found()) {
+    int field = 0;
+    for (int bit = 0; bit < kLatencyWidth; bit++) field |= global.value(0, latency_lsb + bit) << bit;
+    if (!h.check(field == kLatency, "LATENCY field of copy a reads " + std::to_string(field))) {
+      faults++;
+    } else {
+      upset(h, global, "LATENCY bit " + std::to_string(kLatencyBit), latency_lsb + kLatencyBit, copies,
+            faults);
     }
-    h.progress("flipped bit 3 of " + path);
-    h.run_edges(2);
-    h.check(h.read("LATENCY") == 200, "LATENCY reads a wrong value after an upset in " + path);
-    h.commands().set_trigger_rate(1.0 / 40.0);
-    h.commands().set_read_delay(30);
-    harness::ClusterConfig clusters;
-    clusters.pixel_rate_hz = 50e3;
-    h.use_clusters(clusters);
-    h.run_bcs(800);
+    h.run_bcs(kTrafficBcs);
   }
+
+  // Upset the low state bit of a tag that waits for its read, which frees it
+  // when two copies flip
+  if (upset_tag_state && tag_state.found()) {
+    int pending = -1;
+    for (int bc = 0; bc < kSearchBcs && pending < 0; bc++) {
+      for (int tag = 0; tag < harness::kNumTags && pending < 0; tag++) {
+        int bit = tag * kTagStateBits;
+        if (tag_state.values(bit) == "111" && tag_state.values(bit + 1) == "000") pending = tag;
+      }
+      if (pending < 0) h.run_bcs(1);
+    }
+    if (!h.check(pending >= 0, "no tag waited for its read within " + std::to_string(kSearchBcs) + " BCs")) {
+      faults++;
+    } else {
+      upset(h, tag_state, "state of tag " + std::to_string(pending), pending * kTagStateBits, copies, faults);
+    }
+    h.run_bcs(kTrafficBcs);
+  }
+
   h.drain();
+  int64_t latency = h.read("LATENCY");
+  h.progress("LATENCY reads " + std::to_string(latency));
+  h.check(latency == kLatency, "LATENCY reads " + std::to_string(latency) + " after the upsets");
   h.check_counters();
   int errors = h.finish();
-  std::printf("%s\n", errors == 0 ? "1 passed, 0 failed" : "0 passed, 1 failed");
-  return errors == 0 ? 0 : 1;
+
+  // One copy: nothing may change. Two copies: the run must see the change.
+  bool passed = false;
+  if (copies == 1) {
+    passed = errors == 0;
+  } else {
+    passed = faults == 0 && errors > 0;
+    std::printf("[register_double_upset] %s: %d errors after the double upset%s\n",
+                passed ? "the change was seen" : "the change was not seen", errors,
+                faults == 0 ? "" : ", and the upset itself failed");
+  }
+  std::printf("%s\n", passed ? "1 passed, 0 failed" : "0 passed, 1 failed");
+  return passed ? 0 : 1;
 }

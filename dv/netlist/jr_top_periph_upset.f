@@ -1,0 +1,20 @@
+-GNUM_CORE_COLS=2
+-GNUM_REGION_ROWS=8
+-GNUM_ENTRIES=24
+-GNUM_SLOT_ROWS=24
+--x-initial unique
+--x-assign unique
+--vpi
+-CFLAGS -DJR_CORE_COLS=2
+-CFLAGS -DJR_REGION_ROWS=8
+-CFLAGS -DJR_NUM_ENTRIES=24
+-CFLAGS -DJR_NUM_SLOT_ROWS=24
+dv/top/upset_test.cpp
+dv/top/harness.cpp
+dv/top/scoreboard.cpp
+dv/top/lane_receiver.cpp
+dv/top/command_source.cpp
+dv/top/front_end.cpp
+dv/top/cluster_generator.cpp
+dv/top/register_map.cpp
+-f dv/top/model_sources.f
