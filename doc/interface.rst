@@ -785,7 +785,7 @@ The block stream is one sequence of block slots, and slot *k* goes to lane *k* m
 In each slot the output unit sends, in order of priority:
 
 1. an alignment block, in every slot of an alignment stripe;
-2. a service block, in a slot with *k* mod SERVICE_RATIO = SERVICE_RATIO - 1 when a service word is pending;
+2. a service block, in a reserved slot when a service word is pending;
 3. the next block of the block queue;
 4. a service block when a service word is pending;
 5. an idle block.
@@ -793,6 +793,10 @@ In each slot the output unit sends, in order of priority:
 A stripe is the *N* slots from a slot *k* with *k* mod *N* = 0.
 The first stripe after a periphery reset or a change of LANES is an alignment stripe, and so is the first stripe of every further group of ALIGN_PERIOD stripes (a value below 2 acts as 2, so data always has slots).
 After a reset or a change of LANES the slot count *k* restarts at 0.
+
+A slot is reserved for service data when *R* - 1 slots or more have been decided since the last reserved slot, or since the slot count restarted, where *R* is SERVICE_RATIO in the cycle the slot is decided (a value below 2 acts as 2).
+Every slot of the active lanes counts, alignment slots included.
+While SERVICE_RATIO is unchanged this is every slot with *k* mod *R* = *R* - 1, and after a write the next reserved slot comes at most *R* - 1 slots after the last one.
 All blocks of an alignment stripe carry the same sequence number, which counts alignment stripes since the periphery reset, starting at 0 and wrapping at 16 bits; a change of LANES does not restart it.
 A receiver aligns the lanes by this number, so it removes any lane skew shorter than half of ALIGN_PERIOD stripes; with the default of 64 that is 32 blocks per lane, or 550 ns.
 
@@ -953,10 +957,14 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
      - Pops of BC *t* are returned during BC *t* + 1 and spent from BC *t* + 2.
    * - event start
      - The builder takes a read in cycle *p*, samples BUSY, SIZE_CAP and ENC_CTRL in cycle *p*, and offers the event start block to the block queue in cycle *p* + 8 when nothing stalls.
+   * - column grants
+     - A segment grants from the BC after a read tag reaches it. A beat granted in BC *g* is sent to the FIFO in BC *g* + 2, except the last own beat of a tag in the top segment of a column, which is sent in BC *g* + 3. The first grant of the next tag comes in BC *g* + 3 after the last grant *g* of the previous one.
    * - column beats
-     - The first beat of the event is taken in cycle *p* + 2, then one beat per cycle. No cycle is lost at a column switch when the next column's beat is already in its FIFO; a two-beat region takes two cycles.
+     - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat region takes two cycles.
    * - event end
-     - The end follows the last beat by one cycle, and the next read is taken one cycle after that. A partial last data block costs one cycle before the event end.
+     - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs one cycle before the event end. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* sends its end in cycle *r* + 1.
+   * - encoder stalls
+     - Every cycle in which the encoder does not take the builder's item delays all later steps of the builder by one cycle.
    * - encoder
      - Six cycles from a record to the packer; the packer emits at most one block per cycle, and a record that completes a second block stalls one cycle.
    * - tag free
