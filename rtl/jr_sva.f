@@ -15,3 +15,4 @@ rtl/sva/jr_ram_1r1w_sync_chk.sv
 rtl/sva/jr_tmr_reg_chk.sv
 rtl/sva/jr_trig_chk.sv
 rtl/sva/jr_core_col_chk.sv
+rtl/sva/jr_top_chk.sv

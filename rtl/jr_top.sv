@@ -30,6 +30,8 @@ module jr_top
   // Reset synchronizers
   logic rst_bx_n;
   logic rst_480_n;
+  logic joint_rst_n;
+  logic joint_rst_bx_n;
   logic matrix_out_of_reset_480;
   logic periph_out_of_reset_bx;
   logic periph_running_bx;
@@ -61,6 +63,19 @@ module jr_top
       .data_o(matrix_out_of_reset_480)
   );
 
+  // Clear the periphery state seen by the matrix only when both domains are in reset. A matrix
+  // reset alone leaves it running, as the periphery and the column delay line go on through it,
+  // so the matrix takes reads and triggers again as soon as it leaves reset. A glitch of the
+  // gate, as one reset rises while the other falls, is harmless, because the periphery is then
+  // entering or leaving reset and bx_valid is low.
+  assign joint_rst_n = rst_bx_ni || rst_480_ni;
+
+  jr_reset_sync u_rst_joint_sync (
+      .clk_i (clk_bx_i),
+      .rst_ni(joint_rst_n),
+      .rst_no(joint_rst_bx_n)
+  );
+
   // Show the matrix a periphery reset within two BCs, and its end only once the
   // BC phase is found and the first broadcast word with a running timestamp has
   // passed the column delay line
@@ -69,7 +84,7 @@ module jr_top
       .Stages(2)
   ) u_periph_state_sync (
       .clk_i (clk_bx_i),
-      .rst_ni(rst_bx_n),
+      .rst_ni(joint_rst_bx_n),
       .data_i(bx_valid),
       .data_o(periph_running_bx)
   );
@@ -79,7 +94,7 @@ module jr_top
       .Stages(2 + ColBcastStages)
   ) u_periph_release_sync (
       .clk_i (clk_bx_i),
-      .rst_ni(rst_bx_n),
+      .rst_ni(joint_rst_bx_n),
       .data_i(bx_valid),
       .data_o(periph_released_bx)
   );

@@ -32,22 +32,56 @@ module jr_trig
     output logic       [      TagWidth:0] trig_cfg_tags_pending_o
 );
 
-  logic           [  BcCountWidth-1:0] bcast_bc_count;
-  logic                                table_queue_push_valid;
-  read_entry_t                         table_queue_push;
-  logic                                queue_table_other_full;
-  logic                                table_bcast_positions_valid;
-  trig_position_t [FramePositions-1:0] table_bcast_positions;
-  logic                                bcast_table_bcid_valid;
-  logic           [      TagWidth-1:0] bcast_table_bcid_tag;
-  logic           [     BcidWidth-1:0] bcast_table_bcid;
-  logic                                bcast_table_matrix_reset;
-  logic           [      TagWidth-1:0] queue_table_lookup_tag;
-  logic           [  BcCountWidth-1:0] table_queue_start;
-  logic           [     BcidWidth-1:0] table_queue_bcid;
-  logic                                table_queue_matrix_reset;
-  logic                                queue_bcast_read_valid;
-  logic           [      TagWidth-1:0] queue_bcast_read_tag;
+  // The matrix sees the periphery running 2 + ColBcastStages BCs after the BC phase is found
+  // (synchronizer and column delay line), and then handles windows RegionWindowDelay BCs old.
+  // Its first window is flagged too, because a pulse still high from the blanked windows makes
+  // an edge in it.
+  localparam int unsigned StartFlagBcs = 2 + ColBcastStages - RegionWindowDelay + 1;
+  localparam int unsigned StartReadBcs = 2 + ColBcastStages;
+  localparam int unsigned StartCountWidth = $clog2(StartReadBcs + 1);
+  localparam logic [StartCountWidth-1:0] StartFlagEnd = StartCountWidth'(StartFlagBcs);
+  localparam logic [StartCountWidth-1:0] StartReadEnd = StartCountWidth'(StartReadBcs);
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
+
+  logic           [   BcCountWidth-1:0] bcast_bc_count;
+  logic                                 table_queue_push_valid;
+  read_entry_t                          table_queue_push;
+  logic                                 queue_table_other_full;
+  logic                                 table_bcast_positions_valid;
+  trig_position_t [ FramePositions-1:0] table_bcast_positions;
+  logic                                 bcast_table_bcid_valid;
+  logic           [       TagWidth-1:0] bcast_table_bcid_tag;
+  logic           [      BcidWidth-1:0] bcast_table_bcid;
+  logic                                 bcast_table_matrix_reset;
+  logic           [       TagWidth-1:0] queue_table_lookup_tag;
+  logic           [   BcCountWidth-1:0] table_queue_start;
+  logic           [      BcidWidth-1:0] table_queue_bcid;
+  logic                                 table_queue_matrix_reset;
+  logic                                 queue_bcast_read_valid;
+  logic           [       TagWidth-1:0] queue_bcast_read_tag;
+  logic           [StartCountWidth-1:0] start_count_q;
+  logic                                 start_flag;
+  logic                                 start_hold;
+  logic                                 matrix_flag;
+  logic                                 matrix_hold;
+
+  // Count the first BCs after a periphery reset, in which the matrix still sees the periphery
+  // in reset until the first broadcast word with a running timestamp has passed the column
+  // delay line
+  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
+    if (!rst_480_ni) begin
+      start_count_q <= '0;
+    end else if (bx_valid_i && (bx_phase_i == LastPhase) && (start_count_q != StartReadEnd)) begin
+      start_count_q <= start_count_q + 1'b1;
+    end
+  end
+
+  // Flag the windows of those BCs like windows of a matrix reset, and hold reads until the
+  // matrix takes them
+  assign start_flag  = (start_count_q < StartFlagEnd);
+  assign start_hold  = (start_count_q != StartReadEnd);
+  assign matrix_flag = matrix_in_reset_i || start_flag;
+  assign matrix_hold = matrix_in_reset_i || start_hold;
 
   // Tag table, trigger acceptance and timeouts
   jr_trig_table u_table (
@@ -91,7 +125,7 @@ module jr_trig
       .bx_valid_i                (bx_valid_i),
       .bx_phase_i                (bx_phase_i),
       .bcast_queue_bc_count_i    (bcast_bc_count),
-      .matrix_in_reset_i         (matrix_in_reset_i),
+      .matrix_in_reset_i         (matrix_hold),
       .table_queue_push_valid_i  (table_queue_push_valid),
       .table_queue_push_i        (table_queue_push),
       .queue_table_other_full_o  (queue_table_other_full),
@@ -115,7 +149,7 @@ module jr_trig
       .bx_phase_i                   (bx_phase_i),
       .bx_ts_i                      (bx_ts_i),
       .cfg_bcast_latency_i          (cfg_trig_latency_i),
-      .matrix_in_reset_i            (matrix_in_reset_i),
+      .matrix_in_reset_i            (matrix_flag),
       .cmd_bcast_bcr_i              (cmd_trig_bcr_i),
       .table_bcast_positions_valid_i(table_bcast_positions_valid),
       .table_bcast_positions_i      (table_bcast_positions),

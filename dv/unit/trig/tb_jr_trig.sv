@@ -16,6 +16,14 @@ module tb_jr_trig;
   localparam int unsigned OtherPlaces = ReadQueueOtherPlaces;
   localparam int unsigned WordLead = ColBcastStages - InjectSampleLag;
 
+  // The matrix sees the periphery running two synchronizer stages and the column delay line
+  // after the periphery finds the BC phase, and then handles windows RegionWindowDelay BCs old.
+  // Its first window is flagged too, as it may hold edges of pulses from the blanked windows.
+  localparam int unsigned StartFlagBcs = 2 + ColBcastStages - RegionWindowDelay + 1;
+
+  // Reads wait until the matrix sees the periphery running
+  localparam int unsigned StartReadBcs = 2 + ColBcastStages;
+
   typedef enum int {
     TAG_FREE,
     TAG_PENDING,
@@ -202,6 +210,8 @@ module tb_jr_trig;
   int unsigned seen_unknown;
   int unsigned seen_dropped;
   int unsigned last_reset_bc;
+  int unsigned start_bcs;
+  int unsigned start_end_bc;
   bit reset_seen_ever;
   bit issue_ok_at[int unsigned];
   bit reset_at[int unsigned];
@@ -238,6 +248,7 @@ module tb_jr_trig;
   endfunction
 
   function automatic void model_reset();
+    start_bcs = 0;
     for (int unsigned tag = 0; tag < NumTags; tag++) begin
       tags[tag].state = TAG_FREE;
       tags[tag].matrix_reset = 1'b0;
@@ -418,13 +429,18 @@ module tb_jr_trig;
       if (phase == 10) begin
         model_decode(bc, edge_now);
         issue_ok_at[bc] = issue_ok;
-        reset_at[bc] = matrix_in_reset;
+        reset_at[bc] = matrix_in_reset || (start_bcs < StartReadBcs);
       end
 
-      // Matrix reset marks on every held tag, and on windows at or before the reset
-      if (matrix_in_reset) begin
+      // Matrix reset marks on every held tag, and on windows at or before the reset or the
+      // first BCs after a periphery reset
+      if (matrix_in_reset || (start_bcs < StartFlagBcs)) begin
         last_reset_bc = bc;
         reset_seen_ever = 1'b1;
+      end
+      if (bx_valid && (phase == 11) && (start_bcs < StartReadBcs)) begin
+        start_bcs++;
+        if (start_bcs == StartFlagBcs) start_end_bc = bc + 1;
       end
       if ((phase == 11) && mark_window.exists(bc)) begin
         foreach (mark_window[bc][index]) begin
@@ -883,6 +899,28 @@ module tb_jr_trig;
     if (flagged_reads < 20) fail("too few reads were flagged by the matrix reset");
   endtask
 
+  // Windows of the first BCs after a periphery reset are flagged, later ones are not
+  task automatic test_periphery_start();
+    int unsigned flagged_before;
+    int unsigned flagged_now;
+    restart("periphery start");
+    issue_ok = 1'b1;
+    flagged_before = flagged_reads;
+
+    // Name windows on both sides of the first unflagged one
+    latency = bc_now() + 2 + DecodeBcs - start_end_bc + StartFlagBcs;
+    $display("[tb_jr_trig] periphery start: first unflagged window %0d, latency %0d",
+             start_end_bc, latency);
+    for (int unsigned base = 0; base < 4; base++) send_trigger(4'b1111, base);
+    for (int unsigned tag = 0; tag < 16; tag++) send_read(tag);
+    drain("periphery start marks");
+    flagged_now = flagged_reads - flagged_before;
+    $display("[tb_jr_trig] periphery start: %0d of 16 reads flagged", flagged_now);
+    if ((flagged_now == 0) || (flagged_now == 16)) begin
+      fail("periphery start: the flagged windows do not end inside the triggered span");
+    end
+  endtask
+
   // Calibration strobes and injected samples
   task automatic test_calibration();
     restart("calibration");
@@ -1026,6 +1064,7 @@ module tb_jr_trig;
     test_matrix_reset();
     test_calibration();
     test_periphery_reset();
+    test_periphery_start();
     test_latency_limits();
     test_random();
     if (cal_amp_out != cal_amp) fail("amplitude code not passed on");
