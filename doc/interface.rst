@@ -879,14 +879,19 @@ No port accepts a transfer while the logic behind it is in reset: discriminator 
 Matrix reset (``rst_bx_ni``)
    All regions and columns are cleared.
    The periphery sees the matrix in reset.
-   It flushes every column FIFO, and every event whose tag was already sent to the columns is closed with the MATRIX_RESET flag in its event end, without further data.
-   Every tag pending at the reset, and every tag whose trigger names a BC before the end of the reset, gives an event with the MATRIX_RESET flag in its event start and event end.
+   It flushes every column FIFO, and every event whose read was already issued on the broadcast to the columns is closed with the MATRIX_RESET flag in its event end, without further data.
+   A region record cut by the reset after its first beat is dropped whole.
+   Every tag pending at the reset, and every trigger whose window names a BC before BC *m* + 3, where *m* is the BC in which ``rst_bx_ni`` rises, gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is sent to the columns while the matrix is in reset.
+   The matrix takes reads and triggers again from BC *m* + 2 and records hits from window *m* + 2, in which a pulse that is still high makes a leading edge.
 
 Periphery reset (``rst_480_ni``)
    The tag table, the read queue, the registers, the counters, the event builder and the output path are cleared.
    While the matrix sees the periphery in reset, it frees every staging row and entry and clears the segment tag queues, the repeaters, the skid buffers and the column credits, which restart at eight.
    No events are sent for the tags that were in flight.
+   The matrix sees the periphery in reset from within two BCs of the start of the reset until BC *e* + 13, where *e* is the BC in which ``rst_480_ni`` rises, because the first broadcast word with a running timestamp must first pass the column delay line.
+   It records hits from window *e* + 10, in which a pulse that is still high makes a leading edge.
+   A trigger whose window names a BC before BC *e* + 11 gives an event with the MATRIX_RESET flag in its event start and event end, and no read is sent to the columns before BC *e* + 13.
 
 Hits lost to a reset, and events cut by one, are the only exemption from loss counting; every event that could have held such hits carries the MATRIX_RESET flag, or is not sent at all after a periphery reset.
 The first command after a periphery reset needs lock (eight sync frames), and the first access after a matrix reset is served normally.
