@@ -38,6 +38,7 @@ module jr_evb
   localparam int unsigned DescFifoDepth = 8;
   localparam int unsigned DescCountWidth = $clog2(DescFifoDepth + 1);
   localparam int unsigned OutstandingWidth = $clog2(SegTagQueueDepth + 1);
+  localparam int unsigned ColFifoCountWidth = $clog2(ColFifoDepth + 1);
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
   localparam logic [DescCountWidth-1:0] DescFull = DescCountWidth'(DescFifoDepth);
   localparam logic [OutstandingWidth-1:0] OutstandingMax = OutstandingWidth'(SegTagQueueDepth);
@@ -68,6 +69,7 @@ module jr_evb
   logic       [ NUM_CORE_COLS-1:0]                       col_last_push;
   evb_beat_t  [ NUM_CORE_COLS-1:0]                       col_push_beat;
   logic       [ NUM_CORE_COLS-1:0]                       col_head_valid;
+  logic       [ NUM_CORE_COLS-1:0]                       col_head_held;
   evb_beat_t  [ NUM_CORE_COLS-1:0]                       col_head;
   logic       [ NUM_CORE_COLS-1:0]                       drain_col_pop;
   logic       [ NUM_CORE_COLS-1:0]                       col_pop;
@@ -167,12 +169,13 @@ module jr_evb
 
   for (genvar column = 0; column < NUM_CORE_COLS; column++) begin : g_column
 
-    logic                        outstanding_enable;
-    logic [OutstandingWidth-1:0] outstanding_d;
-    logic                        pop_count_enable;
-    logic [  ColCreditWidth-1:0] pop_count_d;
-    logic [  ColCreditWidth-1:0] credit_d;
-    logic                        credit_enable;
+    logic                         outstanding_enable;
+    logic [ OutstandingWidth-1:0] outstanding_d;
+    logic                         pop_count_enable;
+    logic [   ColCreditWidth-1:0] pop_count_d;
+    logic [   ColCreditWidth-1:0] credit_d;
+    logic                         credit_enable;
+    logic [ColFifoCountWidth-1:0] col_count;
 
     // Write each beat once per BC, in phase 1
     assign col_push_valid[column] = col_evb_beat_valid_i[column] && write_phase_q;
@@ -200,11 +203,12 @@ module jr_evb
         .pop_valid_o (col_head_valid[column]),
         .pop_ready_i (drain_col_pop[column]),
         .pop_data_o  (col_head[column]),
-        // Only the handshakes are used, so the count stays open
-        // verilator lint_off PINCONNECTEMPTY
-        .count_o     ()
-        // verilator lint_on PINCONNECTEMPTY
+        .count_o     (col_count)
     );
+
+    // Show the drain the held beats without the flush, which comes late from a port. A pop
+    // during a flush is refused by the FIFO, and the drain takes no record then.
+    assign col_head_held[column] = (col_count != '0);
 
     assign col_push[column] = col_push_valid[column] && col_push_ready[column];
     assign col_last_push[column] = col_push[column] && col_evb_beat_i[column].last;
@@ -312,7 +316,7 @@ module jr_evb
       .desc_drain_desc_i       (desc_pop_desc),
       .desc_drain_stale_i      (desc_drain_stale),
       .drain_desc_pop_o        (drain_desc_pop),
-      .col_drain_head_valid_i  (col_head_valid),
+      .col_drain_head_valid_i  (col_head_held),
       .col_drain_head_i        (col_head),
       .drain_col_pop_o         (drain_col_pop),
       .drain_enc_item_valid_o  (drain_enc_item_valid),

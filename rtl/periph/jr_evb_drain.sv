@@ -26,9 +26,11 @@ module jr_evb_drain
 
   localparam logic [NUM_CORE_COLS-1:0] AllColumns = '1;
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     DRAIN_IDLE,
-    DRAIN_EVENT
+    DRAIN_FIRST,
+    DRAIN_STREAM,
+    DRAIN_END
   } drain_state_e;
 
   drain_state_e                                      state_q;
@@ -40,19 +42,23 @@ module jr_evb_drain
   logic                                              closed_enable;
   logic         [   NUM_CORE_COLS-1:0]               done_q;
   logic         [   NUM_CORE_COLS-1:0]               done_d;
-  logic         [   NUM_CORE_COLS-1:0]               select_q;
-  logic         [   NUM_CORE_COLS-1:0]               select_d;
   logic                                              advance;
   logic                                              start_event;
   logic                                              close_owner;
+  logic                                              cut_event;
+  logic                                              stream;
   logic                                              end_event;
-  logic                                              all_done;
-  logic         [   NUM_CORE_COLS-1:0]               head_empty;
+  logic         [   NUM_CORE_COLS-1:0]               head_marker;
+  logic         [   NUM_CORE_COLS-1:0]               head_data;
   logic         [   NUM_CORE_COLS-1:0]               head_last;
-  logic         [   NUM_CORE_COLS-1:0]               pop_empty;
+  logic         [   NUM_CORE_COLS-1:0]               pass;
+  logic         [   NUM_CORE_COLS-1:0]               pass_below;
+  logic         [   NUM_CORE_COLS-1:0]               beat_column;
   logic         [   NUM_CORE_COLS-1:0]               pop_data;
+  logic         [   NUM_CORE_COLS-1:0]               through;
+  logic         [   NUM_CORE_COLS-1:0]               through_below;
+  logic         [   NUM_CORE_COLS-1:0]               pop_empty;
   logic         [   NUM_CORE_COLS-1:0]               done_now;
-  logic         [   NUM_CORE_COLS-1:0]               open_prefix;
   logic                                              pop_any;
   evb_beat_t                                         pop_beat;
   logic         [    CoreColWidth-1:0]               pop_column;
@@ -75,6 +81,16 @@ module jr_evb_drain
   logic         [     SlotsPerRow-1:0][TotWidth-1:0] half_tot_q;
   evb_record_t                                       stage_record;
 
+  // Flag the columns whose lower neighbours are all set, in a log-depth prefix
+  function automatic logic [NUM_CORE_COLS-1:0] below_all(input logic [NUM_CORE_COLS-1:0] flags);
+    logic [NUM_CORE_COLS-1:0] blocked;
+    blocked = ~flags;
+    for (int unsigned shift = 1; shift < NUM_CORE_COLS; shift = shift * 2) begin
+      blocked = blocked | (blocked << shift);
+    end
+    return ~(blocked << 1);
+  endfunction
+
   // Stage register frees when the encoder takes its item
   assign advance = !stage_valid_q || enc_drain_item_ready_i;
 
@@ -85,20 +101,32 @@ module jr_evb_drain
   // Close an owner read whose tag the matrix reset wiped
   assign close_owner = desc_drain_desc_i.owner && (desc_drain_stale_i || matrix_in_reset_i);
 
-  // Finish once every column has given its last beat
-  assign all_done = (done_q == AllColumns);
-  assign end_event = (state_q == DRAIN_EVENT) && all_done && advance;
+  // Cut an event that still waits for beats when the matrix resets
+  assign cut_event = matrix_in_reset_i && (state_q inside {DRAIN_FIRST, DRAIN_STREAM})
+      && (done_q != AllColumns);
+
+  // Take beats from the second cycle after the start, and send the end one cycle after the
+  // cycle in which the last column finished. An event without beats passes through one
+  // stream cycle as well, so every event spends at least four cycles in the builder.
+  assign stream = (state_q == DRAIN_STREAM) && advance;
+  assign end_event = (state_q == DRAIN_END) && advance;
 
   always_comb begin
     state_d = state_q;
-    if (start_event) begin
-      state_d = DRAIN_EVENT;
+    if (cut_event) begin
+      state_d = DRAIN_END;
+    end else if (start_event) begin
+      state_d = DRAIN_FIRST;
+    end else if ((state_q == DRAIN_FIRST) && advance) begin
+      state_d = DRAIN_STREAM;
+    end else if (stream && (done_now == AllColumns)) begin
+      state_d = DRAIN_END;
     end else if (end_event) begin
       state_d = DRAIN_IDLE;
     end
   end
 
-  assign state_enable = start_event || end_event;
+  assign state_enable = state_d != state_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,7 +149,7 @@ module jr_evb_drain
     closed_d = closed_q;
     if (start_event) begin
       closed_d = close_owner;
-    end else if ((state_q == DRAIN_EVENT) && matrix_in_reset_i) begin
+    end else if ((state_q != DRAIN_IDLE) && matrix_in_reset_i) begin
       closed_d = 1'b1;
     end
   end
@@ -139,16 +167,24 @@ module jr_evb_drain
   // Gather head flags
   always_comb begin
     for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
-      head_empty[column] = col_drain_head_i[column].empty;
-      head_last[column]  = col_drain_head_i[column].last;
+      head_marker[column] = col_drain_head_valid_i[column] && col_drain_head_i[column].empty;
+      head_data[column]   = col_drain_head_valid_i[column] && !col_drain_head_i[column].empty;
+      head_last[column]   = col_drain_head_i[column].last;
     end
   end
 
-  // Pop empty markers of columns not yet done, whatever the selection
-  assign pop_empty = col_drain_head_valid_i & ~done_q & head_empty;
+  // Find the lowest column that can not be passed over
+  assign pass = done_q | head_marker;
+  assign pass_below = below_all(pass);
+  assign beat_column = pass_below & ~pass;
 
-  // Pop a data beat of the selected column
-  assign pop_data = col_drain_head_valid_i & select_q & ~head_empty & {NUM_CORE_COLS{advance}};
+  // Take one data beat there
+  assign pop_data = beat_column & head_data & {NUM_CORE_COLS{stream}};
+
+  // Pass the empty markers below that column, and above it after its last beat
+  assign through = pass | (pop_data & head_last);
+  assign through_below = below_all(through);
+  assign pop_empty = head_marker & ~done_q & through_below & {NUM_CORE_COLS{stream}};
 
   assign drain_col_pop_o = pop_empty | pop_data;
 
@@ -172,42 +208,20 @@ module jr_evb_drain
     end
   end
 
-  // Select the lowest open column for the next cycle
-  always_comb begin
-    open_prefix = ~done_now;
-    for (int unsigned shift = 1; shift < NUM_CORE_COLS; shift = shift * 2) begin
-      open_prefix = open_prefix | (open_prefix << shift);
-    end
-  end
-
-  always_comb begin
-    select_d = ~done_now & ~(open_prefix << 1);
-    if (start_event || matrix_in_reset_i) begin
-      select_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      select_q <= '0;
-    end else begin
-      select_q <= select_d;
-    end
-  end
-
-  // Multiplex the selected head
+  // Multiplex the head of the beat column
   always_comb begin
     pop_beat   = '0;
     pop_column = '0;
     for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
-      if (select_q[column]) begin
+      if (beat_column[column]) begin
         pop_beat   = pop_beat | col_drain_head_i[column];
         pop_column = pop_column | CoreColWidth'(column);
       end
     end
   end
 
-  assign pop_any = |pop_data;
+  // Take no record while a matrix reset flushes the FIFOs
+  assign pop_any = (|pop_data) && !matrix_in_reset_i;
 
   // Build event start and end fields
   always_comb begin

@@ -27,6 +27,8 @@ module jr_evb_chk
     input logic       [NUM_CORE_COLS-1:0]                       col_head_valid,
     input evb_beat_t  [NUM_CORE_COLS-1:0]                       col_head,
     input logic       [NUM_CORE_COLS-1:0]                       drain_col_pop,
+    input logic                                                 drain_desc_pop,
+    input logic                                                 desc_pop_valid,
     input logic       [NUM_CORE_COLS-1:0][OutstandingWidth-1:0] col_outstanding_q,
     input logic                                                 desc_issue,
     input logic                                                 drain_enc_item_valid,
@@ -43,6 +45,11 @@ module jr_evb_chk
   logic [NumTags-1:0] reading_q;
   logic item_take;
   logic item_event_q;
+  logic read_take;
+  logic [NUM_CORE_COLS-1:0] last_pop;
+  logic [NUM_CORE_COLS-1:0] finished_q;
+  logic [NUM_CORE_COLS-1:0] finished_now;
+  logic [NUM_CORE_COLS-1:0] finished_below;
 
   // ---------------------------------------------------------------------------
   // Column flow
@@ -146,10 +153,48 @@ module jr_evb_chk
   end
 
   drain_pop_valid_a :
-  assert property (@(posedge clk_480_i) !rst_ni || ((drain_col_pop & ~col_head_valid) == '0));
+  assert property (@(posedge clk_480_i)
+      !rst_ni || matrix_in_reset_i || ((drain_col_pop & ~col_head_valid) == '0));
 
   drain_one_data_pop_a :
   assert property (@(posedge clk_480_i) !rst_ni || $onehot0(data_pop));
+
+  // Columns end their part of a read in ascending order
+  assign read_take = drain_desc_pop && desc_pop_valid;
+
+  always_comb begin
+    for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
+      last_pop[column] = drain_col_pop[column] && col_head_valid[column] && col_head[column].last;
+    end
+  end
+
+  assign finished_now = finished_q | last_pop;
+
+  always_comb begin
+    logic all_below;
+    all_below = 1'b1;
+    for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
+      finished_below[column] = all_below;
+      all_below = all_below && finished_now[column];
+    end
+  end
+
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finished_q <= '0;
+    end else if (read_take) begin
+      finished_q <= '0;
+    end else begin
+      finished_q <= finished_now;
+    end
+  end
+
+  drain_column_order_a :
+  assert property (@(posedge clk_480_i) !rst_ni || ((last_pop & ~finished_below) == '0));
+
+  // Beats are taken from the second cycle after the read
+  drain_first_cycle_quiet_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni) read_take |=> (drain_col_pop == '0));
 
   // ---------------------------------------------------------------------------
   // Read descriptors and tags
@@ -243,6 +288,8 @@ bind jr_evb jr_evb_chk #(
     .col_head_valid           (col_head_valid),
     .col_head                 (col_head),
     .drain_col_pop            (drain_col_pop),
+    .drain_desc_pop           (drain_desc_pop),
+    .desc_pop_valid           (desc_pop_valid),
     .col_outstanding_q        (col_outstanding_q),
     .desc_issue               (desc_issue),
     .drain_enc_item_valid     (drain_enc_item_valid),

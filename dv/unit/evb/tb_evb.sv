@@ -132,6 +132,14 @@ module tb_evb #(
   int previous_pop_column;
   bit [NUM_CORE_COLS-1:0] cost_done;
   bit cost_open;
+  bit timing_open;
+  int timing_take_cycle;
+  bit timing_take_owner;
+  int unsigned timing_checked;
+  int unsigned credit_pops[NUM_CORE_COLS];
+  int unsigned credit_expected[NUM_CORE_COLS];
+  bit credit_known;
+  int unsigned credit_checked;
 
   // Knobs
   int unsigned stall_percent;
@@ -745,10 +753,14 @@ module tb_evb #(
       handoff_seen  = desc_valid && desc_ready;
 
       measure_cost();
+      measure_empty_timing();
+      check_credit_return();
     end else begin
       desc_valid <= 1'b0;
       issue_ok_seen = 1'b0;
       handoff_seen  = 1'b0;
+      credit_known  = 1'b0;
+      credit_pops   = '{default: 0};
     end
   end
 
@@ -803,6 +815,115 @@ module tb_evb #(
     if (cost_done == '1 || matrix_in_reset) begin
       cost_open = 1'b0;
     end
+  endtask
+
+  // Follow reads without data: beats taken two cycles after the read, the end one cycle later,
+  // and the next read one cycle after the end. Only runs of cycles without a stall count.
+  task automatic measure_empty_timing();
+    bit take;
+    bit [NUM_CORE_COLS-1:0] pops;
+    int unsigned age;
+    take = u_dut.drain_desc_pop && u_dut.desc_pop_valid;
+    pops = u_dut.drain_col_pop & u_dut.col_head_valid;
+    if (!timing_open || matrix_in_reset) begin
+      timing_take_cycle = -1;
+      return;
+    end
+    if (timing_take_cycle >= 0) begin
+      age = cycle - timing_take_cycle;
+      if ((age <= 3) && !u_dut.u_drain.advance) begin
+        timing_take_cycle = -1;
+      end else if (age == 2) begin
+        if (pops != (timing_take_owner ? '1 : '0)) begin
+          fail($sformatf(
+               "%s read taken at cycle %0d: markers %b taken at cycle %0d",
+               timing_take_owner ? "empty owner" : "non-owner",
+               timing_take_cycle,
+               pops,
+               cycle
+               ));
+        end
+      end else if (age < 4) begin
+        if ((pops != '0) || take) begin
+          fail($sformatf(
+               "%s read taken at cycle %0d: pops %b or a new read at cycle %0d",
+               timing_take_owner ? "empty owner" : "non-owner",
+               timing_take_cycle,
+               pops,
+               cycle
+               ));
+        end
+      end else begin
+        if (!u_dut.drain_enc_item_valid || (u_dut.drain_enc_item.kind != ITEM_END)) begin
+          fail($sformatf(
+               "read taken at cycle %0d: no event end in the stage at cycle %0d",
+               timing_take_cycle,
+               cycle
+               ));
+        end
+        if (u_dut.desc_pop_valid && !take) begin
+          fail($sformatf(
+               "read taken at cycle %0d: next read not taken at cycle %0d", timing_take_cycle, cycle
+               ));
+        end
+        timing_checked++;
+        timing_take_cycle = -1;
+      end
+    end
+    if (take) begin
+      timing_take_cycle = cycle;
+      timing_take_owner = u_dut.desc_pop_desc.owner;
+    end
+  endtask
+
+  // Check that the pops of one BC are presented as credits through the whole next BC
+  task automatic check_credit_return();
+    if (matrix_in_reset) begin
+      credit_known = 1'b0;
+      credit_pops  = '{default: 0};
+      return;
+    end
+    if (bx_phase == '0) begin
+      credit_expected = credit_pops;
+      credit_pops = '{default: 0};
+    end
+    for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+      if (credit_known && (int'(credit[column]) != credit_expected[column])) begin
+        fail($sformatf(
+             "column %0d credit port %0d in phase %0d, expected %0d",
+             column,
+             credit[column],
+             bx_phase,
+             credit_expected[column]
+             ));
+      end
+      if (u_dut.drain_col_pop[column] && u_dut.col_head_valid[column]) begin
+        credit_pops[column]++;
+      end
+    end
+    if (credit_known) begin
+      credit_checked++;
+    end
+    if (bx_phase == PhaseWidth'(PhasesPerBc - 1)) begin
+      credit_known = 1'b1;
+    end
+  endtask
+
+  // Queue reads without data while the output is stopped, so that every marker waits in its
+  // FIFO before the builder takes the read
+  task automatic run_empty_timing();
+    out_percent = 0;
+    for (int index = 0; index < 8; index++) begin
+      read_queue.push_back(new_read(index % 3 != 1, 0));
+    end
+    while (read_queue.size() != 0) begin
+      @(posedge clk_480);
+    end
+    repeat (10) @(posedge clk_bx);
+    timing_open = 1'b1;
+    out_percent = 100;
+    wait_drained();
+    timing_open = 1'b0;
   endtask
 
   // Start counting in the cycle after the builder takes an owner read
@@ -1048,6 +1169,12 @@ module tb_evb #(
     discard_percent = 10;
     fill_percent = 40;
     busy_random = 1'b0;
+    timing_open = 1'b0;
+    timing_take_cycle = -1;
+    timing_checked = 0;
+    credit_known = 1'b0;
+    credit_pops = '{default: 0};
+    credit_checked = 0;
     tag_busy = '0;
     matrix_epoch = 0;
     last_progress = 0;
@@ -1091,6 +1218,15 @@ module tb_evb #(
     end
     $display("[tb_evb] %0d full read queues drained, issue permission fell %0d times",
              queue_full_trials, issue_drops);
+
+    $display("[tb_evb] reads without data, builder cycles per read");
+    for (int trial = 0; trial < 4; trial++) begin
+      run_empty_timing();
+    end
+    $display("[tb_evb] %0d reads without data timed", timing_checked);
+    if (timing_checked < 8) begin
+      fail($sformatf("only %0d reads without data were timed", timing_checked));
+    end
 
     $display("[tb_evb] preloaded columns, cycle cost per column switch");
     cfg.tot_suppress = 1'b1;
@@ -1187,6 +1323,10 @@ module tb_evb #(
     end
     $display("[tb_evb] %0d reads, %0d events, %0d records, %0d truncated, %0d closed by reset",
              reads_issued, events_checked, records_checked, truncated_events, events_closed);
+    $display("[tb_evb] credit port checked in %0d cycles", credit_checked);
+    if (credit_checked == 0) begin
+      fail("credit port never checked");
+    end
     if (errors == 0) begin
       $display("PASS events=%0d records=%0d errors=0", events_checked, records_checked);
       $finish;
