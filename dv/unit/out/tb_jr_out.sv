@@ -12,6 +12,7 @@ module tb_jr_out;
   localparam int unsigned ScramblerTapNear = 39;
   localparam int unsigned ScramblerTapFar = 58;
   localparam int unsigned StallLimit = 2000;
+  localparam bit [7:0] RatioSteps[5] = '{8'd2, 8'd5, 8'd3, 8'd16, 8'd1};
 
   typedef bit [BlockBits-1:0] line_block_t;
 
@@ -218,6 +219,7 @@ module tb_jr_out;
           int last;
           bit reserved;
           bit pending;
+          // Reserve the slot after R - 1 slots since the last reserved one, R taken now
           last = (in.ratio < 2) ? 1 : in.ratio - 1;
           reserved = service_count >= last;
           service_count = reserved ? 0 : service_count + 1;
@@ -1035,6 +1037,20 @@ module tb_jr_out;
     repeat (800) tick();
     check_epoch("register writes during traffic", -1, 24);
     end_phase("register writes during traffic");
+
+    // SERVICE_RATIO alone changed under a full queue, so that every service word waits for a
+    // reserved slot
+    begin_phase("service ratio changes");
+    configure(1, 16, 64, 100, 20);
+    traffic(100, 300, 100);
+    reset_unit(3);
+    foreach (RatioSteps[step]) begin
+      repeat ($urandom_range(200, 400)) tick();
+      cfg.service_ratio = RatioSteps[step];
+    end
+    repeat (600) tick();
+    check_epoch("service ratio changes", 64, 24);
+    end_phase("service ratio changes");
 
     // Resets in mid-traffic, with an offer in the first cycle after each
     begin_phase("reset during traffic");
