@@ -42,6 +42,9 @@ module jr_mon
   localparam logic [PhaseWidth-1:0] PassLastPhase = PhaseWidth'(8);
   localparam logic [PhaseWidth-1:0] RegisterReadPhase = PhaseWidth'(11);
   localparam logic [PhaseWidth-1:0] WordReadPhase = PhaseWidth'(0);
+  localparam logic [PhaseWidth-1:0] BeforeRegisterReadPhase = RegisterReadPhase - 1'b1;
+  localparam logic [PhaseWidth-1:0] BeforeWordReadPhase =
+      WordReadPhase == '0 ? PhaseWidth'(PhasesPerBc - 1) : WordReadPhase - 1'b1;
   localparam logic [PhaseWidth-1:0] HitOrPhase = PhaseWidth'(11);
 
   col_report_t [ NUM_CORE_COLS-1:0]                     report_capture_q;
@@ -54,8 +57,8 @@ module jr_mon
   logic                                                 pass_armed_q;
   logic                                                 clear_request_q;
   logic                                                 counters_valid_q;
-  logic                                                 register_slot;
-  logic                                                 word_slot;
+  logic                                                 register_slot_q;
+  logic                                                 word_slot_q;
 
   logic                                                 loss_valid_q;
   logic        [  CoreColWidth-1:0]                     loss_column_q;
@@ -92,8 +95,18 @@ module jr_mon
   assign pass_read = pass_armed_q && (bx_phase_i >= PassFirstPhase)
       && (bx_phase_i <= PassLastPhase);
   assign pass_address = 3'(bx_phase_i - PassFirstPhase);
-  assign register_slot = bx_phase_i == RegisterReadPhase;
-  assign word_slot = bx_phase_i == WordReadPhase;
+
+  // Decode the read slots a cycle ahead. The register slot switches the shared counter read port
+  // of all columns, so it must come straight from a flop and not from the phase compare.
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      register_slot_q <= 1'b0;
+      word_slot_q     <= 1'b0;
+    end else begin
+      register_slot_q <= bx_phase_i == BeforeRegisterReadPhase;
+      word_slot_q     <= bx_phase_i == BeforeWordReadPhase;
+    end
+  end
 
   // Clear by request, and once after reset because the arrays come up unknown
   always_ff @(posedge clk_480_i or negedge rst_ni) begin
@@ -125,7 +138,7 @@ module jr_mon
   always_ff @(posedge clk_480_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counters_valid_q <= 1'b0;
-    end else if (register_slot && pass_clear_q) begin
+    end else if (register_slot_q && pass_clear_q) begin
       counters_valid_q <= 1'b1;
     end
   end
@@ -148,7 +161,7 @@ module jr_mon
   end
 
   // Counters
-  assign read_column = register_slot ? cfg_mon_sel_column_i : words_counters_column;
+  assign read_column = register_slot_q ? cfg_mon_sel_column_i : words_counters_column;
 
   jr_mon_counters #(
       .NUM_CORE_COLS(NUM_CORE_COLS)
@@ -200,7 +213,7 @@ module jr_mon
   always_ff @(posedge clk_480_i or negedge rst_ni) begin
     if (!rst_ni) begin
       register_value_q <= '0;
-    end else if (register_slot && counters_valid_q) begin
+    end else if (register_slot_q && counters_valid_q) begin
       register_value_q <= register_value;
     end
   end
@@ -215,7 +228,7 @@ module jr_mon
       .clk_i                  (clk_480_i),
       .rst_ni                 (rst_ni),
       .cfg_words_enable_i     (cfg_i.mon_enable),
-      .pass_words_slot_i      (word_slot && counters_valid_q),
+      .pass_words_slot_i      (word_slot_q && counters_valid_q),
       .words_counters_column_o(words_counters_column),
       .counters_words_word_i  (counters_read_word),
       .words_hist_bin_o       (words_hist_bin),

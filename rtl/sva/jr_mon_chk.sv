@@ -26,7 +26,9 @@ module jr_mon_chk
     input logic        [  CoreColWidth-1:0]                                   loss_column,
     input logic                                                               loss_truncated,
     input logic        [LossCountWidth-1:0]                                   loss_count,
-    input logic        [ NUM_CORE_COLS-1:0][NumLossCauses-1:0][PendWidth-1:0] pend
+    input logic        [ NUM_CORE_COLS-1:0][NumLossCauses-1:0][PendWidth-1:0] pend,
+    input logic                                                               register_slot,
+    input logic                                                               word_slot
 );
 
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
@@ -55,6 +57,11 @@ module jr_mon_chk
   ) == LastPhase) ? '0 : $past(
       bx_phase_i
   ) + 1'b1));
+
+  // Read slots decoded a cycle ahead match the phase
+  read_slots_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timer_running_q |=>
+      register_slot == (bx_phase_i == LastPhase) && word_slot == (bx_phase_i == '0));
 
   // Loss reports name a column and an event builder cause
   loss_column_a :
@@ -133,5 +140,7 @@ bind jr_mon jr_mon_chk #(
     .loss_column          (loss_column_q),
     .loss_truncated       (loss_truncated_q),
     .loss_count           (loss_count_q),
-    .pend                 (u_counters.pend_q)
+    .pend                 (u_counters.pend_q),
+    .register_slot        (register_slot_q),
+    .word_slot            (word_slot_q)
 );
