@@ -175,7 +175,7 @@ void Model::Impl::write_register(int address, int value, int64_t edge) {
       set_matrix_value(matrix_tot_ctrl, matrix_from, stored);
       break;
     case kRegWindowPhase:
-      set_matrix_value(matrix_phase, matrix_from, stored);
+      set_matrix_value(matrix_phase, edge / timing::kEdgesPerBc + timing::kWindowPhaseFirstWindow, stored);
       break;
     case kRegLanes:
       if (timing::kLanesRestartOnAnyChange ? stored != previous : lane_count(stored) != lane_count(previous)) {
@@ -253,7 +253,7 @@ bool Model::Impl::periph_in_reset(int64_t edge) const {
 
 bool Model::Impl::periph_sees_matrix_reset(int64_t edge) const {
   for (const Interval& reset : matrix_resets) {
-    int64_t end_bc = ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
+    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
     if (edge >= reset.from && edge < timing::kEdgesPerBc * end_bc + timing::kMatrixStateSyncEdges) return true;
   }
   return false;
@@ -261,29 +261,40 @@ bool Model::Impl::periph_sees_matrix_reset(int64_t edge) const {
 
 // A trigger decoded after a reset began names a window that the reset may have cut when the window
 // is no later than the BC in which the periphery sees the matrix leave reset, or, after a periphery
-// reset, earlier than the BC from which the matrix runs again
+// reset, earlier than the flag window the specification gives
 bool Model::Impl::window_in_reset(int64_t window, int64_t edge) const {
   for (const Interval& reset : matrix_resets) {
-    int64_t end_bc = ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
+    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
     int64_t seen_bc = (timing::kEdgesPerBc * end_bc + timing::kMatrixStateSyncEdges) / timing::kEdgesPerBc;
     if (reset.from <= edge && window <= seen_bc) return true;
   }
   for (const Interval& reset : periph_resets) {
-    int64_t release = reset.to + timing::kPeriphResetSyncEdges;
-    int64_t end_bc = ceil_div(release, timing::kEdgesPerBc) + timing::kMatrixSeesPeriphResetBcs;
-    if (reset.from <= edge && window < end_bc) return true;
+    int64_t flag_until = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetFlagWindow;
+    if (reset.from <= edge && window < flag_until) return true;
   }
   return false;
 }
 
 bool Model::Impl::matrix_dead(int64_t bc) const {
   for (const Interval& reset : matrix_resets) {
-    int64_t end_bc = ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
+    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
     if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
   }
   for (const Interval& reset : periph_resets) {
-    int64_t release = reset.to + timing::kPeriphResetSyncEdges;
-    int64_t end_bc = ceil_div(release, timing::kEdgesPerBc) + timing::kMatrixSeesPeriphResetBcs;
+    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetMatrixRunBcs;
+    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+  }
+  return false;
+}
+
+// The columns sample the occupancy again before the matrix records after a periphery reset
+bool Model::Impl::sampler_dead(int64_t bc) const {
+  for (const Interval& reset : matrix_resets) {
+    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
+    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+  }
+  for (const Interval& reset : periph_resets) {
+    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetSamplerRunBcs;
     if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
   }
   return false;
@@ -355,7 +366,6 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   monitor_next_offer_edge = 0;
   monitor_free_edge = 0;
   monitor_visible_edge = 0;
-  monitor_words_on_way.clear();
   monitor_position = 0;
 }
 
@@ -366,7 +376,7 @@ void Model::Impl::end_periph_reset(int64_t edge) {
   stripe_lane = 0;
   lanes = lane_count(regs[kRegLanes]);
   lanes_change = false;
-  slot_index = 0;
+  slots_since_reserved = 0;
   stripes_since_align = 0;
 }
 
@@ -401,6 +411,10 @@ void Model::Impl::step_edge(int64_t edge) {
 
   periph_edge(edge);
 
+  // Keep the busy_o changes of the last few thousand cycles
+  if (busy_changes.empty() || busy_changes.back().second != busy_out) busy_changes.push_back({edge, busy_out});
+  while (busy_changes.size() > 1 && busy_changes[1].first < edge - kBusyHistoryEdges) busy_changes.pop_front();
+
   // Keep a matrix reset as long as a trigger can still name a BC before its end
   auto old = [edge](const Interval& reset) { return reset.to + 2 * kTimestampSpan * timing::kEdgesPerBc < edge; };
   if (!matrix_resets.empty() && old(matrix_resets.front())) matrix_resets.erase(matrix_resets.begin());
@@ -412,10 +426,6 @@ void Model::Impl::start_bc(int64_t edge) {
   if (periph_in_reset(edge)) return;
   for (int column = 0; column < num_columns; ++column) counter_snapshot[column] = columns[column].counters;
   histogram_snapshot = histogram;
-  while (!monitor_words_on_way.empty() && monitor_words_on_way.front().first <= edge / timing::kEdgesPerBc) {
-    fill_monitor_word(monitor_words_on_way.front().second);
-    monitor_words_on_way.pop_front();
-  }
   if (!clear_pending) return;
   for (Column& column : columns) column.counters.fill(0);
   std::fill(histogram.begin(), histogram.end(), 0);
@@ -508,16 +518,15 @@ void Model::cmd_frame(int64_t first_bit_edge, uint16_t frame) {
 void Model::matrix_reset(int64_t from_edge, int64_t to_edge) {
   Impl& m = *impl_;
   m.matrix_resets.push_back({from_edge, to_edge});
-  int64_t end_bc = ceil_div(to_edge, timing::kEdgesPerBc) + timing::kMatrixResetSyncBcs;
+  int64_t end_bc = floor_div(to_edge, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
   m.dead_samples.push_back({from_edge, timing::kEdgesPerBc * end_bc});
 }
 
 void Model::periph_reset(int64_t from_edge, int64_t to_edge) {
   Impl& m = *impl_;
   m.periph_resets.push_back({from_edge, to_edge});
-  int64_t release = to_edge + timing::kPeriphResetSyncEdges;
-  int64_t end_bc = ceil_div(release, timing::kEdgesPerBc) + timing::kMatrixSeesPeriphResetBcs;
-  m.dead_samples.push_back({from_edge, timing::kEdgesPerBc * end_bc});
+  int64_t record_from = floor_div(to_edge, timing::kEdgesPerBc) + timing::kPeriphResetRecordWindow;
+  m.dead_samples.push_back({from_edge, timing::kEdgesPerBc * record_from});
 }
 
 void Model::advance_to(int64_t edge) {
@@ -536,6 +545,14 @@ uint64_t Model::column_counter(int col, int counter) const {
 
 uint32_t Model::reg_value(int address) const { return impl_->read_register(address, impl_->now, false); }
 bool Model::busy() const { return impl_->busy_out; }
+
+bool Model::busy_at(int64_t edge) const {
+  const auto& changes = impl_->busy_changes;
+  auto later = [](int64_t value, const std::pair<int64_t, bool>& change) { return value < change.first; };
+  auto after = std::upper_bound(changes.begin(), changes.end(), edge, later);
+  return after == changes.begin() ? false : std::prev(after)->second;
+}
+void Model::set_slot_trace(SlotTrace trace) { impl_->slot_trace = std::move(trace); }
 
 uint32_t Model::fill_histogram(int bin) const {
   if (bin < 0 || bin >= static_cast<int>(impl_->histogram.size())) return 0;

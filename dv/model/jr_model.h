@@ -4,6 +4,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <vector>
 
@@ -53,6 +54,9 @@ struct ServiceWord {
   int kind;
   int index;
   uint32_t value;
+
+  // Cycle in which the word's slot was decided (-1 where the model does not place it)
+  int64_t slot_edge = -1;
 };
 
 enum ColumnCounter {
@@ -90,6 +94,7 @@ class Model {
   uint64_t column_counter(int col, int counter) const;
   uint32_t reg_value(int address) const;
   bool busy() const;
+  bool busy_at(int64_t edge) const;   // busy_o in a recent cycle, up to now()
 
   // Further predictions
   uint32_t fill_histogram(int bin) const;
@@ -100,6 +105,12 @@ class Model {
   int tags_pending() const;
   int64_t leading_edges() const;
   int64_t triggered_leading_edges() const;
+
+  // Debugging aid: called for every output slot decided, with the cycle, the block kind (A alignment,
+  // S register read, M monitor word, B event start or data, E event end, I idle), the queue level and
+  // the cycle in which the block at the queue head entered the queue (-1 when it is empty)
+  using SlotTrace = std::function<void(int64_t edge, char kind, int level, int64_t queued_edge)>;
+  void set_slot_trace(SlotTrace trace);
 
  private:
   struct Impl;

@@ -33,7 +33,9 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
 
   std::array<int, 8> occupancy{};
   for (int s = 0; s < num_segments; ++s) {
-    for (const Beat& beat : column.segments[s].repeater) occupancy[s] += beat.ready_bc <= bc ? 1 : 0;
+    for (const Beat& beat : column.segments[s].repeater) {
+      occupancy[s] += timing::kGrantCountsBeatsInFlight || beat.ready_bc <= bc ? 1 : 0;
+    }
   }
 
   // Send one beat to the FIFO; a beat that may still be the last waits until that is known
@@ -53,7 +55,7 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
     Segment& segment = column.segments[s];
     if (segment.tags.empty() || segment.tags.front().second + timing::kReadTagToGrantBcs > bc) continue;
     int tag = segment.tags.front().first;
-    bool room = occupancy[s] < timing::kRepeaterDepth;
+    bool room = occupancy[s] < timing::kSegmentHeldBeats;
     bool ready = room && (!timing::kCreditAtGrant || column.credits > 0);
     int low = s * 2 * timing::kSegmentRegionRows;
     int high = std::min(low + 2 * timing::kSegmentRegionRows, regions_per_column);

@@ -19,6 +19,7 @@ constexpr int64_t kNever = std::numeric_limits<int64_t>::max() / 4;
 constexpr int kNumTags = 64;
 constexpr int kPixelsPerRegion = 16;
 constexpr int kTimestampSpan = 2048;
+constexpr int64_t kBusyHistoryEdges = 4096;
 
 inline int64_t floor_div(int64_t a, int64_t b) { return a >= 0 ? a / b : -((-a + b - 1) / b); }
 inline int64_t ceil_div(int64_t a, int64_t b) { return -floor_div(-a, b); }
@@ -356,6 +357,7 @@ struct Model::Impl {
   std::vector<std::pair<int64_t, int>> matrix_phase;
   int64_t matrix_bc = -1;
   bool matrix_was_dead = false;
+  bool sampler_running = false;
   int64_t occupancy_origin = 0;
   std::vector<uint32_t> histogram;
 
@@ -400,8 +402,10 @@ struct Model::Impl {
   int packer_carry = 0;
   int64_t packer_carry_serial = 0;
   std::deque<Block> block_queue;
+  Model::SlotTrace slot_trace;
   bool busy_state = false;
   bool busy_out = false;
+  std::deque<std::pair<int64_t, bool>> busy_changes;
   int64_t stripe_index = 0;
   int stripe_lane = 0;
   int stripe_width = 1;
@@ -409,7 +413,7 @@ struct Model::Impl {
   int64_t next_decision_edge = kNever;
   int64_t gearbox_start = kNever;
   int lanes = 4;
-  int64_t slot_index = 0;
+  int slots_since_reserved = 0;
   int stripes_since_align = 0;
   bool lanes_change = false;
   std::deque<std::pair<int64_t, int64_t>> event_sent;
@@ -425,7 +429,6 @@ struct Model::Impl {
   int64_t monitor_offered_position = 0;
   std::vector<std::array<uint32_t, kNumColumnCounters>> counter_snapshot;
   std::vector<uint32_t> histogram_snapshot;
-  std::deque<std::pair<int64_t, int64_t>> monitor_words_on_way;
   std::deque<LossReport> loss_reports;
   std::deque<MatrixReport> matrix_reports;
   std::deque<std::pair<int64_t, int>> occupancy_samples;
@@ -457,6 +460,7 @@ struct Model::Impl {
   bool periph_in_reset(int64_t edge) const;
   bool periph_sees_matrix_reset(int64_t edge) const;
   bool matrix_dead(int64_t bc) const;
+  bool sampler_dead(int64_t bc) const;
   bool window_in_reset(int64_t window, int64_t edge) const;
   void begin_periph_reset(int64_t edge);
   void end_periph_reset(int64_t edge);
@@ -524,7 +528,7 @@ struct Model::Impl {
   void evb_finish(int64_t edge);
   int64_t record_bits(const Record& record, int column) const;
   void encode_head(const Record& record, int column);
-  void encode_tots(const Record& record, int first_hit, int end_hit);
+  void encode_tots(const Record& record);
   void push_token(int64_t arrival, int blocks, bool event_end, int free_tag);
   void output_edge(int64_t edge);
   void decide_slot(int64_t edge);
@@ -532,7 +536,7 @@ struct Model::Impl {
   bool service_ready(int64_t edge) const;
   void send_service(int64_t edge);
   void offer_monitor_word(int64_t edge);
-  void fill_monitor_word(int64_t position);
+  void fill_monitor_word(int64_t position, int64_t edge);
   void update_busy();
   void close_reads_for_matrix_reset(int64_t edge);
 };

@@ -96,14 +96,11 @@ void Model::Impl::encode_head(const Record& record, int column) {
   evb.previous_q = record.q;
 }
 
-// ToT of the hits first_hit to end_hit - 1 of a record, counted in pixel order
-void Model::Impl::encode_tots(const Record& record, int first_hit, int end_hit) {
+// ToT of every hit of a record, in pixel order
+void Model::Impl::encode_tots(const Record& record) {
   if (!evb.event.tot_present) return;
-  int hit = 0;
   for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
-    if (!(record.hitmap >> pixel & 1)) continue;
-    if (hit >= first_hit && hit < end_hit) evb.stream.put(record.tot[pixel], 4);
-    ++hit;
+    if (record.hitmap >> pixel & 1) evb.stream.put(record.tot[pixel], 4);
   }
 }
 
@@ -238,17 +235,21 @@ void Model::Impl::evb_take(const Beat& beat, int64_t edge) {
       return;
     }
     evb.dropping_record = false;
-    encode_head(beat.record, evb.column);
-    evb.hits += hits;
   }
   if (evb.dropping_record) return;
 
-  // Code the ToT of the beat's slot row; the packer offers the blocks it completes
-  int first_hit = beat.region_first ? 0 : timing::kSlotsPerSlotRow;
-  int end_hit = beat.region_final ? kPixelsPerRegion : timing::kSlotsPerSlotRow;
-  encode_tots(beat.record, first_hit, end_hit);
-  evb.record_open = !beat.region_final;
-  evb.open_record = beat.record;
+  // Hold the first beat of a two-beat region until its record is whole
+  if (!beat.region_final) {
+    evb.record_open = true;
+    evb.open_record = beat.record;
+    return;
+  }
+  evb.record_open = false;
+
+  // Code the whole record; the packer offers the blocks it completes
+  encode_head(beat.record, evb.column);
+  evb.hits += popcount16(beat.record.hitmap);
+  encode_tots(beat.record);
   int completed = static_cast<int>(evb.stream.bits / 64 - before);
   if (completed) push_token(edge + timing::kEncoderEdges, completed, false, -1);
 }
@@ -350,14 +351,7 @@ void Model::Impl::evb_edge(int64_t edge) {
 void Model::Impl::close_reads_for_matrix_reset(int64_t edge) {
   for (Column& column : columns) column.fifo.clear();
 
-  // Complete a two-beat record whose first beat was coded, so that the event
-  // stays decodable
-  if (evb.stage == kEvbStream && evb.record_open && timing::kCompleteRecordAtMatrixReset) {
-    int64_t before = evb.stream.bits / 64;
-    encode_tots(evb.open_record, timing::kSlotsPerSlotRow, kPixelsPerRegion);
-    int completed = static_cast<int>(evb.stream.bits / 64 - before);
-    if (completed) push_token(edge + timing::kEncoderEdges, completed, false, -1);
-  }
+  // Drop a two-beat record whose second beat was cut
   evb.record_open = false;
   if (evb.stage == kEvbStream || (evb.stage == kEvbTrailer && evb.read.kind != kReadNonOwner)) {
     evb.event.matrix_reset_end = true;
@@ -395,20 +389,20 @@ bool Model::Impl::service_ready(int64_t edge) const {
   return monitor_offered && edge >= monitor_visible_edge;
 }
 
-void Model::Impl::fill_monitor_word(int64_t position) {
+void Model::Impl::fill_monitor_word(int64_t position, int64_t edge) {
   int64_t counter_words = static_cast<int64_t>(num_columns) * kNumColumnCounters;
   if (position < counter_words) {
     int column = static_cast<int>(position / kNumColumnCounters);
     int counter = static_cast<int>(position % kNumColumnCounters);
-    monitor_words.push_back({kServiceMonitorWord, 8 * column + counter, counter_snapshot[column][counter]});
+    monitor_words.push_back({kServiceMonitorWord, 8 * column + counter, counter_snapshot[column][counter], edge});
   } else {
     int bin = static_cast<int>(position - counter_words);
-    monitor_words.push_back({kServiceMonitorWord, 0x8000 + bin, histogram_snapshot[bin]});
+    monitor_words.push_back({kServiceMonitorWord, 0x8000 + bin, histogram_snapshot[bin], edge});
   }
 }
 
-// A monitor word carries its counter as it stood at the end of the BC before the one in which the
-// word reaches its lane, so a word decided late in a BC waits for the next BC start
+// A monitor word carries its counter as it stood at the end of the BC before the one in which its slot
+// is decided, which is the snapshot taken at the start of this BC
 void Model::Impl::send_service(int64_t edge) {
   if (!service_pending.empty() && service_pending.front().ready_edge <= edge) {
     service_pending.pop_front();
@@ -417,12 +411,7 @@ void Model::Impl::send_service(int64_t edge) {
   }
   monitor_offered = false;
   monitor_free_edge = edge + timing::kMonitorTakenEdges;
-  int64_t lane_bc = (edge + timing::kSlotToLaneEdges) / timing::kEdgesPerBc;
-  if (lane_bc == edge / timing::kEdgesPerBc) {
-    fill_monitor_word(monitor_offered_position);
-  } else {
-    monitor_words_on_way.push_back({lane_bc, monitor_offered_position});
-  }
+  fill_monitor_word(monitor_offered_position, edge);
 }
 
 // Gearbox cycle in which the lanes start the blocks of a stripe
@@ -435,7 +424,7 @@ void Model::Impl::decide_slot(int64_t edge) {
   if (stripe_lane == 0) {
     if (lanes_change) {
       lanes = lane_count(regs[kRegLanes]);
-      slot_index = 0;
+      slots_since_reserved = 0;
       stripes_since_align = 0;
       lanes_change = false;
     }
@@ -445,16 +434,22 @@ void Model::Impl::decide_slot(int64_t edge) {
     stripe_width = lanes;
   }
 
-  // Fill the slot of this lane
+  // Reserve the slot once R - 1 slots have passed since the last reserved one, with R as it is now
   int ratio = std::max<int>(regs[kRegServiceRatio] & 0xFF, timing::kServiceRatioMin);
-  int64_t slot = slot_index;
-  if (!stripe_alignment || timing::kAlignmentSlotsCounted) ++slot_index;
+  bool reserved = slots_since_reserved >= ratio - 1;
+  slots_since_reserved = reserved ? 0 : slots_since_reserved + 1;
+  char kind = stripe_alignment ? 'A' : 'I';
+  int level = static_cast<int>(block_queue.size());
+  int64_t queued_edge = block_queue.empty() ? -1 : block_queue.front().edge;
+  bool register_read = !service_pending.empty() && service_pending.front().ready_edge <= edge;
   if (!stripe_alignment) {
-    if (slot % ratio == ratio - 1 && service_ready(edge)) {
+    if (reserved && service_ready(edge)) {
+      kind = register_read ? 'S' : 'M';
       send_service(edge);
     } else if (!block_queue.empty() && block_queue.front().edge + timing::kQueueToSlotEdges <= edge) {
       Block block = block_queue.front();
       block_queue.pop_front();
+      kind = block.event_end ? 'E' : 'B';
       if (block.event_end) {
         int64_t last_byte = kNever;
         if (gearbox_start != kNever) {
@@ -465,9 +460,11 @@ void Model::Impl::decide_slot(int64_t edge) {
         }
       }
     } else if (service_ready(edge)) {
+      kind = register_read ? 'S' : 'M';
       send_service(edge);
     }
   }
+  if (slot_trace) slot_trace(edge, kind, level, queued_edge);
 
   // Next lane in the next cycle; the next stripe no more than two stripes ahead of the gearboxes
   next_decision_edge = edge + 1;

@@ -423,6 +423,11 @@ void Model::Impl::sample_occupancy(int64_t bc) {
 void Model::Impl::matrix_step(int64_t bc) {
   matrix_bc = bc;
 
+  // Restart the occupancy pointer when the columns sample again after a reset
+  bool sampling = !sampler_dead(bc);
+  if (sampling && !sampler_running) occupancy_origin = bc;
+  sampler_running = sampling;
+
   // Hold the matrix cleared while it is in reset or sees the periphery in reset
   if (matrix_dead(bc)) {
     if (!matrix_was_dead) clear_matrix();
@@ -430,12 +435,10 @@ void Model::Impl::matrix_step(int64_t bc) {
     while (!triggers.empty() && triggers.front().broadcast_bc <= bc) triggers.pop_front();
     while (!config_steps.empty() && config_steps.front().bc <= bc) config_steps.pop_front();
     while (!view_steps.empty() && view_steps.front().bc <= bc) view_steps.pop_front();
+    if (sampling) sample_occupancy(bc);
     return;
   }
-  if (matrix_was_dead) {
-    matrix_was_dead = false;
-    occupancy_origin = bc;
-  }
+  matrix_was_dead = false;
 
   // Wake regions with pulses ahead
   while (!wakeups.empty() && wakeups.top().first <= bc) {

@@ -18,7 +18,6 @@ constexpr int kStagingRows = 3;
 constexpr int kSlotsPerSlotRow = 8;
 constexpr int kSegmentRegionRows = 16;
 constexpr int kSegmentTagQueue = 4;
-constexpr int kRepeaterDepth = 2;
 constexpr int kColumnFifoDepth = 8;
 constexpr int kBlockQueueDepth = 128;
 constexpr int kNonOwnerReadPlaces = 16;
@@ -45,8 +44,10 @@ constexpr int kReadDispatchPhase = 10;
 constexpr int kReadReleaseToBroadcastBcs = 2;
 constexpr int kBroadcastToRegionBcs = 8;
 
-// Column FIFO: a beat sent in BC t is written in phase 1 of BC t + 1; pops of BC t are spent from BC t + 2
+// Column FIFO: a beat sent in BC t is written in phase 1 of BC t + 1 and can be taken by the event
+// builder from phase 2; pops of BC t are spent from BC t + 2
 constexpr int kFifoWritePhase = 1;
+constexpr int kFifoReadAfterWriteEdges = 1;
 constexpr int kCreditReturnBcs = 2;
 
 // Event builder and encoder, in clk_480 cycles from the cycle p in which a read is taken
@@ -69,13 +70,29 @@ constexpr int kPeripheryReportPhases = 8;
 constexpr int kPeripheryReportMinEdges = 2;
 constexpr int kMonDataSamplePhase = 11;
 
+// A monitor word is offered in phase 1, at most one per BC, and takes its value in the cycle its slot
+// is decided
+constexpr int kMonitorOfferPhase = 1;
+
 // The two pixel configuration steps of a PIXCFG_DATA write released in BC b run in BCs b + 1 and b + 2
 constexpr int kPixcfgFirstStepBcs = 1;
 
-// Not stated by the specification. Each value below is the model's choice.
+// After rst_bx_ni rises in BC m the matrix runs again, and records hits, from BC and window m + 2, and
+// the windows before m + 3 are flagged
+constexpr int kMatrixResetRunBcs = 2;
 
-// A matrix-side register (LATENCY for expiry, TOT_CTRL, WINDOW_PHASE) written in BC b applies from BC b + 1
+// After rst_480_ni rises in BC e the matrix records hits from window e + 10 and runs again from BC
+// e + 13, and the windows before e + 11 are flagged
+constexpr int kPeriphResetRecordWindow = 10;
+constexpr int kPeriphResetFlagWindow = 11;
+constexpr int kPeriphResetMatrixRunBcs = 13;
+
+// A LATENCY, TOT_CTRL or WINDOW_PHASE write released in BC b is in force in the matrix from BC b + 1,
+// and windows b - 1 and later are sampled with the new phase
 constexpr int kRegisterToMatrixBcs = 1;
+constexpr int kWindowPhaseFirstWindow = -1;
+
+// Not stated by the specification. Each value below is the model's choice.
 
 // A segment grants from the BC after a read tag reaches it; a beat granted in BC g leaves the column
 // for its FIFO in BC g + 3, and an empty marker made in BC g in BC g + 2
@@ -83,11 +100,15 @@ constexpr int kReadTagToGrantBcs = 1;
 constexpr int kGrantToOutputBcs = 3;
 constexpr int kMarkerToOutputBcs = 2;
 
-// A column spends its credit when it grants a beat or makes an empty marker, not when the beat leaves it
+// A column spends its credit when a beat or empty marker leaves it (true: when it grants the beat or
+// makes the marker)
 constexpr bool kCreditAtGrant = false;
 
-// A FIFO entry written in cycle e can be taken by the event builder from cycle e + this
-constexpr int kFifoReadAfterWriteEdges = 3;
+// A segment grants while fewer than this many beats wait in its repeater (the register and the
+// two-entry skid buffer), not counting the beats still on their way from its regions (true: counting
+// them). A column that gets its credits back after a stall then sends no beat for one BC.
+constexpr bool kGrantCountsBeatsInFlight = false;
+constexpr int kSegmentHeldBeats = 3;
 
 // An owner read dispatched in cycle x can be taken by the event builder from cycle x + this;
 // a non-owner read leaving the read queue likewise
@@ -113,14 +134,10 @@ constexpr int kFirstStripeEdges = 0;
 // A register read service word is pending this many cycles after the RDREG takes effect
 constexpr int kServiceWordEdges = 2;
 
-// The monitor offers at most one word per BC, in this phase, once the last word was taken, and a
-// slot can take the word from the cycle after the offer
-constexpr int kMonitorOfferPhase = 0;
+// A slot decided in the cycle of the monitor offer can take the word, and the next word is offered no
+// earlier than the cycle after the last one was taken
+constexpr int kMonitorOfferEdges = 0;
 constexpr int kMonitorTakenEdges = 1;
-constexpr int kMonitorOfferEdges = 1;
-
-// Slots of alignment stripes count in the slot number k of the service reservation
-constexpr bool kAlignmentSlotsCounted = true;
 
 // The column reports of the region's BC t are captured in BC t + this
 constexpr int kReportCaptureBcs = 8;
@@ -134,19 +151,17 @@ constexpr int kLossReportEdges = 0;
 // The tag timeout is checked in this phase of every BC (any phase before command release fits)
 constexpr int kTimeoutPhase = 0;
 
-// Reset synchronizers: the matrix leaves reset at BC ceil(release / 12) + this
-constexpr int kMatrixResetSyncBcs = 1;
-
 // The periphery sees the matrix leave reset this many cycles after the BC from which the matrix runs
 constexpr int kMatrixStateSyncEdges = 2;
 
 // The periphery leaves reset this many cycles after rst_480_ni rises
 constexpr int kPeriphResetSyncEdges = 2;
 
-// The matrix sees the periphery in reset until this many BCs after the BC in which the periphery leaves reset
-constexpr int kMatrixSeesPeriphResetBcs = 1;
+// After rst_480_ni rises in BC e the columns sample the occupancy (of their cleared regions) from BC
+// e + this, while the matrix still sees the periphery in reset
+constexpr int kPeriphResetSamplerRunBcs = 2;
 
-// The occupancy pointer of each column is at region 1 in the first BC the matrix runs after a reset
+// The occupancy pointer of each column is at region 1 in the first BC the columns sample after a reset
 constexpr int kOccupancyPointerLead = 1;
 
 // Open choices of behaviour
@@ -156,10 +171,6 @@ constexpr bool kNonOwnerPlaceUntilEventEnd = true;
 
 // An owner read still in the read queue at a matrix reset gets MATRIX_RESET in its event start and end
 constexpr bool kFlagQueuedReadsAtMatrixReset = true;
-
-// A matrix reset that cuts a two-beat region record after its first beat still
-// sends the ToT values of its second slot row
-constexpr bool kCompleteRecordAtMatrixReset = true;
 
 // A matrix reset also clears the pixel configuration
 constexpr bool kMatrixResetClearsPixelConfig = true;

@@ -100,6 +100,28 @@ Harness::Harness(const HarnessOptions& options) : options_(options) {
   scoreboard_->set_watchdog_edges(options_.watchdog_edges);
   scoreboard_->set_bcid_source([this](int64_t window) { return bcid_of_window(window); });
 
+  // Write the slot traces of chip and model side by side for debugging (+slot_trace=PREFIX)
+  for (int i = 1; i < saved_argc; i++) {
+    std::string argument = saved_argv[i];
+    const std::string option = "+slot_trace=";
+    if (argument.rfind(option, 0) != 0) continue;
+    std::string prefix = argument.substr(option.size()) + "-" + options_.name;
+    chip_trace_ = std::fopen((prefix + ".chip").c_str(), "w");
+    model_trace_ = std::fopen((prefix + ".model").c_str(), "w");
+    if (chip_trace_) {
+      stream_->set_block_trace([this](int64_t edge, int64_t slot, char kind) {
+        std::fprintf(chip_trace_, "%" PRId64 " %" PRId64 " %c\n", slot, edge, kind);
+      });
+    }
+    if (model_trace_) {
+      auto slot = std::make_shared<int64_t>(0);
+      model_->set_slot_trace([this, slot](int64_t edge, char kind, int level, int64_t queued_edge) {
+        std::fprintf(model_trace_, "%" PRId64 " %" PRId64 " %c %d %" PRId64 "\n", (*slot)++, edge, kind, level,
+                     queued_edge);
+      });
+    }
+  }
+
   size_t pixels = static_cast<size_t>(pixel_cols() * pixel_rows());
   pixel_measure_end_.assign(pixels, INT64_MIN / 2);
   pixel_end_sample_.assign(pixels, INT64_MIN / 2);
@@ -131,7 +153,11 @@ Harness::Harness(const HarnessOptions& options) : options_(options) {
   assertions_from_second_edge_ = assertions;
 }
 
-Harness::~Harness() { dut_->final(); }
+Harness::~Harness() {
+  dut_->final();
+  if (chip_trace_) std::fclose(chip_trace_);
+  if (model_trace_) std::fclose(model_trace_);
+}
 
 void Harness::progress(const std::string& message) const {
   std::printf("[%s BC %" PRId64 "] %s\n", options_.name.c_str(), edge_ / kEdgesPerBc, message.c_str());
@@ -418,11 +444,12 @@ void Harness::monitor_outputs(int64_t edge) {
     }
   }
 
-  // Busy, within a tolerance around a change on either side
+  // Busy, exactly once the model has run past this cycle, or within a tolerance around a change
   bool busy = dut_->busy_o;
   if (busy != busy_previous_) busy_changed_edge_ = edge;
   busy_previous_ = busy;
-  if (options_.check_busy && edge % kEdgesPerBc == 0) {
+  if (options_.check_busy && kBusyToleranceCycles == 0) busy_seen_.push_back({edge, busy});
+  if (options_.check_busy && kBusyToleranceCycles > 0 && edge % kEdgesPerBc == 0) {
     bool expected = model_->busy();
     if (busy == expected) {
       busy_mismatch_since_ = -1;
@@ -433,6 +460,26 @@ void Harness::monitor_outputs(int64_t edge) {
       error(std::string("busy_o is ") + (busy ? "high" : "low") + " and the model says " +
             (expected ? "high" : "low"));
       busy_mismatch_since_ = edge;
+    }
+  }
+}
+
+// Report the first cycle of every run of cycles in which busy_o differs from the model
+void Harness::check_busy_exactly() {
+  while (!busy_seen_.empty() && busy_seen_.front().first <= model_->now()) {
+    int64_t edge = busy_seen_.front().first;
+    bool busy = busy_seen_.front().second;
+    busy_seen_.pop_front();
+    bool expected = model_->busy_at(edge);
+    checks_++;
+    if (busy != expected && busy_mismatch_since_ < 0) {
+      busy_mismatch_since_ = edge;
+      error(std::string("busy_o is ") + (busy ? "high" : "low") + " at edge " + std::to_string(edge) +
+            " and the model says " + (expected ? "high" : "low"));
+    } else if (busy == expected && busy_mismatch_since_ >= 0) {
+      progress("busy_o agrees with the model again at edge " + std::to_string(edge) + ", after " +
+               std::to_string(edge - busy_mismatch_since_) + " cycles");
+      busy_mismatch_since_ = -1;
     }
   }
 }
@@ -484,6 +531,7 @@ void Harness::tick() {
   if (bc_start) release_stimulus(edge_ + kReleaseLead);
   if (bc_start) {
     model_->advance_to(edge_);
+    check_busy_exactly();
     scoreboard_->update(*stream_, edge_);
     stream_->set_align_period(static_cast<int>(model_->reg_value(registers_->address("ALIGN_PERIOD"))), edge_);
     stream_->set_service_ratio(static_cast<int>(model_->reg_value(registers_->address("SERVICE_RATIO"))));

@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <functional>
 #include <map>
@@ -148,6 +149,7 @@ class Harness : public CommandSink {
   void drive_inputs(int64_t edge);
   void monitor_outputs(int64_t edge);
   void per_bc(int64_t bc);
+  void check_busy_exactly();
   void note_leading_edge(const Pulse& pulse);
   void check_cal_strobe(int64_t edge, bool strobe);
   int pixel_trim(int col, int row) const;
@@ -190,6 +192,7 @@ class Harness : public CommandSink {
   int64_t busy_mismatch_since_ = -1;
   bool busy_previous_ = false;
   int64_t busy_changed_edge_ = 0;
+  std::deque<std::pair<int64_t, bool>> busy_seen_;
 
   std::vector<int64_t> pixel_measure_end_;
   std::vector<int64_t> pixel_end_sample_;
@@ -200,6 +203,10 @@ class Harness : public CommandSink {
   std::function<void(int64_t)> bc_hook_;
   std::vector<Deposit> deposits_;
   std::vector<Pulse> released_;
+
+  // Slot traces of the chip and the model, when asked for
+  std::FILE* chip_trace_ = nullptr;
+  std::FILE* model_trace_ = nullptr;
 };
 
 }  // namespace harness

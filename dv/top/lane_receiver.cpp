@@ -378,6 +378,9 @@ void BlockStream::process() {
       last_alignment_stripe_ = stripe_;
       alignment_stripes_++;
       stripe_++;
+      if (trace_) {
+        for (int lane = 0; lane < active_lanes_; lane++) trace_(stripe[lane].edge, slot_ + lane, 'A');
+      }
       slot_ += active_lanes_;
       continue;
     }
@@ -394,6 +397,18 @@ void BlockStream::process() {
 
 void BlockStream::take_block(const Block& block) {
   blocks_++;
+  if (trace_) {
+    char kind = 'B';
+    if (!block.data) {
+      switch (block.type()) {
+        case kBlockIdle: kind = 'I'; break;
+        case kBlockEventEnd: kind = 'E'; break;
+        case kBlockService: kind = ((block.payload >> 8) & 0xFF) == kServiceRegisterRead ? 'S' : 'M'; break;
+        default: break;
+      }
+    }
+    trace_(block.edge, slot_, kind);
+  }
   bool reserved = slot_ % service_ratio_ == service_ratio_ - 1;
 
   // Data block

@@ -101,6 +101,10 @@ class BlockStream {
   void set_align_period(int stripes, int64_t edge);
   void set_service_ratio(int ratio) { service_ratio_ = ratio < 2 ? 2 : ratio; }
 
+  // Debugging aid: called for every block in slot order, with the kinds of the model's slot trace
+  using BlockTrace = std::function<void(int64_t edge, int64_t slot, char kind)>;
+  void set_block_trace(BlockTrace trace) { trace_ = std::move(trace); }
+
   std::deque<ReceivedEvent>& events() { return events_; }
   std::deque<ServiceWord>& service_words() { return service_words_; }
   bool aligned() const { return aligned_; }
@@ -151,6 +155,7 @@ class BlockStream {
   int64_t service_in_reserved_ = 0;
   int64_t event_blocks_in_reserved_ = 0;
   int64_t discarded_before_alignment_ = 0;
+  BlockTrace trace_;
 };
 
 }  // namespace harness

@@ -133,6 +133,16 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
       expected_hits += " (" + std::to_string(hit.col) + "," + std::to_string(hit.row) + ")" + std::to_string(hit.tot);
     }
     std::printf("  seen hits    %s\n  expected hits%s\n", seen_hits.c_str(), expected_hits.c_str());
+
+    // Name the trigger of the tag, the latest one the host sent
+    const auto& triggers = commands_.trigger_log();
+    for (auto trigger = triggers.rbegin(); trigger != triggers.rend(); ++trigger) {
+      if (trigger->tag != expected.tag) continue;
+      std::printf("  trigger at command BC %lld for window %lld, read released at edge %lld\n",
+                  static_cast<long long>(trigger->command_bc), static_cast<long long>(trigger->window),
+                  static_cast<long long>(expected.read_edge));
+      break;
+    }
   }
 }
 
@@ -235,11 +245,12 @@ void Scoreboard::update(BlockStream& stream, int64_t edge) {
     model_.monitor_words().pop_front();
     monitor_compared_++;
     if (word.index != expected.index || word.value != expected.value) {
-      char text[200];
+      char text[240];
       std::snprintf(text, sizeof(text),
-                    "monitor word 0x%04x = 0x%08x, expected 0x%04x = 0x%08x (slot %lld, on its lane at edge %lld)",
+                    "monitor word 0x%04x = 0x%08x, expected 0x%04x = 0x%08x (slot %lld, on its lane at edge %lld, "
+                    "model slot decided at edge %lld)",
                     word.index, word.value, expected.index, expected.value, static_cast<long long>(word.slot),
-                    static_cast<long long>(word.edge));
+                    static_cast<long long>(word.edge), static_cast<long long>(expected.slot_edge));
       error(text);
     }
     pending_monitor_words_.pop_front();

@@ -98,6 +98,7 @@ constexpr int kBlockLockHeaders = 32;
 constexpr bool kConfigReadbackBitLeavingTail = true;
 
 // busy_o may lag or lead the model by this many clk_480 cycles around a change
+// (0 compares every cycle exactly)
 constexpr int kBusyToleranceCycles = 16;
 
 // Analog injection reaches the discriminator this many clk_480 cycles after

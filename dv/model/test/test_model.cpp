@@ -30,6 +30,7 @@ constexpr int kRdregDropped = 0x2A;
 constexpr int kLanes = 0x04;
 constexpr int kServiceRatio = 0x08;
 constexpr int kAlignPeriod = 0x0C;
+constexpr int kMonCtrl = 0x0B;
 
 ModelConfig slice() { return ModelConfig{2, 8}; }
 
@@ -578,6 +579,84 @@ void test_periph_reset_flag(Checker& check) {
   check.check(!after.matrix_reset_start && !after.matrix_reset_end && after.hits.size() == 1, "later window normal");
 }
 
+// After rst_480_ni rises in BC e, windows up to e + 9 lose their hits, window e + 10 keeps its hit
+// and is flagged, and window e + 11 is normal
+
+void test_periph_reset_windows(Checker& check) {
+  Bench bench(slice());
+  bench.start();
+  bench.model.periph_reset(12 * 200 + 5, 12 * 203 + 5);
+  for (int frame = 0; frame < 8; ++frame) bench.send(204 + 4 * frame, command::sync());
+  bench.write(236, kLatency, 40);
+  for (int k = 9; k <= 11; ++k) hit(bench, k, 0, 203 + k, 4);
+  bench.send(252, command::trigger(0xE, 2));
+  for (int tag = 8; tag <= 10; ++tag) bench.send(260 + 4 * (tag - 8), command::read(tag));
+  bench.run_to_bc(500);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 3, "three events after the periphery reset");
+  if (model.events().size() < 3) return;
+  const Event& lost = model.events()[0];
+  const Event& kept = model.events()[1];
+  const Event& normal = model.events()[2];
+  check.check(lost.matrix_reset_start && lost.matrix_reset_end && lost.hits.empty(), "window e + 9 lost and flagged");
+  check.check(kept.matrix_reset_start && kept.matrix_reset_end && kept.hits.size() == 1,
+              "window e + 10 kept and flagged");
+  check.check(!normal.matrix_reset_start && !normal.matrix_reset_end && normal.hits.size() == 1,
+              "window e + 11 normal");
+}
+
+// Monitor words on one lane without hits: offered from phase 1, at most one per BC, each with the
+// counts at the end of the BC before the one in which its slot is decided
+
+void test_monitor_words(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bc = bench.write(bc, kLanes, 0);
+  bc = bench.write(bc, kServiceRatio, 3);
+  bc = bench.write(bc, kMonCtrl, 1);
+  bench.run_to_bc(bc + 400);
+
+  Model& model = bench.model;
+  const auto& words = model.monitor_words();
+  check.check(words.size() > 100, "monitor words sent");
+  int bin_words = 0;
+  int64_t previous_edge = -1;
+  int64_t previous_bin_edge = -1;
+  uint32_t previous_bin_value = 0;
+  for (const ServiceWord& word : words) {
+    int64_t word_bc = word.slot_edge / kEdgesPerBc;
+    int phase = static_cast<int>(word.slot_edge % kEdgesPerBc);
+
+    // Check the offer: the next word is offered in phase 1 of the BC after the one in which the last
+    // was taken, or of the same BC when the last was taken in phase 0
+    if (previous_edge >= 0) {
+      int64_t previous_bc = previous_edge / kEdgesPerBc;
+      int64_t offered = kEdgesPerBc * (previous_edge % kEdgesPerBc == 0 ? previous_bc : previous_bc + 1) + 1;
+      if (word.slot_edge < offered) {
+        check.check(false, "word taken at edge " + std::to_string(word.slot_edge) + " before its offer");
+      }
+    }
+    previous_edge = word.slot_edge;
+    if (word.index != 0x8000) {
+      if (word.index < 0x8000 && word.value != 0) check.check(false, "counter word without hits is 0");
+      continue;
+    }
+
+    // Check bin 0 against the slot BC: two samples, one per core column, every BC
+    ++bin_words;
+    if (previous_bin_edge >= 0) {
+      int64_t bcs = word_bc - previous_bin_edge / kEdgesPerBc;
+      check.equal(static_cast<int64_t>(word.value - previous_bin_value), 2 * bcs,
+                  "bin 0 growth between slots at edges " + std::to_string(previous_bin_edge) + " and " +
+                      std::to_string(word.slot_edge) + " (phase " + std::to_string(phase) + ")");
+    }
+    previous_bin_edge = word.slot_edge;
+    previous_bin_value = word.value;
+  }
+  check.check(bin_words >= 3, "several words of fill histogram bin 0");
+}
+
 // Register reads beyond four waiting for a service slot are dropped and counted
 
 void test_register_reads_dropped(Checker& check) {
@@ -642,6 +721,8 @@ int main() {
       {"frame phase", jr::test::test_frame_phase},
       {"periphery reset flag", jr::test::test_periph_reset_flag},
       {"register reads dropped", jr::test::test_register_reads_dropped},
+      {"periphery reset windows", jr::test::test_periph_reset_windows},
+      {"monitor words", jr::test::test_monitor_words},
   };
 
   int failed_cases = 0;
