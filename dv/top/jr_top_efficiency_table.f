@@ -8,7 +8,6 @@
 -CFLAGS -DJR_REGION_ROWS=96
 -CFLAGS -DJR_NUM_ENTRIES=24
 -CFLAGS -DJR_NUM_SLOT_ROWS=24
--CFLAGS -DJR_TOP_SUITE=efficiency_table
 -f rtl/jr_rtl.f
 -f rtl/jr_sva.f
--f dv/top/harness_sources.f
+-f dv/top/stats/stats_sources.f

@@ -1,12 +1,19 @@
 # Top-level harness: long statistical runs and the receiver self-test
 #
-# make -f dv/top/top.mk top-efficiency        design point on the 2 x 96 slice
+# make -f dv/top/top.mk top-efficiency        design point on the 2 x 96 slice, with the fill histogram
 # make -f dv/top/top.mk top-efficiency-table  latency and rate table on the 2 x 96 slice
+# make -f dv/top/top.mk top-full              design point on the full 50 x 96 matrix, without counter reads
+# make -f dv/top/top.mk model-stats           reference model alone at the design point (MODEL_SIZE=50x96)
+# make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress)
 # make -f dv/top/top.mk top-selftest          lane receiver against a reference transmitter
 #
 # SIM=verilator or the team simulator (the default, see tools/). The 2 x 96
-# slice needs more memory than 24 GiB to build with Verilator.
+# slice needs more memory than 24 GiB to build with Verilator, so builds of
+# large slices run under a memory limit and fail alone.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
 
 BUILD_DIR ?= build
 BUILD_JOBS ?= 2
@@ -15,6 +22,14 @@ CXX ?= g++
 SEED ?= 1
 SUITE ?= flow
 TOP_DIR := $(BUILD_DIR)/top
+MEMORY_LIMIT_KB ?= 10000000
+TABLE_JOBS ?= 2
+TABLE_POINTS ?= dv/top/stats/efficiency_points.csv
+TABLE_SELECT ?=
+DESIGN_POINT_BCS ?= 20000
+FULL_BCS ?= 1000
+MODEL_SIZE ?= 50x96
+MODEL_BCS ?= 20000
 
 -include tools/tools.mk
 SIM ?= $(TEAM_SIM)
@@ -22,23 +37,64 @@ verilator_build_cpp ?= $(VERILATOR) --assert --timescale 1ns/1ps -Wno-fatal -j $
   --cc --exe --build -f $(1) --top-module $(2) -Mdir $(3)/obj -o sim
 verilator_run_cpp ?= $(3)/obj/sim +verilator+seed+$(4) +verilator+rand+reset+2 +seed=$(4)
 
-TOP_BUILD = mkdir -p $(TOP_DIR)/$(SIM)/$(1) && \
-  $(call $(SIM)_build_cpp,dv/top/$(1).f,jr_top,$(TOP_DIR)/$(SIM)/$(1)) > $(TOP_DIR)/$(SIM)/$(1)/build.log 2>&1
-TOP_RUN = $(call $(SIM)_run_cpp,dv/top/$(1).f,jr_top,$(TOP_DIR)/$(SIM)/$(1),$(SEED))
+# Build with the time it took, under the memory limit
+TOP_BUILD = mkdir -p $(TOP_DIR)/$(SIM)/$(2) && ulimit -v $(MEMORY_LIMIT_KB) && start=$$(date +%s) && \
+  { $(call $(SIM)_build_cpp,$(1),jr_top,$(TOP_DIR)/$(SIM)/$(2)) > $(TOP_DIR)/$(SIM)/$(2)/build.log 2>&1; \
+    status=$$?; echo "build of $(2): exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status; }
+TOP_RUN = ulimit -v $(MEMORY_LIMIT_KB) && $(call $(SIM)_run_cpp,$(1),jr_top,$(TOP_DIR)/$(SIM)/$(2),$(SEED))
 
-.PHONY: top-efficiency top-efficiency-table top-suite top-selftest
+.PHONY: top-efficiency top-efficiency-table top-full model-stats compare-events top-suite top-selftest
 
 top-efficiency:
-	$(call TOP_BUILD,jr_top_efficiency)
-	$(call TOP_RUN,jr_top_efficiency) 2>&1 | tee $(TOP_DIR)/$(SIM)/jr_top_efficiency/run-$(SEED).log
+	$(call TOP_BUILD,dv/top/jr_top_efficiency.f,jr_top_efficiency)
+	$(call TOP_RUN,dv/top/jr_top_efficiency.f,jr_top_efficiency) +bcs=$(DESIGN_POINT_BCS) \
+	  +events=$(TOP_DIR)/$(SIM)/jr_top_efficiency/events-$(SEED).csv 2>&1 | \
+	  tee $(TOP_DIR)/$(SIM)/jr_top_efficiency/run-$(SEED).log
 
+# One process per point, TABLE_JOBS at a time, then the table from their logs. TABLE_SELECT lists the
+# point numbers to run (all by default), for example to split the table between two machines.
 top-efficiency-table:
-	$(call TOP_BUILD,jr_top_efficiency_table)
-	$(call TOP_RUN,jr_top_efficiency_table) 2>&1 | tee $(TOP_DIR)/$(SIM)/jr_top_efficiency_table/run-$(SEED).log
+	$(call TOP_BUILD,dv/top/jr_top_efficiency_table.f,jr_top_efficiency_table)
+	points=$$(grep -c '^[0-9]' $(TABLE_POINTS)); log=$(TOP_DIR)/$(SIM)/jr_top_efficiency_table; \
+	select="$(TABLE_SELECT)"; [ -n "$$select" ] || select=$$(seq 0 $$((points - 1))); \
+	printf '%s\n' $$select | xargs -P $(TABLE_JOBS) -I{} sh -c \
+	  'ulimit -v $(MEMORY_LIMIT_KB); $(call $(SIM)_run_cpp,,jr_top,$(TOP_DIR)/$(SIM)/jr_top_efficiency_table,$(SEED)) \
+	   +points=$(TABLE_POINTS) +point={} > '$$log'/point-{}-$(SEED).log 2>&1; \
+	   echo "point {}: $$(tail -n 1 '$$log'/point-{}-$(SEED).log)"'; \
+	python3 dv/top/stats/efficiency_table.py $(TABLE_POINTS) $$log/point-*-$(SEED).log
+
+top-full:
+	$(call TOP_BUILD,dv/top/stats/jr_top_full.f,jr_top_full)
+	$(call TOP_RUN,dv/top/stats/jr_top_full.f,jr_top_full) +bcs=$(FULL_BCS) +counters=0 \
+	  +events=$(TOP_DIR)/$(SIM)/jr_top_full/events-$(SEED).csv 2>&1 | \
+	  tee $(TOP_DIR)/$(SIM)/jr_top_full/run-$(SEED).log
+
+# The reference model without the design, cycle-timed at the periphery. It draws the stimulus of the
+# design-point runs of the same SEED, so its events pair one to one with theirs.
+MODEL_DIR := $(BUILD_DIR)/model_stats
+MODEL_SOURCES := dv/model/tools/model_stats.cpp dv/top/stats/statistics.cpp dv/top/command_source.cpp \
+  dv/top/front_end.cpp dv/top/cluster_generator.cpp dv/top/register_map.cpp \
+  dv/model/jr_model.cpp dv/model/jr_model_column.cpp dv/model/jr_model_command.cpp \
+  dv/model/jr_model_output.cpp dv/model/jr_model_region.cpp
+
+$(MODEL_DIR)/model_stats: $(MODEL_SOURCES) $(wildcard dv/model/*.h dv/top/*.h dv/top/stats/*.h)
+	@mkdir -p $(MODEL_DIR)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/top -o $@ $(MODEL_SOURCES)
+
+model-stats: $(MODEL_DIR)/model_stats
+	ulimit -v $(MEMORY_LIMIT_KB) && $(MODEL_DIR)/model_stats +size=$(MODEL_SIZE) +bcs=$(MODEL_BCS) \
+	  +seed=$$(( $(SEED) * 1000 )) +events=$(MODEL_DIR)/events-$(MODEL_SIZE)-$(SEED).csv 2>&1 | \
+	  tee $(MODEL_DIR)/run-$(MODEL_SIZE)-$(SEED).log
+
+# Chip events of a design-point run against the model's, e.g. COMPARE=jr_top_efficiency MODEL_SIZE=2x96
+COMPARE ?= jr_top_efficiency
+compare-events:
+	python3 dv/top/stats/compare_events.py $(TOP_DIR)/$(SIM)/$(COMPARE)/events-$(SEED).csv \
+	  $(MODEL_DIR)/events-$(MODEL_SIZE)-$(SEED).csv
 
 top-suite:
-	$(call TOP_BUILD,jr_top_ci)
-	$(call TOP_RUN,jr_top_ci) +suite=$(SUITE) 2>&1 | tee $(TOP_DIR)/$(SIM)/jr_top_ci/run-$(SUITE)-$(SEED).log
+	$(call TOP_BUILD,dv/top/jr_top_ci.f,jr_top_ci)
+	$(call TOP_RUN,dv/top/jr_top_ci.f,jr_top_ci) +suite=$(SUITE) 2>&1 | tee $(TOP_DIR)/$(SIM)/jr_top_ci/run-$(SUITE)-$(SEED).log
 
 top-selftest:
 	@mkdir -p $(TOP_DIR)/selftest

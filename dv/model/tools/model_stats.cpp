@@ -1,0 +1,378 @@
+// Reference model alone at an operating point
+
+#include <algorithm>
+#include <chrono>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "../../top/cluster_generator.h"
+#include "../../top/command_source.h"
+#include "../../top/front_end.h"
+#include "../../top/register_map.h"
+#include "../../top/spec_constants.h"
+#include "../../top/stats/statistics.h"
+#include "../jr_model.h"
+
+namespace {
+
+using harness::kEdgesPerBc;
+
+constexpr int kLanesFour = 2;
+constexpr int kActiveLanes = 4;
+constexpr int kResetBcs = 24;
+constexpr int kResetReleasePhase = 5;
+constexpr int64_t kReleaseLead = 36;
+constexpr int64_t kCommandLead = 4 * kReleaseLead;
+constexpr int kGenerationLeadBcs = 6;
+constexpr int kBeamArrivalEdge = 1;
+constexpr int kReadDelayBcs = 40;
+constexpr double kTriggerMhz = 1.0;
+constexpr int64_t kProgressBcs = 1000;
+constexpr int64_t kWarmupMarginBcs = 64;
+constexpr double kNsPerEdge = 1000.0 / 480.0;
+
+// Latencies are taken over events whose window is this many BCs after the clusters start
+constexpr int64_t kLoadedAfterBcs = 10;
+
+// Output estimate: blocks of an event enter the block queue evenly from the start block (read taken + 8) to
+// the end block (event end + 6), and each lane sends one block per 66 bits, 8.25 cycles
+constexpr int64_t kStartBlockEdges = 8;
+constexpr int64_t kEncoderEdges = 6;
+constexpr double kEdgesPerBlock = 66.0 / 8.0;
+constexpr int kAlignPeriodStripes = 64;
+constexpr int64_t kSlotToLaneEdges = 4;
+
+std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
+  std::string prefix = std::string("+") + name + "=";
+  for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
+  }
+  return fallback;
+}
+
+// Command line items, handed to the model in time order with the pixel pulses
+class Line : public harness::CommandSink {
+ public:
+  struct Item {
+    bool frame = false;
+    uint16_t value = 0;
+    int length = 0;
+  };
+  void command_frame(int64_t first_bit_edge, uint16_t frame) override { items.emplace(first_bit_edge, Item{true, frame, 0}); }
+  void command_bit(int64_t start_edge, int bit, int length_edges) override {
+    items.emplace(start_edge, Item{false, static_cast<uint16_t>(bit), length_edges});
+  }
+  std::multimap<int64_t, Item> items;
+};
+
+// Lanes draining a block queue, one stripe of four slots at a time
+class OutputEstimate {
+ public:
+  // Last-block cycle of an event whose blocks arrive evenly over [first, last]
+  int64_t send(int64_t first, int64_t last, int blocks) {
+    for (int i = 0; i < blocks; i++) {
+      double arrival = blocks > 1 ? first + static_cast<double>(last - first) * i / (blocks - 1) : last;
+      if (stripe_time() < arrival) {
+        stripe_ = static_cast<int64_t>(std::ceil(arrival / kEdgesPerBlock));
+        used_ = 0;
+      }
+      if (stripe_ % kAlignPeriodStripes == 0 || used_ == kActiveLanes) {
+        stripe_++;
+        used_ = 0;
+        if (stripe_ % kAlignPeriodStripes == 0) stripe_++;
+      }
+      used_++;
+    }
+    return static_cast<int64_t>(std::ceil(stripe_time() + kSlotToLaneEdges + kEdgesPerBlock));
+  }
+
+ private:
+  double stripe_time() const { return kEdgesPerBlock * static_cast<double>(stripe_); }
+  int64_t stripe_ = 1;
+  int used_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string size = plusarg(argc, argv, "size", "50x96");
+  int core_cols = std::stoi(size.substr(0, size.find('x')));
+  int region_rows = std::stoi(size.substr(size.find('x') + 1));
+  int latency = std::stoi(plusarg(argc, argv, "latency", "500"));
+  double rate_khz = std::stod(plusarg(argc, argv, "rate_khz", "95"));
+  int64_t bcs = std::stoll(plusarg(argc, argv, "bcs", "20000"));
+  uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed", "1")));
+  std::string events_file = plusarg(argc, argv, "events", "");
+  std::string name = "model " + size;
+  std::printf("[%s] reference model alone: L = %d, %.0f kHz per pixel, 1 MHz triggers, four lanes, %" PRId64
+              " BCs, seed %u\n", name.c_str(), latency, rate_khz, bcs, seed);
+  auto begin = std::chrono::steady_clock::now();
+
+  // Model, registers, command source, front ends and clusters
+  jr::ModelConfig config{core_cols, region_rows, 24, 24};
+  jr::Model model(config);
+  harness::RegisterMap registers(harness::default_register_table());
+  Line line;
+  harness::CommandSource commands(line, seed * 7919u + 1u);
+  int pixel_cols = core_cols * harness::kPixelColsPerCoreCol;
+  int pixel_rows = region_rows * harness::kPixelRowsPerRegion;
+  harness::FrontEnd front_end(pixel_cols, pixel_rows, harness::FrontEndConfig(), seed * 104729u + 3u);
+  front_end.set_trim_source([&model](int col, int row) { return model.pixel_config(col, row) >> 3; });
+  std::unique_ptr<harness::ClusterGenerator> clusters;
+  stats::RegionRates rates(pixel_cols, pixel_rows);
+  std::vector<double> thresholds;
+  std::vector<harness::Deposit> deposits;
+  std::vector<harness::Pulse> pulses;
+  OutputEstimate output;
+
+  // Results
+  std::vector<int64_t> event_end_latencies;
+  std::vector<int64_t> last_block_latencies;
+  int64_t delivered = 0;
+  int64_t events = 0;
+  int64_t unknown = 0;
+  bool measure_tags = false;
+  int host_tags_max = 0;
+  int chip_tags_max = 0;
+  int64_t chip_tags_sum = 0;
+  int64_t tag_samples = 0;
+  int64_t edge = 0;
+  int64_t loaded_from_window = -1;
+  std::string event_lines;
+
+  // Work at the start of every BC, in the harness's order: commands, clusters, release, model, host
+  auto bc_start = [&](bool advance) {
+    int64_t bc = edge / kEdgesPerBc;
+    commands.fill_until(edge + kCommandLead);
+    if (clusters) {
+      deposits.clear();
+      clusters->crossing(deposits);
+      rates.crossing(deposits, thresholds);
+      int64_t arrival = kEdgesPerBc * (bc + kGenerationLeadBcs) + kBeamArrivalEdge;
+      for (const auto& deposit : deposits) front_end.charge(deposit.col, deposit.row, deposit.electrons, arrival);
+    }
+
+    // Pulses and line items up to the release horizon, in time order
+    int64_t horizon = edge + kReleaseLead;
+    pulses.clear();
+    front_end.release_until(horizon, pulses);
+    size_t next = 0;
+    while (true) {
+      bool have_item = !line.items.empty() && line.items.begin()->first <= horizon;
+      bool have_pulse = next < pulses.size();
+      if (!have_item && !have_pulse) break;
+      if (have_pulse && (!have_item || pulses[next].rise <= line.items.begin()->first)) {
+        const auto& pulse = pulses[next++];
+        model.pixel_pulse(pulse.col, pulse.row, pulse.rise, pulse.fall);
+        continue;
+      }
+      auto item = *line.items.begin();
+      line.items.erase(line.items.begin());
+      if (item.second.frame) {
+        model.cmd_frame(item.first, item.second.value);
+      } else {
+        for (int offset = 0; offset + harness::kEdgesPerCmdBit <= item.second.length; offset += harness::kEdgesPerCmdBit) {
+          model.cmd_bit(item.first + offset, item.second.value);
+        }
+      }
+    }
+    if (!advance) return;
+    model.advance_to(edge);
+
+    // Answer host reads with the events the model sends
+    auto& predicted = model.events();
+    while (!predicted.empty()) {
+      jr::Event event = predicted.front();
+      predicted.pop_front();
+      auto& reads = commands.reads();
+      auto match = std::find_if(reads.begin(), reads.end(), [&](const harness::ReadRecord& read) { return read.tag == event.tag; });
+      int64_t last_block = output.send(event.start_edge + kStartBlockEdges, event.end_edge + kEncoderEdges, event.data_blocks + 2);
+      if (match == reads.end()) continue;
+      events++;
+      bool loaded = match->after_trigger && loaded_from_window >= 0 &&
+                    commands.tags().trigger(match->tag).window >= loaded_from_window;
+      if (loaded) {
+        event_end_latencies.push_back(event.end_edge - match->sent_edge);
+        last_block_latencies.push_back(last_block - match->sent_edge);
+      }
+      char text[160];
+      std::snprintf(text, sizeof(text), "%" PRId64 ",%d,%zu,%d,%" PRId64 ",%" PRId64 ",%" PRId64 ",%d\n", events - 1, event.tag,
+                    event.hits.size(), event.data_blocks, match->sent_edge, event.end_edge, last_block, loaded ? 1 : 0);
+      event_lines += text;
+      if (event.tag_unknown) unknown++;
+      else delivered += static_cast<int64_t>(event.hits.size());
+      if (match->after_trigger) commands.tags().answered(match->tag);
+      reads.erase(match);
+    }
+    model.register_reads().clear();
+    model.monitor_words().clear();
+
+    if (measure_tags) {
+      host_tags_max = std::max(host_tags_max, commands.tags().in_use());
+      chip_tags_max = std::max(chip_tags_max, model.tags_pending());
+      chip_tags_sum += model.tags_pending();
+      tag_samples++;
+    }
+  };
+
+  // Time in clk_480 edges, so that waits end on the same edges as in the harness
+  auto run_edges = [&](int64_t count) {
+    if (edge == 0) bc_start(false);
+    for (int64_t i = 0; i < count; i++) {
+      edge++;
+      if (edge % kEdgesPerBc == 0) bc_start(true);
+    }
+  };
+  auto run_until = [&](const std::function<bool()>& done, int64_t max_bcs) {
+    int64_t limit = edge + max_bcs * kEdgesPerBc;
+    while (!done() && edge < limit) run_edges(kEdgesPerBc);
+  };
+  auto run_bcs = [&](int64_t count, const char* what) {
+    int64_t end = edge / kEdgesPerBc + count;
+    while (edge / kEdgesPerBc < end) {
+      run_edges(kEdgesPerBc * std::min(kProgressBcs, end - edge / kEdgesPerBc));
+      double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+      std::printf("[%s BC %" PRId64 "] %s: %zu triggers, %" PRId64 " events, %.0f s\n", name.c_str(), edge / kEdgesPerBc,
+                  what, commands.trigger_log().size(), events, seconds);
+      std::fflush(stdout);
+    }
+  };
+  auto wait_commands = [&]() {
+    run_until([&] { return commands.idle(); }, 20000);
+    int64_t done = commands.cursor_edge() + harness::kEdgesPerFrame;
+    run_until([&] { return edge >= done; }, 20000);
+  };
+  auto write = [&](const char* register_name, uint16_t value) {
+    commands.write_register(registers.address(register_name), value);
+    if (std::string(register_name) == "LATENCY") commands.set_latency(std::max<int>(harness::kLatencyMin, value & 0x3FF));
+  };
+
+  // Reset and lock as the harness does, zero the BCID, then four lanes
+  commands.stretch_line(static_cast<int>(seed % 4) * kEdgesPerBc + static_cast<int>(seed / 4 % 3));
+  int64_t release = int64_t{kEdgesPerBc} * kResetBcs + kResetReleasePhase;
+  model.periph_reset(0, release);
+  model.matrix_reset(0, release);
+  commands.send_sync_frames(static_cast<int>(release / harness::kEdgesPerFrame) + harness::kSyncFramesAfterReset + 2);
+  run_edges(release + kEdgesPerBc);
+  commands.queue({{harness::kFrameBcr}, "bcr"});
+  write("LANES", kLanesFour);
+  wait_commands();
+
+  // Latency and monitor words, as the statistical runs of the design set them
+  write("LATENCY", static_cast<uint16_t>(latency));
+  write("MON_CTRL", 1);
+  wait_commands();
+
+  // Clusters and triggers
+  harness::ClusterConfig cluster_config;
+  cluster_config.pixel_rate_hz = rate_khz * 1e3;
+  cluster_config.threshold_electrons = front_end.config().threshold_electrons;
+  clusters = std::make_unique<harness::ClusterGenerator>(pixel_cols, pixel_rows, cluster_config, seed * 15485863u + 5u);
+  thresholds.assign(static_cast<size_t>(pixel_cols * pixel_rows), 0.0);
+  for (int col = 0; col < pixel_cols; col++) {
+    for (int row = 0; row < pixel_rows; row++) thresholds[static_cast<size_t>(col * pixel_rows + row)] = front_end.threshold(col, row);
+  }
+  std::printf("[%s] clusters: %.3f tracks per BC, %.2f pixels per track\n", name.c_str(), clusters->tracks_per_bc(),
+              clusters->mean_pixels_per_track());
+  commands.set_trigger_rate(kTriggerMhz / 40.0);
+  commands.set_read_delay(kReadDelayBcs);
+  loaded_from_window = edge / kEdgesPerBc + kLoadedAfterBcs;
+  measure_tags = true;
+
+  // Warm up as long as the design-point runs, then measure between two histogram snapshots
+  double hold = latency + harness::kTriggerDelayK;
+  int64_t monitor_cycle = int64_t{core_cols} * harness::kCountersPerColumn + 25;
+  run_bcs(static_cast<int64_t>(hold) + kWarmupMarginBcs + monitor_cycle, "warm-up");
+  std::vector<uint64_t> first(25), last(25);
+  for (int bin = 0; bin <= 24; bin++) first[static_cast<size_t>(bin)] = model.fill_histogram(bin);
+  run_bcs(bcs, "traffic");
+  for (int bin = 0; bin <= 24; bin++) last[static_cast<size_t>(bin)] = model.fill_histogram(bin);
+  measure_tags = false;
+
+  // Drain every read, then let untriggered hits expire
+  commands.set_trigger_rate(0.0);
+  clusters.reset();
+  write("MON_CTRL", 0);
+  run_until([&] { return commands.idle() && commands.reads().empty(); }, 40000);
+  run_bcs(latency + harness::kTriggerDelayK + 32, "drain");
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+
+  // Efficiency and losses
+  int64_t triggered = model.triggered_leading_edges();
+  double efficiency = triggered > 0 ? static_cast<double>(delivered) / static_cast<double>(triggered) : 0.0;
+  const char* counter_names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
+  std::string losses;
+  for (int counter = 0; counter < jr::kNumColumnCounters; counter++) {
+    uint64_t total = 0;
+    for (int col = 0; col < core_cols; col++) total += model.column_counter(col, counter);
+    losses += std::string(counter ? ", " : "") + counter_names[counter] + " " + std::to_string(total);
+  }
+  uint32_t refused = model.reg_value(registers.address("TRIG_REFUSED"));
+  std::printf("[%s] prediction: efficiency %.4f (%" PRId64 " of %" PRId64 " leading edges on triggered BCs), %zu triggers, "
+              "%" PRId64 " events, %" PRId64 " unknown tags, %zu reads unanswered\n", name.c_str(), efficiency, delivered,
+              triggered, commands.trigger_log().size(), events, unknown, commands.reads().size());
+  std::printf("[%s] prediction: column counters %s; TRIG_REFUSED %u, host tag overflows %" PRId64 "\n", name.c_str(),
+              losses.c_str(), refused, commands.host_tag_overflows());
+  std::printf("[%s] prediction: tags in use by the host max %d, pending max %d, mean %.1f, of 64\n", name.c_str(),
+              host_tags_max, chip_tags_max, tag_samples ? static_cast<double>(chip_tags_sum) / tag_samples : 0.0);
+  std::printf("[%s] prediction: events with clusters, read to event end p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, "
+              "max %.0f ns (%zu events)\n", name.c_str(),
+              stats::percentile(event_end_latencies, 0.5) * kNsPerEdge, stats::percentile(event_end_latencies, 0.9) * kNsPerEdge,
+              stats::percentile(event_end_latencies, 0.99) * kNsPerEdge, stats::percentile(event_end_latencies, 1.0) * kNsPerEdge,
+              event_end_latencies.size());
+  std::printf("[%s] prediction: events with clusters, read to last block (lane estimate) p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, "
+              "max %.0f ns\n",
+              name.c_str(), stats::percentile(last_block_latencies, 0.5) * kNsPerEdge,
+              stats::percentile(last_block_latencies, 0.9) * kNsPerEdge,
+              stats::percentile(last_block_latencies, 0.99) * kNsPerEdge, stats::percentile(last_block_latencies, 1.0) * kNsPerEdge);
+
+  // Fill histogram of the model against the Poisson prediction
+  std::vector<uint64_t> counts(first.size());
+  for (size_t n = 0; n < counts.size(); n++) counts[n] = last[n] - first[n];
+  std::vector<double> predicted = stats::predicted_fill(rates, hold, 24);
+  stats::HistogramTolerance tolerance;
+  stats::HistogramComparison fill = stats::compare_fill(counts, predicted, tolerance);
+  double offered = rates.mean_hit_bcs_per_bc() * hold;
+  std::printf("[%s] regions see %.4f hit BCs per BC (%.2f million per second), A = %.2f entries, B(24, A) = %.2e\n",
+              name.c_str(), rates.mean_hit_bcs_per_bc(), rates.mean_hit_bcs_per_bc() * 40.0, offered,
+              stats::erlang_loss(offered, 24));
+  stats::print_fill(name, counts, predicted);
+  std::printf("[%s] fill histogram: %" PRId64 " samples, mean %.3f model, %.3f Poisson, total variation %.4f (limits %.0f%% and %.2f)\n",
+              name.c_str(), fill.samples, fill.measured_mean, fill.predicted_mean, fill.total_variation,
+              100.0 * tolerance.mean_relative, tolerance.total_variation);
+  std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), edge / kEdgesPerBc, seconds,
+              static_cast<double>(edge / kEdgesPerBc) / seconds);
+
+  if (!events_file.empty()) {
+    std::FILE* file = std::fopen(events_file.c_str(), "w");
+    if (file) {
+      std::fprintf(file, "index,tag,hits,data_blocks,read_sent_edge,event_end_edge,last_block_edge,loaded\n%s",
+                   event_lines.c_str());
+      std::fclose(file);
+      std::printf("[%s] events written to %s\n", name.c_str(), events_file.c_str());
+    }
+  }
+
+  // Design-point targets of the prediction
+  int passed = 0;
+  int failed = 0;
+  auto target = [&](bool met, const char* what) {
+    std::printf("[%s] %s: %s\n", name.c_str(), what, met ? "met" : "MISSED");
+    (met ? passed : failed)++;
+  };
+  target(efficiency >= 0.99, "hit efficiency at least 99%");
+  target(refused == 0 && commands.host_tag_overflows() == 0, "no tag-table overflow");
+  target(stats::percentile(last_block_latencies, 0.99) * kNsPerEdge < 10000.0, "read to last block under 10 us at p99");
+  target(fill.passed, "fill histogram within its limits of the Poisson prediction");
+  target(commands.reads().empty(), "every read answered");
+  std::printf("model prediction: %d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,113 @@
+// Statistics of the long runs
+
+#include "statistics.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+
+#include "../spec_constants.h"
+
+namespace stats {
+
+RegionRates::RegionRates(int pixel_cols, int pixel_rows)
+    : pixel_rows_(pixel_rows), region_rows_(pixel_rows / harness::kPixelRowsPerRegion) {
+  size_t regions = static_cast<size_t>(pixel_cols / harness::kPixelColsPerRegion * region_rows_);
+  hit_bcs_.assign(regions, 0);
+  last_crossing_.assign(regions, -1);
+}
+
+void RegionRates::crossing(const std::vector<harness::Deposit>& deposits, const std::vector<double>& thresholds) {
+  // Count a region once per crossing in which one of its pixels passes threshold
+  for (const auto& deposit : deposits) {
+    if (deposit.electrons <= thresholds[static_cast<size_t>(deposit.col * pixel_rows_ + deposit.row)]) continue;
+    size_t region = static_cast<size_t>(deposit.col / harness::kPixelColsPerRegion * region_rows_ +
+                                        deposit.row / harness::kPixelRowsPerRegion);
+    if (last_crossing_[region] == crossings_) continue;
+    last_crossing_[region] = crossings_;
+    hit_bcs_[region]++;
+  }
+  crossings_++;
+}
+
+double RegionRates::hit_bcs_per_bc(int region) const {
+  return crossings_ > 0 ? static_cast<double>(hit_bcs_[static_cast<size_t>(region)]) / static_cast<double>(crossings_)
+                        : 0.0;
+}
+
+double RegionRates::row_hit_bcs_per_bc(int region) const {
+  int row = region % region_rows_;
+  int columns = regions() / region_rows_;
+  int64_t total = 0;
+  for (int column = 0; column < columns; column++) total += hit_bcs_[static_cast<size_t>(column * region_rows_ + row)];
+  return crossings_ > 0 ? static_cast<double>(total) / static_cast<double>(crossings_) / columns : 0.0;
+}
+
+double RegionRates::mean_hit_bcs_per_bc() const {
+  return regions() > 0 ? static_cast<double>(total_hit_bcs()) / static_cast<double>(crossings_) / regions() : 0.0;
+}
+
+int64_t RegionRates::total_hit_bcs() const {
+  int64_t total = 0;
+  for (int64_t count : hit_bcs_) total += count;
+  return total;
+}
+
+std::vector<double> truncated_poisson(double offered, int entries) {
+  // Build the terms A^n / n! by recursion, then normalise over 0..N
+  std::vector<double> terms(static_cast<size_t>(entries) + 1);
+  terms[0] = 1.0;
+  for (int n = 1; n <= entries; n++) terms[static_cast<size_t>(n)] = terms[static_cast<size_t>(n) - 1] * offered / n;
+  double sum = 0.0;
+  for (double term : terms) sum += term;
+  for (double& term : terms) term /= sum;
+  return terms;
+}
+
+double erlang_loss(double offered, int entries) { return truncated_poisson(offered, entries).back(); }
+
+std::vector<double> predicted_fill(const RegionRates& rates, double hold_bcs, int entries) {
+  std::vector<double> fill(static_cast<size_t>(entries) + 1, 0.0);
+  for (int region = 0; region < rates.regions(); region++) {
+    auto occupancy = truncated_poisson(rates.row_hit_bcs_per_bc(region) * hold_bcs, entries);
+    for (size_t n = 0; n < fill.size(); n++) fill[n] += occupancy[n] / rates.regions();
+  }
+  return fill;
+}
+
+HistogramComparison compare_fill(const std::vector<uint64_t>& counts, const std::vector<double>& predicted,
+                                 const HistogramTolerance& tolerance) {
+  HistogramComparison result;
+  for (uint64_t count : counts) result.samples += static_cast<int64_t>(count);
+  if (result.samples == 0 || counts.size() != predicted.size()) return result;
+  for (size_t n = 0; n < counts.size(); n++) {
+    double measured = static_cast<double>(counts[n]) / static_cast<double>(result.samples);
+    result.measured_mean += measured * static_cast<double>(n);
+    result.predicted_mean += predicted[n] * static_cast<double>(n);
+    result.total_variation += 0.5 * std::fabs(measured - predicted[n]);
+  }
+  double relative = result.predicted_mean > 0 ? std::fabs(result.measured_mean / result.predicted_mean - 1.0) : 1.0;
+  result.passed = relative <= tolerance.mean_relative && result.total_variation <= tolerance.total_variation;
+  return result;
+}
+
+void print_fill(const std::string& name, const std::vector<uint64_t>& counts, const std::vector<double>& predicted) {
+  uint64_t samples = 0;
+  for (uint64_t count : counts) samples += count;
+  std::printf("[%s] fill histogram: occupancy, samples, measured %%, Poisson %%\n", name.c_str());
+  for (size_t n = 0; n < counts.size(); n++) {
+    double measured = samples > 0 ? 100.0 * static_cast<double>(counts[n]) / static_cast<double>(samples) : 0.0;
+    double expected = n < predicted.size() ? 100.0 * predicted[n] : 0.0;
+    std::printf("[%s]   %2zu %10" PRIu64 " %8.3f %8.3f\n", name.c_str(), n, counts[n], measured, expected);
+  }
+}
+
+double percentile(std::vector<int64_t> samples, double fraction) {
+  if (samples.empty()) return 0.0;
+  std::sort(samples.begin(), samples.end());
+  size_t index = static_cast<size_t>(fraction * static_cast<double>(samples.size() - 1) + 0.5);
+  return static_cast<double>(samples[index]);
+}
+
+}  // namespace stats
