@@ -38,8 +38,8 @@ module jr_mon
 
   // Pass schedule: capture at phase 0, update in phases 1 to 8, register read at phase 11,
   // monitor read at phase 0, when every write of the pass has landed
-  localparam logic [PhaseWidth-1:0] PassFirstPhase = PhaseWidth'(1);
-  localparam logic [PhaseWidth-1:0] PassLastPhase = PhaseWidth'(8);
+  localparam logic [PhaseWidth-1:0] BeforePassFirstPhase = PhaseWidth'(0);
+  localparam logic [PhaseWidth-1:0] BeforePassLastPhase = PhaseWidth'(7);
   localparam logic [PhaseWidth-1:0] RegisterReadPhase = PhaseWidth'(11);
   localparam logic [PhaseWidth-1:0] WordReadPhase = PhaseWidth'(0);
   localparam logic [PhaseWidth-1:0] BeforeRegisterReadPhase = RegisterReadPhase - 1'b1;
@@ -58,6 +58,8 @@ module jr_mon
   logic                                                 clear_request_q;
   logic                                                 counters_valid_q;
   logic                                                 register_slot_q;
+  logic                                                 pass_window_q;
+  logic        [               2:0]                     pass_address_q;
   logic                                                 word_slot_q;
 
   logic                                                 loss_valid_q;
@@ -92,19 +94,22 @@ module jr_mon
   end
 
   // Pass cycles
-  assign pass_read = pass_armed_q && (bx_phase_i >= PassFirstPhase)
-      && (bx_phase_i <= PassLastPhase);
-  assign pass_address = 3'(bx_phase_i - PassFirstPhase);
+  assign pass_read = pass_armed_q && pass_window_q;
+  assign pass_address = pass_address_q;
 
-  // Decode the read slots a cycle ahead. The register slot switches the shared counter read port
-  // of all columns, so it must come straight from a flop and not from the phase compare.
+  // Decode the read slots and the pass cycles a cycle ahead. They switch the shared counter read
+  // port of all columns, so they must come straight from flops and not from the phase compare.
   always_ff @(posedge clk_480_i or negedge rst_ni) begin
     if (!rst_ni) begin
       register_slot_q <= 1'b0;
       word_slot_q     <= 1'b0;
+      pass_window_q   <= 1'b0;
+      pass_address_q  <= '0;
     end else begin
       register_slot_q <= bx_phase_i == BeforeRegisterReadPhase;
       word_slot_q     <= bx_phase_i == BeforeWordReadPhase;
+      pass_window_q   <= bx_phase_i <= BeforePassLastPhase;
+      pass_address_q  <= 3'(bx_phase_i - BeforePassFirstPhase);
     end
   end
 

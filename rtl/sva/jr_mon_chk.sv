@@ -28,7 +28,9 @@ module jr_mon_chk
     input logic        [LossCountWidth-1:0]                                   loss_count,
     input logic        [ NUM_CORE_COLS-1:0][NumLossCauses-1:0][PendWidth-1:0] pend,
     input logic                                                               register_slot,
-    input logic                                                               word_slot
+    input logic                                                               word_slot,
+    input logic                                                               pass_window,
+    input logic        [               2:0]                                   pass_address
 );
 
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
@@ -61,7 +63,9 @@ module jr_mon_chk
   // Read slots decoded a cycle ahead match the phase
   read_slots_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timer_running_q |=>
-      register_slot == (bx_phase_i == LastPhase) && word_slot == (bx_phase_i == '0));
+      register_slot == (bx_phase_i == LastPhase) && word_slot == (bx_phase_i == '0)
+      && pass_window == (bx_phase_i >= PhaseWidth'(1) && bx_phase_i <= PhaseWidth'(8))
+      && (!pass_window || 32'(pass_address) == 32'(bx_phase_i) - 1));
 
   // Loss reports name a column and an event builder cause
   loss_column_a :
@@ -142,5 +146,7 @@ bind jr_mon jr_mon_chk #(
     .loss_count           (loss_count_q),
     .pend                 (u_counters.pend_q),
     .register_slot        (register_slot_q),
-    .word_slot            (word_slot_q)
+    .word_slot            (word_slot_q),
+    .pass_window          (pass_window_q),
+    .pass_address         (pass_address_q)
 );
