@@ -17,6 +17,7 @@ include tools/synth.mk
 include tools/netlist.mk
 include dv/tests.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 RTL_LIST ?= rtl/jr_rtl.f
 SVA_LIST ?= rtl/jr_sva.f
@@ -42,6 +43,8 @@ help:
 	@echo "               SEED=n runs every test with that seed alone, TESTS=name one test"
 	@echo "               BUILD_ONLY=1 builds every test without running it"
 	@echo "make elab      synthesis lint of the layout and statistical slices (elab-full: the full chip)"
+	@echo "make formal    the SymbiYosys proofs of dv/formal"
+	@echo "make coverage  line, branch and cover-point coverage of every test under Verilator (coverage-report reprints it)"
 	@echo "make mutants   the mutant table rows of units enabled in dv/mutants/units.txt"
 	@echo "make netlist-test  reset from X, a top-level scenario and forced upsets on synthesized netlists"
 
@@ -257,7 +260,7 @@ regs:
 # ------------------------------------------------------------------------------
 # Not built yet
 
-coverage model:
+model:
 	@echo "make $@: not built yet"; exit 1
 
 # ------------------------------------------------------------------------------
@@ -265,9 +268,9 @@ coverage model:
 
 ci:
 	@failed=""; \
-	for step in lint test elab mutants; do \
+	for step in lint test elab formal coverage mutants; do \
 	  echo "=== make $$step"; \
-	  $(MAKE) --no-print-directory --keep-going $$step || failed="$$failed $$step"; \
+	  $(MAKE) --no-print-directory --keep-going $$step FORMAL_PARALLEL=4 || failed="$$failed $$step"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "=== ci failed:$$failed"; else echo "=== ci passed"; fi; \
 	echo "=== tests"; cat $(TEST_DIR)/summary.txt 2>/dev/null || echo "no test summary"; \

@@ -1,0 +1,206 @@
+Coverage
+========
+
+The line and branch coverage of the RTL, and the hits of the cover properties in the bound checkers, are measured with Verilator over the tests of ``dv/tests.mk``.
+Every test is built a second time with ``--coverage-line --coverage-user`` beside its normal build, run on its own default seeds, and the counts of all runs are merged with ``verilator_coverage``.
+The figures count the design files of ``rtl/jr_rtl.f`` only, so testbenches, harnesses and the checkers of ``rtl/sva`` add nothing to them.
+The goal is 90% of the lines and 90% of the branches of the whole design.
+
+Running
+-------
+
+``make coverage`` builds and runs every test, then prints the report.
+The build and run of each test report their progress as they go, and the report ends with one line per figure that says MET or MISSED.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - command
+     - does
+   * - ``make coverage``
+     - builds and runs every test with coverage, then reports
+   * - ``make coverage-report``
+     - reports again from the data of the last run, for instance after a change to the waiver file
+   * - ``make coverage COVERAGE_TESTS="unit/lib/tb_jr_lib"``
+     - measures the tests named only, which is handy while you close a hole in one unit
+   * - ``JOBS=n``, ``BUILD_JOBS=n``
+     - tests built at a time, and compile jobs per build, as for ``make test``
+   * - ``COVERAGE_RUN_JOBS=n``
+     - seeds and parts of one test run at a time (``JOBS`` by default)
+   * - ``COVERAGE_GOAL=n``
+     - the goal in percent (90 by default)
+
+The target fails when the run is incomplete: a build fails, a run crashes or passes its timeout, a run leaves no coverage data, the data cannot be merged, or the waiver file holds a malformed line.
+It also fails when a cover property that the waiver file marks as required was never hit.
+A figure under the goal alone does not fail the target, and neither does a test that fails its own checks but writes its counts.
+Such a test is listed at the end of the report, with a note of whether ``dv/known_issues.txt`` holds it.
+``make test`` remains the check that every test passes.
+
+Everything goes to ``build/coverage/``, where you find the files below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - file
+     - holds
+   * - ``summary.txt``
+     - the report as printed
+   * - ``holes.txt``
+     - every run of uncovered lines, largest first, with the first line of code
+   * - ``branches_missed.txt``
+     - every branch arm never taken
+   * - ``annotated/``
+     - each source file with the count of every line, from ``verilator_coverage --annotate``
+   * - ``merged.info``
+     - the merged counts in lcov format, for ``genhtml`` or an editor
+   * - ``<test>/``
+     - the build log, the run log of each seed and part, and the data of each run
+
+What is counted
+---------------
+
+A line counts when it belongs to a procedural statement, in an ``always`` block or a function.
+Continuous assignments and instances carry no count, so a file of instances and assignments alone, such as ``rtl/jr_top.sv``, shows as having no counted code, and an assignment is exercised only as far as the blocks that read it are.
+A line is covered when any instance of its module ran it in any test, and a parameterized module counts once over all its parameter sets.
+
+A branch is one arm of an ``if``, ``else if``, ``else``, ``case`` item or ``?:`` operator, and the implicit ``else`` of an ``if`` without one counts as an arm too.
+Because Verilator counts the ``case`` items and the ``else if`` arms as lines, the branch figure takes every counted point except plain blocks.
+
+Every test starts from a random state, and combinational blocks run before reset, so an arm inside an ``always_comb`` block can count as taken before any test drives it.
+A covered line shows that the code ran, not that a test checked its result.
+
+A cover property is hit when it matched at least once in any run.
+The report lists every labelled ``cover property`` of ``rtl/sva``, whether or not a test binds its checker, with one of three states: hit, never hit, or never elaborated.
+
+The cover points of the test plan are directed checks of the top-level scenarios rather than properties.
+A scenario fails when its check misses its point, so the report marks a test plan point as confirmed when every scenario named beside it in ``doc/test_plan.rst`` passed in the coverage run.
+
+C++ harnesses
+-------------
+
+A SystemVerilog testbench writes its counts at ``$finish``, through the ``main`` that Verilator generates.
+A C++ harness never writes them, and the top-level harness builds a fresh model for each scenario, so the coverage build binds ``jr_coverage_writer`` into the design top of every C++ test.
+Its ``final`` block calls a DPI function that writes the counts of that model to a numbered file before the harness deletes it.
+The harness itself is built unchanged.
+
+Note that a SystemVerilog testbench that stops on ``$fatal`` or on a failed assertion leaves no data, and the target then fails for that run.
+
+The top-level test ``top/jr_top_ci`` runs as four parts, one per suite (``flow``, ``commands``, ``corners`` and ``stress``), from one build.
+A scenario takes its seed from its place in the whole list, so the four parts run exactly the scenarios and seeds of the ``ci`` suite.
+
+Waivers
+-------
+
+``dv/coverage/waivers.txt`` holds every skipped test, excluded file or line range, and cover property setting, one per line with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - line
+     - effect
+   * - ``skip TEST REASON``
+     - the test is not built for coverage
+   * - ``exclude FILE REASON``, ``exclude FILE:LINE REASON``, ``exclude FILE:FIRST-LAST REASON``
+     - the lines are not counted
+   * - ``cover MODULE.LABEL required REASON``
+     - the target fails when the property is never hit
+   * - ``cover MODULE.LABEL optional REASON``
+     - the property is reported only
+
+An exclusion that names a file outside ``rtl/jr_rtl.f`` fails the target, and a line range that no longer matches any counted line is reported as a warning.
+Keep exclusions to code that cannot run in simulation, never to code that the tests have not reached yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - waiver
+     - reason
+   * - skip ``model/test/test_model``, ``model/test/test_model_random``
+     - The reference model self-tests run around an empty top and hold no design code.
+   * - skip ``unit/core_col/tb_core_col_96``
+     - The full-height column runs the same modules as ``tb_core_col`` and ``tb_core_col_8`` with more segments, and its coverage build passed 3.7 GB of memory within 90 s of conversion.
+   * - exclude ``rtl/lib/asap7/jr_clock_gate.sv``, ``rtl/lib/asap7/jr_ram_1r1w_sync.sv``
+     - The ASAP7 cell wrappers are compiled for synthesis only (``JR_SYNTH_ASAP7``), and simulation uses the models in ``rtl/lib``.
+   * - required: every labelled cover property of ``rtl/sva``
+     - Each is hit today and guards a case that a change to the tests could lose.
+
+Results
+-------
+
+The figures below come from ``make coverage`` on the integrated design, over 16 tests: the unit tests, ``top/jr_top_upset`` and ``formal/pix_region/tb_pix_region_formal_sim`` built and run by the target.
+The counts of ``top/jr_top_ci`` come from one build of the same commands, made an hour earlier and run as one process over its 29 scenarios.
+Every other test passed.
+``top/jr_top_ci`` fails its checks in six scenarios, as listed in ``dv/known_issues.txt``, and writes its counts for every scenario.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - unit
+     - lines
+     - branches
+   * - ``rtl/matrix``
+     - 559 of 559 (100%)
+     - 199 of 199 (100%)
+   * - ``rtl/periph``
+     - 2,142 of 2,142 (100%)
+     - 1,063 of 1,065 (99.8%)
+   * - ``rtl/lib``
+     - 73 of 73 (100%)
+     - 38 of 38 (100%)
+   * - ``rtl/jr_top.sv`` and ``rtl/pkg``
+     - no counted code
+     - no counted code
+   * - total
+     - 2,774 of 2,774 (100%)
+     - 1,300 of 1,302 (99.8%)
+
+Both figures meet the goal of 90%, and every cover property of the checkers was hit.
+The matrix reaches its last lines only with the core column tests, since the staging-row trigger match (``jr_region_staging.sv`` line 70, ``jr_region_lbuf.sv`` lines 285 and 286) is never reached by the top-level test.
+Two branch arms are left, both in ``jr_enc_pack.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - where
+     - what is not reached
+   * - ``jr_enc_pack.sv:169``
+     - The saturation of the 16-bit count of hits sent for the size cap.
+   * - ``jr_enc_pack.sv:339``
+     - The saturation of the 16-bit block count of an event.
+
+Both need an event of more than 65,535 hits or blocks, far more than the slices that the tests build can produce, so only a directed test of the encoder alone can reach them.
+The test plan points are confirmed except those whose scenarios are known to fail (``single_lane_saturation``, ``service_ratios``, ``matrix_reset_in_flight``, ``matrix_reset_stages`` and ``periphery_reset_under_backpressure``), and the point of the reset-release scenarios, which were added after the top-level build was made.
+
+Run time
+--------
+
+The run was measured on a shared machine of 8 cores under a load of 12 to 25, with ``JOBS=1 BUILD_JOBS=2``.
+Load matters a great deal. With the machine at rest, the build of ``top/jr_top_upset``, which holds the same design, took under 3 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - step
+     - wall time
+   * - build of ``top/jr_top_ci`` (20 min of CPU time)
+     - 13 to 22 min
+   * - run of ``top/jr_top_ci``, 29 scenarios in one process (13.5 min of CPU time)
+     - 22 min
+   * - build of ``unit/core_col/tb_core_col``, and its two seeds side by side
+     - 15 min and 5 min
+   * - build of ``unit/core_col/tb_core_col_8``, and its three seeds
+     - 7 min and 2 min
+   * - every other unit test, build and run
+     - 20 s to 2 min each
+   * - build and run of ``top/jr_top_upset`` on the machine at rest
+     - 3.5 min
+
+The top-level test and the core column test take almost all the time, so the run does not meet a budget of ten minutes on this machine.
+The compile of a model is split over ``BUILD_JOBS`` parts, and the four suites of the top-level test run side by side up to ``COVERAGE_RUN_JOBS``, so more cores shorten exactly these two steps.
