@@ -132,9 +132,9 @@ run                target         instances copy bits flip-flops found result
 ================== ============== ========= ========= ================ ======
 ``jr_cmd``         ``make synth`` 2         33        33               pass
 ``jr_trig``        ``make synth`` 2         489       489              pass
-``jr_cfg``         ``make synth`` 1         411       411              pass
-``slice``          ``make synth`` 5         933       933              pass
-``chip``           ``make synth`` 5         933       933              pass
+``jr_cfg``         ``make synth`` 2         471       471              pass
+``slice``          ``make synth`` 6         993       993              pass
+``chip``           ``make synth`` 6         993       993              pass
 ``jr_cmd`` routed  ``make pnr``   2         33        33               pass
 ``jr_trig`` routed ``make pnr``   2         489       489              pass
 ``jr_cfg`` routed  ``make pnr``   2         471       471              pass
@@ -158,17 +158,17 @@ block             cells  flops area  WC setup WC hold BC setup BC hold faults co
 ================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
 ``jr_pix_region`` 21,624 3,259 2,926 1170     37      1302     10      0      -      proved      205
 ``jr_bx_timer``   102    22    15    1213     48      1331     10      0      -      proved      113
-``jr_cmd``        1,403  234   193   1076     45      1285     12      0      pass   proved      123
-``jr_trig``       28,318 6,260 4,113 288      37      886      11      0      pass   proved      409
-``jr_cfg``        3,655  836   548   943      37      1200     20      0      pass   proved      124
+``jr_cmd``        1,468  234   200   951      48      1270     11      0      pass   proved      133
+``jr_trig``       29,393 6,264 4,234 375      47      926      11      0      pass   proved      300
+``jr_cfg``        4,911  836   678   847      46      1155     16      0      pass   proved      148
 ``jr_cal``        539    85    77    783      43      1125     18      0      -      proved      128
-``jr_evb``        13,643 2,982 1,912 606      29      723      10      0      -      proved      196
+``jr_evb``        13,633 2,982 1,911 577      29      709      10      0      -      proved      209
 ``jr_out``        8,656  1,906 1,536 138      35      498      14      0      -      proved      139
-``jr_mon``        9,931  2,442 1,438 446      47      1019     11      0      -      proved      113
+``jr_mon``        9,886  2,448 1,430 478      40      1050     12      0      -      proved      136
 ================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL.
-All nine layouts were made from the same sources, and ``make pnr-table`` printed the table and passed.
+The rows of ``jr_cmd``, ``jr_trig``, ``jr_cfg``, ``jr_evb`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"`` on the final RTL, and the other four blocks have not changed since their layout.
 The times are those of the flow alone, with two blocks at a time on a loaded machine, where an earlier run of ``jr_evb`` took 3,290 s.
 
 In ``jr_out`` the block queue is placed as one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um, with a halo of 2 um, in a die of 57.7 x 57.7 um.
