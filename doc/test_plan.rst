@@ -57,7 +57,7 @@ The run prints a PASS or FAIL line per scenario and ends with the counts of both
    * - ``make -f dv/top/top.mk top-efficiency``
      - the design point on the 2 x 96 slice
    * - ``make -f dv/top/top.mk top-efficiency-table``
-     - the efficiency table on the 2 x 96 slice, from ``dv/tests/cases/efficiency_grid.csv``
+     - the efficiency table on the 2 x 96 slice, over the points of ``dv/top/stats/efficiency_points.csv``
    * - ``make -f dv/top/top.mk top-selftest``
      - the lane receiver against a reference transmitter
 
@@ -154,7 +154,7 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
      - Every pixel hit every fourth BC and each of those BCs triggered, on one lane with half its slots reserved for monitor words (a 2-column slice drains at most two beats per BC, which a whole lane carries), SIZE_CAP = 4, BUSY_HIGH = 24 and BUSY_LOW = 8. Busy must rise and events must be truncated, with exact TRUNCATED counts.
    * - ``busy_without_service``
      - stress
-     - Every pixel hit every eighth BC and each of those BCs triggered, on one lane with BUSY_HIGH = 6, BUSY_LOW = 2 and SIZE_CAP = 2, and no service word at all. Busy and truncation must match the model without the service reservation.
+     - Every pixel hit every eighth BC and each of those BCs triggered, on one lane with BUSY_HIGH = 3, BUSY_LOW = 1 and SIZE_CAP = 2, and no service word at all. At least one event must carry BUSY and one must be truncated, and both must match the model without the service reservation.
    * - ``reads_into_saturated_lane``
      - stress
      - Every pixel hit every other BC and 1 MHz triggers and reads on one lane with half the slots reserved for monitor words. Nothing may hang.
@@ -170,12 +170,6 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``matrix_reset_release``, ``periphery_reset_release``
      - stress
      - One short hit on every BC from four BCs before to 31 BCs after the end of a reset of one domain, each BC triggered. Every hit must be delivered or its event must carry MATRIX_RESET, and the scenario prints which windows gave which.
-   * - ``efficiency_design_point``
-     - efficiency
-     - 20,000 BCs at the design point on four lanes, on the 2 x 96 slice. Efficiency of at least 99% and no tag overflow are required.
-   * - ``efficiency_table``
-     - efficiency table
-     - Efficiency over the latencies and rates of the grid file, on the 2 x 96 slice. Points with latency times rate at or below the design point must reach 99%.
 
 The forced upset of one register copy is a separate test (``dv/top/upset_test.cpp``), because it needs a hierarchical path into the triplicated registers.
 
@@ -251,10 +245,13 @@ Status
 The 33 CI scenarios have been run on the 2 x 8 slice with seeds 1, 2 and 3.
 29 pass on every seed, and the four saturation scenarios fail on every seed (``busy_without_service``, ``single_lane_saturation``, ``reads_into_saturated_lane`` and ``service_ratios``).
 
-* Under a saturated event builder the counts of written and BUFFER_FULL hits part from the model by whole staging rows (16 hits at a time in either direction), so the monitor words of these counters differ, and in ``busy_without_service`` event 14 at BC 946 lacks one full region. Until then the events of that scenario match the model, and ``busy_o`` stays within the tolerance.
-* In ``service_ratios`` a monitor word goes out one stripe later than predicted after BC 900, and six predicted words are missing at the end.
+* In ``busy_without_service`` every event matches the model up to BC 950. Event 15, the first whose start samples BUSY, carries BUSY and TRUNCATED in the model and neither flag in the chip, ``busy_o`` is high for longer than 16 cycles while the model says low (BC 952), and the TRUNCATED counters end 48 and 32 hits apart.
+* In ``single_lane_saturation`` ``busy_o`` rises before the model predicts it (BC 764), and the BUSY and TRUNCATED flags of the events that follow differ.
+* In ``reads_into_saturated_lane`` the BUFFER_FULL count of column 1 runs ahead in the model by whole regions from BC 293 on, and from event 16 the events carry fewer hits in the model than in the chip.
+* In ``service_ratios`` the end block of an event that waits for the empty markers of its columns reaches the block queue later in the chip than the model predicts (by one or two cycles as far as the slots show, for example in slot 1041 instead of slot 1040 on seed 1). The late blocks then take slots in which the model sends a monitor word, so the chip sends one monitor word fewer each time (six in all on seed 1), and the later words carry newer values. The reserved slots themselves agree with the model at all four ratios.
 
-Where the specification gives no cycle, the model follows the design: after a core column has stopped on a full FIFO it sends no beat for one BC once its credits return, and the columns sample the occupancy from BC *e* + 2 after a periphery reset in BC *e*, although the matrix records again only from window *e* + 10.
+Where the specification gives no cycle, the model makes a choice of its own, kept as a named constant in ``dv/model/jr_model_timing.h``.
+A segment grants a beat only while fewer than three beats are held in its repeater or still on their way to it, an empty marker leaves the column two BCs after it is made, and the columns sample the occupancy from BC *e* + 2 after a periphery reset in BC *e*, although the matrix records again only from window *e* + 10.
 ``busy_o`` is still compared with a tolerance of 16 cycles, because the saturation scenarios do not yet agree with the model.
 
 Verilator runs out of memory on the 24 GiB machine when it builds the 2 x 96 slice, so the efficiency runs use the team simulator.

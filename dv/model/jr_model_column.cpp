@@ -54,6 +54,7 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
   for (int s = 0; s < num_segments; ++s) {
     Segment& segment = column.segments[s];
     if (segment.tags.empty() || segment.tags.front().second + timing::kReadTagToGrantBcs > bc) continue;
+    if (bc < segment.next_tag_bc) continue;
     int tag = segment.tags.front().first;
     bool room = occupancy[s] < timing::kSegmentHeldBeats;
     bool ready = room && (!timing::kCreditAtGrant || column.credits > 0);
@@ -67,9 +68,13 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
       if (ready && triggered_entry(region, tag)) {
         Beat beat = drain(region, tag, bc);
         if (timing::kCreditAtGrant) --column.credits;
-        beat.ready_bc = bc + timing::kGrantToOutputBcs;
         q = lowest_pending(column, tag, low, high);
-        beat.hold = q < 0 && s + 1 < num_segments;
+        bool top_segment = s + 1 == num_segments;
+        bool last_in_top = q < 0 && top_segment;
+        beat.ready_bc = bc + (last_in_top ? timing::kTopLastGrantToOutputBcs : timing::kGrantToOutputBcs);
+        beat.hold = q < 0 && !top_segment;
+        segment.last_grant_tag = tag;
+        segment.last_grant_bc = bc;
         segment.repeater.push_back(beat);
         ready = false;
       }
@@ -113,6 +118,11 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
     }
     segment.done_bc[tag] = bc;
     segment.tags.pop_front();
+
+    // Hold the next tag after the last grant of this one
+    if (segment.last_grant_tag == tag) {
+      segment.next_tag_bc = segment.last_grant_bc + timing::kLastGrantToNextTagBcs;
+    }
   }
 }
 

@@ -158,6 +158,9 @@ struct Segment {
   std::deque<std::pair<int, int64_t>> tags;
   std::deque<Beat> repeater;
   std::array<int64_t, kNumTags> done_bc{};
+  int last_grant_tag = -1;
+  int64_t last_grant_bc = 0;
+  int64_t next_tag_bc = 0;
 };
 
 struct Column {

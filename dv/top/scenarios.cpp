@@ -5,10 +5,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
-#include <fstream>
-#include <map>
 #include <set>
-#include <sstream>
 
 #include "../model/jr_model.h"
 #include "spec_constants.h"
@@ -865,8 +862,8 @@ void busy_without_service(Harness& h) {
   // service word takes a slot
   setup(h, kLatencyMin, kLanesOne);
   h.write("SIZE_CAP", 2);
-  h.write("BUSY_HIGH", 6);
-  h.write("BUSY_LOW", 2);
+  h.write("BUSY_HIGH", 3);
+  h.write("BUSY_LOW", 1);
   h.wait_commands();
 
   // Every pixel hit every eighth BC, and every such BC triggered
@@ -1119,80 +1116,6 @@ void release_windows(Harness& h, bool periphery) {
 void matrix_reset_release(Harness& h) { release_windows(h, false); }
 void periphery_reset_release(Harness& h) { release_windows(h, true); }
 
-// ---------------------------------------------------------------------------
-// Efficiency on the statistical slice
-
-Metrics efficiency_run(Harness& h, double rate_khz, int latency, int64_t bcs) {
-  setup(h, latency, kLanesFour);
-  start_traffic(h, rate_khz, kDesignTriggerMhz, 40);
-  run_traffic(h, bcs);
-  h.drain(int64_t{20} * latency + 20000);
-  return h.metrics();
-}
-
-void efficiency_design_point(Harness& h) {
-  Metrics result = efficiency_run(h, kDesignRateKhz, kDesignLatency, 20000);
-  h.check_counters();
-  h.print_metrics(result);
-  h.check(result.efficiency >= 0.99, "hit efficiency below 99% at the design point");
-  h.check(result.host_tag_overflows == 0, "the host ran out of free tags at the design point");
-  expect_register(h, "TRIG_REFUSED", 0);
-}
-
-void efficiency_table(Harness& h) {
-  // Grid of latencies and rates from the test inputs
-  std::string path = std::string(std::getenv("JR_REPO_ROOT") ? std::getenv("JR_REPO_ROOT") : ".") +
-                     "/dv/tests/cases/efficiency_grid.csv";
-  std::ifstream file(path);
-  if (!h.check(static_cast<bool>(file), "cannot open " + path)) return;
-  std::vector<int> latencies;
-  std::vector<double> rates;
-  int64_t bcs = 0;
-  std::string line;
-  while (std::getline(file, line)) {
-    std::istringstream cells(line);
-    std::string key;
-    std::getline(cells, key, ',');
-    std::string value;
-    while (std::getline(cells, value, ',')) {
-      if (key == "latency") latencies.push_back(std::stoi(value));
-      if (key == "rate_khz") rates.push_back(std::stod(value));
-      if (key == "bcs") bcs = std::stoll(value);
-    }
-  }
-
-  // One fresh chip per point
-  std::map<std::pair<int, double>, double> table;
-  uint32_t seed = 1;
-  for (int latency : latencies) {
-    for (double rate : rates) {
-      HarnessOptions options;
-      options.name = "efficiency L" + std::to_string(latency) + " " + std::to_string(static_cast<int>(rate)) + "kHz";
-      options.seed = seed++;
-      options.core_cols = h.core_cols();
-      options.region_rows = h.region_rows();
-      options.num_entries = h.num_entries();
-      options.num_slot_rows = h.num_slot_rows();
-      Harness point(options);
-      Metrics result = efficiency_run(point, rate, latency, bcs);
-      point.print_metrics(result);
-      table[{latency, rate}] = result.efficiency;
-      if (point.finish() != 0) h.error(options.name + " failed its checks");
-      bool inside = latency * rate <= kDesignLatency * kDesignRateKhz;
-      if (inside) h.check(result.efficiency >= 0.99, options.name + " is below 99%");
-    }
-  }
-
-  std::printf("\nHit efficiency (%%) by latency (rows, BCs) and pixel rate (columns, kHz)\n%8s", "");
-  for (double rate : rates) std::printf("%8.0f", rate);
-  std::printf("\n");
-  for (int latency : latencies) {
-    std::printf("%8d", latency);
-    for (double rate : rates) std::printf("%8.2f", 100.0 * table[{latency, rate}]);
-    std::printf("\n");
-  }
-}
-
 }  // namespace
 
 const std::vector<Scenario>& scenarios() {
@@ -1230,8 +1153,6 @@ const std::vector<Scenario>& scenarios() {
       {"matrix_reset_stages", "stress", matrix_reset_stages, 50000},
       {"matrix_reset_release", "stress", matrix_reset_release, 50000},
       {"periphery_reset_release", "stress", periphery_reset_release, 50000},
-      {"efficiency_design_point", "efficiency", efficiency_design_point, 200000},
-      {"efficiency_table", "efficiency_table", efficiency_table, 200000},
   };
   return list;
 }
