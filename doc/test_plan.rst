@@ -171,7 +171,7 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
      - stress
      - One short hit on every BC from four BCs before to 31 BCs after the end of a reset of one domain, each BC triggered. Every hit must be delivered or its event must carry MATRIX_RESET, and the scenario prints which windows gave which.
 
-The forced upset of one register copy is a separate test (``dv/top/upset_test.cpp``), because it needs a hierarchical path into the triplicated registers.
+The forced upset of one register copy is a separate test (``top/jr_top_upset``, ``dv/top/upset_test.cpp``), because it reaches the copy flip-flops through the simulator's access interface. It flips one copy of a LATENCY bit and of a pending tag's state bit, checks that the copy is repaired at the next edge and that every event and counter still matches the model, and then flips two copies of one bit and checks that the change is seen. ``make netlist-test`` runs the same test on the synthesized periphery netlists (``doc/gate_level.rst``).
 
 Cover points
 ------------
@@ -259,7 +259,7 @@ At the design point on the 2 x 96 slice (21,000 BCs, seed 1) all 548 events and 
 That latency covers two core columns only. The 10 us target needs the full matrix, which has not been run.
 A first efficiency table with 3,000 BCs per point gave 100.0% at 15 of its 16 points (latencies 160 to 1,023, rates 10 to 95 kHz), on 70 to 1,190 leading edges per point, so it resolves about 0.1% at the highest rates only.
 The point at L = 1,023 and 95 kHz did not finish in the time the machine allowed.
-The forced-upset test has been built against the empty top only, and needs the hierarchical paths of two copies of the LATENCY register (``+upset_path_a=`` and ``+upset_path_b=``).
+The forced-upset test runs on the integrated design in ``make test`` and on the synthesized periphery netlists in ``make netlist-test``; the routed netlists are not forced, because the simulator crashed there.
 
 .. list-table::
    :header-rows: 1
