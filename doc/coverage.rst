@@ -131,10 +131,8 @@ Keep exclusions to code that cannot run in simulation, never to code that the te
 Results
 -------
 
-The figures below come from ``make coverage`` on the integrated design, over 16 tests: the unit tests, ``top/jr_top_upset`` and ``formal/pix_region/tb_pix_region_formal_sim`` built and run by the target.
-The counts of ``top/jr_top_ci`` come from one build of the same commands, made an hour earlier and run as one process over its 29 scenarios.
-Every other test passed.
-``top/jr_top_ci`` fails its checks in six scenarios, as listed in ``dv/known_issues.txt``, and writes its counts for every scenario.
+The figures below come from ``make coverage`` as ``make ci`` runs it on 8 cores, over 16 tests: every test of ``dv/tests.mk`` but the three skipped above.
+Every test passed except ``top/jr_top_ci``, which fails its checks in the four scenarios listed in ``dv/known_issues.txt`` and writes its counts for every scenario.
 
 .. list-table::
    :header-rows: 1
@@ -147,20 +145,20 @@ Every other test passed.
      - 559 of 559 (100%)
      - 199 of 199 (100%)
    * - ``rtl/periph``
-     - 2,142 of 2,142 (100%)
-     - 1,063 of 1,065 (99.8%)
+     - 1,952 of 1,952 (100%)
+     - 871 of 873 (99.8%)
    * - ``rtl/lib``
-     - 73 of 73 (100%)
-     - 38 of 38 (100%)
+     - 67 of 67 (100%)
+     - 34 of 34 (100%)
    * - ``rtl/jr_top.sv`` and ``rtl/pkg``
      - no counted code
      - no counted code
    * - total
-     - 2,774 of 2,774 (100%)
-     - 1,300 of 1,302 (99.8%)
+     - 2,578 of 2,578 (100%)
+     - 1,104 of 1,106 (99.8%)
 
-Both figures meet the goal of 90%, and every cover property of the checkers was hit.
-The matrix reaches its last lines only with the core column tests, since the staging-row trigger match (``jr_region_staging.sv`` line 70, ``jr_region_lbuf.sv`` lines 285 and 286) is never reached by the top-level test.
+Both figures meet the goal of 90%, and every required cover property of the checkers was hit.
+The matrix reaches its last lines only with the core column tests, since the staging-row trigger match (``jr_region_staging.sv`` and ``jr_region_lbuf.sv``) is never reached by the top-level test.
 Two branch arms are left, both in ``jr_enc_pack.sv``.
 
 .. list-table::
@@ -169,38 +167,17 @@ Two branch arms are left, both in ``jr_enc_pack.sv``.
 
    * - where
      - what is not reached
-   * - ``jr_enc_pack.sv:169``
+   * - ``jr_enc_pack.sv``, hit count
      - The saturation of the 16-bit count of hits sent for the size cap.
-   * - ``jr_enc_pack.sv:339``
+   * - ``jr_enc_pack.sv``, block count
      - The saturation of the 16-bit block count of an event.
 
 Both need an event of more than 65,535 hits or blocks, far more than the slices that the tests build can produce, so only a directed test of the encoder alone can reach them.
-The test plan points are confirmed except those whose scenarios are known to fail (``single_lane_saturation``, ``service_ratios``, ``matrix_reset_in_flight``, ``matrix_reset_stages`` and ``periphery_reset_under_backpressure``), and the point of the reset-release scenarios, which were added after the top-level build was made.
+The test plan points are confirmed except those whose scenarios are known to fail.
 
 Run time
 --------
 
-The run was measured on a shared machine of 8 cores under a load of 12 to 25, with ``JOBS=1 BUILD_JOBS=2``.
-Load matters a great deal. With the machine at rest, the build of ``top/jr_top_upset``, which holds the same design, took under 3 minutes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - step
-     - wall time
-   * - build of ``top/jr_top_ci`` (20 min of CPU time)
-     - 13 to 22 min
-   * - run of ``top/jr_top_ci``, 29 scenarios in one process (13.5 min of CPU time)
-     - 22 min
-   * - build of ``unit/core_col/tb_core_col``, and its two seeds side by side
-     - 15 min and 5 min
-   * - build of ``unit/core_col/tb_core_col_8``, and its three seeds
-     - 7 min and 2 min
-   * - every other unit test, build and run
-     - 20 s to 2 min each
-   * - build and run of ``top/jr_top_upset`` on the machine at rest
-     - 3.5 min
-
-The top-level test and the core column test take almost all the time, so the run does not meet a budget of ten minutes on this machine.
+In ``make ci`` on 8 cores the coverage step took about 17 minutes.
+The top-level test (about 17 minutes for its build and four suites side by side) and the core column test (about 17 minutes for its build and two seeds) run in parallel and take almost all of it, and every other test takes 1 to 5 minutes.
 The compile of a model is split over ``BUILD_JOBS`` parts, and the four suites of the top-level test run side by side up to ``COVERAGE_RUN_JOBS``, so more cores shorten exactly these two steps.
