@@ -113,16 +113,35 @@ poppy_netlist_build = $(POPPY) verilate --cc --exe --build --assert -j $(BUILD_J
 # Forced upsets with the periphery netlists: one copy must change nothing, and
 # two copies must be seen
 
+# Build the upset runs with Verilator. Since each copy has its own voter, poppy
+# crashes with a segmentation fault at the first VPI force on these netlists.
+# The flip-flops of the kit are replaced by dv/netlist/flip_flops.v, because
+# Verilator lets them race with each other at a clock edge. The model is
+# compiled without optimization, which keeps the build of about 280 MB of
+# generated C++ near 8 minutes.
+VERILATOR ?= verilator
 UPSET_DIR := $(PERIPH_DIR)/upset
-upset_run = $(call netlist_result,$(1),$(UPSET_DIR)/obj/sim +seed=$(NETLIST_SEED) $(2) \
+upset_build = $(VERILATOR) --cc --exe --build --assert -j $(BUILD_JOBS) --timescale 1ns/1ps \
+  -Wno-fatal -Wno-SPECIFYIGN -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 \
+  -f $(1) -f $(PERIPH_DIR)/rtl.f -f $(2)/netlist.f --top-module jr_top -Mdir $(2)/obj -o sim
+
+# Fail a run with an error before its first upset. A negative control passes on
+# errors, so such a run would otherwise pass without showing the upset.
+upset_run = $(call netlist_result,$(1),$(UPSET_DIR)/obj/sim +verilator+seed+$(NETLIST_SEED) \
+  +verilator+rand+reset+2 +seed=$(NETLIST_SEED) $(2) \
   > $(UPSET_DIR)/$(1).log 2>&1; code=$$?; { grep -E '\] (found|upset|after|repaired|outvoted)' $(UPSET_DIR)/$(1).log; \
   grep -m3 ERROR $(UPSET_DIR)/$(1).log; grep -E '\] (PASS|FAIL)|change was|passed' $(UPSET_DIR)/$(1).log; } \
-  | sed 's/^/  /'; [ $$code -eq 0 ])
+  | sed 's/^/  /'; \
+  if sed '/\] upset /q' $(UPSET_DIR)/$(1).log | grep -q ERROR; then \
+    echo "  [netlist] $(1): an error before the first upset fails the run"; code=1; fi; \
+  [ $$code -eq 0 ])
 
 netlist-upset-build: netlist-prepare
 	@rm -rf $(UPSET_DIR) && mkdir -p $(UPSET_DIR)
 	@echo "[netlist] building the upset test with the periphery netlists"
-	@$(call netlist_result,upset-build,$(call poppy_netlist_build,dv/netlist/jr_top_periph_upset.f,$(UPSET_DIR)) \
+	@sed -e '/_SEQ_/d' -e 's#^dv/netlist/cells.vlt$$#&\ndv/netlist/flip_flops.v#' $(PERIPH_DIR)/netlist.f \
+	  > $(UPSET_DIR)/netlist.f
+	@$(call netlist_result,upset-build,$(call upset_build,dv/netlist/jr_top_periph_upset.f,$(UPSET_DIR)) \
 	  > $(UPSET_DIR)/build.log 2>&1)
 
 netlist-upset-single: netlist-upset-build
