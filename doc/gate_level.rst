@@ -63,6 +63,33 @@ You can set these variables on the command line.
 Note that the slice netlists and the routed netlists of ``make pnr`` are not made again when the RTL changes.
 Run ``make netlist-synth-slice`` again (about 15 to 25 minutes on two threads) before you trust the reset test on changed RTL.
 
+Simulators
+----------
+
+Two simulators share these tests.
+The simulator of ``make test`` runs every test it can, and Verilator 5.052 runs the forced upsets, where that simulator crashes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - test
+     - simulator
+     - reason
+   * - reset from X
+     - the simulator, four states
+     - The test must start from X, which a two-state simulator cannot do.
+   * - top-level scenario
+     - the simulator, C++ harness
+     - It is the simulator of ``make test``, and it builds the harness in about 30 s.
+   * - forced upsets
+     - Verilator, C++ harness with VPI
+     - Since each register copy has a voter of its own, the simulator stops with a segmentation fault (exit code 139) at the first force, in every upset run on the synthesized netlists.
+
+Both build the same harness from the same file lists, so you can compare their logs line by line.
+The Verilator build differs in its flip-flop models, which are described under `Forced upsets`_.
+A crash, in either simulator, ends the run with a non-zero exit code, and the table reports that step as failed.
+
 Reset from X
 ------------
 
@@ -125,12 +152,21 @@ In the synthesized netlist each copy is a module of its own, and its input port 
 After each upset the test checks that the flipped copies differ from the copy that was left alone, and one edge later that all three copies agree again.
 
 These checks also guard the injection itself.
-The routed netlist is flat, and there the data pins of the three copies of a bit share one net, which is the output of the shared voter and load multiplexer of ``jr_tmr_reg``.
-In one build with ``NETLIST_STAGE=routed`` a force on that net flipped all three copies, and the test reported that the upset did not take.
-Note that the shared net is also a real weakness: a transient on it at a clock edge corrupts every copy at once, and the vote cannot repair it.
-A force on the inverted data net inside the cell (``int_fwire_d`` of the ASAP7 model) stays in that cell, and in one build it gave a clean upset of one copy and the test passed.
-In three other builds on the routed netlist, and in one on the synthesized netlist, the simulator crashed at the first force, whether it acted on the data pin or on ``int_fwire_d``.
-``netlist-test`` therefore runs the upsets on the synthesized netlist only, where the force on the data pin has never failed.
+When the three copies of a bit still shared one voter in ``jr_tmr_reg``, their data pins in the flat routed netlist were one net, and a force on it flipped all three copies.
+The test then reported that the upset did not take.
+Now each ``jr_tmr_copy`` votes for itself, and the data pin of a copy flip-flop is driven by that copy's voter alone.
+``netlist-test`` runs the upsets on the synthesized netlist.
+
+Verilator applies a VPI force only to a signal that is marked forceable, and it keeps the forced value until the release.
+The harness, the file lists and ``cells.vlt`` are those of the simulator, with two changes.
+
+* The two flip-flop cells of these netlists (``DFFHQNx1`` and ``DFFASRHQNx1``) take the models of ``dv/netlist/flip_flops.v`` instead of the kit's.
+  Verilator runs the kit's table-based models as blocking code at the clock edge, so one flip-flop can take the new value of another.
+  With the kit's models, the trigger netlist issued a tag that was still being read (``desc_tag_unique_a`` of ``jr_evb_chk``) about 100 BCs before the first upset.
+  A netlist that holds any other sequential cell does not build, which ``netlist-table`` reports.
+* The model is compiled at ``-O0``, which keeps the build of about 280 MB of generated C++ near 8 minutes on two threads.
+
+An error before the first upset fails the run, whatever the test reports, because a negative control would otherwise pass on that error.
 
 Each site is upset in the following two ways.
 
@@ -141,56 +177,78 @@ Results
 -------
 
 The runs below used seed 1 on a machine shared with other jobs, so the times are only a guide.
-The last ``make netlist-test`` took 5 minutes, of which the three upset runs took most, two of them at a time.
+The Verilator build of the upset test takes about 8 minutes, and the three upset runs about 6 more, two of them at a time.
+The reset and scenario runs take under a minute together.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 30 16 18
+   :widths: 30 22 14 18 16
 
    * - run
      - netlist
+     - simulator
      - result
      - time (s)
    * - reset from X
      - slice, 669,114 cells, queue RAM as macro
+     - the simulator
      - pass
      - 30
    * - reset from X
      - slice of ``make synth``, 676,515 cells, queue RAM as black box
+     - the simulator
      - pass
      - 24
    * - reset from X, one scrambler flip-flop without its set
      - slice of ``make synth``, one pin tied off
+     - the simulator
      - fail, as it must
      - 23
    * - ``e2e_low_rate_4_lanes``
      - periphery, synthesized
+     - the simulator
      - pass
-     - 36 build, 6 run
+     - 21 build, 4 run
+   * - upset, one copy and both negative controls
+     - periphery, synthesized
+     - the simulator
+     - crash at the first force (exit code 139)
+     - 28 build, 16 to 21 each
    * - upset, one copy of each site
      - periphery, synthesized
-     - pass
-     - 29 build, 143 run
+     - Verilator, kit flip-flops
+     - fail, ``desc_tag_unique_a`` at BC 235, before the upset
+     - about 800 build
+   * - upset, one copy of each site
+     - periphery, synthesized
+     - Verilator
+     - pass, both copies repaired at the next edge
+     - 466 build, 237 run
    * - upset, two copies of LATENCY
      - periphery, synthesized
+     - Verilator
      - change seen (24 errors)
-     - 102
+     - 193
    * - upset, two copies of a tag state
      - periphery, synthesized
+     - Verilator
      - change seen (2 errors)
-     - 65
+     - 158
    * - ``e2e_low_rate_4_lanes``
      - periphery, routed
+     - the simulator
      - pass
      - 32 build, 5 run
    * - upset, one copy of each site
      - periphery, routed
-     - simulator crash
+     - the simulator
+     - crash
      - 29 build
    * - upset, one copy and both negative controls
      - RTL
+     - the simulator
      - pass, change seen
      - 7 each
 
 The mutated netlist of the third row reported unknown bits on lane 0 in every cycle after reset, while the lanes still sent zeros in reset.
-The routed netlists of ``make pnr`` predate the current ``jr_cfg``, so the test found five triplicated registers in them instead of six.
+The routed netlists of ``make pnr`` predate the current ``jr_cfg`` and the voter in each copy, so the test found five triplicated registers in them instead of six.
