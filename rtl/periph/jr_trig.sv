@@ -60,6 +60,8 @@ module jr_trig
   logic                                 queue_bcast_read_valid;
   logic           [       TagWidth-1:0] queue_bcast_read_tag;
   logic           [StartCountWidth-1:0] start_count_q;
+  logic           [StartCountWidth-1:0] start_count_d;
+  logic                                 start_count_enable;
   logic                                 start_flag;
   logic                                 start_hold;
   logic                                 matrix_flag;
@@ -68,13 +70,20 @@ module jr_trig
   // Count the first BCs after a periphery reset, in which the matrix still sees the periphery
   // in reset until the first broadcast word with a running timestamp has passed the column
   // delay line
-  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
-    if (!rst_480_ni) begin
-      start_count_q <= '0;
-    end else if (bx_valid_i && (bx_phase_i == LastPhase) && (start_count_q != StartReadEnd)) begin
-      start_count_q <= start_count_q + 1'b1;
-    end
-  end
+  assign start_count_enable = bx_valid_i && (bx_phase_i == LastPhase)
+      && (start_count_q != StartReadEnd);
+  assign start_count_d = start_count_q + 1'b1;
+
+  jr_tmr_reg #(
+      .Width     (StartCountWidth),
+      .ResetValue('0)
+  ) u_start_count (
+      .clk_i   (clk_480_i),
+      .rst_ni  (rst_480_ni),
+      .enable_i(start_count_enable),
+      .data_i  (start_count_d),
+      .data_o  (start_count_q)
+  );
 
   // Flag the windows of those BCs like windows of a matrix reset, and hold reads until the
   // matrix takes them

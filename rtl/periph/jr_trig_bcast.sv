@@ -59,57 +59,80 @@ module jr_trig_bcast
 
   localparam int unsigned BlockDataWidth = $bits(block_t);
 
-  logic                      bc_end;
-  logic   [BcCountWidth-1:0] bc_count_q;
-  logic   [BcCountWidth-1:0] bc_count_next_q;
-  logic   [HistoryWidth-1:0] history_now;
-  logic   [ OffsetWidth-1:0] offset_now;
-  logic   [     TsWidth-1:0] ts_base_q;
-  logic   [HistoryWidth-1:0] window_base_q;
-  slot_t  [FramePositions:1] slot_q;
-  slot_t  [FramePositions:1] slot_d;
-  logic                      bcr_seen_q;
-  logic   [   BcidWidth-1:0] bcid_now_q;
-  block_t                    block_q;
-  block_t                    block_d;
-  logic   [   NumBlocks-1:0] block_valid_q;
-  block_t                    history_word;
-  logic   [  BlockWidth-1:0] lookup_block;
-  logic   [ OffsetWidth-1:0] lookup_offset;
-  logic                      lookup_valid_q;
-  block_t                    lookup_word_q;
-  logic   [ OffsetWidth-1:0] lookup_offset_q;
-  logic   [    BlockBcs-1:0] earlier_marks;
-  logic                      mark_found;
-  logic   [ OffsetWidth-1:0] mark_offset;
-  logic                      found_q;
-  logic   [ OffsetWidth-1:0] found_offset_q;
-  logic   [ OffsetWidth-1:0] search_offset_q;
-  logic   [   BcidWidth-1:0] search_first_q;
-  logic                      search_valid_q;
-  logic   [   BcidWidth-1:0] window_bcid_q;
-  logic   [HistoryWidth-1:0] window_distance;
-  logic                      reset_seen_q;
-  logic   [HistoryWidth-1:0] since_reset_q;
-  bcast_t                    bcast_q;
-  bcast_t                    bcast_d;
+  typedef struct packed {
+    logic [BcCountWidth-1:0] next;
+    logic [BcCountWidth-1:0] count;
+  } bc_counts_t;
 
-  assign bc_end = bx_valid_i && (bx_phase_i == LastPhase);
+  localparam bc_counts_t CountsReset = '{next: BcCountWidth'(1), count: '0};
+
+  logic                          bc_end;
+  bc_counts_t                    counts;
+  bc_counts_t                    counts_d;
+  logic       [BcCountWidth-1:0] bc_count_q;
+  logic       [HistoryWidth-1:0] history_now;
+  logic       [ OffsetWidth-1:0] offset_now;
+  logic       [     TsWidth-1:0] ts_base_q;
+  logic       [HistoryWidth-1:0] window_base_q;
+  slot_t      [FramePositions:1] slot_q;
+  slot_t      [FramePositions:1] slot_d;
+  logic                          slot_enable;
+  logic                          bcr_seen_q;
+  logic                          bcr_seen_d;
+  logic                          bcr_seen_enable;
+  logic       [   BcidWidth-1:0] bcid_now_q;
+  logic       [   BcidWidth-1:0] bcid_now_d;
+  block_t                        block_q;
+  block_t                        block_d;
+  logic       [   NumBlocks-1:0] block_valid_q;
+  logic       [   NumBlocks-1:0] block_valid_d;
+  block_t     [   NumBlocks-1:0] history_q;
+  block_t     [   NumBlocks-1:0] history_d;
+  block_t                        history_word;
+  logic       [  BlockWidth-1:0] lookup_block;
+  logic       [ OffsetWidth-1:0] lookup_offset;
+  logic                          lookup_valid_q;
+  block_t                        lookup_word_q;
+  logic       [ OffsetWidth-1:0] lookup_offset_q;
+  logic       [    BlockBcs-1:0] earlier_marks;
+  logic                          mark_found;
+  logic       [ OffsetWidth-1:0] mark_offset;
+  logic                          found_q;
+  logic       [ OffsetWidth-1:0] found_offset_q;
+  logic       [ OffsetWidth-1:0] search_offset_q;
+  logic       [   BcidWidth-1:0] search_first_q;
+  logic                          search_valid_q;
+  logic       [   BcidWidth-1:0] window_bcid_q;
+  logic       [HistoryWidth-1:0] window_distance;
+  logic                          reset_seen_q;
+  logic                          reset_seen_d;
+  logic                          reset_seen_enable;
+  logic       [HistoryWidth-1:0] since_reset_q;
+  logic       [HistoryWidth-1:0] since_reset_d;
+  bcast_t                        bcast_q;
+  bcast_t                        bcast_d;
+
+  assign bc_end   = bx_valid_i && (bx_phase_i == LastPhase);
 
   // ---------------------------------------------------------------------------
   // BC counter of the periphery
 
   // Keep the next count ready in a register of its own. The phase decode arrives late, so it
   // may only select between two registered counts and must not reach the carry chain.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bc_count_q      <= '0;
-      bc_count_next_q <= BcCountWidth'(1);
-    end else if (bc_end) begin
-      bc_count_q      <= bc_count_next_q;
-      bc_count_next_q <= bc_count_next_q + 1'b1;
-    end
-  end
+  assign counts_d = '{next: counts.next + 1'b1, count: counts.next};
+
+  jr_tmr_reg #(
+      .Width     ($bits(bc_counts_t)),
+      .ResetValue(CountsReset)
+  ) u_bc_count (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(bc_end),
+      .data_i  (counts_d),
+      .data_o  (counts)
+  );
+
+  assign bc_count_q  = counts.count;
 
   assign history_now = bc_count_q[HistoryWidth-1:0];
   assign offset_now  = history_now[OffsetWidth-1:0];
@@ -148,33 +171,50 @@ module jr_trig_bcast
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q <= '0;
-    end else if (bc_end || table_bcast_positions_valid_i) begin
-      slot_q <= slot_d;
-    end
-  end
+  assign slot_enable = bc_end || table_bcast_positions_valid_i;
+
+  jr_tmr_reg #(
+      .Width     ($bits(slot_d)),
+      .ResetValue('0)
+  ) u_slots (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(slot_enable),
+      .data_i  (slot_d),
+      .data_o  (slot_q)
+  );
 
   // ---------------------------------------------------------------------------
   // BCR history
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bcr_seen_q <= 1'b0;
-    end else if (cmd_bcast_bcr_i || bc_end) begin
-      bcr_seen_q <= cmd_bcast_bcr_i;
-    end
-  end
+  // Keep a BCR decoded in this BC; an upset here would restart the BCID counter
+  assign bcr_seen_enable = cmd_bcast_bcr_i || bc_end;
+  assign bcr_seen_d = cmd_bcast_bcr_i;
+
+  jr_tmr_reg #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_bcr_seen (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(bcr_seen_enable),
+      .data_i  (bcr_seen_d),
+      .data_o  (bcr_seen_q)
+  );
 
   // Count the BCID of the command timeline; a BCR decoded in a BC makes that BC BCID 0
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bcid_now_q <= '0;
-    end else if (bc_end) begin
-      bcid_now_q <= bcr_seen_q ? BcidWidth'(1) : bcid_now_q + 1'b1;
-    end
-  end
+  assign bcid_now_d = bcr_seen_q ? BcidWidth'(1) : bcid_now_q + 1'b1;
+
+  jr_tmr_reg #(
+      .Width     (BcidWidth),
+      .ResetValue('0)
+  ) u_bcid_now (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(bc_end),
+      .data_i  (bcid_now_d),
+      .data_o  (bcid_now_q)
+  );
 
   // Add this BC's mark to the current word, which is written back every BC
   always_comb begin
@@ -186,33 +226,55 @@ module jr_trig_bcast
     block_d.marks[offset_now] = bcr_seen_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_q <= '0;
-    end else if (bc_end) begin
-      block_q <= block_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_valid_q <= '0;
-    end else if (bc_end && (offset_now == '0)) begin
-      block_valid_q[history_now[HistoryWidth-1:OffsetWidth]] <= 1'b1;
-    end
-  end
-
-  jr_ram_1r1w #(
-      .Width(BlockDataWidth),
-      .Depth(NumBlocks)
-  ) u_history (
-      .clk_i          (clk_i),
-      .write_enable_i (bc_end),
-      .write_address_i(history_now[HistoryWidth-1:OffsetWidth]),
-      .write_data_i   (block_d),
-      .read_address_i (lookup_block),
-      .read_data_o    (history_word)
+  jr_tmr_reg #(
+      .Width     (BlockDataWidth),
+      .ResetValue('0)
+  ) u_block (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(bc_end),
+      .data_i  (block_d),
+      .data_o  (block_q)
   );
+
+  // Mark the words written since the reset
+  always_comb begin
+    block_valid_d = block_valid_q;
+    if (offset_now == '0) begin
+      block_valid_d[history_now[HistoryWidth-1:OffsetWidth]] = 1'b1;
+    end
+  end
+
+  jr_tmr_reg #(
+      .Width     (NumBlocks),
+      .ResetValue('0)
+  ) u_block_valid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(bc_end),
+      .data_i  (block_valid_d),
+      .data_o  (block_valid_q)
+  );
+
+  // Write the current word into the history every BC. Each copy of every word reloads from its
+  // own vote in every cycle, so an upset in one copy is repaired at the next clock edge.
+  always_comb begin
+    history_d = history_q;
+    history_d[history_now[HistoryWidth-1:OffsetWidth]] = block_d;
+  end
+
+  jr_tmr_reg #(
+      .Width     (NumBlocks * BlockDataWidth),
+      .ResetValue('0)
+  ) u_history (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(bc_end),
+      .data_i  (history_d),
+      .data_o  (history_q)
+  );
+
+  assign history_word  = history_q[lookup_block];
 
   // ---------------------------------------------------------------------------
   // BCID of the window of the trigger that goes out next, over three cycles
@@ -284,25 +346,39 @@ module jr_trig_bcast
   // ---------------------------------------------------------------------------
   // BCs since the last BC in which the matrix was seen in reset
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b0;
-    end else if (bc_end || matrix_in_reset_i) begin
-      reset_seen_q <= matrix_in_reset_i && !bc_end;
+  assign reset_seen_enable = bc_end || matrix_in_reset_i;
+  assign reset_seen_d = matrix_in_reset_i && !bc_end;
+
+  jr_tmr_reg #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_reset_seen (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(reset_seen_enable),
+      .data_i  (reset_seen_d),
+      .data_o  (reset_seen_q)
+  );
+
+  always_comb begin
+    since_reset_d = since_reset_q;
+    if (reset_seen_q || matrix_in_reset_i) begin
+      since_reset_d = '0;
+    end else if (since_reset_q != DistanceMax) begin
+      since_reset_d = since_reset_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_reset_q <= DistanceMax;
-    end else if (bc_end) begin
-      if (reset_seen_q || matrix_in_reset_i) begin
-        since_reset_q <= '0;
-      end else if (since_reset_q != DistanceMax) begin
-        since_reset_q <= since_reset_q + 1'b1;
-      end
-    end
-  end
+  jr_tmr_reg #(
+      .Width     (HistoryWidth),
+      .ResetValue(DistanceMax)
+  ) u_since_reset (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(bc_end),
+      .data_i  (since_reset_d),
+      .data_o  (since_reset_q)
+  );
 
   // Record BCID and reset flag of the trigger that goes out next. Its window is at or before
   // the last BC with the matrix in reset when it lies further back than that BC.

@@ -55,30 +55,47 @@ module jr_trig_queue
 
   localparam int unsigned QueueStateWidth = $bits(queue_state_t);
 
-  queue_state_t                    state;
-  queue_state_t                    state_d;
-  logic                            state_enable;
-  logic                            push;
-  logic                            load;
-  logic                            pop;
-  logic                            other_push;
-  logic                            other_pop;
-  read_entry_t                     read_entry;
-  logic         [ SettleWidth-1:0] settle_q;
-  logic         [BcCountWidth-1:0] start_q;
-  logic         [   BcidWidth-1:0] bcid_q;
-  logic                            matrix_reset_q;
-  logic         [BcCountWidth-1:0] hold_distance;
-  logic                            early_q;
-  logic                            owner_go;
-  logic                            other_go;
-  logic                            desc_valid_q;
-  read_desc_t                      desc_q;
-  read_desc_t                      desc_d;
-  logic                            handshake;
-  logic                            broadcast_now;
-  logic                            read_pending_q;
-  logic         [    TagWidth-1:0] read_tag_q;
+  typedef struct packed {
+    logic       valid;
+    read_desc_t desc;
+  } issue_t;
+
+  typedef struct packed {
+    logic                pending;
+    logic [TagWidth-1:0] tag;
+  } bcast_read_t;
+
+  read_entry_t  [ReadQueueDepth-1:0] entries_q;
+  read_entry_t  [ReadQueueDepth-1:0] entries_d;
+  queue_state_t                      state;
+  queue_state_t                      state_d;
+  logic                              state_enable;
+  logic                              push;
+  logic                              load;
+  logic                              pop;
+  logic                              other_push;
+  logic                              other_pop;
+  read_entry_t                       read_entry;
+  logic         [   SettleWidth-1:0] settle_q;
+  logic         [   SettleWidth-1:0] settle_d;
+  logic         [  BcCountWidth-1:0] start_q;
+  logic         [     BcidWidth-1:0] bcid_q;
+  logic                              matrix_reset_q;
+  logic         [  BcCountWidth-1:0] hold_distance;
+  logic                              early_q;
+  logic                              owner_go;
+  logic                              other_go;
+  issue_t                            issue_q;
+  issue_t                            issue_d;
+  logic                              desc_valid_q;
+  read_desc_t                        desc_q;
+  read_desc_t                        desc_d;
+  logic                              handshake;
+  logic                              broadcast_now;
+  bcast_read_t                       bcast_read_q;
+  bcast_read_t                       bcast_read_d;
+  logic                              read_pending_q;
+  logic         [      TagWidth-1:0] read_tag_q;
 
   // ---------------------------------------------------------------------------
   // Queue storage
@@ -89,17 +106,37 @@ module jr_trig_queue
   assign other_push = push && !table_queue_push_i.owner;
   assign other_pop = pop && !state.head.owner;
 
-  jr_ram_1r1w #(
-      .Width(EntryWidth),
-      .Depth(ReadQueueDepth)
-  ) u_ram (
-      .clk_i          (clk_i),
-      .write_enable_i (push),
-      .write_address_i(state.write_pointer),
-      .write_data_i   (table_queue_push_i),
-      .read_address_i (state.read_pointer),
-      .read_data_o    (read_entry)
+  // Each copy of every place reloads from its own vote in every cycle, so an upset in one copy
+  // is repaired at the next clock edge
+  always_comb begin
+    entries_d = entries_q;
+    for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
+      if (state.write_pointer == AddressWidth'(place)) begin
+        entries_d[place] = table_queue_push_i;
+      end
+    end
+  end
+
+  jr_tmr_reg #(
+      .Width     (ReadQueueDepth * EntryWidth),
+      .ResetValue('0)
+  ) u_entries (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(push),
+      .data_i  (entries_d),
+      .data_o  (entries_q)
   );
+
+  // Read only places that exist, since the depth is not a power of two
+  always_comb begin
+    read_entry = '0;
+    for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
+      if (state.read_pointer == AddressWidth'(place)) begin
+        read_entry = entries_q[place];
+      end
+    end
+  end
 
   // Pointers, counts and head, triplicated
   always_comb begin
@@ -147,15 +184,25 @@ module jr_trig_queue
 
   assign queue_table_lookup_tag_o = state.head.tag;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_q <= '0;
-    end else if (load || pop) begin
-      settle_q <= '0;
+  always_comb begin
+    settle_d = settle_q;
+    if (load || pop) begin
+      settle_d = '0;
     end else if (state.head_valid && (settle_q != Settled)) begin
-      settle_q <= settle_q + 1'b1;
+      settle_d = settle_q + 1'b1;
     end
   end
+
+  jr_tmr_reg #(
+      .Width     (SettleWidth),
+      .ResetValue('0)
+  ) u_settle (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .data_i  (settle_d),
+      .data_o  (settle_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,42 +245,55 @@ module jr_trig_queue
 
   assign handshake = desc_valid_q && evb_trig_desc_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      desc_valid_q <= 1'b0;
-    end else if (owner_go || other_go) begin
-      desc_valid_q <= 1'b1;
+  always_comb begin
+    issue_d = issue_q;
+    if (owner_go || other_go) begin
+      issue_d = '{valid: 1'b1, desc: desc_d};
     end else if (handshake) begin
-      desc_valid_q <= 1'b0;
+      issue_d.valid = 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      desc_q <= '0;
-    end else if (owner_go || other_go) begin
-      desc_q <= desc_d;
-    end
-  end
+  jr_tmr_reg #(
+      .Width     ($bits(issue_t)),
+      .ResetValue('0)
+  ) u_issue (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .data_i  (issue_d),
+      .data_o  (issue_q)
+  );
+
+  assign desc_valid_q = issue_q.valid;
+  assign desc_q = issue_q.desc;
 
   // Put an accepted owner read on the next broadcast word
   assign broadcast_now = bx_valid_i && (bx_phase_i == LastPhase);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_pending_q <= 1'b0;
-    end else if (broadcast_now || (handshake && desc_q.owner)) begin
-      read_pending_q <= !broadcast_now;
+  always_comb begin
+    bcast_read_d = bcast_read_q;
+    if (broadcast_now || (handshake && desc_q.owner)) begin
+      bcast_read_d.pending = !broadcast_now;
+    end
+    if (handshake && desc_q.owner) begin
+      bcast_read_d.tag = desc_q.tag;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_tag_q <= '0;
-    end else if (handshake && desc_q.owner) begin
-      read_tag_q <= desc_q.tag;
-    end
-  end
+  jr_tmr_reg #(
+      .Width     ($bits(bcast_read_t)),
+      .ResetValue('0)
+  ) u_bcast_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .data_i  (bcast_read_d),
+      .data_o  (bcast_read_q)
+  );
+
+  assign read_pending_q = bcast_read_q.pending;
+  assign read_tag_q = bcast_read_q.tag;
 
   assign trig_evb_desc_valid_o = desc_valid_q;
   assign trig_evb_desc_o = desc_q;

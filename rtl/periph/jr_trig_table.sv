@@ -44,6 +44,7 @@ module jr_trig_table
   localparam int unsigned PositionWidth = $clog2(FramePositions);
   localparam int unsigned TimeoutWidth = 16;
   localparam int unsigned SumWidth = $clog2(GroupSize + 1);
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
 
   // The trigger of command BC c reaches the matrix in BC c + K, and c is the decode BC minus 4
   // plus the position.
@@ -64,7 +65,10 @@ module jr_trig_table
   logic                                                  positions_valid_q;
   trig_position_t [FramePositions-1:0]                   positions_q;
   logic           [       NumTags-1:0][BcCountWidth-1:0] start_q;
+  logic           [       NumTags-1:0][BcCountWidth-1:0] start_d;
+  logic                                                  start_enable;
   logic           [       NumTags-1:0][   BcidWidth-1:0] bcid_q;
+  logic           [       NumTags-1:0][   BcidWidth-1:0] bcid_d;
   logic           [       NumTags-1:0]                   matrix_reset_q;
   logic           [       NumTags-1:0]                   matrix_reset_d;
   logic                                                  read_pending;
@@ -72,6 +76,7 @@ module jr_trig_table
   logic                                                  read_other;
   logic                                                  read_drop;
   logic                                                  scan_valid;
+  logic           [    GroupWidth-1:0]                   scan_group_q;
   logic           [    GroupWidth-1:0]                   scan_group;
   logic                                                  age_valid_q;
   logic           [    GroupWidth-1:0]                   age_group_q;
@@ -166,8 +171,19 @@ module jr_trig_table
   // ---------------------------------------------------------------------------
   // Tag timeout: eight tags per cycle in phases 0 to 7, pushes in phases 2 to 9
 
+  // Decode the scan group a cycle ahead, because the phase input arrives too late to select the
+  // start times of the age subtraction. After a realignment of the phase one BC may scan a group
+  // twice and skip another, which delays a timeout by one BC.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_group_q <= '0;
+    end else begin
+      scan_group_q <= (bx_phase_i == LastPhase) ? '0 : bx_phase_i[GroupWidth-1:0] + 1'b1;
+    end
+  end
+
   assign scan_valid = bx_valid_i && (bx_phase_i < PhaseWidth'(NumGroups));
-  assign scan_group = bx_phase_i[GroupWidth-1:0];
+  assign scan_group = scan_group_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,7 +198,7 @@ module jr_trig_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
-    end else if (scan_valid) begin
+    end else begin
       for (int unsigned member = 0; member < GroupSize; member++) begin
         age_q[member] <= bcast_table_bc_count_i - start_q[{scan_group, MemberWidth'(member)}];
       end
@@ -264,26 +280,45 @@ module jr_trig_table
   // ---------------------------------------------------------------------------
   // Per-tag trigger data
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_q <= '0;
-    end else begin
-      for (int unsigned tag = 0; tag < NumTags; tag++) begin
-        if (accept[tag]) begin
-          start_q[tag] <= bcast_table_bc_count_i + StartOffset
-              + BcCountWidth'(tag % FramePositions);
-        end
+  // Each copy of every tag reloads from its own vote in every cycle, so an upset in one copy is
+  // repaired at the next clock edge
+  always_comb begin
+    start_d = start_q;
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      if (accept[tag]) begin
+        start_d[tag] = bcast_table_bc_count_i + StartOffset + BcCountWidth'(tag % FramePositions);
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bcid_q <= '0;
-    end else if (bcast_table_bcid_valid_i) begin
-      bcid_q[bcast_table_bcid_tag_i] <= bcast_table_bcid_i;
-    end
+  assign start_enable = cmd_table_trigger_i.valid;
+
+  jr_tmr_reg #(
+      .Width     (NumTags * BcCountWidth),
+      .ResetValue('0)
+  ) u_start (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(start_enable),
+      .data_i  (start_d),
+      .data_o  (start_q)
+  );
+
+  always_comb begin
+    bcid_d = bcid_q;
+    bcid_d[bcast_table_bcid_tag_i] = bcast_table_bcid_i;
   end
+
+  jr_tmr_reg #(
+      .Width     (NumTags * BcidWidth),
+      .ResetValue('0)
+  ) u_bcid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(bcast_table_bcid_valid_i),
+      .data_i  (bcid_d),
+      .data_o  (bcid_q)
+  );
 
   // Mark every tag held during a matrix reset, and every trigger naming a BC before its end
   always_comb begin
@@ -295,13 +330,16 @@ module jr_trig_table
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      matrix_reset_q <= '0;
-    end else begin
-      matrix_reset_q <= matrix_reset_d;
-    end
-  end
+  jr_tmr_reg #(
+      .Width     (NumTags),
+      .ResetValue('0)
+  ) u_matrix_reset (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .data_i  (matrix_reset_d),
+      .data_o  (matrix_reset_q)
+  );
 
   // Look up the tag at the head of the read queue
   assign table_queue_start_o = start_q[queue_table_lookup_tag_i];
