@@ -35,6 +35,22 @@ constexpr int kTagStateBits = 2;
 constexpr int kSearchBcs = 600;
 constexpr int kTrafficBcs = 600;
 
+// Trigger unit sites
+constexpr int kBcidBit = 4;
+constexpr int kTagTimeout = 300;
+constexpr int kStartFirstBit = 9;
+constexpr int kStartLastBit = 15;
+constexpr int kStartSearchFromBc = 700;
+constexpr int kQueueEntryBits = 8;
+constexpr int kQueueStateBits = 35;
+constexpr int kQueueHeadValidBit = 8;
+constexpr int kQueueCountLsb = 14;
+constexpr int kQueueCountBits = 7;
+constexpr int kQueueReadLsb = 21;
+constexpr int kQueueReadBits = 7;
+constexpr int kSweepBcs = 40;
+constexpr double kBurstTriggerRate = 0.1;
+
 std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
   std::string prefix = std::string("+") + name + "=";
   for (int i = 1; i < argc; i++) {
@@ -300,17 +316,174 @@ void upset(harness::Harness& h, TmrBit& target, const std::string& what, int bit
   }
 }
 
+// Field of one copy, low bit first
+int field_of(const TmrBit& target, int copy, int lsb, int width) {
+  int value = 0;
+  for (int bit = 0; bit < width; bit++) value |= target.value(copy, lsb + bit) << bit;
+  return value;
+}
+
+// ---------------------------------------------------------------------------
+// Trigger unit sites
+
+// Upset one copy of a register that may change at any edge, and check that the
+// flipped copy stands alone and is repaired at the next edge
+void upset_one_copy(harness::Harness& h, TmrBit& target, const std::string& what, int bit, int& faults) {
+  h.progress("upset " + what + " (bit " + std::to_string(bit) + ") in 1 copy, copies read " + target.values(bit));
+  if (!target.flip({0}, bit)) {
+    faults++;
+    return;
+  }
+  std::string taken = target.values(bit);
+  h.progress("after the upset the copies read " + taken);
+  if (target.value(1, bit) != target.value(2, bit) || target.value(0, bit) == target.value(1, bit)) {
+    h.error(what + ": the upset did not take, copies read " + taken);
+    faults++;
+  }
+  h.run_edges(1);
+  std::string next = target.values(bit);
+  h.progress("repaired at the next edge, copies read " + next);
+  if (target.value(0, bit) != target.value(1, bit) || target.value(1, bit) != target.value(2, bit)) {
+    h.error(what + ": copies read " + next + " one edge after the upset");
+    faults++;
+  }
+}
+
+// Upset a bit of the BCID counter, which every later event header shows
+void upset_bcid_site(harness::Harness& h, const CopyIndex& index, int copies, int& faults) {
+  TmrBit bcid(h, index, "u_trig.u_bcast.u_bcid_now");
+  if (!bcid.found()) {
+    faults++;
+    return;
+  }
+  upset(h, bcid, "BCID counter", kBcidBit, copies, faults);
+  h.run_bcs(kTrafficBcs);
+}
+
+// Upset the tag of a read that waits in the read queue behind the head. Reads
+// that follow their triggers closely are held at the head, so a short burst of
+// them fills the queue.
+void upset_queue_entry(harness::Harness& h, const CopyIndex& index, int copies, int& faults) {
+  TmrBit entries(h, index, "u_trig.u_queue.u_entries");
+  TmrBit state(h, index, "u_trig.u_queue.u_state");
+  if (!entries.found() || !state.found()) {
+    faults++;
+    return;
+  }
+  if (!h.check(state.width() == kQueueStateBits,
+               "read queue state holds " + std::to_string(state.width()) + " bits, not " +
+                   std::to_string(kQueueStateBits))) {
+    faults++;
+    return;
+  }
+  h.commands().set_trigger_rate(kBurstTriggerRate);
+  h.commands().set_read_delay(2);
+  int place = -1;
+  for (int bc = 0; bc < kSearchBcs && place < 0; bc++) {
+    h.run_bcs(1);
+    bool head_valid = state.value(2, kQueueHeadValidBit) == 1;
+    int count = field_of(state, 2, kQueueCountLsb, kQueueCountBits);
+    if (head_valid && count > 0) place = field_of(state, 2, kQueueReadLsb, kQueueReadBits);
+  }
+  h.commands().set_trigger_rate(1.0 / 40.0);
+  h.commands().set_read_delay(30);
+  if (!h.check(place >= 0, "no read waited behind the head within " + std::to_string(kSearchBcs) + " BCs")) {
+    faults++;
+    return;
+  }
+  upset(h, entries, "tag of the read in queue place " + std::to_string(place), place * kQueueEntryBits, copies,
+        faults);
+  h.run_bcs(kTrafficBcs);
+}
+
+// Lower the start time of the newest pending tag by 512 BCs or more, which
+// times it out at the next scan when two copies flip
+void upset_tag_start(harness::Harness& h, const CopyIndex& index, int copies, int& faults) {
+  TmrBit start(h, index, "u_trig.u_table.u_start");
+  TmrBit tag_state(h, index, "u_trig.u_table.u_state");
+  if (!start.found() || !tag_state.found()) {
+    faults++;
+    return;
+  }
+  int start_bits = start.width() / harness::kNumTags;
+  if (h.bc() < kStartSearchFromBc) h.run_bcs(kStartSearchFromBc - h.bc());
+  int chosen = -1;
+  int chosen_bit = -1;
+  for (int bc = 0; bc < kSearchBcs && chosen < 0; bc++) {
+    int newest = -1;
+    for (int tag = 0; tag < harness::kNumTags; tag++) {
+      int bit = tag * kTagStateBits;
+      if (tag_state.values(bit) != "111" || tag_state.values(bit + 1) != "000") continue;
+      int value = field_of(start, 2, tag * start_bits, start_bits);
+      if (value > newest) {
+        newest = value;
+        chosen = tag;
+      }
+    }
+    if (chosen >= 0) {
+      for (int bit = kStartFirstBit; bit <= kStartLastBit; bit++) {
+        if ((newest >> bit) & 1) chosen_bit = bit;
+      }
+      if (chosen_bit < 0) chosen = -1;
+    }
+    if (chosen < 0) h.run_bcs(1);
+  }
+  if (!h.check(chosen >= 0, "no pending tag with a start time of 512 BCs or more within " +
+                                std::to_string(kSearchBcs) + " BCs")) {
+    faults++;
+    return;
+  }
+  upset(h, start, "start time of tag " + std::to_string(chosen), chosen * start_bits + chosen_bit, copies,
+        faults);
+  h.run_bcs(kTrafficBcs);
+}
+
+// Upset one copy of a random bit of every triplicated register of the trigger unit
+void sweep_trig(harness::Harness& h, const CopyIndex& index, uint32_t seed, int& faults) {
+  static const char* const kRegisters[] = {
+      "u_trig.u_start_count",      "u_trig.u_bcast.u_bc_count",    "u_trig.u_bcast.u_slots",
+      "u_trig.u_bcast.u_bcr_seen", "u_trig.u_bcast.u_bcid_now",    "u_trig.u_bcast.u_block",
+      "u_trig.u_bcast.u_block_valid", "u_trig.u_bcast.u_history",  "u_trig.u_bcast.u_reset_seen",
+      "u_trig.u_bcast.u_since_reset", "u_trig.u_table.u_state",    "u_trig.u_table.u_start",
+      "u_trig.u_table.u_bcid",     "u_trig.u_table.u_matrix_reset", "u_trig.u_queue.u_state",
+      "u_trig.u_queue.u_entries",  "u_trig.u_queue.u_settle",      "u_trig.u_queue.u_issue",
+      "u_trig.u_queue.u_bcast_read"};
+  uint32_t random = seed * 2654435761u + 1;
+  for (const char* name : kRegisters) {
+    TmrBit target(h, index, name);
+    if (!target.found()) {
+      faults++;
+      continue;
+    }
+    random = random * 1664525u + 1013904223u;
+    int bit = static_cast<int>((random >> 8) % static_cast<uint32_t>(target.width()));
+    upset_one_copy(h, target, name, bit, faults);
+    h.run_bcs(kSweepBcs);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   harness::save_command_line(argc, argv);
   uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed", "1")));
   int copies = std::stoi(plusarg(argc, argv, "upset_copies", "1"));
-  std::string site = plusarg(argc, argv, "upset_site", "both");
-  bool upset_latency = site == "both" || site == "latency";
-  bool upset_tag_state = site == "both" || site == "tag_state";
-  if ((copies != 1 && copies != 2) || !(upset_latency || upset_tag_state)) {
-    std::printf("FAIL: +upset_copies must be 1 or 2 and +upset_site both, latency or tag_state\n");
+  std::string site = plusarg(argc, argv, "upset_site", "all");
+  bool upset_latency = site == "both" || site == "all" || site == "latency";
+  bool upset_tag_state = site == "both" || site == "all" || site == "tag_state";
+
+  // Trigger unit sites; the sweep upsets one copy only
+  bool upset_bcid = site == "all" || site == "bcid";
+  bool upset_queue = site == "all" || site == "queue_entry";
+  bool upset_start = site == "all" || site == "tag_start";
+  bool upset_sweep = (site == "all" && copies == 1) || site == "trig_sweep";
+  bool trig_site = upset_bcid || upset_queue || upset_start || upset_sweep;
+
+  if ((copies != 1 && copies != 2) || !(upset_latency || upset_tag_state || trig_site) ||
+      (site == "trig_sweep" && copies != 1)) {
+    std::printf(
+        "FAIL: +upset_copies must be 1 or 2 and +upset_site both, all, latency, tag_state, bcid, "
+        "queue_entry, tag_start or trig_sweep (one copy only)\n");
     return 1;
   }
 
@@ -337,6 +510,10 @@ int main(int argc, char** argv) {
   h.wait_commands();
   h.check(h.read("LATENCY") == kLatency,
           "LATENCY does not read " + std::to_string(kLatency) + " before the upset");
+  if (upset_start) {
+    h.write("TAG_TIMEOUT", kTagTimeout);
+    h.wait_commands();
+  }
 
   // Run triggers and clusters throughout
   h.commands().set_trigger_rate(1.0 / 40.0);
@@ -379,6 +556,12 @@ int main(int argc, char** argv) {
     }
     h.run_bcs(kTrafficBcs);
   }
+
+  // Trigger unit sites
+  if (upset_bcid) upset_bcid_site(h, index, copies, faults);
+  if (upset_queue) upset_queue_entry(h, index, copies, faults);
+  if (upset_start) upset_tag_start(h, index, copies, faults);
+  if (upset_sweep) sweep_trig(h, index, seed, faults);
 
   h.drain();
   int64_t latency = h.read("LATENCY");

@@ -7,24 +7,24 @@ module jr_trig_tags_sva
     localparam int unsigned AddressWidth = $clog2(ReadQueueDepth),
     localparam int unsigned CountWidth   = $clog2(ReadQueueDepth + 1)
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                desc_valid_i,
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  desc_valid_i,
     // Only the owner flag and the tag of a read are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input read_desc_t                          desc_i,
-    input logic                                desc_ready_i,
-    input logic                                tag_free_valid_i,
-    input logic        [    TagWidth-1:0]      tag_free_tag_i,
-    input logic        [     NumTags-1:0]      accept_i,
-    input logic        [     NumTags-1:0][1:0] state_i,
-    input logic                                push_valid_i,
-    input read_entry_t                         push_i,
-    input logic        [AddressWidth-1:0]      queue_read_i,
-    input logic        [  CountWidth-1:0]      queue_count_i,
-    input logic                                queue_head_valid_i,
-    input read_entry_t                         queue_head_i,
-    input read_entry_t                         queue_memory_i    [ReadQueueDepth]
+    input read_desc_t                            desc_i,
+    input logic                                  desc_ready_i,
+    input logic                                  tag_free_valid_i,
+    input logic        [      TagWidth-1:0]      tag_free_tag_i,
+    input logic        [       NumTags-1:0]      accept_i,
+    input logic        [       NumTags-1:0][1:0] state_i,
+    input logic                                  push_valid_i,
+    input read_entry_t                           push_i,
+    input logic        [  AddressWidth-1:0]      queue_read_i,
+    input logic        [    CountWidth-1:0]      queue_count_i,
+    input logic                                  queue_head_valid_i,
+    input read_entry_t                           queue_head_i,
+    input read_entry_t [ReadQueueDepth-1:0]      queue_memory_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -139,5 +139,5 @@ bind jr_trig jr_trig_tags_sva u_jr_trig_tags_sva (
     .queue_count_i     (u_queue.state.count),
     .queue_head_valid_i(u_queue.state.head_valid),
     .queue_head_i      (u_queue.state.head),
-    .queue_memory_i    (u_queue.u_ram.memory_q)
+    .queue_memory_i    (u_queue.entries_q)
 );

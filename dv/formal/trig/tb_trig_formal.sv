@@ -176,7 +176,7 @@ module tb_trig_formal
   always_comb begin
     for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
       logic [AddressWidth:0] offset;
-      queue_entry[place] = u_trig.u_queue.u_ram.memory_q[place];
+      queue_entry[place] = u_trig.u_queue.entries_q[place];
       if (AddressWidth'(place) >= queue_read) begin
         offset = (AddressWidth + 1)'(place) - (AddressWidth + 1)'(queue_read);
       end else begin

@@ -142,7 +142,7 @@ module tb_trig_queue_formal
   // closing. A full queue cannot occur, as queue_ok_f shows.
   always_comb begin
     for (int unsigned place = 0; place < ReadQueueDepth; place++) begin
-      queue_entry[place] = u_queue.u_ram.memory_q[place];
+      queue_entry[place] = u_queue.entries_q[place];
       if (queue_count == '0) begin
         queue_live[place] = 1'b0;
       end else if (queue_read < queue_write) begin
@@ -269,7 +269,15 @@ module tb_trig_queue_formal
 
   // Triplicated copies agree
   assign copies_ok = (u_queue.u_state.u_copy_a.value_q == u_queue.u_state.u_copy_b.value_q)
-      && (u_queue.u_state.u_copy_b.value_q == u_queue.u_state.u_copy_c.value_q);
+      && (u_queue.u_state.u_copy_b.value_q == u_queue.u_state.u_copy_c.value_q)
+      && (u_queue.u_entries.u_copy_a.value_q == u_queue.u_entries.u_copy_b.value_q)
+      && (u_queue.u_entries.u_copy_b.value_q == u_queue.u_entries.u_copy_c.value_q)
+      && (u_queue.u_settle.u_copy_a.value_q == u_queue.u_settle.u_copy_b.value_q)
+      && (u_queue.u_settle.u_copy_b.value_q == u_queue.u_settle.u_copy_c.value_q)
+      && (u_queue.u_issue.u_copy_a.value_q == u_queue.u_issue.u_copy_b.value_q)
+      && (u_queue.u_issue.u_copy_b.value_q == u_queue.u_issue.u_copy_c.value_q)
+      && (u_queue.u_bcast_read.u_copy_a.value_q == u_queue.u_bcast_read.u_copy_b.value_q)
+      && (u_queue.u_bcast_read.u_copy_b.value_q == u_queue.u_bcast_read.u_copy_c.value_q);
 
   // ---------------------------------------------------------------------------
   // Properties
