@@ -967,22 +967,53 @@ module tb_jr_trig;
     drain("periphery reset in traffic");
   endtask
 
-  // Flip bits of one copy of the tag states or of the read queue state for half a cycle
+  // Flip bits of one copy of a triplicated register of the unit for half a cycle
   task automatic upset_state();
     logic [2*NumTags-1:0] tag_copy;
     logic [$bits(u_dut.u_queue.u_state.u_copy_c.value_q)-1:0] queue_copy;
+    logic [$bits(u_dut.u_table.u_start.u_copy_a.value_q)-1:0] start_copy;
+    logic [$bits(u_dut.u_queue.u_entries.u_copy_b.value_q)-1:0] entries_copy;
+    logic [$bits(u_dut.u_bcast.u_bcid_now.u_copy_c.value_q)-1:0] bcid_copy;
+    logic [$bits(u_dut.u_bcast.u_history.u_copy_a.value_q)-1:0] history_copy;
     @(negedge clk_480);
     tag_copy = u_dut.u_table.u_state.u_copy_b.value_q;
     queue_copy = u_dut.u_queue.u_state.u_copy_c.value_q;
-    if ($urandom_range(0, 1) == 0) begin
-      force u_dut.u_table.u_state.u_copy_b.value_q = tag_copy ^ (1 << $urandom_range(0, 127));
-      #(HalfPeriod / 2);
-      release u_dut.u_table.u_state.u_copy_b.value_q;
-    end else begin
-      force u_dut.u_queue.u_state.u_copy_c.value_q = ~queue_copy;
-      #(HalfPeriod / 2);
-      release u_dut.u_queue.u_state.u_copy_c.value_q;
-    end
+    start_copy = u_dut.u_table.u_start.u_copy_a.value_q;
+    entries_copy = u_dut.u_queue.u_entries.u_copy_b.value_q;
+    bcid_copy = u_dut.u_bcast.u_bcid_now.u_copy_c.value_q;
+    history_copy = u_dut.u_bcast.u_history.u_copy_a.value_q;
+    case ($urandom_range(0, 5))
+      0: begin
+        force u_dut.u_table.u_state.u_copy_b.value_q = tag_copy ^ (1 << $urandom_range(0, 127));
+        #(HalfPeriod / 2);
+        release u_dut.u_table.u_state.u_copy_b.value_q;
+      end
+      1: begin
+        force u_dut.u_queue.u_state.u_copy_c.value_q = ~queue_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_queue.u_state.u_copy_c.value_q;
+      end
+      2: begin
+        force u_dut.u_table.u_start.u_copy_a.value_q = ~start_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_table.u_start.u_copy_a.value_q;
+      end
+      3: begin
+        force u_dut.u_queue.u_entries.u_copy_b.value_q = ~entries_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_queue.u_entries.u_copy_b.value_q;
+      end
+      4: begin
+        force u_dut.u_bcast.u_bcid_now.u_copy_c.value_q = ~bcid_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_bcast.u_bcid_now.u_copy_c.value_q;
+      end
+      default: begin
+        force u_dut.u_bcast.u_history.u_copy_a.value_q = ~history_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_bcast.u_history.u_copy_a.value_q;
+      end
+    endcase
     upsets++;
 
     // Leave the corrected copy one clean cycle before the next upset
