@@ -44,7 +44,8 @@ endef
 
 .PHONY: netlist-test netlist-table netlist-reset netlist-synth netlist-prepare netlist-flow \
   netlist-upset netlist-upset-build netlist-upset-single netlist-upset-double-latency \
-  netlist-upset-double-tag netlist-upset-rtl netlist-synth-slice
+  netlist-upset-double-tag netlist-upset-rtl netlist-synth-slice netlist-upset-double-bcid \
+  netlist-upset-double-queue netlist-upset-double-start
 
 # ------------------------------------------------------------------------------
 # Netlists
@@ -145,8 +146,8 @@ netlist-upset-build: netlist-prepare
 	  > $(UPSET_DIR)/build.log 2>&1)
 
 netlist-upset-single: netlist-upset-build
-	@echo "[netlist] upset one copy of a LATENCY bit and of a tag state bit"
-	@$(call upset_run,upset-single,+upset_copies=1 +upset_site=both)
+	@echo "[netlist] upset one copy of a LATENCY bit, a tag state bit and every trigger register"
+	@$(call upset_run,upset-single,+upset_copies=1 +upset_site=all)
 
 netlist-upset-double-latency: netlist-upset-build
 	@echo "[netlist] negative control: upset two copies of the LATENCY bit"
@@ -156,10 +157,25 @@ netlist-upset-double-tag: netlist-upset-build
 	@echo "[netlist] negative control: upset two copies of the tag state bit"
 	@$(call upset_run,upset-double-tag,+upset_copies=2 +upset_site=tag_state)
 
+# Trigger unit: BCID counter, a queued read and a tag start time
+netlist-upset-double-bcid: netlist-upset-build
+	@echo "[netlist] negative control: upset two copies of a BCID counter bit"
+	@$(call upset_run,upset-double-bcid,+upset_copies=2 +upset_site=bcid)
+
+netlist-upset-double-queue: netlist-upset-build
+	@echo "[netlist] negative control: upset two copies of the tag of a queued read"
+	@$(call upset_run,upset-double-queue,+upset_copies=2 +upset_site=queue_entry)
+
+netlist-upset-double-start: netlist-upset-build
+	@echo "[netlist] negative control: upset two copies of a tag start time bit"
+	@$(call upset_run,upset-double-start,+upset_copies=2 +upset_site=tag_start)
+
+UPSET_TRIG_RUNS := netlist-upset-double-bcid netlist-upset-double-queue netlist-upset-double-start
+
 netlist-upset:
 	@$(NETLIST_MAKE) netlist-upset-build
 	@$(NETLIST_MAKE) -k -j 2 -o netlist-upset-build \
-	  netlist-upset-single netlist-upset-double-latency netlist-upset-double-tag
+	  netlist-upset-single netlist-upset-double-latency netlist-upset-double-tag $(UPSET_TRIG_RUNS)
 
 # The same test on the RTL, as a reference for the netlist runs
 netlist-upset-rtl:
@@ -185,7 +201,8 @@ netlist-table:
 	awk '{ printf "%-22s %-6s %8s\n", $$1, $$2, $$3 }' $(RESULTS); \
 	passed=$$(awk '$$1 !~ /build$$/ && $$2 == "pass"' $(RESULTS) | wc -l); \
 	failed=$$(awk '$$1 !~ /build$$/ && $$2 != "pass"' $(RESULTS) | wc -l); \
-	for step in reset flow upset-single upset-double-latency upset-double-tag; do \
+	for step in reset flow upset-single upset-double-latency upset-double-tag \
+	  upset-double-bcid upset-double-queue upset-double-start; do \
 	  grep -q "^$$step " $(RESULTS) || { echo "[netlist] $$step did not run"; failed=$$(( failed + 1 )); }; \
 	done; \
 	echo "netlist: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]

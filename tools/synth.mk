@@ -170,7 +170,6 @@ EQ_DIR := $(SYNTH_DIR)/eq
 # is not a power of two. The reference reads x past their end, and under
 # golden_x: free the check gives no answer, as it cannot show that the pointers
 # stay in range.
-jr_trig.golden_x := dont_care
 jr_mon.golden_x := dont_care
 
 # eqcheck refuses inputs in its working folder, so they go one folder below
