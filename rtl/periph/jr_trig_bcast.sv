@@ -60,6 +60,11 @@ module jr_trig_bcast
   localparam int unsigned BlockDataWidth = $bits(block_t);
 
   typedef struct packed {
+    logic bcr;
+    logic matrix_reset;
+  } seen_t;
+
+  typedef struct packed {
     logic [BcCountWidth-1:0] next;
     logic [BcCountWidth-1:0] count;
   } bc_counts_t;
@@ -77,9 +82,9 @@ module jr_trig_bcast
   slot_t      [FramePositions:1] slot_q;
   slot_t      [FramePositions:1] slot_d;
   logic                          slot_enable;
+  seen_t                         seen_q;
+  seen_t                         seen_d;
   logic                          bcr_seen_q;
-  logic                          bcr_seen_d;
-  logic                          bcr_seen_enable;
   logic       [   BcidWidth-1:0] bcid_now_q;
   logic       [   BcidWidth-1:0] bcid_now_d;
   block_t                        block_q;
@@ -105,8 +110,6 @@ module jr_trig_bcast
   logic       [   BcidWidth-1:0] window_bcid_q;
   logic       [HistoryWidth-1:0] window_distance;
   logic                          reset_seen_q;
-  logic                          reset_seen_d;
-  logic                          reset_seen_enable;
   logic       [HistoryWidth-1:0] since_reset_q;
   logic       [HistoryWidth-1:0] since_reset_d;
   bcast_t                        bcast_q;
@@ -187,23 +190,34 @@ module jr_trig_bcast
   // ---------------------------------------------------------------------------
   // BCR history
 
-  // Keep a BCR decoded in this BC; an upset here would restart the BCID counter
-  assign bcr_seen_enable = cmd_bcast_bcr_i || bc_end;
-  assign bcr_seen_d = cmd_bcast_bcr_i;
+  // Keep the BCR and the matrix reset seen in this BC; an upset BCR flag would restart the
+  // BCID counter
+  always_comb begin
+    seen_d = seen_q;
+    if (cmd_bcast_bcr_i || bc_end) begin
+      seen_d.bcr = cmd_bcast_bcr_i;
+    end
+    if (bc_end || matrix_in_reset_i) begin
+      seen_d.matrix_reset = matrix_in_reset_i && !bc_end;
+    end
+  end
 
   jr_tmr_reg #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_bcr_seen (
+      .Width     ($bits(seen_t)),
+      .ResetValue('0)
+  ) u_seen (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .enable_i(bcr_seen_enable),
-      .data_i  (bcr_seen_d),
-      .data_o  (bcr_seen_q)
+      .enable_i(1'b1),
+      .data_i  (seen_d),
+      .data_o  (seen_q)
   );
 
+  assign bcr_seen_q   = seen_q.bcr;
+  assign reset_seen_q = seen_q.matrix_reset;
+
   // Count the BCID of the command timeline; a BCR decoded in a BC makes that BC BCID 0
-  assign bcid_now_d = bcr_seen_q ? BcidWidth'(1) : bcid_now_q + 1'b1;
+  assign bcid_now_d   = bcr_seen_q ? BcidWidth'(1) : bcid_now_q + 1'b1;
 
   jr_tmr_reg #(
       .Width     (BcidWidth),
@@ -345,20 +359,6 @@ module jr_trig_bcast
 
   // ---------------------------------------------------------------------------
   // BCs since the last BC in which the matrix was seen in reset
-
-  assign reset_seen_enable = bc_end || matrix_in_reset_i;
-  assign reset_seen_d = matrix_in_reset_i && !bc_end;
-
-  jr_tmr_reg #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_reset_seen (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .enable_i(reset_seen_enable),
-      .data_i  (reset_seen_d),
-      .data_o  (reset_seen_q)
-  );
 
   always_comb begin
     since_reset_d = since_reset_q;
