@@ -441,13 +441,12 @@ void upset_tag_start(harness::Harness& h, const CopyIndex& index, int copies, in
 // Upset one copy of a random bit of every triplicated register of the trigger unit
 void sweep_trig(harness::Harness& h, const CopyIndex& index, uint32_t seed, int& faults) {
   static const char* const kRegisters[] = {
-      "u_trig.u_start_count",      "u_trig.u_bcast.u_bc_count",    "u_trig.u_bcast.u_slots",
-      "u_trig.u_bcast.u_bcr_seen", "u_trig.u_bcast.u_bcid_now",    "u_trig.u_bcast.u_block",
-      "u_trig.u_bcast.u_block_valid", "u_trig.u_bcast.u_history",  "u_trig.u_bcast.u_reset_seen",
-      "u_trig.u_bcast.u_since_reset", "u_trig.u_table.u_state",    "u_trig.u_table.u_start",
-      "u_trig.u_table.u_bcid",     "u_trig.u_table.u_matrix_reset", "u_trig.u_queue.u_state",
-      "u_trig.u_queue.u_entries",  "u_trig.u_queue.u_settle",      "u_trig.u_queue.u_issue",
-      "u_trig.u_queue.u_bcast_read"};
+      "u_trig.u_start_count",         "u_trig.u_bcast.u_bc_count",      "u_trig.u_bcast.u_slots",
+      "u_trig.u_bcast.u_seen",        "u_trig.u_bcast.u_bcid_now",      "u_trig.u_bcast.u_block",
+      "u_trig.u_bcast.u_block_valid", "u_trig.u_bcast.u_history",       "u_trig.u_bcast.u_since_reset",
+      "u_trig.u_table.u_state",       "u_trig.u_table.u_start",         "u_trig.u_table.u_bcid",
+      "u_trig.u_table.u_matrix_reset", "u_trig.u_queue.u_state",        "u_trig.u_queue.u_entries",
+      "u_trig.u_queue.u_settle",      "u_trig.u_queue.u_issue",         "u_trig.u_queue.u_bcast_read"};
   uint32_t random = seed * 2654435761u + 1;
   for (const char* name : kRegisters) {
     TmrBit target(h, index, name);
