@@ -834,6 +834,89 @@ The register header ``sw/jr_regs.h`` and the table below are generated from ``sw
 Commands act in stream order, so a register read that follows a write of the same address returns the written value, and a counter read returns the count at the BC in which the read command takes effect.
 The global registers are triplicated with voting and self-correction, so a single upset in one copy is corrected within one clk_480 cycle and never seen at the outputs.
 
+Command and trigger state
+-------------------------
+
+Command and trigger state is every register of the command decoder, the trigger and tag logic, the BC timer and the calibration unit whose value lives longer than the BC in which it is written.
+Every such register is triplicated like the global registers.
+Each of its three copies votes with the other two and reloads from its own vote in every clk_480 cycle, so an upset in one copy is corrected at the next clk_480 edge and changes no event, counter, tag state or register read.
+An upset in two copies of one bit is not corrected.
+
+The arrays of the trigger unit (BCR history, per-tag trigger data and read queue places) are triplicated in the same way.
+Every copy of every entry reloads from its own vote in every cycle, and each read port takes the vote of the three copies.
+A single upset in an array is therefore repaired at the next clk_480 edge, whether or not the entry is in use, and stays latent for less than one clk_480 cycle.
+
+The registers of these units that are not triplicated are listed below with their reason.
+They are rewritten within one BC, or are read only within one BC of being written, so an upset in one of them can change at most the command, trigger or read that it carries in that BC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - state
+     - unit
+     - protection
+   * - BCs counted after a periphery reset until reads are issued (``u_trig.u_start_count``)
+     - trigger
+     - Triplicated.
+   * - BC counter of the periphery and its next count (``u_trig.u_bcast.u_bc_count``)
+     - trigger
+     - Triplicated.
+   * - Trigger slots of the four coming BCs, with valid, accepted, tag, trigger timestamp and window (``u_trig.u_bcast.u_slots``)
+     - trigger
+     - Triplicated.
+   * - BCR and matrix reset seen in the current BC (``u_trig.u_bcast.u_seen``)
+     - trigger
+     - Triplicated, because an upset BCR flag would restart the BCID counter.
+   * - BCID counter (``u_trig.u_bcast.u_bcid_now``)
+     - trigger
+     - Triplicated.
+   * - BCR history word of the current 64 BCs (``u_trig.u_bcast.u_block``)
+     - trigger
+     - Triplicated.
+   * - BCR history, 32 words of a first BCID and 64 BCR marks, and a written flag per word (``u_trig.u_bcast.u_history``, ``u_trig.u_bcast.u_block_valid``)
+     - trigger
+     - Triplicated array.
+   * - BCs since the matrix was last seen in reset (``u_trig.u_bcast.u_since_reset``)
+     - trigger
+     - Triplicated.
+   * - Tag states (``u_trig.u_table.u_state``)
+     - trigger
+     - Triplicated.
+   * - Start time, BCID and matrix-reset mark of each tag (``u_trig.u_table.u_start``, ``u_trig.u_table.u_bcid``, ``u_trig.u_table.u_matrix_reset``)
+     - trigger
+     - Triplicated arrays.
+   * - Read queue places with tag, owner and discard bits (``u_trig.u_queue.u_entries``)
+     - trigger
+     - Triplicated array.
+   * - Read queue pointers, counts and head (``u_trig.u_queue.u_state``)
+     - trigger
+     - Triplicated.
+   * - Settle count of the head, read descriptor offered to the event builder, and owner read waiting for the broadcast word (``u_trig.u_queue.u_settle``, ``u_trig.u_queue.u_issue``, ``u_trig.u_queue.u_bcast_read``)
+     - trigger
+     - Triplicated.
+   * - Timestamp label and window of the next trigger frame
+     - trigger
+     - Single, rewritten every cycle.
+   * - History read, BCR search and BCID of the next trigger window
+     - trigger
+     - Single, rewritten every cycle.
+   * - Broadcast word to the columns
+     - trigger
+     - Single, rewritten at the end of every BC.
+   * - Frame positions decided by the tag table, the push into the read queue, and their strobes
+     - trigger
+     - Single. They are read only in the cycle after they are written.
+   * - Scan group, ages and expiry flags of the tag timeout
+     - trigger
+     - Single. Each group of eight tags is scanned again in every BC.
+   * - Start time, BCID, matrix-reset mark and hold flag of the tag at the queue head
+     - trigger
+     - Single, looked up again from the tag table every cycle.
+   * - Counter strobes and the count of tags in use
+     - trigger
+     - Single, rewritten every cycle.
+
 Monitoring
 ----------
 
