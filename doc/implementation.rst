@@ -62,14 +62,15 @@ run             module            size                  cells   registers area  
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
 The copies column gives the result of the triplication check, or ``none`` where the run holds no triplicated register.
-Every row comes from one ``make synth`` with three runs at a time and two threads each, except ``jr_mon`` and ``chip``, which were run again with ``make synth-jr_mon synth-chip`` after the monitor read slots were decoded a cycle ahead.
+Every row comes from one ``make synth`` with three runs at a time and two threads each, except ``jr_mon`` and ``chip``, which were run again with ``make synth-jr_mon synth-chip`` after the monitor read slots were decoded a cycle ahead, and ``jr_trig``, which comes from ``make synth-jr_trig`` after its state was triplicated.
+The ``slice`` and ``chip`` rows hold the trigger unit as it was before that change, and have not been run again since.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 ``jr_bx_timer`` ``jr_bx_timer``   unit                  74      22        12         1335    24817  1264  none   1
 ``jr_cmd``      ``jr_cmd``        unit                  1,316   234       186        803     -      1061  pass   1
-``jr_trig``     ``jr_trig``       unit                  26,631  6,264     4,014      -41     -      -41   pass   7
+``jr_trig``     ``jr_trig``       unit                  92,003  16,895    13,848     195     -      235   pass   6
 ``jr_cfg``      ``jr_cfg``        50 columns            4,912   932       725        635     -      635   pass   1
 ``jr_cal``      ``jr_cal``        unit                  444     85        68         720     -      720   none   0
 ``jr_evb``      ``jr_evb``        50 columns            108,017 27,171    15,528     8       -      8     none   23
@@ -101,21 +102,11 @@ full chip                     1         183,222,586 31,526,040
 Failing paths
 ~~~~~~~~~~~~~
 
-One run misses setup, so ``make synth`` fails.
-
-=========== ================= ============================ ======= =====
-run         start             end                          clocks  slack
-=========== ================= ============================ ======= =====
-``jr_trig`` ``bx_phase_i[0]`` ``u_table.age_q[118]``       clk_480 -41
-=========== ================= ============================ ======= =====
-
-The path starts at ``bx_phase_i``, which the unit constraints give the pin budget of 600 ps.
-In ``jr_trig_table`` the phase selects the group of eight start times that the age subtraction reads.
-On the chip the phase comes straight from a register of ``jr_bx_timer``, and the slice and chip runs, which contain this path, meet setup.
-It is the second attempt at this unit: the first took the same kind of path out of the BC counter of ``jr_trig_bcast``, which now keeps its next count in a register of its own (it missed by 47 ps).
-The unit still misses at its own pin budget, and the fix is to decode the scan group a cycle ahead, as ``jr_mon`` now does.
+No run of the second table misses setup.
 
 The earlier misses are closed:
+
+* ``jr_trig`` missed by 41 ps from ``bx_phase_i`` through the scan-group select to the tag age subtraction of ``jr_trig_table``, with the pin budget of 600 ps on the phase. The group is now decoded a cycle ahead into a register from the phase of the cycle before, and the phase reaches only the one-bit valid flag of the scan. An earlier attempt took the same kind of path out of the BC counter of ``jr_trig_bcast``, which keeps its next count in a register of its own (it missed by 47 ps).
 
 * The matrix configuration crossed from clk_480 to clk_bx in one clk_480 period (region -346 ps, slice -549 ps). ``jr_cfg`` now drives the matrix from a triplicated copy that loads only in the last clk_480 cycle of a BC, under the multicycle exception above.
 * The pixel configuration step register of each column drove the clock-gate enables of its 192 regions and its own enable loop (-1,264 ps on the chip). Hold registers now keep the loop, and drive registers, reloaded every cycle from the hold value, drive the columns.
@@ -131,16 +122,17 @@ Triplicated registers
 run                target         instances copy bits flip-flops found result
 ================== ============== ========= ========= ================ ======
 ``jr_cmd``         ``make synth`` 2         33        33               pass
-``jr_trig``        ``make synth`` 2         489       489              pass
+``jr_trig``        ``make synth`` 18        16,431    16,431           pass
 ``jr_cfg``         ``make synth`` 2         471       471              pass
 ``slice``          ``make synth`` 6         993       993              pass
 ``chip``           ``make synth`` 6         993       993              pass
 ``jr_cmd`` routed  ``make pnr``   2         33        33               pass
-``jr_trig`` routed ``make pnr``   2         489       489              pass
+``jr_trig`` routed ``make pnr``   18        16,431    16,431           pass
 ``jr_cfg`` routed  ``make pnr``   2         471       471              pass
 ================== ============== ========= ========= ================ ======
 
 Copy bits count each bit once in each of its three copies.
+The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr-jr_trig`` after its counters, BCR history, per-tag trigger data and read queue were triplicated, and the ``slice`` and ``chip`` rows predate that change.
 The check fails when a copy flip-flop is missing.
 A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named.
 
@@ -153,22 +145,24 @@ Each block goes to ``finish``: routed, filled and merged to GDS.
 The routed netlist is then checked for its triplicated registers and proved equal to the RTL of the block at the same size.
 Setup (``max``) and hold (``min``) slack are the worst over all path groups, recovery and removal included, after extraction, at the WC corner (SS, 0.63 V, 100 C) and the BC corner (FF, 0.77 V, 25 C).
 
-================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
-block             cells  flops area  WC setup WC hold BC setup BC hold faults copies equivalence time (s)
-================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
-``jr_pix_region`` 21,624 3,259 2,926 1170     37      1302     10      0      -      proved      205
-``jr_bx_timer``   102    22    15    1213     48      1331     10      0      -      proved      113
-``jr_cmd``        1,468  234   200   951      48      1270     11      0      pass   proved      133
-``jr_trig``       29,393 6,264 4,234 375      47      926      11      0      pass   proved      300
-``jr_cfg``        4,911  836   678   847      46      1155     16      0      pass   proved      148
-``jr_cal``        539    85    77    783      43      1125     18      0      -      proved      128
-``jr_evb``        13,633 2,982 1,911 577      29      709      10      0      -      proved      209
-``jr_out``        8,656  1,906 1,536 138      35      498      14      0      -      proved      139
-``jr_mon``        9,886  2,448 1,430 478      40      1050     12      0      -      proved      136
-================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
+================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
+block             cells   flops  area   WC setup WC hold BC setup BC hold faults copies equivalence time (s)
+================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
+``jr_pix_region`` 21,624  3,259  2,926  1170     37      1302     10      0      -      proved      205
+``jr_bx_timer``   102     22     15     1213     48      1331     10      0      -      proved      113
+``jr_cmd``        1,468   234    200    951      48      1270     11      0      pass   proved      133
+``jr_trig``       111,951 16,895 15,027 627      43      1072     10      0      pass   proved      374
+``jr_cfg``        4,911   836    678    847      46      1155     16      0      pass   proved      148
+``jr_cal``        539     85     77     783      43      1125     18      0      -      proved      128
+``jr_evb``        13,633  2,982  1,911  577      29      709      10      0      -      proved      209
+``jr_out``        8,656   1,906  1,536  138      35      498      14      0      -      proved      139
+``jr_mon``        9,886   2,448  1,430  478      40      1050     12      0      -      proved      136
+================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL.
-The rows of ``jr_cmd``, ``jr_trig``, ``jr_cfg``, ``jr_evb`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"`` on the final RTL, and the other four blocks have not changed since their layout.
+The rows of ``jr_cmd``, ``jr_cfg``, ``jr_evb`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"``, and the other four blocks have not changed since their layout.
+The ``jr_trig`` row comes from ``make pnr-jr_trig`` after its state was triplicated, which took the block from 29,393 to 111,951 cells and from 4,234 to 15,027 um2.
+It is laid out whole, although it is past 40,000 cells, because it has no smaller size and the flow finished it in about six minutes.
 The times are those of the flow alone, with two blocks at a time on a loaded machine, where an earlier run of ``jr_evb`` took 3,290 s.
 
 In ``jr_out`` the block queue is placed as one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um, with a halo of 2 um, in a die of 57.7 x 57.7 um.
@@ -185,21 +179,23 @@ Equivalence
 ``make equiv`` proves the synthesized netlists of ``jr_cmd``, ``jr_trig``, ``jr_out`` and ``jr_mon`` at full size equal to their RTL, and ``make pnr`` proves the routed netlist of each block.
 The register file macro of ``jr_out`` is compared at its pins.
 
-The checks of ``jr_trig`` and ``jr_mon`` take an x of the RTL as a value that synthesis may choose.
-Both units index arrays whose depth is not a power of two, such as the 80 places of the trigger read queue, and the RTL reads x past their end.
+The check of ``jr_mon`` takes an x of the RTL as a value that synthesis may choose.
+It indexes arrays whose depth is not a power of two, and the RTL reads x past their end.
 If the netlist has to match every value of that x, the check must first show that the pointers never leave the array, and it found no proof within its budget.
-The routed ``jr_trig`` ended without an answer after 300 s and the routed ``jr_mon`` ran out of its 1,800 s.
-With the reset named, and also with the stages of synthesis as hints, the check of ``jr_trig`` was still searching after 540 s and 600 s.
-Of its three parts synthesized alone, the broadcast unit and the tag table were proved in 14 s and 19 s, and only the read queue kept searching.
-With x taken as a free choice, both routed netlists were proved in 20 s and 6 s.
-To show that this setting still finds faults, one AND2 cell of each routed netlist was changed to OR2, and both checks then ended with a difference (after 109 s and 55 s).
-Because the other units were proved without that freedom, they keep the stricter setting.
+The routed ``jr_mon`` ran out of its 1,800 s under that setting, and was proved in 6 s with x taken as a free choice.
+To show that this setting still finds faults, one AND2 cell of the routed netlist was changed to OR2, and the check then ended with a difference after 55 s.
+
+``jr_trig`` is proved with the strict setting of the other units.
+Its read queue has 80 places, and the RTL once read x past them, so that the check needed the same freedom as ``jr_mon`` (the routed netlist was proved in 20 s with it and gave no answer after 300 s without it).
+The queue now reads and writes its places through a comparison with each place number, so every read is in range by construction, and an address past the last place reads 0.
+With x as a value that the netlist must match, ``make equiv-jr_trig`` proved the synthesized netlist in 128 s and ``make pnr-jr_trig`` the routed netlist in 63 s.
+A copy of the routed netlist with one AND2 cell changed to OR2 ended with a difference after 21 s.
 
 ===================================== ============== ================================= ========
 netlist                               target         result                            time (s)
 ===================================== ============== ================================= ========
 ``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      5
-``jr_trig``, synthesized at full size ``make equiv`` proved equal                      23
+``jr_trig``, synthesized at full size ``make equiv`` proved equal                      128
 ``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 14
 ``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      50
 routed blocks of the slice            ``make pnr``   see the layout table
@@ -216,5 +212,6 @@ Layout of ``jr_enc`` alone                           It is laid out inside ``jr_
 Flat synthesis of the full chip                      Some 180 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
+Slice and chip with the triplicated trigger state    ``make synth-slice synth-chip`` (about 30 minutes) has not been run since ``jr_trig`` was triplicated.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
 ==================================================== ==================================================================================================================
