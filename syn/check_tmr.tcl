@@ -55,8 +55,30 @@ foreach key [array names expected] {
   }
 }
 
+# Every register that the design must triplicate, listed by top in tmr_required.txt
+set required 0
+set required_file [open [file join [file dirname [info script]] tmr_required.txt]]
+foreach line [split [read $required_file] "\n"] {
+  if {[string match "#*" $line] || [llength $line] != 2 || [lindex $line 0] ne $::env(CHECK_TOP)} {
+    continue
+  }
+  set wanted [lindex $line 1]
+  incr required
+  set present 0
+  foreach owner [array names owners] {
+    if {[string trimright [string map {/ .} $owner] .] eq $wanted} {
+      set present 1
+    }
+  }
+  if {!$present} {
+    say "required: $wanted is not triplicated in the source"
+    incr faults
+  }
+}
+close $required_file
+
 set registers [array size owners]
-say "$registers jr_tmr_reg instances, $expected_count copy bits in the source, $flops of them found as flip-flops"
+say "$registers jr_tmr_reg instances, $required of them required, $expected_count copy bits in the source, $flops of them found as flip-flops"
 if {$faults > 0 || $expected_count == 0} {
   say "FAIL: $faults faults"
   exit 1
