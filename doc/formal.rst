@@ -38,6 +38,7 @@ An induction depth of *k* means that the assertions of *k* steps in a row imply 
 Each clocked assertion is sampled one cycle late, so no induction closes at a depth below 2.
 
 The times below are wall-clock times of one ``make formal FORMAL_PARALLEL=4`` run on the shared eight-core machine, while other work kept its load average between 13 and 18.
+The four trigger rows come from ``make -f dv/formal/formal.mk formal`` with only those jobs, one at a time, after the trigger state was triplicated, at a load average between 14 and 18.
 The whole run took 5 minutes 19 seconds, and the longest job took just over half of the 10-minute limit.
 
 .. list-table::
@@ -78,28 +79,28 @@ The whole run took 5 minutes 19 seconds, and the longest job took just over half
      - smtbmc yices
      - full (3-induction)
      - pass
-     - 18 s
+     - 12 s
    * - trig queue
      - ``jr_trig_queue``
      - 80 places
      - smtbmc bitwuzla
      - full (2-induction)
      - pass
-     - 4.7 min
+     - 79 s
    * - trig owner
      - ``jr_trig_queue``
      - 80 places
      - smtbmc bitwuzla
      - full (2-induction)
      - pass
-     - 98 s
+     - 30 s
    * - trig bmc
      - ``jr_trig``
      - 64 tags, 80 queue places
      - abc bmc3
      - 12 clk_480 cycles
      - pass
-     - 2.2 min
+     - 132 s
    * - pix_region prove
      - ``jr_region_staging``, ``jr_region_compress``, ``jr_region_lbuf``
      - 4 entries, 2 slot rows, latency 0 to 1,023
@@ -192,6 +193,7 @@ The queue and the event builder are an environment that may end an owner read at
 The queue harness ``tb_trig_queue_formal`` drives ``jr_trig_queue`` alone and takes the table rules as assumptions: a non-owner read is pushed only while its 16 places are not all taken, and an owner read only for a tag that has none out, so never more than 64.
 It checks that a push never lands on a place in use (``push_room_f``) and that the owner read of a freely chosen tag stays in exactly one of the queue places, the head or the event builder until it ends (``owner_once_f``).
 The helpers ``queue_ok_f``, ``groups_ok_f`` and ``copies_ok_f`` relate the pointers, counts and triplicated copies to the reads in the live places.
+``copies_ok_f`` covers every triplicated register of the queue: its state, its 80 places, the settle count, the descriptor offered to the event builder and the read waiting for the broadcast word.
 The queue task proves the push check and the helpers.
 The owner task proves ``owner_once_f`` with those four as assumptions, which is sound because the queue task proves them for the same harness and environment, so the owner property holds only when both tasks pass.
 A queue fault that keeps an owner read at the head after its hand-over shows why: it passes the owner task, whose assumptions it breaks, and fails the queue task.
