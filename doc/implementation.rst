@@ -135,6 +135,9 @@ Copy bits count each bit once in each of its three copies.
 The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr-jr_trig`` after its counters, BCR history, per-tag trigger data and read queue were triplicated, and the ``slice`` and ``chip`` rows predate that change.
 The check fails when a copy flip-flop is missing.
 A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named.
+The check also fails when a register listed for the top in ``syn/tmr_required.txt`` is not a ``jr_tmr_reg`` of the source, so a register that loses its triplication in the RTL is caught as well.
+For ``jr_trig`` it lists all 18 registers and arrays.
+A record of the ``jr_trig`` source without ``u_bcast.u_bcid_now`` failed it with that register named.
 
 Layout
 ------
