@@ -30,7 +30,7 @@ Results, logs and netlists go to ``build/netlist/``.
    * - ``netlist-flow``
      - one top-level scenario with the periphery netlists
    * - ``netlist-upset``
-     - the forced upsets with the periphery netlists, one copy and the two negative controls
+     - the forced upsets with the periphery netlists, one copy of every site and the five negative controls
    * - ``netlist-upset-rtl``
      - the same forced upsets on the RTL
    * - ``netlist-synth``
@@ -129,7 +129,8 @@ Forced upsets
 
 ``dv/top/upset_test.cpp`` runs on the RTL (``dv/top/jr_top_upset.f``) and on the periphery netlists (``dv/netlist/jr_top_periph_upset.f``).
 It finds every copy of a triplicated register through VPI, either the ``value_q`` register of a ``jr_tmr_copy`` or the flip-flop cell named ``value_q[bit]`` below a ``u_copy_a``, ``u_copy_b`` or ``u_copy_c`` scope.
-It writes LATENCY = 200, runs triggers at one per 40 BCs with clusters at 50 kHz per pixel, and upsets two bits while the traffic runs.
+It writes LATENCY = 200, runs triggers at one per 40 BCs with clusters at 50 kHz per pixel, and upsets the sites below in turn while the traffic runs, with 600 BCs of traffic after each.
+When the tag start time is a site, it also writes TAG_TIMEOUT = 300.
 
 .. list-table::
    :header-rows: 1
@@ -144,6 +145,18 @@ It writes LATENCY = 200, runs triggers at one per 40 BCs with clusters at 50 kHz
    * - tag state
      - ``u_trig.u_table.u_state``, the low state bit of a tag that is waiting for its read (state 1 in all copies).
      - The tag is freed, so its read finds no tag and the event carries TAG_UNKNOWN.
+   * - BCID counter
+     - ``u_trig.u_bcast.u_bcid_now``, bit 4.
+     - The BCID counter is off by 16 until the next BCR, so every later event header carries a BCID that the model does not expect.
+   * - queued read
+     - ``u_trig.u_queue.u_entries``, the low tag bit of the read that waits behind the queue head. Triggers run at one per 10 BCs with reads 2 BCs after them until such a read is found, because a read held at the head until its trigger reaches the matrix keeps the next one in the queue.
+     - The read is issued with the wrong tag, so the events no longer follow the host reads.
+   * - tag start time
+     - ``u_trig.u_table.u_start``, the highest set bit from 9 to 15 of the start time of the newest tag that waits for its read, after BC 700.
+     - The start time moves 512 BCs or more into the past, so the tag times out before its read arrives, and the event and the TAG_TIMEOUTS counter differ from the model.
+   * - every trigger register
+     - One random bit of each of the 18 triplicated registers and arrays of ``jr_trig``, 40 BCs apart, in one copy only.
+     - No negative control, because many of these bits are rewritten before they are read.
 
 An RTL copy takes the flipped value as a deposit.
 A netlist flip-flop holds its state in a primitive that takes no deposit, so the test forces the data pin of that one cell to the inverse of its value over one clk_480 edge and releases it.
@@ -171,7 +184,11 @@ An error before the first upset fails the run, whatever the test reports, becaus
 Each site is upset in the following two ways.
 
 * One copy (``+upset_copies=1``): the copy must be repaired at the next edge, LATENCY must still read 200, and every event, hit and counter must match the model. The test passes with no error.
-* Two copies (``+upset_copies=2``, with ``+upset_site=latency`` or ``+upset_site=tag_state``): the vote takes the flipped value into all three copies at the next edge. This is the negative control, which shows that the test can see a change. It passes only if the harness reports errors.
+* Two copies (``+upset_copies=2``, with ``+upset_site=`` ``latency``, ``tag_state``, ``bcid``, ``queue_entry`` or ``tag_start``): the vote takes the flipped value into all three copies at the next edge. This is the negative control, which shows that the test can see a change. It passes only if the harness reports errors.
+
+``+upset_site=all``, the default, takes every site, and ``+upset_site=both`` only the first two.
+In the RTL runs the bound checker of ``jr_trig`` can also fail after a double upset (a read of a tag not in reading, for example), and such an assertion counts among the errors.
+The runs on the periphery netlists have no checker in these units, so their errors come from the events and counters alone.
 
 Results
 -------
