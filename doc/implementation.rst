@@ -149,26 +149,29 @@ Layout
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
 The slice as a whole holds 676,515 cells, far beyond the 40,000 cells up to which a block is laid out whole.
+``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (see below).
 Each block goes to ``finish``: routed, filled and merged to GDS.
 The routed netlist is then checked for its triplicated registers and proved equal to the RTL of the block at the same size.
 Setup (``max``) and hold (``min``) slack are the worst over all path groups, recovery and removal included, after extraction, at the WC corner (SS, 0.63 V, 100 C) and the BC corner (FF, 0.77 V, 25 C).
 
-================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
-block             cells  flops area  WC setup WC hold BC setup BC hold faults copies equivalence time (s)
-================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
-``jr_pix_region`` 21,624 3,259 2,926 1170     37      1302     10      0      -      proved      205
-``jr_bx_timer``   102    22    15    1213     48      1331     10      0      -      proved      113
-``jr_cmd``        1,468  234   200   951      48      1270     11      0      pass   proved      133
-``jr_trig``       29,393 6,264 4,234 375      47      926      11      0      pass   proved      300
-``jr_cfg``        4,911  836   678   847      46      1155     16      0      pass   proved      148
-``jr_cal``        539    85    77    783      43      1125     18      0      -      proved      128
-``jr_evb``        13,633 2,982 1,911 577      29      709      10      0      -      proved      209
-``jr_out``        8,656  1,906 1,536 138      35      498      14      0      -      proved      139
-``jr_mon``        9,886  2,448 1,430 478      40      1050     12      0      -      proved      136
-================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
+================= ====== ===== ====== ======== ======= ======== ======= ====== ====== =========== ========
+block             cells  flops area   WC setup WC hold BC setup BC hold faults copies equivalence time (s)
+================= ====== ===== ====== ======== ======= ======== ======= ====== ====== =========== ========
+``jr_pix_region`` 22,025 3,259 2,957  1070     31      1243     10      0      -      proved      132
+``jr_core_col``   26,178 944   98,930 114      42      797      9       0      -      proved      121
+``jr_bx_timer``   102    22    15     1213     48      1331     10      0      -      proved      113
+``jr_cmd``        1,468  234   200    951      48      1270     11      0      pass   proved      133
+``jr_trig``       29,393 6,264 4,234  375      47      926      11      0      pass   proved      300
+``jr_cfg``        4,911  836   678    847      46      1155     16      0      pass   proved      148
+``jr_cal``        539    85    77     783      43      1125     18      0      -      proved      128
+``jr_evb``        13,633 2,982 1,911  577      29      709      10      0      -      proved      209
+``jr_out``        8,656  1,906 1,536  138      35      498      14      0      -      proved      139
+``jr_mon``        9,886  2,448 1,430  478      40      1050     12      0      -      proved      136
+================= ====== ===== ====== ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL.
-The rows of ``jr_cmd``, ``jr_trig``, ``jr_cfg``, ``jr_evb`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"`` on the final RTL, and the other four blocks have not changed since their layout.
+The rows of ``jr_cmd``, ``jr_trig``, ``jr_cfg``, ``jr_evb`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"`` on the final RTL, and ``jr_bx_timer``, ``jr_cal`` and ``jr_out`` have not changed since their layout.
+The rows of ``jr_pix_region`` and ``jr_core_col`` come from ``make pnr PNR_BLOCKS="jr_pix_region jr_core_col"``.
 The times are those of the flow alone, with two blocks at a time on a loaded machine, where an earlier run of ``jr_evb`` took 3,290 s.
 
 In ``jr_out`` the block queue is placed as one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um, with a halo of 2 um, in a die of 57.7 x 57.7 um.
@@ -178,6 +181,49 @@ Simulation keeps the flop model of the wrapper.
 The macro is not characterized for a read of the word that is written in the same cycle, which the flop model returns as the old word, so you must not rely on that case in a unit that uses it.
 The queue of ``jr_out`` never reads the place that it writes, because it pushes only when not full and pops only when not empty.
 The macro has no GDS of its own in the platform, so the merged GDS leaves its area empty.
+
+Core column
+~~~~~~~~~~~
+
+``jr_core_col`` is laid out with ``NUM_REGION_ROWS`` at 8, as in the slice, from ``syn/jr_matrix.sdc``.
+Each of its 16 regions is a macro made from the routed ``jr_pix_region`` of the same ``make pnr``.
+After that layout, the flow's abstract step writes a LEF view and one Liberty view for each corner from the routed region with its extracted parasitics, and the column is synthesized on the WC view and timed on both.
+The region GDS is merged into the column GDS.
+``make pnr-jr_core_col`` alone reuses a finished region layout in place, and writes the views again only when that layout is newer than them.
+
+The region is routed on M2 to M5 only, with its power grid on M5 and a ring on M4 and M5, so that the column can route signals and run its M6 power straps over the regions.
+Its M6 straps connect to the region M5 straps.
+The region pins lie on M4 and M5 at its edges, where ``place_pins`` put them in the region layout.
+
+The regions are placed by ``syn/place_regions.tcl`` in two columns of eight, region row 0 at the bottom, spread evenly over the core.
+With a core utilization of 63 % and an aspect ratio of 3.5, the die is 217.1 x 739.8 um, and the channels are 18.1 um wide beside the regions and 12.5 um high between them.
+Rows narrower than about 14 um beside a macro get no tap cells, so you should keep the side channels wider than that if you change the utilization.
+The column logic and its buffers stand in the channels.
+In the layout table the cells and area of ``jr_core_col`` include its 16 region macros, and its time excludes the region layout and the 55 s taken by its views.
+
+===================================== ====================================
+figure                                value
+===================================== ====================================
+region macros                         16 of 77.4 x 77.4 um, 95,847 um2
+standard cells, without fill and taps 26,162 cells, 3,083 um2
+repair buffers among them             22,586
+flip-flops                            944
+clock tree sinks of clk_bx            960 (944 flip-flops and 16 regions)
+clock tree sinks of clk_480           16 (the regions)
+===================================== ====================================
+
+Most of the cells are buffers that the repair steps insert, 8,849 of them for hold.
+The Liberty view of a region carries its own clock tree delay in the hold time of each input, while a column port has a minimum delay of only 100 ps, so 6,327 hold buffers sit on the 256 pixel inputs and 308 on the configuration inputs of the regions.
+Another 2,061 sit in front of column registers, most of them on the broadcast input.
+Port buffers and the long wires from the die edge to the regions take most of the others.
+
+The worst setup path of clk_480 ends at ``rst_bx_ni`` of the top regions (114 ps at WC), because the matrix reset has the 600 ps budget of the periphery inputs and also clears the region samplers.
+The worst setup path of clk_bx ends at the credit counter of ``jr_col_output``, which takes ``evb_col_credit_i`` from clk_480 (649 ps at WC).
+The worst hold paths end at the broadcast delay registers (42 ps at WC, 9 ps at BC).
+The column holds no triplicated register, so it has no copy check.
+Its only timing exceptions are the multicycle paths of ``jr_matrix.sdc`` on ``cfg_i``, ``cfg_col_pixcfg_i`` and ``col_cfg_tail_o``, with the reasons given above.
+The routed netlist is proved equal to the column RTL at 8 region rows, with the 16 regions compared at their pins.
+A copy of the routed netlist with one ``AND2x2`` cell changed to ``OR2x2`` failed that check.
 
 Equivalence
 -----------

@@ -23,10 +23,35 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 endif
 
+# The region is also a macro of the core column. It keeps to M2-M5 with its power pins on M5,
+# so that the column routes and runs its M6 straps over it.
+ifeq ($(PNR_BLOCK),jr_pix_region)
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+endif
+
+# Core column with its regions as macros, from the LEF, Liberty and GDS of the region layout
+ifeq ($(PNR_BLOCK),jr_core_col)
+export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
+export ADDITIONAL_GDS = $(PNR_MACRO_GDS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(PNR_MACRO_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(PNR_MACRO_BC_LIBS)
+export ADDITIONAL_LIBS = $(PNR_MACRO_WC_LIBS)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))place_regions.tcl
+export MACRO_PLACE_HALO = 2 2
+
+# Leave 18 um beside and 12 um between the region macros. Rows narrower than about 14 um
+# beside a macro get no tap cells, so the side channels are kept wider than that.
+export CORE_UTILIZATION = 63
+export CORE_ASPECT_RATIO = 3.5
+export CORE_MARGIN = 4
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 50
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
 # Hold repair at the fast corner needs a little margin for the routed wires
