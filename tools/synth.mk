@@ -234,7 +234,7 @@ equiv:
 # Layout of the slice, unit by unit: laypnr under OpenROAD-flow-scripts, from
 # netlists synthesized at the slice size
 
-PNR_BLOCKS ?= jr_pix_region jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_evb jr_out jr_mon
+PNR_BLOCKS ?= jr_pix_region jr_core_col jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_evb jr_out jr_mon
 PNR_DIR := $(SYNTH_DIR)/pnr
 PNR_TMR_BLOCKS := jr_cmd jr_trig jr_cfg jr_top
 
@@ -259,6 +259,46 @@ $(foreach block,$(PNR_BLOCKS) jr_top,$(eval .PHONY: pnr-synth-$(block)))
 $(foreach block,$(PNR_BLOCKS) jr_top,$(eval pnr-synth-$(block): ; \
   $$(call synth_run,pnr-$(block),$(PNR_DIR)/$(block)/synth)))
 
+# ------------------------------------------------------------------------------
+# Core column at the slice size, on macros of the jr_pix_region layout
+
+REGION_LAYOUT := $(abspath $(PNR_DIR))/jr_pix_region/flow/results/asap7/jigsaw_roc/jr_pix_region
+REGION_ABSTRACT_FILES := $(addprefix $(REGION_LAYOUT)/jr_pix_region,.lef _WC.lib _BC.lib)
+
+pnr-jr_core_col.top := jr_core_col
+pnr-jr_core_col.sdc := syn/jr_matrix.sdc
+pnr-jr_core_col.params := NUM_REGION_ROWS=8
+pnr-jr_core_col.macros := $(REGION_LAYOUT)/jr_pix_region_WC.lib
+pnr-jr_core_col.clocks := clk_480_i clk_bx_i
+pnr-jr_core_col.flow_vars := PNR_MACRO_LEFS=$(REGION_LAYOUT)/jr_pix_region.lef \
+  PNR_MACRO_GDS=$(REGION_LAYOUT)/6_final.gds PNR_MACRO_WC_LIBS=$(REGION_LAYOUT)/jr_pix_region_WC.lib \
+  PNR_MACRO_BC_LIBS=$(REGION_LAYOUT)/jr_pix_region_BC.lib
+
+# The column reuses the region layout in place, and lays out the region first only when
+# the same call asks for it or none has finished
+.PHONY: pnr-abstract-jr_pix_region
+pnr-synth-jr_core_col: pnr-abstract-jr_pix_region
+pnr-abstract-jr_pix_region: $(if $(filter pnr-jr_pix_region pnr-flow-jr_pix_region,$(MAKECMDGOALS)),pnr-flow-jr_pix_region)
+	@dir=$(abspath $(PNR_DIR))/jr_pix_region; \
+	if [ "$$(awk '$$1 == "flow" { print $$2 }' $$dir/flow_result.txt 2>/dev/null)" != 0 ]; then \
+	  echo "[pnr] jr_pix_region: no finished layout, laying it out for the column"; \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-flow-jr_pix_region; \
+	  [ "$$(awk '$$1 == "flow" { print $$2 }' $$dir/flow_result.txt)" = 0 ] \
+	    || { echo "[pnr] jr_pix_region: FAILED, no layout for the column"; exit 1; }; \
+	fi; \
+	fresh=1; for file in $(REGION_ABSTRACT_FILES); do \
+	  [ $$file -nt $(REGION_LAYOUT)/6_final.odb ] || fresh=0; done; \
+	if [ $$fresh = 1 ]; then echo "[pnr] jr_pix_region: layout unchanged, macro views kept"; exit 0; fi; \
+	echo "[pnr] jr_pix_region: writing the LEF and Liberty views of the layout"; start=$$(date +%s); \
+	MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$$dir/flow \
+	  PNR_BLOCK=jr_pix_region PNR_NETLIST=$$dir/synth/net.v PNR_SDC=$(abspath $(pnr-jr_pix_region.sdc)) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(SYNTH_THREADS) do-generate_abstract \
+	  > $$dir/abstract.log 2>&1 || { echo "[pnr] jr_pix_region: FAILED, see $$dir/abstract.log"; exit 1; }; \
+	for file in $(REGION_ABSTRACT_FILES); do [ -f $$file ] \
+	  || { echo "[pnr] jr_pix_region: FAILED, $$file missing"; exit 1; }; done; \
+	echo "[pnr] jr_pix_region: macro views written in $$(( $$(date +%s) - start )) s"
+
 # Place and route one block to $(PNR_STOP)
 pnr-flow-%: pnr-synth-%
 	@dir=$(abspath $(PNR_DIR))/$*; rm -f $$dir/flow_result.txt; start=$$(date +%s); \
@@ -266,7 +306,7 @@ pnr-flow-%: pnr-synth-%
 	set +e; MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$$dir/flow \
 	  PNR_BLOCK=$* PNR_NETLIST=$$dir/synth/net.v PNR_SDC=$(abspath $(pnr-$*.sdc)) \
-	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(SYNTH_THREADS) $(PNR_STOP) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(SYNTH_THREADS) $(pnr-$*.flow_vars) $(PNR_STOP) \
 	  > $$dir/flow.log 2>&1; code=$$?; set -e; \
 	seconds=$$(( $$(date +%s) - start )); \
 	echo "[pnr] $*: flow exit $$code after $$seconds s, log $$dir/flow.log"; \
