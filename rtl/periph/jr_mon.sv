@@ -42,7 +42,9 @@ module jr_mon
   localparam logic [PhaseWidth-1:0] BeforePassLastPhase = PhaseWidth'(7);
   localparam logic [PhaseWidth-1:0] RegisterReadPhase = PhaseWidth'(11);
   localparam logic [PhaseWidth-1:0] WordReadPhase = PhaseWidth'(0);
+  localparam logic [PhaseWidth-1:0] WordRefreshPhase = PhaseWidth'(10);
   localparam logic [PhaseWidth-1:0] BeforeRegisterReadPhase = RegisterReadPhase - 1'b1;
+  localparam logic [PhaseWidth-1:0] BeforeWordRefreshPhase = WordRefreshPhase - 1'b1;
   localparam logic [PhaseWidth-1:0] BeforeWordReadPhase =
       WordReadPhase == '0 ? PhaseWidth'(PhasesPerBc - 1) : WordReadPhase - 1'b1;
   localparam logic [PhaseWidth-1:0] HitOrPhase = PhaseWidth'(11);
@@ -61,6 +63,7 @@ module jr_mon
   logic                                                 pass_window_q;
   logic        [               2:0]                     pass_address_q;
   logic                                                 word_slot_q;
+  logic                                                 refresh_slot_q;
 
   logic                                                 loss_valid_q;
   logic        [  CoreColWidth-1:0]                     loss_column_q;
@@ -103,11 +106,13 @@ module jr_mon
     if (!rst_ni) begin
       register_slot_q <= 1'b0;
       word_slot_q     <= 1'b0;
+      refresh_slot_q  <= 1'b0;
       pass_window_q   <= 1'b0;
       pass_address_q  <= '0;
     end else begin
       register_slot_q <= bx_phase_i == BeforeRegisterReadPhase;
       word_slot_q     <= bx_phase_i == BeforeWordReadPhase;
+      refresh_slot_q  <= bx_phase_i == BeforeWordRefreshPhase;
       pass_window_q   <= bx_phase_i <= BeforePassLastPhase;
       pass_address_q  <= 3'(bx_phase_i - BeforePassFirstPhase);
     end
@@ -234,6 +239,8 @@ module jr_mon
       .rst_ni                 (rst_ni),
       .cfg_words_enable_i     (cfg_i.mon_enable),
       .pass_words_slot_i      (word_slot_q && counters_valid_q),
+      .pass_words_refresh_i   (refresh_slot_q && counters_valid_q),
+      .pass_words_commit_i    (register_slot_q && counters_valid_q),
       .words_counters_column_o(words_counters_column),
       .counters_words_word_i  (counters_read_word),
       .words_hist_bin_o       (words_hist_bin),

@@ -189,7 +189,10 @@ module jr_mon_counters
         .read_data_o    (ram_read_word)
     );
 
-    assign bank_read_word[bank] = ram_read_word;
+    // Forward the word written in this cycle, which the refresh read of the last pass column needs
+    assign bank_read_word[bank] =
+        (update_valid_s2_q && (update_address_s2_q == ram_read_address)) ? update_word_s2_q
+        : ram_read_word;
   end
 
   // Select the bank of the requested column

@@ -163,7 +163,10 @@ module jr_mon_hist
         .read_data_o    (ram_read_value)
     );
 
-    assign bank_read_value[bank] = ram_read_value;
+    // Forward the bin written in this cycle, which the refresh read of the last pass bin needs
+    assign bank_read_value[bank] =
+        (update_valid_s3_q && (update_address_s3_q == ram_read_address)) ? update_value_s3_q
+        : ram_read_value;
   end
 
   // Select the bank of the requested bin

@@ -15,6 +15,8 @@ module jr_mon_words
     input  logic                         rst_ni,
     input  logic                         cfg_words_enable_i,
     input  logic                         pass_words_slot_i,
+    input  logic                         pass_words_refresh_i,
+    input  logic                         pass_words_commit_i,
     output logic      [CoreColWidth-1:0] words_counters_column_o,
     input  logic      [   WordWidth-1:0] counters_words_word_i,
     output logic      [    BinWidth-1:0] words_hist_bin_o,
@@ -43,11 +45,14 @@ module jr_mon_words
   position_t                                       read_position;
   logic                                            taken;
   logic                                            load;
+  logic                                            refresh_read;
   logic                                            refresh;
   logic                                            next_enable;
   logic                                            valid_q;
   logic      [MonIndexWidth-1:0]                   index_q;
   logic      [ CounterWidth-1:0]                   value_q;
+  logic      [ CounterWidth-1:0]                   refresh_value_q;
+  logic      [ CounterWidth-1:0]                   refresh_value;
   logic      [ CounterWidth-1:0]                   read_value;
   logic      [  NumCounters-1:0][CounterWidth-1:0] column_counters;
 
@@ -55,7 +60,12 @@ module jr_mon_words
 
   // Offer at most one word per BC, at the read slot
   assign load = pass_words_slot_i && cfg_words_enable_i && (!valid_q || taken);
-  assign refresh = pass_words_slot_i && valid_q && !taken;
+
+  // Refresh a waiting word in the last cycle of the BC, so that a slot in phase 0 already
+  // carries the counts of the BC before. The register port holds the counter read then, so a
+  // counter is read one cycle earlier, and a bin in that cycle.
+  assign refresh_read = pass_words_refresh_i && valid_q && !shown_q.bin_turn;
+  assign refresh = pass_words_commit_i && valid_q && !taken;
 
   // Step through every counter of every column, then every bin
   always_comb begin
@@ -98,7 +108,7 @@ module jr_mon_words
     end
   end
 
-  // Read the loaded word, or refresh the value of the waiting one
+  // Read the loaded word, or the value of the waiting one
   assign read_position = load ? next_q : shown_q;
   assign words_counters_column_o = read_position.column;
   assign words_hist_bin_o = read_position.bin;
@@ -124,8 +134,18 @@ module jr_mon_words
   end
 
   always_ff @(posedge clk_i) begin
-    if (load || refresh) begin
+    if (refresh_read) begin
+      refresh_value_q <= read_value;
+    end
+  end
+
+  assign refresh_value = shown_q.bin_turn ? read_value : refresh_value_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
       value_q <= read_value;
+    end else if (refresh) begin
+      value_q <= refresh_value;
     end
   end
 

@@ -19,6 +19,7 @@ module jr_mon_chk
     input logic                                                               mon_out_svc_valid_o,
     input svc_kind_e                                                          mon_out_svc_kind,
     input logic        [ MonIndexWidth-1:0]                                   mon_out_svc_index,
+    input logic        [              31:0]                                   mon_out_svc_value,
     input logic                                                               out_mon_svc_ready_i,
     input logic        [              31:0]                                   mon_cfg_value_o,
     input logic        [ NumHitOrLines-1:0]                                   hit_or_o,
@@ -29,6 +30,7 @@ module jr_mon_chk
     input logic        [ NUM_CORE_COLS-1:0][NumLossCauses-1:0][PendWidth-1:0] pend,
     input logic                                                               register_slot,
     input logic                                                               word_slot,
+    input logic                                                               refresh_slot,
     input logic                                                               pass_window,
     input logic        [               2:0]                                   pass_address
 );
@@ -64,6 +66,7 @@ module jr_mon_chk
   read_slots_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timer_running_q |=>
       register_slot == (bx_phase_i == LastPhase) && word_slot == (bx_phase_i == '0)
+      && refresh_slot == (bx_phase_i == PhaseWidth'(10))
       && pass_window == (bx_phase_i >= PhaseWidth'(1) && bx_phase_i <= PhaseWidth'(8))
       && (!pass_window || 32'(pass_address) == 32'(bx_phase_i) - 1));
 
@@ -91,6 +94,13 @@ module jr_mon_chk
       mon_out_svc_kind
   ) && $stable(
       mon_out_svc_index
+  ));
+
+  // A waiting word takes new counts only at a BC boundary
+  word_value_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mon_out_svc_valid_o && !out_mon_svc_ready_i && bx_phase_i != LastPhase |=> $stable(
+      mon_out_svc_value
   ));
 
   word_offer_phase_a :
@@ -137,6 +147,7 @@ bind jr_mon jr_mon_chk #(
     .mon_out_svc_valid_o  (mon_out_svc_valid_o),
     .mon_out_svc_kind     (mon_out_svc_o.kind),
     .mon_out_svc_index    (mon_out_svc_o.index),
+    .mon_out_svc_value    (mon_out_svc_o.value),
     .out_mon_svc_ready_i  (out_mon_svc_ready_i),
     .mon_cfg_value_o      (mon_cfg_value_o),
     .hit_or_o             (hit_or_o),
@@ -147,6 +158,7 @@ bind jr_mon jr_mon_chk #(
     .pend                 (u_counters.pend_q),
     .register_slot        (register_slot_q),
     .word_slot            (word_slot_q),
+    .refresh_slot         (refresh_slot_q),
     .pass_window          (pass_window_q),
     .pass_address         (pass_address_q)
 );

@@ -94,7 +94,6 @@ module tb_jr_mon #(
   int                         word_next_bin;
   bit                         word_next_bin_turn;
   int                         word_shown_index;
-  longint                     last_slot_bc;
   logic   [NumHitOrLines-1:0] hit_or_capture      [NUM_CORE_COLS];
   logic   [NumHitOrLines-1:0] hit_or_expected;
 
@@ -265,7 +264,7 @@ module tb_jr_mon #(
     hit_or_expected = '0;
   endfunction
 
-  // Check a monitor word against the counters read at its last read slot
+  // Check a monitor word against the counters at the end of the BC before the one it is taken in
   function automatic void check_word();
     longint expected;
     int     index;
@@ -278,9 +277,9 @@ module tb_jr_mon #(
       return;
     end
     if (index >= int'(BinIndexBase)) begin
-      expected = bin_after(last_slot_bc - 1, index - int'(BinIndexBase));
+      expected = bin_after(bc - 1, index - int'(BinIndexBase));
     end else begin
-      expected = counter_after(last_slot_bc - 1, index / 8, index % 8);
+      expected = counter_after(bc - 1, index / 8, index % 8);
     end
     if (longint'(word.value) != expected) begin
       fail($sformatf("monitor word %04h value %0d, expected %0d", index, word.value, expected));
@@ -356,7 +355,6 @@ module tb_jr_mon #(
         end else if (taken) begin
           word_expected_valid = 0;
         end
-        last_slot_bc = bc;
       end else if (taken) begin
         word_expected_valid = 0;
       end
@@ -552,7 +550,6 @@ module tb_jr_mon #(
     bc = 0;
     first_pass = -1;
     clear_pending = 0;
-    last_slot_bc = 0;
     release_request = 0;
     errors = 0;
     checks = 0;
