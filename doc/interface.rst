@@ -628,7 +628,7 @@ TAG_TIMEOUT = 0 disables the timeout.
 The timeout of a tag fires in BC *c* + *K* + TAG_TIMEOUT, before any command released in that BC, and uses the register value of that BC.
 Timeouts of the same BC are queued in ascending tag order.
 
-A tag becomes free in the clk_480 cycle after the event end of its owner event enters the block queue of the output unit, or after the last record of its discard read leaves the encoder.
+A tag becomes free in the clk_480 cycle after the event end of its owner event enters the block queue of the output unit, or after the marker that ends its discard read leaves the encoder.
 Triggers are checked against the tag table when their frame is released, in phase 10, so a trigger released in a later cycle finds the tag free.
 
 Reads go out in queue order.
@@ -967,19 +967,21 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - column beats
      - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat region takes two cycles.
    * - event end
-     - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs one cycle before the event end. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* sends its end in cycle *r* + 1.
-   * - encoder stalls
-     - Every cycle in which the encoder does not take the builder's item delays all later steps of the builder by one cycle.
+     - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs the packer one cycle before the event end block, not the builder. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* sends its end in cycle *r* + 1.
    * - encoder
-     - Six cycles from a record to the packer; the packer emits at most one block per cycle, and a record that completes a second block stalls one cycle.
+     - The builder makes at most one item per cycle: an event start, a region record (in the cycle its last beat is taken) or an event end. An item made in cycle *x* is held in the builder's output register in cycle *x* + 1, passes a two-item input buffer, four code stages and the packer's input register, and is handled by the packer from cycle *x* + 7. A block that the packer emits in cycle *y* waits in an output buffer of four places and enters the block queue from cycle *y* + 1. So when nothing stalls, the blocks of an item made in cycle *x* enter the queue from cycle *x* + 8, and an event without data whose last marker is taken in cycle *p* + 2 sends its end block to the queue in cycle *p* + 11.
+   * - packer
+     - In each cycle the packer does the first of these that applies: it emits the second block completed by the record it took before; it emits a partial last data block when its input holds an event end, and keeps the end; it takes the item at its input and emits the block that the item completes, if any. A dropped record and the start of a discard read emit nothing, and the end of a discard read emits a marker, which leaves the output buffer in the next cycle without entering the block queue. The packer emits only in a cycle that starts with a free place in the output buffer, and does nothing in a cycle in which it would have to emit and cannot. A block leaves the output buffer while the block queue holds fewer than 128 blocks.
+   * - encoder stalls
+     - The code stages and the packer's input register move one place together in every cycle in which the packer takes its item or its input is empty, and all of them hold otherwise, empty stages included. When they move, the oldest item of the input buffer enters the first code stage. The builder's output register passes its item to the input buffer, and the builder takes its next step, only in a cycle that starts with that register empty or with fewer than two items in the input buffer. The held first beat of a two-beat region occupies the register but does not enter the buffer. Every cycle in which the builder cannot step delays all its later steps by one cycle.
    * - tag free
-     - In the cycle the event end block enters the block queue; triggers released in later cycles find the tag free.
+     - In the cycle the event end block enters the block queue, or the marker of a discard read leaves the output buffer; triggers released in later cycles find the tag free.
    * - busy
-     - Busy in cycle *t* + 1 follows the queue level in cycle *t*, high watermark first. The level counts blocks in the 128-block queue only.
+     - Busy in cycle *t* + 1 follows the queue level in cycle *t*, high watermark first. The level in cycle *t* counts the blocks that entered the 128-block queue before cycle *t* and had not left it before cycle *t*, and never the blocks of the encoder's output buffer.
    * - slots
      - Each stripe is decided one lane per cycle, lane 0 first; a block leaves the queue in the cycle its slot is decided and reaches its lane four cycles later. At most two stripes are decided ahead of the gearboxes, which start in the cycle after every lane holds the first stripe.
    * - counters
-     - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports.
+     - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record is held in the packer's input register, and counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports.
    * - MON_DATA
      - The selected counter is sampled in phase 11 of every BC.
 
