@@ -676,6 +676,28 @@ So a column stops only when its FIFO is full.
 A read tag is *outstanding* at a column from the BC it is sent to the columns until the column's last beat or empty marker for it has entered the FIFO.
 A read tag is sent to the columns only while every column has fewer than four outstanding, so no segment queue can overflow.
 
+Column flow control
+~~~~~~~~~~~~~~~~~~~
+
+On its way from a region to the FIFO a beat passes the hold stage of its own segment (one beat), the repeater of that segment and of every segment below it (two beats each), and the column output register (one beat).
+The hold stage keeps the newest own beat of a segment until the segment knows whether that beat ends the column's part of the tag.
+Every decision in BC *t* is taken on the state at the start of BC *t*, so a place that is freed in BC *t* can be filled in BC *t* + 1 and not earlier.
+
+A segment takes the next read tag of its queue as its head tag in the BC after the tag reached it and after it ended the tag before, whichever is later.
+It first serves its own regions and then the segment above.
+In BC *t* each segment acts on its head tag as follows.
+
+* **Grant.** While it serves its own regions, the segment grants the lowest region that has the tag if that region holds the tag in its latency buffer, and if its hold stage is empty or its repeater holds fewer than two beats. The granted beat enters the hold stage, and the beat that was in the hold stage moves into the repeater. A lowest region that holds the tag only in a staging row is not granted, and the hold stage keeps its beat.
+* **End of own regions.** If none of its own regions has the tag, the segment serves the segment above from BC *t* + 1.
+* **Forward.** While it serves the segment above, the segment looks at the oldest beat in the repeater above. For the top segment of a column this is always an empty marker with the last flag. If there is such a beat and the segment's own repeater holds fewer than two beats, one beat moves into that repeater. If the hold stage has a beat, the held beat moves, with the last flag set when the beat above is an empty marker, and that empty marker is dropped. Otherwise the beat above moves unchanged. The tag ends in the BC in which the beat that moves carries the last flag.
+* **Send.** Segment 0 moves the oldest beat of its repeater into the output register if the column holds a credit, and spends the credit. The register writes the beat into the FIFO in phase 1 of BC *t* + 1.
+
+The oldest beat of a repeater can leave it in the BC in which another beat enters it.
+
+Without backpressure, a beat granted in BC *g* is sent in BC *g* + 2 if the segment grants again in BC *g* + 1.
+The last own beat of a tag in the top segment, granted in BC *g*, is sent in BC *g* + 3, the tag ends in BC *g* + 2 and the next tag can be granted from BC *g* + 3.
+A top segment without own hits for a tag moves the empty marker into its repeater in the second BC of the tag and takes its next tag two BCs after its first.
+
 Event building
 --------------
 
@@ -963,7 +985,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - event start
      - The builder takes a read in cycle *p*, samples BUSY, SIZE_CAP and ENC_CTRL in cycle *p*, and offers the event start block to the block queue in cycle *p* + 8 when nothing stalls.
    * - column grants
-     - A segment grants from the BC after a read tag reaches it. A beat granted in BC *g* is sent to the FIFO in BC *g* + 2, except the last own beat of a tag in the top segment of a column, which is sent in BC *g* + 3. The first grant of the next tag comes in BC *g* + 3 after the last grant *g* of the previous one.
+     - Stated in `Column flow control`_.
    * - column beats
      - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat region takes two cycles.
    * - event end
