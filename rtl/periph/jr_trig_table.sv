@@ -76,7 +76,10 @@ module jr_trig_table
   logic                                                  read_other;
   logic                                                  read_drop;
   logic                                                  scan_valid;
+  logic           [    GroupWidth-1:0]                   scan_group_d;
   logic           [    GroupWidth-1:0]                   scan_group_q;
+  logic           [     NumGroups-1:0]                   scan_select_q;
+  logic           [     GroupSize-1:0][BcCountWidth-1:0] scan_start;
   logic           [    GroupWidth-1:0]                   scan_group;
   logic                                                  age_valid_q;
   logic           [    GroupWidth-1:0]                   age_group_q;
@@ -174,16 +177,37 @@ module jr_trig_table
   // Decode the scan group a cycle ahead, because the phase input arrives too late to select the
   // start times of the age subtraction. After a realignment of the phase one BC may scan a group
   // twice and skip another, which delays a timeout by one BC.
+  assign scan_group_d = (bx_phase_i == LastPhase) ? '0 : bx_phase_i[GroupWidth-1:0] + 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_group_q <= '0;
     end else begin
-      scan_group_q <= (bx_phase_i == LastPhase) ? '0 : bx_phase_i[GroupWidth-1:0] + 1'b1;
+      scan_group_q <= scan_group_d;
+    end
+  end
+
+  // Keep the group select one-hot as well, so no decoder sits in front of the 136 select gates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_select_q <= NumGroups'(1);
+    end else begin
+      scan_select_q <= NumGroups'(1) << scan_group_d;
     end
   end
 
   assign scan_valid = bx_valid_i && (bx_phase_i < PhaseWidth'(NumGroups));
   assign scan_group = scan_group_q;
+
+  always_comb begin
+    for (int unsigned member = 0; member < GroupSize; member++) begin
+      scan_start[member] = '0;
+      for (int unsigned group = 0; group < NumGroups; group++) begin
+        scan_start[member] |= {BcCountWidth{scan_select_q[group]}}
+            & start_q[group*GroupSize+member];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,7 +224,7 @@ module jr_trig_table
       age_q <= '0;
     end else begin
       for (int unsigned member = 0; member < GroupSize; member++) begin
-        age_q[member] <= bcast_table_bc_count_i - start_q[{scan_group, MemberWidth'(member)}];
+        age_q[member] <= bcast_table_bc_count_i - scan_start[member];
       end
     end
   end
