@@ -62,15 +62,15 @@ run             module            size                  cells   registers area  
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
 The copies column gives the result of the triplication check, or ``none`` where the run holds no triplicated register.
-Every row comes from one ``make synth`` with three runs at a time and two threads each, except ``jr_mon`` and ``chip``, which were run again with ``make synth-jr_mon synth-chip`` after the monitor read slots were decoded a cycle ahead, and ``jr_trig``, which comes from ``make synth-jr_trig`` after its state was triplicated.
-The ``slice`` and ``chip`` rows hold the trigger unit as it was before that change, and have not been run again since.
+Every row comes from one ``make synth`` with three runs at a time and two threads each, except ``jr_mon`` and ``chip``, which were run again with ``make synth-jr_mon synth-chip`` after the monitor read slots were decoded a cycle ahead, and ``jr_trig`` and ``slice``, which come from ``make synth-jr_trig`` and ``make synth-slice`` after the trigger state was triplicated.
+The ``chip`` row holds the trigger unit as it was before that change, and has not been run again since.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 ``jr_bx_timer`` ``jr_bx_timer``   unit                  74      22        12         1335    24817  1264  none   1
 ``jr_cmd``      ``jr_cmd``        unit                  1,316   234       186        803     -      1061  pass   1
-``jr_trig``     ``jr_trig``       unit                  92,003  16,895    13,848     195     -      235   pass   6
+``jr_trig``     ``jr_trig``       unit                  91,970  16,903    13,850     160     -      160   pass   12
 ``jr_cfg``      ``jr_cfg``        50 columns            4,912   932       725        635     -      635   pass   1
 ``jr_cal``      ``jr_cal``        unit                  444     85        68         720     -      720   none   0
 ``jr_evb``      ``jr_evb``        50 columns            108,017 27,171    15,528     8       -      8     none   23
@@ -81,7 +81,7 @@ run             module            size                  cells   registers area  
 ``col8``        ``jr_core_col``   8 region rows         3,455   944       43,658     1396    1015   1015  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,552   977       86,919     1396    1004   1004  none   4
 ``col96``       ``jr_core_col``   96 region rows        22,263  3,698     520,637    1396    1007   1007  none   20
-``slice``       ``jr_top``        2 x 8, flat           675,820 120,690   96,240     33      1496   1257  pass   367
+``slice``       ``jr_top``        2 x 8, flat           746,671 131,366   106,405    32      1495   1266  pass   507
 ``chip``        ``jr_top``        50 x 96, on abstracts 227,886 54,740    26,065,230 88      1396   1256  pass   468
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
@@ -107,6 +107,7 @@ No run of the second table misses setup.
 The earlier misses are closed:
 
 * ``jr_trig`` missed by 41 ps from ``bx_phase_i`` through the scan-group select to the tag age subtraction of ``jr_trig_table``, with the pin budget of 600 ps on the phase. The group is now decoded a cycle ahead into a register from the phase of the cycle before, and the phase reaches only the one-bit valid flag of the scan. An earlier attempt took the same kind of path out of the BC counter of ``jr_trig_bcast``, which keeps its next count in a register of its own (it missed by 47 ps).
+* With the group decoded a cycle ahead but still held as a binary number, the unit met with 195 ps, and the slice missed by 11 ps from that register through the group decoder and the select gates to an age subtraction, which synthesis of the flat slice built as a ripple adder. The group is now also held one-hot, so the select gates take a register output directly.
 
 * The matrix configuration crossed from clk_480 to clk_bx in one clk_480 period (region -346 ps, slice -549 ps). ``jr_cfg`` now drives the matrix from a triplicated copy that loads only in the last clk_480 cycle of a BC, under the multicycle exception above.
 * The pixel configuration step register of each column drove the clock-gate enables of its 192 regions and its own enable loop (-1,264 ps on the chip). Hold registers now keep the loop, and drive registers, reloaded every cycle from the hold value, drive the columns.
@@ -124,7 +125,7 @@ run                target         instances copy bits flip-flops found result
 ``jr_cmd``         ``make synth`` 2         33        33               pass
 ``jr_trig``        ``make synth`` 18        16,431    16,431           pass
 ``jr_cfg``         ``make synth`` 2         471       471              pass
-``slice``          ``make synth`` 6         993       993              pass
+``slice``          ``make synth`` 22        16,935    16,935           pass
 ``chip``           ``make synth`` 6         993       993              pass
 ``jr_cmd`` routed  ``make pnr``   2         33        33               pass
 ``jr_trig`` routed ``make pnr``   18        16,431    16,431           pass
@@ -132,11 +133,11 @@ run                target         instances copy bits flip-flops found result
 ================== ============== ========= ========= ================ ======
 
 Copy bits count each bit once in each of its three copies.
-The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr-jr_trig`` after its counters, BCR history, per-tag trigger data and read queue were triplicated, and the ``slice`` and ``chip`` rows predate that change.
+The ``jr_trig`` and ``slice`` rows come from ``make synth-jr_trig``, ``make synth-slice`` and ``make pnr-jr_trig`` after the counters, BCR history, per-tag trigger data and read queue of the trigger unit were triplicated, and the ``chip`` row predates that change.
 The check fails when a copy flip-flop is missing.
 A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named.
 The check also fails when a register listed for the top in ``syn/tmr_required.txt`` is not a ``jr_tmr_reg`` of the source, so a register that loses its triplication in the RTL is caught as well.
-For ``jr_trig`` it lists all 18 registers and arrays.
+It lists all 18 registers and arrays of the trigger unit, for ``jr_trig`` alone and inside ``jr_top``.
 A record of the ``jr_trig`` source without ``u_bcast.u_bcid_now`` failed it with that register named.
 
 Layout
@@ -156,7 +157,7 @@ block             cells   flops  area   WC setup WC hold BC setup BC hold faults
 ``jr_core_col``   26,178  944    98,930 114      42      797      9       0      -      proved      121
 ``jr_bx_timer``   102     22     15     1213     48      1331     10      0      -      proved      113
 ``jr_cmd``        1,468   234    200    951      48      1270     11      0      pass   proved      133
-``jr_trig``       111,951 16,895 15,027 627      43      1072     10      0      pass   proved      374
+``jr_trig``       112,567 16,903 15,089 551      24      1032     10      0      pass   proved      432
 ``jr_cfg``        4,911   836    678    847      46      1155     16      0      pass   proved      148
 ``jr_cal``        539     85     77     783      43      1125     18      0      -      proved      128
 ``jr_evb``        13,633  2,982  1,911  577      29      709      10      0      -      proved      209
@@ -167,8 +168,8 @@ block             cells   flops  area   WC setup WC hold BC setup BC hold faults
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL.
 The rows of ``jr_cmd``, ``jr_cfg``, ``jr_evb`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"``, and ``jr_bx_timer``, ``jr_cal`` and ``jr_out`` have not changed since their layout.
 The rows of ``jr_pix_region`` and ``jr_core_col`` come from ``make pnr PNR_BLOCKS="jr_pix_region jr_core_col"``.
-The ``jr_trig`` row comes from ``make pnr-jr_trig`` after its state was triplicated, which took the block from 29,393 to 111,951 cells and from 4,234 to 15,027 um2.
-It is laid out whole, although it is past 40,000 cells, because it has no smaller size and the flow finished it in about six minutes.
+The ``jr_trig`` row comes from ``make pnr-jr_trig`` after its state was triplicated, which took the block from 29,393 to 112,567 cells and from 4,234 to 15,089 um2.
+It is laid out whole, although it is past 40,000 cells, because it has no smaller size and the flow finished it in about seven minutes.
 The times are those of the flow alone, with two blocks at a time on a loaded machine, where an earlier run of ``jr_evb`` took 3,290 s.
 
 In ``jr_out`` the block queue is placed as one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um, with a halo of 2 um, in a die of 57.7 x 57.7 um.
@@ -237,14 +238,14 @@ To show that this setting still finds faults, one AND2 cell of the routed netlis
 ``jr_trig`` is proved with the strict setting of the other units.
 Its read queue has 80 places, and the RTL once read x past them, so that the check needed the same freedom as ``jr_mon`` (the routed netlist was proved in 20 s with it and gave no answer after 300 s without it).
 The queue now reads and writes its places through a comparison with each place number, so every read is in range by construction, and an address past the last place reads 0.
-With x as a value that the netlist must match, ``make equiv-jr_trig`` proved the synthesized netlist in 128 s and ``make pnr-jr_trig`` the routed netlist in 63 s.
-A copy of the routed netlist with one AND2 cell changed to OR2 ended with a difference after 21 s.
+With x as a value that the netlist must match, ``make equiv-jr_trig`` proved the synthesized netlist in 84 s and ``make pnr-jr_trig`` the routed netlist in 37 s.
+A copy of the routed netlist with one AND2 cell changed to OR2 ended with a difference after 30 s.
 
 ===================================== ============== ================================= ========
 netlist                               target         result                            time (s)
 ===================================== ============== ================================= ========
 ``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      5
-``jr_trig``, synthesized at full size ``make equiv`` proved equal                      128
+``jr_trig``, synthesized at full size ``make equiv`` proved equal                      84
 ``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 14
 ``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      50
 routed blocks of the slice            ``make pnr``   see the layout table
@@ -261,6 +262,6 @@ Layout of ``jr_enc`` alone                           It is laid out inside ``jr_
 Flat synthesis of the full chip                      Some 180 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
-Slice and chip with the triplicated trigger state    ``make synth-slice synth-chip`` (about 30 minutes) has not been run since ``jr_trig`` was triplicated.
+Chip with the triplicated trigger state              ``make synth-chip`` has not been run since ``jr_trig`` was triplicated.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
 ==================================================== ==================================================================================================================
