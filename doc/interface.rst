@@ -864,6 +864,7 @@ They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared b
 
 Each BC, every column samples the occupancy (entries in use) of one of its regions, taking the regions in turn in ascending *q*.
 The fill histogram counts these samples over the whole chip, one 32-bit bin per occupancy from 0 to ``NUM_ENTRIES``.
+The columns sample in every BC, also while the matrix is in reset, when every region holds no entries, so a matrix reset adds one sample per column to bin 0 for each BC from the one in which ``rst_bx_ni`` falls to BC *m* + 1 (`Resets`_).
 
 Hit-OR line *h* = 2 x (*r* mod 2) + (*c* mod 2) collects the pixels (*c*, *r*) whose hit-OR enable bit is set.
 ``hit_or_o[h]`` is high during the twelve clk_480 cycles of BC *w* + 6 when one of these pixels, unmasked, has a leading edge in window *w*, and when HITOR_MASK bit *h* is set.
