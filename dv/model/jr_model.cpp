@@ -409,7 +409,12 @@ void Model::Impl::step_edge(int64_t edge) {
     decode_bit(bit);
   }
 
+  int level = static_cast<int>(block_queue.size());
   periph_edge(edge);
+  if (cycle_trace && !periph_in_reset(edge)) {
+    static const char stages[] = {'I', 'S', 'T'};
+    cycle_trace(edge, level, busy_out, stages[evb.stage]);
+  }
 
   // Keep the busy_o changes of the last few thousand cycles
   if (busy_changes.empty() || busy_changes.back().second != busy_out) busy_changes.push_back({edge, busy_out});
@@ -553,6 +558,7 @@ bool Model::busy_at(int64_t edge) const {
   return after == changes.begin() ? false : std::prev(after)->second;
 }
 void Model::set_slot_trace(SlotTrace trace) { impl_->slot_trace = std::move(trace); }
+void Model::set_cycle_trace(CycleTrace trace) { impl_->cycle_trace = std::move(trace); }
 
 uint32_t Model::fill_histogram(int bin) const {
   if (bin < 0 || bin >= static_cast<int>(impl_->histogram.size())) return 0;

@@ -112,6 +112,12 @@ class Model {
   using SlotTrace = std::function<void(int64_t edge, char kind, int level, int64_t queued_edge)>;
   void set_slot_trace(SlotTrace trace);
 
+  // Debugging aid: called for every clk_480 cycle out of periphery reset, with the block queue level at
+  // the start of the cycle, busy_o in the cycle and the event builder stage at its end (I idle, S stream,
+  // T trailer)
+  using CycleTrace = std::function<void(int64_t edge, int level, bool busy, char stage)>;
+  void set_cycle_trace(CycleTrace trace);
+
  private:
   struct Impl;
   std::unique_ptr<Impl> impl_;

@@ -406,6 +406,7 @@ struct Model::Impl {
   int64_t packer_carry_serial = 0;
   std::deque<Block> block_queue;
   Model::SlotTrace slot_trace;
+  Model::CycleTrace cycle_trace;
   bool busy_state = false;
   bool busy_out = false;
   std::deque<std::pair<int64_t, bool>> busy_changes;

@@ -122,6 +122,21 @@ Harness::Harness(const HarnessOptions& options) : options_(options) {
     }
   }
 
+  // Trace every cycle (+trace), or the cycles FROM to TO (+trace=FROM:TO)
+  for (int i = 1; i < saved_argc; i++) {
+    std::string argument = saved_argv[i];
+    if (argument != "+trace" && argument.rfind("+trace=", 0) != 0) continue;
+    trace_ = true;
+    size_t colon = argument.find(':');
+    if (argument.size() > 7 && colon != std::string::npos) {
+      trace_from_ = std::stoll(argument.substr(7, colon - 7));
+      trace_to_ = std::stoll(argument.substr(colon + 1));
+    }
+    model_->set_cycle_trace([this](int64_t edge, int level, bool busy, char stage) {
+      if (edge >= trace_from_ && edge <= trace_to_) model_cycles_[edge] = {level, busy, stage};
+    });
+  }
+
   size_t pixels = static_cast<size_t>(pixel_cols() * pixel_rows());
   pixel_measure_end_.assign(pixels, INT64_MIN / 2);
   pixel_end_sample_.assign(pixels, INT64_MIN / 2);
@@ -412,6 +427,9 @@ void Harness::check_cal_strobe(int64_t edge, bool strobe) {
 void Harness::monitor_outputs(int64_t edge) {
   // Lanes
   uint32_t lanes = dut_->lane_data_o;
+  if (trace_ && edge >= trace_from_ && edge <= trace_to_) {
+    chip_cycles_.push_back({edge, static_cast<bool>(dut_->busy_o), static_cast<int>(dut_->hit_or_o), lanes});
+  }
   for (int lane = 0; lane < kNumLanes; lane++) {
     stream_->lane(lane).push_byte(static_cast<uint8_t>(lanes >> (8 * lane)), edge);
   }
@@ -444,24 +462,8 @@ void Harness::monitor_outputs(int64_t edge) {
     }
   }
 
-  // Busy, exactly once the model has run past this cycle, or within a tolerance around a change
-  bool busy = dut_->busy_o;
-  if (busy != busy_previous_) busy_changed_edge_ = edge;
-  busy_previous_ = busy;
-  if (options_.check_busy && kBusyToleranceCycles == 0) busy_seen_.push_back({edge, busy});
-  if (options_.check_busy && kBusyToleranceCycles > 0 && edge % kEdgesPerBc == 0) {
-    bool expected = model_->busy();
-    if (busy == expected) {
-      busy_mismatch_since_ = -1;
-    } else if (busy_mismatch_since_ < 0) {
-      busy_mismatch_since_ = edge;
-    } else if (edge - busy_mismatch_since_ > kBusyToleranceCycles &&
-               edge - busy_changed_edge_ > kBusyToleranceCycles) {
-      error(std::string("busy_o is ") + (busy ? "high" : "low") + " and the model says " +
-            (expected ? "high" : "low"));
-      busy_mismatch_since_ = edge;
-    }
-  }
+  // Busy, compared on every cycle once the model has run past it
+  if (options_.check_busy) busy_seen_.push_back({edge, static_cast<bool>(dut_->busy_o)});
 }
 
 // Report the first cycle of every run of cycles in which busy_o differs from the model
@@ -481,6 +483,28 @@ void Harness::check_busy_exactly() {
                std::to_string(edge - busy_mismatch_since_) + " cycles");
       busy_mismatch_since_ = -1;
     }
+  }
+}
+
+// Print the ports of every traced cycle beside the model's queue level, busy and event builder stage,
+// marking the cycles in which busy_o differs
+void Harness::print_trace() {
+  while (!chip_cycles_.empty() && chip_cycles_.front().edge <= model_->now()) {
+    const ChipCycle& chip = chip_cycles_.front();
+    auto found = model_cycles_.find(chip.edge);
+    if (found == model_cycles_.end()) {
+      std::printf("trace %" PRId64 " bc %" PRId64 ".%02d busy_o %d hit_or %x lanes %08x | model in reset\n", chip.edge,
+                  chip.edge / kEdgesPerBc, static_cast<int>(chip.edge % kEdgesPerBc), chip.busy, chip.hit_or,
+                  chip.lanes);
+    } else {
+      const ModelCycle& model = found->second;
+      std::printf("trace %" PRId64 " bc %" PRId64 ".%02d busy_o %d hit_or %x lanes %08x | model busy %d level %d evb %c%s\n",
+                  chip.edge, chip.edge / kEdgesPerBc, static_cast<int>(chip.edge % kEdgesPerBc), chip.busy,
+                  chip.hit_or, chip.lanes, model.busy, model.level, model.stage,
+                  chip.busy != model.busy ? " *" : "");
+    }
+    model_cycles_.erase(model_cycles_.begin(), model_cycles_.upper_bound(chip.edge));
+    chip_cycles_.pop_front();
   }
 }
 
@@ -532,6 +556,7 @@ void Harness::tick() {
   if (bc_start) {
     model_->advance_to(edge_);
     check_busy_exactly();
+    if (trace_) print_trace();
     scoreboard_->update(*stream_, edge_);
     stream_->set_align_period(static_cast<int>(model_->reg_value(registers_->address("ALIGN_PERIOD"))), edge_);
     stream_->set_service_ratio(static_cast<int>(model_->reg_value(registers_->address("SERVICE_RATIO"))));

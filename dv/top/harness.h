@@ -150,6 +150,7 @@ class Harness : public CommandSink {
   void monitor_outputs(int64_t edge);
   void per_bc(int64_t bc);
   void check_busy_exactly();
+  void print_trace();
   void note_leading_edge(const Pulse& pulse);
   void check_cal_strobe(int64_t edge, bool strobe);
   int pixel_trim(int col, int row) const;
@@ -190,8 +191,6 @@ class Harness : public CommandSink {
   CalWindow cal_active_;
   bool cal_strobe_previous_ = false;
   int64_t busy_mismatch_since_ = -1;
-  bool busy_previous_ = false;
-  int64_t busy_changed_edge_ = 0;
   std::deque<std::pair<int64_t, bool>> busy_seen_;
 
   std::vector<int64_t> pixel_measure_end_;
@@ -207,6 +206,24 @@ class Harness : public CommandSink {
   // Slot traces of the chip and the model, when asked for
   std::FILE* chip_trace_ = nullptr;
   std::FILE* model_trace_ = nullptr;
+
+  // Cycle trace of the ports beside the model's queue level and busy (+trace)
+  struct ChipCycle {
+    int64_t edge;
+    bool busy;
+    int hit_or;
+    uint32_t lanes;
+  };
+  struct ModelCycle {
+    int level;
+    bool busy;
+    char stage;
+  };
+  bool trace_ = false;
+  int64_t trace_from_ = 0;
+  int64_t trace_to_ = INT64_MAX;
+  std::deque<ChipCycle> chip_cycles_;
+  std::map<int64_t, ModelCycle> model_cycles_;
 };
 
 }  // namespace harness

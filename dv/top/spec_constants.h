@@ -97,10 +97,6 @@ constexpr int kBlockLockHeaders = 32;
 // PIXCFG_RDATA holds the bit that leaves the chain tail in each step
 constexpr bool kConfigReadbackBitLeavingTail = true;
 
-// busy_o may lag or lead the model by this many clk_480 cycles around a change
-// (0 compares every cycle exactly)
-constexpr int kBusyToleranceCycles = 16;
-
 // Analog injection reaches the discriminator this many clk_480 cycles after
 // cal_strobe_o rises (front-end model, not a chip property)
 constexpr int kAnalogInjectionDelay = 36;
