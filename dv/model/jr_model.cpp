@@ -126,7 +126,7 @@ void Model::Impl::capture_reports(int64_t bc) {
 }
 
 void Model::Impl::report_loss(int column, int counter, uint32_t amount, int64_t edge) {
-  loss_reports.push_back({edge + timing::kLossReportEdges, column, counter, amount});
+  loss_reports.push_back({edge, column, counter, amount});
 }
 
 // Column j takes the periphery's loss reports in its own phase, at least two cycles after they were made

@@ -231,13 +231,17 @@ struct Block {
   bool event_end;
 };
 
-// Work item between the event builder and the packer of the encoder
+// Work item between the event builder and the packer of the encoder; a dropped record carries its
+// loss report to the packer
 struct Token {
   int64_t arrival;
   int blocks;
   bool event_end;
   int64_t event_serial;
   int free_tag;
+  int loss_column = -1;
+  int loss_counter = 0;
+  uint32_t loss_amount = 0;
 };
 
 struct LossReport {
@@ -283,6 +287,8 @@ struct EventBuilder {
   bool truncate = false;
   bool dropping = false;
   bool dropping_record = false;
+  int dropped_counter = 0;
+  uint32_t dropped_hits = 0;
   bool record_open = false;
   Record open_record;
   int64_t cap_bits = 0;

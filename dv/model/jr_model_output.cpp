@@ -136,6 +136,8 @@ bool Model::Impl::packer_edge(int64_t edge) {
         packer_carry_serial = token.event_serial;
       }
 
+      if (token.loss_column >= 0) report_loss(token.loss_column, token.loss_counter, token.loss_amount, edge);
+
       // Free the tag once its event end is in the block queue, or its discard read has left the encoder
       if (token.free_tag >= 0) {
         tags[token.free_tag].state = kTagFree;
@@ -223,20 +225,26 @@ void Model::Impl::evb_take(const Beat& beat, int64_t edge) {
   int64_t before = evb.stream.bits / 64;
   if (beat.region_first) {
     evb.dropping_record = true;
+    evb.dropped_hits = static_cast<uint32_t>(hits);
     if (evb.read.kind == kReadDiscard) {
-      report_loss(evb.column, kCounterTagTimeout, hits, edge);
-      return;
+      evb.dropped_counter = kCounterTagTimeout;
+    } else {
+      if (!evb.dropping && evb.truncate && evb.stream.bits + record_bits(beat.record, evb.column) > evb.cap_bits) {
+        evb.dropping = true;
+      }
+      evb.dropped_counter = kCounterTruncated;
+      evb.dropping_record = evb.dropping;
     }
-    if (!evb.dropping && evb.truncate && evb.stream.bits + record_bits(beat.record, evb.column) > evb.cap_bits) {
-      evb.dropping = true;
-    }
-    if (evb.dropping) {
-      report_loss(evb.column, kCounterTruncated, hits, edge);
-      return;
-    }
-    evb.dropping_record = false;
   }
-  if (evb.dropping_record) return;
+
+  // Report a dropped record when its last beat reaches the packer
+  if (evb.dropping_record) {
+    if (beat.region_final) {
+      encoder_pipe.push_back({edge + timing::kEncoderToPackerEdges, 0, false, evb.serial, -1, evb.column,
+                              evb.dropped_counter, evb.dropped_hits});
+    }
+    return;
+  }
 
   // Hold the first beat of a two-beat region until its record is whole
   if (!beat.region_final) {

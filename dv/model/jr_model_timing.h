@@ -58,10 +58,13 @@ constexpr int kFifoWritePhase = 1;
 constexpr int kFifoReadAfterWriteEdges = 1;
 constexpr int kCreditReturnBcs = 2;
 
-// Event builder and encoder, in clk_480 cycles from the cycle p in which a read is taken
+// Event builder and encoder, in clk_480 cycles from the cycle p in which a read is taken. A record
+// taken, or an event end sent, in cycle x reaches the packer in x + 7 and its blocks enter the queue in
+// x + 8, like the event start block of a read taken in x.
 constexpr int kEvbFirstBeatEdges = 2;
 constexpr int kEvbStartBlockEdges = 8;
-constexpr int kEncoderEdges = 6;
+constexpr int kEncoderToPackerEdges = 7;
+constexpr int kEncoderEdges = 8;
 constexpr int kEvbEndAfterLastBeatEdges = 1;
 constexpr int kEvbNextEventEdges = 1;
 
@@ -148,9 +151,6 @@ constexpr int kReportCaptureBcs = 8;
 
 // The occupancy sample of the region's BC t is counted in BC t + this
 constexpr int kOccupancyCaptureBcs = 2;
-
-// A TAG_TIMEOUT or TRUNCATED report is made this many cycles after the event builder takes the beat
-constexpr int kLossReportEdges = 0;
 
 // The tag timeout is checked in this phase of every BC (any phase before command release fits)
 constexpr int kTimeoutPhase = 0;
