@@ -333,8 +333,7 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   evb_reads.clear();
   owner_places = non_owner_places = 0;
   evb = EventBuilder{};
-  encoder_pipe.clear();
-  packer_carry = 0;
+  clear_encoder();
   block_queue.clear();
   busy_state = busy_out = false;
   next_decision_edge = kNever;

@@ -231,17 +231,31 @@ struct Block {
   bool event_end;
 };
 
-// Work item between the event builder and the packer of the encoder; a dropped record carries its
-// loss report to the packer
-struct Token {
-  int64_t arrival;
-  int blocks;
-  bool event_end;
-  int64_t event_serial;
-  int free_tag;
+// Item of the event builder on its way through the encoder: an event start, a region record (dropped
+// ones carry their loss report) or an event end
+enum ItemKind { kItemStart, kItemRecord, kItemEnd };
+
+struct EncoderItem {
+  bool valid = false;
+  bool enters_input = true;
+  ItemKind kind = kItemStart;
+  int blocks = 0;
+  bool silent = false;
+  bool partial = false;
+  bool flushed = false;
+  int64_t event_serial = 0;
+  int free_tag = -1;
   int loss_column = -1;
   int loss_counter = 0;
   uint32_t loss_amount = 0;
+};
+
+// Place of the packer's output buffer: a block, or the marker that ends a discard read
+struct PackerOutput {
+  bool marker = false;
+  bool event_end = false;
+  int64_t event_serial = 0;
+  int free_tag = -1;
 };
 
 struct LossReport {
@@ -278,8 +292,6 @@ struct EventBuilder {
   int column = 0;
   int64_t action_edge = 0;
   int64_t next_start_edge = 0;
-  bool flushed = false;
-  bool tag_released = false;
   Event event;
   BitStream stream;
   int last_record_column = -1;
@@ -407,9 +419,12 @@ struct Model::Impl {
   int64_t event_serial = 0;
 
   // Encoder pipeline, block queue and lanes
-  std::deque<Token> encoder_pipe;
-  int packer_carry = 0;
-  int64_t packer_carry_serial = 0;
+  EncoderItem builder_output;
+  std::deque<EncoderItem> encoder_input;
+  std::array<EncoderItem, timing::kEncoderStages> encoder_stages{};
+  std::deque<PackerOutput> packer_output;
+  int packer_pending = 0;
+  int64_t packer_pending_serial = 0;
   std::deque<Block> block_queue;
   Model::SlotTrace slot_trace;
   Model::CycleTrace cycle_trace;
@@ -539,7 +554,9 @@ struct Model::Impl {
   int64_t record_bits(const Record& record, int column) const;
   void encode_head(const Record& record, int column);
   void encode_tots(const Record& record);
-  void push_token(int64_t arrival, int blocks, bool event_end, int free_tag);
+  void make_item(EncoderItem item);
+  void hold_first_beat();
+  void clear_encoder();
   void output_edge(int64_t edge);
   void decide_slot(int64_t edge);
   int64_t gearbox_block_start(int64_t stripe) const;

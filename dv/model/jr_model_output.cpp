@@ -106,50 +106,103 @@ void Model::Impl::encode_tots(const Record& record) {
 
 // Encoder pipeline and block queue
 
-void Model::Impl::push_token(int64_t arrival, int blocks, bool event_end, int free_tag) {
-  encoder_pipe.push_back({arrival, blocks, event_end, evb.serial, free_tag});
+void Model::Impl::make_item(EncoderItem item) {
+  item.valid = true;
+  item.event_serial = evb.serial;
+  builder_output = item;
 }
 
-// The packer offers at most one block per cycle to the block queue. In a cycle in which it cannot
-// offer what it holds, the whole pipeline back to the event builder holds; returns whether it did.
+// The first beat of a two-beat region occupies the builder's output register without making an item
+void Model::Impl::hold_first_beat() {
+  builder_output = EncoderItem{};
+  builder_output.valid = true;
+  builder_output.enters_input = false;
+}
+
+void Model::Impl::clear_encoder() {
+  builder_output = EncoderItem{};
+  encoder_input.clear();
+  encoder_stages.fill(EncoderItem{});
+  packer_output.clear();
+  packer_pending = 0;
+}
+
+// One cycle of the encoder, every decision on the counts at the start of the cycle. Returns whether the
+// builder must hold this cycle.
 bool Model::Impl::packer_edge(int64_t edge) {
-  bool full = static_cast<int>(block_queue.size()) >= timing::kQueueStallLevel;
-  bool stall = false;
-  if (packer_carry > 0) {
-    if (!full) {
-      block_queue.push_back({edge, packer_carry_serial, false});
-      --packer_carry;
-    }
-    stall = true;
-  } else {
-    bool offered = false;
-    while (!encoder_pipe.empty() && encoder_pipe.front().arrival <= edge) {
-      const Token& token = encoder_pipe.front();
-      if (token.blocks > 0) {
-        if (offered || full) {
-          stall = true;
-          break;
-        }
-        block_queue.push_back({edge, token.event_serial, token.event_end});
-        offered = true;
-        packer_carry = token.blocks - 1;
-        packer_carry_serial = token.event_serial;
-      }
+  size_t output_count = packer_output.size();
+  size_t input_count = encoder_input.size();
+  bool builder_full = builder_output.valid;
 
-      if (token.loss_column >= 0) report_loss(token.loss_column, token.loss_counter, token.loss_amount, edge);
+  // Move the head of the output buffer into the block queue; a discard marker just leaves
+  if (output_count > 0) {
+    const PackerOutput& head = packer_output.front();
+    if (head.marker || static_cast<int>(block_queue.size()) < timing::kBlockQueueDepth) {
+      if (!head.marker) block_queue.push_back({edge, head.event_serial, head.event_end});
 
-      // Free the tag once its event end is in the block queue, or its discard read has left the encoder
-      if (token.free_tag >= 0) {
-        tags[token.free_tag].state = kTagFree;
-        tags[token.free_tag].free_edge = edge + 1;
+      // Free the tag once its event end is in the block queue, or its discard marker has left
+      if (head.free_tag >= 0) {
+        tags[head.free_tag].state = kTagFree;
+        tags[head.free_tag].free_edge = edge + 1;
       }
-      encoder_pipe.pop_front();
-      if (packer_carry > 0) break;
+      packer_output.pop_front();
     }
   }
-  if (!stall) return false;
-  for (Token& token : encoder_pipe) token.arrival = std::max(token.arrival, edge) + 1;
-  return true;
+
+  // Packer: a pending second block, then a partial last block in front of the event end, then the item
+  EncoderItem& input = encoder_stages[timing::kEncoderStages - 1];
+  bool room = static_cast<int>(output_count) < timing::kPackerOutputPlaces;
+  bool taken = false;
+  if (packer_pending > 0) {
+    if (room) {
+      packer_output.push_back({false, false, packer_pending_serial, -1});
+      --packer_pending;
+    }
+  } else if (input.valid && input.kind == kItemEnd && input.partial && !input.flushed) {
+    if (room) {
+      packer_output.push_back({false, false, input.event_serial, -1});
+      input.flushed = true;
+    }
+  } else if (input.valid) {
+    bool emits = input.kind == kItemEnd || (input.kind == kItemRecord && input.blocks > 0) ||
+                 (input.kind == kItemStart && !input.silent);
+    if (!emits) {
+      taken = true;
+    } else if (room) {
+      taken = true;
+      if (input.kind == kItemEnd) {
+        packer_output.push_back({input.silent, !input.silent, input.event_serial, input.free_tag});
+      } else {
+        packer_output.push_back({false, false, input.event_serial, -1});
+      }
+      if (input.kind == kItemRecord) {
+        packer_pending = input.blocks - 1;
+        packer_pending_serial = input.event_serial;
+      }
+    }
+  }
+
+  // Code stages and the packer's input register move together, bubbles included
+  if (!input.valid || taken) {
+    for (int stage = timing::kEncoderStages - 1; stage > 0; --stage) encoder_stages[stage] = encoder_stages[stage - 1];
+    encoder_stages[0] = EncoderItem{};
+    if (input_count > 0) {
+      encoder_stages[0] = encoder_input.front();
+      encoder_input.pop_front();
+    }
+
+    // A dropped record reports its loss in its first cycle in the packer's input register
+    const EncoderItem& arrived = encoder_stages[timing::kEncoderStages - 1];
+    if (arrived.valid && arrived.loss_column >= 0) {
+      report_loss(arrived.loss_column, arrived.loss_counter, arrived.loss_amount, edge + 1);
+    }
+  }
+
+  // The builder's output register passes its item on, and the builder steps, while the input buffer has room
+  bool step = !builder_full || static_cast<int>(input_count) < timing::kEncoderInputItems;
+  if (builder_full && step && builder_output.enters_input) encoder_input.push_back(builder_output);
+  if (step) builder_output = EncoderItem{};
+  return !step;
 }
 
 // busy_o in cycle x + 1 follows the queue level in cycle x
@@ -183,8 +236,6 @@ void Model::Impl::evb_start(const Read& read, int64_t edge) {
   evb.previous_q = -1;
   evb.dropping = false;
   evb.record_open = false;
-  evb.flushed = false;
-  evb.tag_released = false;
   evb.hits = 0;
   evb.serial = event_serial++;
 
@@ -205,7 +256,10 @@ void Model::Impl::evb_start(const Read& read, int64_t edge) {
   evb.truncate = event.busy;
   evb.cap_bits = static_cast<int64_t>(regs[kRegSizeCap]) * 64;
 
-  if (read.kind != kReadDiscard) push_token(edge + timing::kEvbStartBlockEdges, 1, false, -1);
+  EncoderItem start;
+  start.kind = kItemStart;
+  start.silent = read.kind == kReadDiscard;
+  make_item(start);
   if (read.kind == kReadNonOwner || read.closed_by_reset) {
     evb.stage = kEvbTrailer;
     evb.action_edge = edge + timing::kEvbEmptyEventEndEdges;
@@ -237,29 +291,36 @@ void Model::Impl::evb_take(const Beat& beat, int64_t edge) {
     }
   }
 
-  // Report a dropped record when its last beat reaches the packer
-  if (evb.dropping_record) {
-    if (beat.region_final) {
-      encoder_pipe.push_back({edge + timing::kEncoderToPackerEdges, 0, false, evb.serial, -1, evb.column,
-                              evb.dropped_counter, evb.dropped_hits});
-    }
-    return;
-  }
-
   // Hold the first beat of a two-beat region until its record is whole
   if (!beat.region_final) {
-    evb.record_open = true;
-    evb.open_record = beat.record;
+    if (!evb.dropping_record) {
+      evb.record_open = true;
+      evb.open_record = beat.record;
+    }
+    hold_first_beat();
     return;
   }
   evb.record_open = false;
+
+  // A dropped record is an item without blocks that carries its loss report
+  if (evb.dropping_record) {
+    EncoderItem dropped;
+    dropped.kind = kItemRecord;
+    dropped.loss_column = evb.column;
+    dropped.loss_counter = evb.dropped_counter;
+    dropped.loss_amount = evb.dropped_hits;
+    make_item(dropped);
+    return;
+  }
 
   // Code the whole record; the packer offers the blocks it completes
   encode_head(beat.record, evb.column);
   evb.hits += popcount16(beat.record.hitmap);
   encode_tots(beat.record);
-  int completed = static_cast<int>(evb.stream.bits / 64 - before);
-  if (completed) push_token(edge + timing::kEncoderEdges, completed, false, -1);
+  EncoderItem record;
+  record.kind = kItemRecord;
+  record.blocks = static_cast<int>(evb.stream.bits / 64 - before);
+  make_item(record);
 }
 
 // One cycle of the column merge: empty markers of the current tag are passed at no cost, before and
@@ -278,10 +339,6 @@ void Model::Impl::evb_stream(int64_t edge) {
     if (evb.column == num_columns) {
       evb.stage = kEvbTrailer;
       evb.action_edge = edge + timing::kEvbEndAfterLastBeatEdges;
-      if (evb.read.kind == kReadDiscard) {
-        push_token(edge + timing::kEncoderEdges, 0, false, evb.read.tag);
-        evb.tag_released = true;
-      }
       return;
     }
     if (taken) return;
@@ -301,15 +358,15 @@ void Model::Impl::evb_finish(int64_t edge) {
   const Read& read = evb.read;
   Event& event = evb.event;
 
-  // Flush a partial last data block, then close the event
+  // Close the event; the packer flushes a partial last data block in front of the end block, and a
+  // discard read ends with a marker
+  EncoderItem end;
+  end.kind = kItemEnd;
+  end.silent = read.kind == kReadDiscard;
+  end.partial = evb.stream.bits % 64 != 0;
+  end.free_tag = read.kind == kReadNonOwner ? -1 : read.tag;
+  make_item(end);
   if (read.kind != kReadDiscard) {
-    if (evb.stream.bits % 64 != 0 && !evb.flushed) {
-      push_token(edge + timing::kEncoderEdges, 1, false, -1);
-      evb.flushed = true;
-      evb.action_edge = edge + 1;
-      return;
-    }
-    push_token(edge + timing::kEncoderEdges, 1, true, read.kind == kReadNonOwner ? -1 : read.tag);
     int64_t blocks = (evb.stream.bits + 63) / 64;
     event.hit_count = static_cast<int>(std::min<int64_t>(evb.hits, 65535));
     event.data_blocks = static_cast<int>(blocks);
@@ -320,8 +377,6 @@ void Model::Impl::evb_finish(int64_t edge) {
     events.push_back(event);
     event_sent.push_back({evb.serial, kNever});
     ++events_sent;
-  } else if (!evb.tag_released) {
-    push_token(edge + timing::kEncoderEdges, 0, false, read.tag);
   }
 
   // Give back the read's place

@@ -58,13 +58,14 @@ constexpr int kFifoWritePhase = 1;
 constexpr int kFifoReadAfterWriteEdges = 1;
 constexpr int kCreditReturnBcs = 2;
 
-// Event builder and encoder, in clk_480 cycles from the cycle p in which a read is taken. A record
-// taken, or an event end sent, in cycle x reaches the packer in x + 7 and its blocks enter the queue in
-// x + 8, like the event start block of a read taken in x.
+// Event builder, in clk_480 cycles from the cycle p in which a read is taken
 constexpr int kEvbFirstBeatEdges = 2;
-constexpr int kEvbStartBlockEdges = 8;
-constexpr int kEncoderToPackerEdges = 7;
-constexpr int kEncoderEdges = 8;
+
+// Encoder: the builder's output register, a two-item input buffer, four code stages and the packer's
+// input register, then an output buffer of four blocks in front of the block queue
+constexpr int kEncoderInputItems = 2;
+constexpr int kEncoderStages = 5;
+constexpr int kPackerOutputPlaces = 4;
 constexpr int kEvbEndAfterLastBeatEdges = 1;
 constexpr int kEvbNextEventEdges = 1;
 
@@ -124,9 +125,6 @@ constexpr int kEvbReadEdges = 2;
 // A non-owner read, and an owner read closed by a matrix reset before it started, ends this many
 // cycles after it is taken
 constexpr int kEvbEmptyEventEndEdges = 3;
-
-// The encoder pipeline stalls as a whole while the block queue holds this many blocks
-constexpr int kQueueStallLevel = kBlockQueueDepth;
 
 // A block offered to the queue in cycle e can fill a slot decided in cycle e + this
 constexpr int kQueueToSlotEdges = 1;

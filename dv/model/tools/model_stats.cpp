@@ -43,9 +43,9 @@ constexpr double kNsPerEdge = 1000.0 / 480.0;
 constexpr int64_t kLoadedAfterBcs = 10;
 
 // Output estimate: blocks of an event enter the block queue evenly from the start block (read taken + 8) to
-// the end block (event end + 6), and each lane sends one block per 66 bits, 8.25 cycles
+// the end block (event end + 8), and each lane sends one block per 66 bits, 8.25 cycles
 constexpr int64_t kStartBlockEdges = 8;
-constexpr int64_t kEncoderEdges = 6;
+constexpr int64_t kEncoderEdges = 8;
 constexpr double kEdgesPerBlock = 66.0 / 8.0;
 constexpr int kAlignPeriodStripes = 64;
 constexpr int64_t kSlotToLaneEdges = 4;
