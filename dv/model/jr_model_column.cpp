@@ -17,8 +17,8 @@ int Model::Impl::lowest_pending(const Column& column, int tag, int low, int high
   return -1;
 }
 
-// One BC of a core column: output to the FIFO, then each segment from the periphery up.
-// Every decision uses the repeater levels at the start of the BC, as a registered ready would.
+// One BC of a core column: send to the FIFO, then each segment from the periphery up. Every decision
+// uses the hold stages and repeaters as they stood at the start of the BC.
 void Model::Impl::column_step(Column& column, int64_t bc) {
   while (!column.credit_returns.empty() && column.credit_returns.front() <= bc) {
     ++column.credits;
@@ -26,26 +26,22 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
   }
 
   bool work = false;
-  for (const Segment& segment : column.segments) {
-    if (!segment.tags.empty() || !segment.repeater.empty()) work = true;
+  std::array<int, 8> repeater_start{};
+  std::array<bool, 8> hold_start{};
+  for (int s = 0; s < num_segments; ++s) {
+    const Segment& segment = column.segments[s];
+    repeater_start[s] = static_cast<int>(segment.repeater.size());
+    hold_start[s] = segment.hold_valid;
+    if (!segment.tags.empty() || !segment.repeater.empty() || segment.hold_valid) work = true;
   }
   if (!work) return;
 
-  std::array<int, 8> occupancy{};
-  for (int s = 0; s < num_segments; ++s) {
-    for (const Beat& beat : column.segments[s].repeater) {
-      occupancy[s] += timing::kGrantCountsBeatsInFlight || beat.ready_bc <= bc ? 1 : 0;
-    }
-  }
-
-  // Send one beat to the FIFO; a beat that may still be the last waits until that is known
+  // Send the oldest beat of segment 0 into the output register, which writes it into the FIFO
   std::deque<Beat>& foot = column.segments[0].repeater;
-  bool known = !foot.empty() && (foot.front().last || !foot.front().hold || foot.size() >= 2);
-  bool send = known && foot.front().ready_bc <= bc && (timing::kCreditAtGrant || column.credits > 0);
-  if (send) {
+  if (repeater_start[0] > 0 && column.credits > 0) {
     Beat beat = foot.front();
     foot.pop_front();
-    if (!timing::kCreditAtGrant) --column.credits;
+    --column.credits;
     int64_t write_edge = timing::kEdgesPerBc * (bc + 1) + timing::kFifoWritePhase;
     column.fifo.push_back({beat, write_edge + timing::kFifoReadAfterWriteEdges});
     if (beat.last) column.release_edges.push_back(write_edge);
@@ -53,75 +49,59 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
 
   for (int s = 0; s < num_segments; ++s) {
     Segment& segment = column.segments[s];
-    if (segment.tags.empty() || segment.tags.front().second + timing::kReadTagToGrantBcs > bc) continue;
-    if (bc < segment.next_tag_bc) continue;
+    if (segment.tags.empty()) continue;
     int tag = segment.tags.front().first;
-    bool room = occupancy[s] < timing::kSegmentHeldBeats;
-    bool ready = room && (!timing::kCreditAtGrant || column.credits > 0);
+    if (bc < std::max(segment.tags.front().second + timing::kReadTagToGrantBcs, segment.head_from_bc)) continue;
     int low = s * 2 * timing::kSegmentRegionRows;
     int high = std::min(low + 2 * timing::kSegmentRegionRows, regions_per_column);
 
-    // Grant the lowest own region holding the tag, or forward from the segment above
-    int q = lowest_pending(column, tag, low, high);
-    if (q >= 0) {
-      Region& region = regions[column.index * regions_per_column + q];
-      if (ready && triggered_entry(region, tag)) {
-        Beat beat = drain(region, tag, bc);
-        if (timing::kCreditAtGrant) --column.credits;
-        q = lowest_pending(column, tag, low, high);
-        bool top_segment = s + 1 == num_segments;
-        bool last_in_top = q < 0 && top_segment;
-        beat.ready_bc = bc + (last_in_top ? timing::kTopLastGrantToOutputBcs : timing::kGrantToOutputBcs);
-        beat.hold = q < 0 && !top_segment;
-        segment.last_grant_tag = tag;
-        segment.last_grant_bc = bc;
-        segment.repeater.push_back(beat);
-        ready = false;
-      }
-    } else if (s + 1 < num_segments) {
-      std::deque<Beat>& above = column.segments[s + 1].repeater;
-      if (room && !above.empty() && above.front().tag == tag && above.front().ready_bc <= bc) {
-        Beat beat = above.front();
-        above.pop_front();
-        beat.ready_bc = bc + 1;
-        beat.hold = true;
-        segment.repeater.push_back(beat);
-        ready = false;
-      }
-    }
-    if (q >= 0) continue;
-
-    // End the tag once the segment above has ended it and nothing of it is left above
-    if (s + 1 < num_segments) {
-      const Segment& upper = column.segments[s + 1];
-      if (upper.done_bc[tag] >= bc) continue;
-      bool left = std::any_of(upper.repeater.begin(), upper.repeater.end(),
-                              [tag](const Beat& beat) { return beat.tag == tag; });
-      if (left) continue;
-    }
-    if (s == 0) {
-      auto last = std::find_if(segment.repeater.rbegin(), segment.repeater.rend(),
-                               [tag](const Beat& beat) { return beat.tag == tag; });
-      if (last != segment.repeater.rend()) {
-        last->last = true;
-      } else if (ready) {
-        Beat marker;
-        marker.tag = tag;
-        marker.empty = true;
-        marker.last = true;
-        marker.ready_bc = bc + timing::kMarkerToOutputBcs;
-        if (timing::kCreditAtGrant) --column.credits;
-        segment.repeater.push_back(marker);
-      } else {
+    // Grant the lowest own region holding the tag in its latency buffer; the held beat moves down
+    if (!segment.forwarding) {
+      int q = lowest_pending(column, tag, low, high);
+      if (q < 0) {
+        segment.forwarding = true;
+        segment.forward_from_bc = bc + 1;
         continue;
       }
+      Region& region = regions[column.index * regions_per_column + q];
+      if (triggered_entry(region, tag) && (!hold_start[s] || repeater_start[s] < timing::kRepeaterBeats)) {
+        Beat beat = drain(region, tag, bc);
+        if (segment.hold_valid) segment.repeater.push_back(segment.hold);
+        segment.hold = beat;
+        segment.hold_valid = true;
+      }
+      continue;
     }
-    segment.done_bc[tag] = bc;
-    segment.tags.pop_front();
+    if (bc < segment.forward_from_bc || repeater_start[s] >= timing::kRepeaterBeats) continue;
 
-    // Hold the next tag after the last grant of this one
-    if (segment.last_grant_tag == tag) {
-      segment.next_tag_bc = segment.last_grant_bc + timing::kLastGrantToNextTagBcs;
+    // Forward from the segment above; above the top segment there is always an empty last marker
+    Beat marker;
+    marker.tag = tag;
+    marker.empty = true;
+    marker.last = true;
+    bool top = s + 1 == num_segments;
+    std::deque<Beat>* above = top ? nullptr : &column.segments[s + 1].repeater;
+    if (!top && (repeater_start[s + 1] == 0 || above->front().tag != tag)) continue;
+    const Beat& next = top ? marker : above->front();
+    Beat moved;
+    if (segment.hold_valid) {
+      moved = segment.hold;
+      segment.hold_valid = false;
+      if (next.empty) {
+        moved.last = true;
+        if (!top) above->pop_front();
+      }
+    } else {
+      moved = next;
+      if (!top) above->pop_front();
+    }
+    segment.repeater.push_back(moved);
+
+    // End the tag with its last beat; the next head tag follows from the next BC
+    if (moved.last) {
+      segment.tags.pop_front();
+      segment.forwarding = false;
+      segment.head_from_bc = bc + 1;
     }
   }
 }
@@ -149,10 +129,7 @@ void Model::Impl::dispatch_reads(int64_t edge) {
 
   for (Column& column : columns) {
     ++column.outstanding;
-    for (Segment& segment : column.segments) {
-      segment.tags.push_back({read.tag, bc + timing::kBroadcastToRegionBcs});
-      segment.done_bc[read.tag] = kNever;
-    }
+    for (Segment& segment : column.segments) segment.tags.push_back({read.tag, bc + timing::kBroadcastToRegionBcs});
   }
   read.dispatch_bc = bc;
   read.available_edge = edge + timing::kEvbReadEdges;

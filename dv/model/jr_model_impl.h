@@ -144,8 +144,6 @@ struct Beat {
   bool region_first = false;
   bool region_final = false;
   bool last = false;
-  bool hold = false;
-  int64_t ready_bc = 0;
   Record record;
 };
 
@@ -154,13 +152,16 @@ struct FifoItem {
   int64_t visible_edge;
 };
 
+// Read tags with the BC each reached the segment, the hold stage and the repeater, and whether the
+// segment serves the segment above for its head tag
 struct Segment {
   std::deque<std::pair<int, int64_t>> tags;
+  bool hold_valid = false;
+  Beat hold;
   std::deque<Beat> repeater;
-  std::array<int64_t, kNumTags> done_bc{};
-  int last_grant_tag = -1;
-  int64_t last_grant_bc = 0;
-  int64_t next_tag_bc = 0;
+  int64_t head_from_bc = 0;
+  bool forwarding = false;
+  int64_t forward_from_bc = 0;
 };
 
 struct Column {

@@ -532,10 +532,7 @@ void Model::Impl::clear_matrix() {
     region.freed_bc = -1;
   }
   for (Column& column : columns) {
-    for (Segment& segment : column.segments) {
-      segment.tags.clear();
-      segment.repeater.clear();
-    }
+    for (Segment& segment : column.segments) segment = Segment{};
     column.credits = timing::kColumnFifoDepth;
     column.credit_returns.clear();
     column.outstanding = 0;

@@ -44,13 +44,10 @@ constexpr int kReadDispatchPhase = 10;
 constexpr int kReadReleaseToBroadcastBcs = 2;
 constexpr int kBroadcastToRegionBcs = 8;
 
-// Column grants: a segment grants from the BC after a read tag reaches it, and a beat granted in BC g
-// is sent to the FIFO in BC g + 2, or g + 3 for the last own beat of a tag in the top segment. The next
-// tag is granted from BC g + 3 after the last grant g of the previous one.
+// Column flow control: a segment takes a read tag as its head tag from the BC after the tag reached it,
+// and every segment has a hold stage of one beat and a repeater of two
 constexpr int kReadTagToGrantBcs = 1;
-constexpr int kGrantToOutputBcs = 2;
-constexpr int kTopLastGrantToOutputBcs = 3;
-constexpr int kLastGrantToNextTagBcs = 3;
+constexpr int kRepeaterBeats = 2;
 
 // Column FIFO: a beat sent in BC t is written in phase 1 of BC t + 1 and can be taken by the event
 // builder from phase 2; pops of BC t are spent from BC t + 2
@@ -105,18 +102,6 @@ constexpr int kRegisterToMatrixBcs = 1;
 constexpr int kWindowPhaseFirstWindow = -1;
 
 // Not stated by the specification. Each value below is the model's choice.
-
-// An empty marker made in BC g leaves the column for its FIFO in BC g + 2
-constexpr int kMarkerToOutputBcs = 2;
-
-// A column spends its credit when a beat or empty marker leaves it (true: when it grants the beat or
-// makes the marker)
-constexpr bool kCreditAtGrant = false;
-
-// A segment grants while fewer than this many beats are held in its repeater (the register and the
-// two-entry skid buffer) or still on their way to it from its regions (false: held beats only)
-constexpr bool kGrantCountsBeatsInFlight = true;
-constexpr int kSegmentHeldBeats = 3;
 
 // An owner read dispatched in cycle x can be taken by the event builder from cycle x + this;
 // a non-owner read leaving the read queue likewise
