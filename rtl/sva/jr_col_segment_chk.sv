@@ -57,10 +57,11 @@ module jr_col_segment_chk
   assign grant_any = |seg_region_grant_o;
   assign blocked = own_active && pend_any && lowest_ready && !room;
 
-  // Tag queue: issue credits keep it from overflowing
+  // Tag queue: issue credits keep it from overflowing. A read still in the broadcast line when
+  // the periphery reset starts meets the flush and is dropped with the queue, as a reset must.
   tag_queue_no_overflow_a :
   assert property (@(posedge clk_bx_i)
-      !rst_bx_ni || !bcast_seg_read_valid_i || tag_queue_push_ready);
+      !rst_bx_ni || !bcast_seg_read_valid_i || tag_queue_push_ready || periph_rst_i);
 
   tag_queue_depth_a :
   assert property (@(posedge clk_bx_i) !rst_bx_ni || (32'(tag_queue_count) <= SegTagQueueDepth));

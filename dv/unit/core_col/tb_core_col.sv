@@ -832,6 +832,38 @@ module tb_core_col;
     end_test(errors_before);
   endtask
 
+  task automatic t_periph_reset_read();
+    int unsigned errors_before = errors;
+    longint read_bc;
+    longint window;
+    int tag;
+    begin_test("periph_reset_read");
+    pop_policy = PopAll;
+
+    // Start the periphery reset as an empty read reaches the segments, a BC before and a BC after
+    for (int offset = ColBcastStages - 1; offset <= ColBcastStages + 1; offset++) begin
+      read_request_t request;
+      tag = take_tag();
+      tag_window[tag] = -1000;
+      tag_in_use[tag] = 1'b1;
+      request.tag = tag;
+      read_bc = bc_now + 1;
+      request.earliest = read_bc;
+      read_queue.push_back(request);
+      for (longint n = read_bc + offset; n < read_bc + offset + 3; n++) periph_rst_at[n] = 1'b1;
+      wait_bcs(offset + 8);
+      check(read_queue.size() == 0 && expected.size() == 0, $sformatf(
+            "read at offset %0d still expected after the reset", offset));
+    end
+
+    // Read a tag with hits after the last reset
+    window = bc_now + 2;
+    for (int q = 0; q < NumRegions; q += 5) hit_pixel(q, q % 16, window, 2, 1);
+    void'(trigger(window, take_tag(), 0));
+    drain(300);
+    end_test(errors_before);
+  endtask
+
   task automatic t_matrix_reset();
     int unsigned errors_before = errors;
     longint window = bc_now + 2;
@@ -1080,6 +1112,7 @@ module tb_core_col;
     if (only == "" || only == "staging_overtake") t_staging_overtake();
     if (only == "" || only == "readout_stuck") t_readout_stuck();
     if (only == "" || only == "periph_reset") t_periph_reset();
+    if (only == "" || only == "periph_reset_read") t_periph_reset_read();
     if (only == "" || only == "matrix_reset") t_matrix_reset();
     if ((only == "" && CHAIN_TESTS) || only == "config_chains") t_config();
     if ((only == "" && CHAIN_TESTS) || only == "hit_or") t_hit_or();
