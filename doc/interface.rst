@@ -689,7 +689,7 @@ In BC *t* each segment acts on its head tag as follows.
 
 * **Grant.** While it serves its own regions, the segment grants the lowest region that has the tag if that region holds the tag in its latency buffer, and if its hold stage is empty or its repeater holds fewer than two beats. The granted beat enters the hold stage, and the beat that was in the hold stage moves into the repeater. A lowest region that holds the tag only in a staging row is not granted, and the hold stage keeps its beat.
 * **End of own regions.** If none of its own regions has the tag, the segment serves the segment above from BC *t* + 1.
-* **Forward.** While it serves the segment above, the segment looks at the oldest beat in the repeater above. For the top segment of a column this is always an empty marker with the last flag. If there is such a beat and the segment's own repeater holds fewer than two beats, one beat moves into that repeater. If the hold stage has a beat, the held beat moves, with the last flag set when the beat above is an empty marker, and that empty marker is dropped. Otherwise the beat above moves unchanged. The tag ends in the BC in which the beat that moves carries the last flag.
+* **Forward.** While it serves the segment above, the segment looks at the oldest beat in the repeater above. For the top segment of a column this is always an empty marker with the last flag. If there is such a beat and the segment's own repeater holds fewer than two beats, one beat moves into that repeater. If the hold stage has a beat, the held beat moves, with the last flag set when the beat above is an empty marker, and that empty marker is dropped, while any other beat above stays for a later BC. Otherwise the beat above moves unchanged. The tag ends in the BC in which the beat that moves carries the last flag.
 * **Send.** Segment 0 moves the oldest beat of its repeater into the output register if the column holds a credit, and spends the credit. The register writes the beat into the FIFO in phase 1 of BC *t* + 1.
 
 The oldest beat of a repeater can leave it in the BC in which another beat enters it.
