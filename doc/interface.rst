@@ -654,7 +654,7 @@ Core column readout
 A core column holds 2 x ``NUM_REGION_ROWS`` regions.
 Region *q* of a column (0 to 2 x ``NUM_REGION_ROWS`` - 1) is region row floor(*q* / 2) and region column *q* mod 2 (left is 0).
 The column is a chain of segments of 16 region rows (32 regions), segment 0 next to the periphery.
-Each segment has a registered repeater with a two-entry skid buffer toward the periphery.
+Each segment has a registered repeater toward the periphery, a skid buffer of two entries (`Column flow control`_).
 
 Every segment holds a queue of up to four read tags, in request order.
 For its head tag, a segment first sends the beats of its own regions in ascending *q*, and then forwards the beats of the segment above, unchanged.
