@@ -192,7 +192,7 @@ $(TEST_DIR)/%.result: FORCE
 	    timeout --kill-after=10 $(call test_timeout,$*) $(call test_run,$*,$$seed) \
 	      > $$dir/run-$$seed.log 2>&1 || code=$$?; \
 	    if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then result=timeout; break; \
-	    elif [ $$code -ne 0 ]; then result=fail; break; fi; \
+	    elif [ $$code -ne 0 ]; then result=fail; fi; \
 	  done; \
 	fi; \
 	echo $$result > $@; \
@@ -200,19 +200,47 @@ $(TEST_DIR)/%.result: FORCE
 
 FORCE:
 
+# A known issue names a test, or one scenario of a scenario harness as TEST:SCENARIO.
+# A harness run prints "=== NAME: PASS" or "=== NAME: FAIL" per scenario and ends
+# with "SUITE: N passed, N failed". Such a test fails as a known issue only when
+# every run ended and each failing scenario is listed.
+known_reason = awk -v n="$(1)" '$$1 == n { $$1 = ""; sub(/^ +/, ""); print; exit }' $(KNOWN_ISSUES) 2>/dev/null || true
+scenario_verdicts = cat $(TEST_DIR)/$(1)/run-*.log 2>/dev/null | \
+  awk '/^=== [^ ]+: (PASS|FAIL),/ { name = $$2; verdict = $$3; sub(/:$$/, "", name); sub(/,$$/, "", verdict); print name, verdict }'
+
 define summarize_tests
 passed=0; failed=0; known=0; \
 for name in $(TESTS); do \
   result=$$(cat $(TEST_DIR)/$$name.result 2>/dev/null || echo missing); \
-  reason=$$(awk -v n="$$name" '$$1 == n { $$1 = ""; sub(/^ +/, ""); print; exit }' \
-    $(KNOWN_ISSUES) 2>/dev/null || true); \
+  reason=$$($(call known_reason,$$name)); \
+  verdicts=$$($(call scenario_verdicts,$$name)); \
+  for entry in $$(awk -v p="$$name:" 'index($$1, p) == 1 { print substr($$1, length(p) + 1) }' $(KNOWN_ISSUES) 2>/dev/null); do \
+    if echo "$$verdicts" | grep -qx "$$entry PASS" && ! echo "$$verdicts" | grep -qx "$$entry FAIL"; then \
+      echo "[test] $$name:$$entry passes but is listed in $(KNOWN_ISSUES)"; fi; \
+  done; \
   if [ "$$result" = pass ] || [ "$$result" = built ]; then \
     passed=$$((passed + 1)); \
     [ -z "$$reason" ] || echo "[test] $$name passes but is listed in $(KNOWN_ISSUES)"; \
   elif [ -n "$$reason" ]; then \
     known=$$((known + 1)); echo "[test] known issue: $$name ($$result): $$reason"; \
   else \
-    failed=$$((failed + 1)); echo "[test] FAILED: $$name ($$result), logs in $(TEST_DIR)/$$name"; \
+    ended=yes; listed=""; unlisted=""; \
+    for log in $(TEST_DIR)/$$name/run-*.log; do \
+      grep -qE '^[a-z]+: [0-9]+ passed, [0-9]+ failed$$' $$log 2>/dev/null || ended=no; done; \
+    for scenario in $$(echo "$$verdicts" | awk '$$2 == "FAIL" { print $$1 }' | sort -u); do \
+      why=$$($(call known_reason,$$name:$$scenario)); \
+      if [ -n "$$why" ]; then listed="$$listed $$scenario"; \
+        echo "[test] known issue: $$name:$$scenario: $$why"; \
+      else unlisted="$$unlisted $$scenario"; fi; \
+    done; \
+    if [ "$$result" = fail ] && [ $$ended = yes ] && [ -n "$$listed" ] && [ -z "$$unlisted" ]; then \
+      known=$$((known + 1)); \
+    else \
+      failed=$$((failed + 1)); \
+      [ -z "$$unlisted" ] || echo "[test] FAILED: $$name scenarios not listed as known issues:$$unlisted"; \
+      [ $$ended = yes ] || [ "$$result" != fail ] || echo "[test] FAILED: $$name: a run did not reach its summary line"; \
+      echo "[test] FAILED: $$name ($$result), logs in $(TEST_DIR)/$$name"; \
+    fi; \
   fi; \
 done; \
 echo "[test] known issues that failed as listed in $(KNOWN_ISSUES): $$known"; \

@@ -34,7 +34,7 @@ The build and run of each test report their progress as they go, and the report 
 The target fails when the run is incomplete: a build fails, a run crashes or passes its timeout, a run leaves no coverage data, the data cannot be merged, or the waiver file holds a malformed line.
 It also fails when a cover property that the waiver file marks as required was never hit.
 A figure under the goal alone does not fail the target, and neither does a test that fails its own checks but writes its counts.
-Such a test is listed at the end of the report, with a note of whether ``dv/known_issues.txt`` holds it.
+Such a test is listed at the end of the report with its failing scenarios, and with a note of whether ``dv/known_issues.txt`` holds the test or each of those scenarios.
 ``make test`` remains the check that every test passes.
 
 Everything goes to ``build/coverage/``, where you find the files below.

@@ -43,6 +43,17 @@ def read_waivers(path):
     return waivers, problems
 
 
+def failing_scenarios(log_path):
+    """Scenarios that a top-level harness run reports as failed, in order."""
+    failing = []
+    if os.path.isfile(log_path):
+        for line in open(log_path, encoding="utf-8", errors="replace"):
+            match = re.match(r"^=== (\S+): FAIL,", line)
+            if match and match.group(1) not in failing:
+                failing.append(match.group(1))
+    return failing
+
+
 def parse_exclusion(target):
     """File and line range of an exclude target: FILE, FILE:LINE or FILE:FIRST-LAST."""
     if ":" not in target:
@@ -247,7 +258,12 @@ def main():
             elif not files:
                 fatal.append(f"{where}: {state}, and no coverage data was written")
             if state == "fail":
-                failed_tests.append((where, test in known))
+                log = os.path.join(build_dir, test, f"run-{run['seed']}-{run['part']}.log")
+                failing = failing_scenarios(log)
+                listed = test in known or (bool(failing) and all(f"{test}:{name}" in known for name in failing))
+                if failing:
+                    where += " (" + ", ".join(failing) + ")"
+                failed_tests.append((where, listed))
             data_files.extend(files)
             states.append(state)
         seeds = " ".join(sorted(set(run["seed"] for run in result["seeds"]), key=int))
