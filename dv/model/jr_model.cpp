@@ -275,14 +275,16 @@ bool Model::Impl::window_in_reset(int64_t window, int64_t edge) const {
   return false;
 }
 
-bool Model::Impl::matrix_dead(int64_t bc) const {
+// A reset that begins after seen_edge is ignored, so that a decision sampled at
+// seen_edge does not foresee it
+bool Model::Impl::matrix_dead(int64_t bc, int64_t seen_edge) const {
   for (const Interval& reset : matrix_resets) {
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
   }
   for (const Interval& reset : periph_resets) {
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetMatrixRunBcs;
-    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
   }
   return false;
 }

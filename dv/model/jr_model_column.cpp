@@ -136,7 +136,8 @@ void Model::Impl::dispatch_reads(int64_t edge) {
     }
   }
   int64_t bc = edge / timing::kEdgesPerBc + 1;
-  if (periph_sees_matrix_reset(edge) || matrix_dead(bc)) return;
+  // The conditions are sampled now, so a reset that begins after this cycle does not hold the read
+  if (periph_sees_matrix_reset(edge) || matrix_dead(bc, edge)) return;
   if (read_queue.empty()) return;
 
   Read& read = read_queue.front();

@@ -462,7 +462,7 @@ struct Model::Impl {
   void step_edge(int64_t edge);
   bool periph_in_reset(int64_t edge) const;
   bool periph_sees_matrix_reset(int64_t edge) const;
-  bool matrix_dead(int64_t bc) const;
+  bool matrix_dead(int64_t bc, int64_t seen_edge = kNever) const;
   bool sampler_dead(int64_t bc) const;
   bool window_in_reset(int64_t window, int64_t edge) const;
   void begin_periph_reset(int64_t edge);
