@@ -87,7 +87,7 @@ The harness itself is built unchanged.
 
 Note that a SystemVerilog testbench that stops on ``$fatal`` or on a failed assertion leaves no data, and the target then fails for that run.
 
-The top-level test ``top/jr_top_ci`` runs as four parts, one per suite (``flow``, ``commands``, ``corners`` and ``stress``), from one build.
+The top-level test ``top/jr_top_ci`` runs as seven parts, one per suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix`` and ``random``), from one build.
 A scenario takes its seed from its place in the whole list, so the four parts run exactly the scenarios and seeds of the ``ci`` suite.
 
 Waivers

@@ -43,6 +43,7 @@ Running
 The CI scenarios are registered in ``dv/tests.mk`` as one test, ``top/jr_top_ci``, on the 2 x 8 layout slice.
 They share one build, because the slice takes several minutes to compile, and each scenario runs on a fresh chip and model.
 The run prints a PASS or FAIL line per scenario and ends with the counts of both.
+``make test`` reads these lines, so a scenario listed in ``dv/known_issues.txt`` as ``top/jr_top_ci:NAME`` may fail as a known issue, while a failure of any other scenario, or a run that ends before its count line, fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -53,7 +54,9 @@ The run prints a PASS or FAIL line per scenario and ends with the counts of both
    * - ``make test``
      - ``top/jr_top_ci`` with the other tests
    * - ``make -f dv/top/top.mk top-suite SUITE=flow``
-     - one suite (``flow``, ``commands``, ``corners`` or ``stress``), outside the test runner
+     - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix`` or ``random``), outside the test runner
+   * - ``make -f dv/top/top.mk top-full-scenario``
+     - ``whole_matrix_bc_full_chip``, every pixel of the full 50 x 96 matrix hit in one triggered BC on four lanes, outside CI; it does not read the column counters back
    * - ``make -f dv/top/top.mk top-efficiency``
      - the design point on the 2 x 96 slice
    * - ``make -f dv/top/top.mk top-efficiency-table``
@@ -170,6 +173,24 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``matrix_reset_release``, ``periphery_reset_release``
      - stress
      - One short hit on every BC from four BCs before to 31 BCs after the end of a reset of one domain, each BC triggered. Every hit must be delivered or its event must carry MATRIX_RESET, and the scenario prints which windows gave which.
+   * - ``matrix_reset_offsetN_phaseP``
+     - resets
+     - The tags and checks of ``matrix_reset_stages`` with the reset started N = 0 to 12 BCs after the reference start, at clk_480 phase P = 3 and 9, so that the reset meets the drained tag at every beat of its region records and the held read on both sides of its broadcast BC. Everything timed from the reset moves with it.
+   * - ``periphery_reset_offsetN_phaseP``
+     - resets
+     - ``periphery_reset_under_backpressure`` with the reset started N = 0 to 12 BCs after the reference start, at clk_480 phase P = 8 and 2, then 400 BCs of design-point traffic on one lane.
+   * - ``whole_matrix_bc_1_lane``, ``_4_lanes``
+     - matrix
+     - Every pixel of the slice hit in one triggered BC, then eight lone hits on later triggers while the big event drains. Each trigger gives one owner event, and the whole-matrix event holds every pixel.
+   * - ``whole_matrix_train_1_lane``, ``_4_lanes``
+     - matrix
+     - Every pixel hit in each of 14 consecutive triggered BCs with pulses of two clk_480 cycles, which fills the latency buffer and slot rows of every region at once, so that the last two BCs are lost as BUFFER_FULL, then the eight later triggers.
+   * - ``whole_matrix_bc_*_capped``, ``whole_matrix_train_*_capped``
+     - matrix
+     - The same with SIZE_CAP = 2, BUSY_HIGH = 1, BUSY_LOW = 0, one slot in two reserved for monitor words, and every pixel hit a frame before the first whole-matrix BC, so that the block queue is not empty when the builder takes it. On one lane at least one event must carry BUSY and one must be truncated.
+   * - ``random_stress_11``, ``_23``, ``_37``, ``_41``, ``_59``
+     - random
+     - Fourteen random steps on a fixed seed each: cluster traffic at 10 to 95 kHz with random trigger rates and read delays, bursts of every pixel every one to four BCs with up to every BC triggered, runs of consecutive triggers (some with a tag base that may be in use), unknown and repeated reads, BCR, LANES, SERVICE_RATIO and MON_CTRL, SIZE_CAP and watermark changes, and one matrix reset and one periphery reset alone at random steps and phases. Every check of the harness stays on.
 
 The forced upset of one register copy is a separate test (``top/jr_top_upset``, ``dv/top/upset_test.cpp``), because it reaches the copy flip-flops through the simulator's access interface. It flips one copy of a LATENCY bit and of a pending tag's state bit, checks that the copy is repaired at the next edge and that every event and counter still matches the model, and then flips two copies of one bit and checks that the change is seen. ``make netlist-test`` runs the same test on the synthesized periphery netlists (``doc/gate_level.rst``).
 

@@ -1,5 +1,8 @@
 dv/top/main.cpp
 dv/top/scenarios.cpp
+dv/top/scenarios_resets.cpp
+dv/top/scenarios_matrix.cpp
+dv/top/scenarios_random.cpp
 dv/top/harness.cpp
 dv/top/scoreboard.cpp
 dv/top/lane_receiver.cpp

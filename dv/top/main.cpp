@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <set>
 #include <string>
 
 #include "command_source.h"
@@ -63,14 +64,15 @@ int main(int argc, char** argv) {
     return 1;
   }
 
+  // Suites of the ci run, each also a coverage part
+  const std::set<std::string> ci_suites = {"flow", "commands", "corners", "stress", "resets", "matrix", "random"};
+
   int passed = 0;
   int failed = 0;
   int index = 0;
   for (const auto& scenario : harness::scenarios()) {
     index++;
-    bool in_suite = scenario.suite == suite ||
-                    (suite == "ci" && (scenario.suite == "flow" || scenario.suite == "commands" ||
-                                       scenario.suite == "corners" || scenario.suite == "stress"));
+    bool in_suite = scenario.suite == suite || (suite == "ci" && ci_suites.count(scenario.suite) > 0);
     if (only.empty() ? !in_suite : scenario.name != only) continue;
     harness::HarnessOptions options;
     options.name = scenario.name;

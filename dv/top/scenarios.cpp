@@ -1116,10 +1116,18 @@ void release_windows(Harness& h, bool periphery) {
 void matrix_reset_release(Harness& h) { release_windows(h, false); }
 void periphery_reset_release(Harness& h) { release_windows(h, true); }
 
+// Append the suites kept in their own files
+std::vector<Scenario> with_other_suites(std::vector<Scenario> list) {
+  for (const auto& part : {reset_sweep_scenarios(), whole_matrix_scenarios(), random_stress_scenarios()}) {
+    list.insert(list.end(), part.begin(), part.end());
+  }
+  return list;
+}
+
 }  // namespace
 
 const std::vector<Scenario>& scenarios() {
-  static const std::vector<Scenario> list = {
+  static const std::vector<Scenario> list = with_other_suites({
       {"e2e_low_rate_1_lane", "flow", e2e_low_rate_1_lane, 50000},
       {"e2e_low_rate_2_lanes", "flow", e2e_low_rate_2_lanes, 50000},
       {"e2e_low_rate_4_lanes", "flow", e2e_low_rate_4_lanes, 50000},
@@ -1153,7 +1161,7 @@ const std::vector<Scenario>& scenarios() {
       {"matrix_reset_stages", "stress", matrix_reset_stages, 50000},
       {"matrix_reset_release", "stress", matrix_reset_release, 50000},
       {"periphery_reset_release", "stress", periphery_reset_release, 50000},
-  };
+  });
   return list;
 }
 

@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -12,10 +13,15 @@ namespace harness {
 struct Scenario {
   std::string name;
   std::string suite;
-  void (*run)(Harness& harness);
+  std::function<void(Harness& harness)> run;
   int64_t watchdog_edges;
 };
 
 const std::vector<Scenario>& scenarios();
+
+// Suites of their own files
+std::vector<Scenario> reset_sweep_scenarios();
+std::vector<Scenario> whole_matrix_scenarios();
+std::vector<Scenario> random_stress_scenarios();
 
 }  // namespace harness

@@ -5,7 +5,8 @@
 # make -f dv/top/top.mk top-full              design point on the full 50 x 96 matrix, without counter reads
 # make -f dv/top/top.mk model-stats           reference model alone at the design point (MODEL_SIZE=50x96)
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
-# make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress)
+# make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random)
+# make -f dv/top/top.mk top-full-scenario     every pixel of the full 50 x 96 matrix hit in one triggered BC
 # make -f dv/top/top.mk top-selftest          lane receiver against a reference transmitter
 #
 # SIM=verilator or the team simulator (the default, see tools/). The 2 x 96
@@ -43,7 +44,8 @@ TOP_BUILD = mkdir -p $(TOP_DIR)/$(SIM)/$(2) && ulimit -v $(MEMORY_LIMIT_KB) && s
     status=$$?; echo "build of $(2): exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status; }
 TOP_RUN = ulimit -v $(MEMORY_LIMIT_KB) && $(call $(SIM)_run_cpp,$(1),jr_top,$(TOP_DIR)/$(SIM)/$(2),$(SEED))
 
-.PHONY: top-efficiency top-efficiency-table top-full model-stats compare-events top-suite top-selftest
+.PHONY: top-efficiency top-efficiency-table top-full model-stats compare-events top-suite top-selftest \
+  top-full-scenario
 
 top-efficiency:
 	$(call TOP_BUILD,dv/top/jr_top_efficiency.f,jr_top_efficiency)
@@ -95,6 +97,13 @@ compare-events:
 top-suite:
 	$(call TOP_BUILD,dv/top/jr_top_ci.f,jr_top_ci)
 	$(call TOP_RUN,dv/top/jr_top_ci.f,jr_top_ci) +suite=$(SUITE) 2>&1 | tee $(TOP_DIR)/$(SIM)/jr_top_ci/run-$(SUITE)-$(SEED).log
+
+# Scenarios of the full suite on the full matrix, at about 1 BC per second
+FULL_SCENARIO ?= whole_matrix_bc_full_chip
+top-full-scenario:
+	$(call TOP_BUILD,dv/top/jr_top_full_scenarios.f,jr_top_full_scenarios)
+	$(call TOP_RUN,dv/top/jr_top_full_scenarios.f,jr_top_full_scenarios) +test=$(FULL_SCENARIO) 2>&1 | \
+	  tee $(TOP_DIR)/$(SIM)/jr_top_full_scenarios/run-$(FULL_SCENARIO)-$(SEED).log
 
 top-selftest:
 	@mkdir -p $(TOP_DIR)/selftest

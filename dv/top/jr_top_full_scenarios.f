@@ -1,0 +1,14 @@
+-GNUM_CORE_COLS=50
+-GNUM_REGION_ROWS=96
+-GNUM_ENTRIES=24
+-GNUM_SLOT_ROWS=24
+--x-initial unique
+--x-assign unique
+-CFLAGS -DJR_CORE_COLS=50
+-CFLAGS -DJR_REGION_ROWS=96
+-CFLAGS -DJR_NUM_ENTRIES=24
+-CFLAGS -DJR_NUM_SLOT_ROWS=24
+-CFLAGS -DJR_TOP_SUITE=full
+-f rtl/jr_rtl.f
+-f rtl/jr_sva.f
+-f dv/top/harness_sources.f
