@@ -121,9 +121,13 @@ std::vector<Scenario> whole_matrix_scenarios() {
       }
     }
   }
-  WholeMatrix full{kLanesFour, false, 1, false};
-  list.push_back({"whole_matrix_bc_full_chip", "full", [full](Harness& h) { whole_matrix(h, full); }, 2000000});
   return list;
+}
+
+// Outside the ci run, for the full matrix only
+std::vector<Scenario> full_matrix_scenarios() {
+  WholeMatrix full{kLanesFour, false, 1, false};
+  return {{"whole_matrix_bc_full_chip", "full", [full](Harness& h) { whole_matrix(h, full); }, 2000000}};
 }
 
 }  // namespace harness
