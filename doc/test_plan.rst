@@ -185,6 +185,9 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``whole_matrix_train_1_lane``, ``_4_lanes``
      - matrix
      - Every pixel hit in each of 14 consecutive triggered BCs with pulses of two clk_480 cycles, which fills the latency buffer and slot rows of every region at once, so that the last two BCs are lost as BUFFER_FULL, then the eight later triggers.
+   * - ``whole_matrix_staggered_1_lane``, ``_4_lanes``
+     - matrix
+     - Sixteen consecutive triggered BCs, each with every fourth pixel column hit and held high for three BCs, so that every pixel is hit every fourth BC and the rows of four BCs wait in the three staging rows of every region at once. A quarter of the hits (512 of 2,048) are lost, each counted by cause as the model gives it.
    * - ``whole_matrix_bc_*_capped``, ``whole_matrix_train_*_capped``
      - matrix
      - The same with SIZE_CAP = 2, BUSY_HIGH = 1, BUSY_LOW = 0, one slot in two reserved for monitor words, and every pixel hit a frame before the first whole-matrix BC, so that the block queue is not empty when the builder takes it. On one lane at least one event must carry BUSY and one must be truncated.

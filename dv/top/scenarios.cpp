@@ -1119,7 +1119,7 @@ void periphery_reset_release(Harness& h) { release_windows(h, true); }
 // Append the suites kept in their own files
 std::vector<Scenario> with_other_suites(std::vector<Scenario> list) {
   for (const auto& part : {reset_sweep_scenarios(), whole_matrix_scenarios(), random_stress_scenarios(),
-                           full_matrix_scenarios()}) {
+                           staggered_scenarios(), full_matrix_scenarios()}) {
     list.insert(list.end(), part.begin(), part.end());
   }
   return list;

@@ -23,6 +23,7 @@ const std::vector<Scenario>& scenarios();
 std::vector<Scenario> reset_sweep_scenarios();
 std::vector<Scenario> whole_matrix_scenarios();
 std::vector<Scenario> random_stress_scenarios();
+std::vector<Scenario> staggered_scenarios();
 std::vector<Scenario> full_matrix_scenarios();
 
 }  // namespace harness

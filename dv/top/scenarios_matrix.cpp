@@ -12,6 +12,8 @@ namespace {
 using namespace helpers;
 
 constexpr int kTrainBcs = 14;
+constexpr int kStaggeredBcs = 16;
+constexpr int kStaggeredTotBcs = 3;
 constexpr int kLoneTriggers = 8;
 constexpr int kSmallCap = 2;
 constexpr int kSmallBusyHigh = 1;
@@ -22,6 +24,7 @@ struct WholeMatrix {
   bool capped;
   int bcs;  // consecutive triggered BCs with every pixel hit
   bool read_counters = true;
+  bool staggered = false;  // a quarter of the pixel columns in each BC, with long pulses
 };
 
 // Every pixel hit in one or more consecutive triggered BCs, then lone hits on
@@ -51,9 +54,18 @@ void whole_matrix(Harness& h, const WholeMatrix& setting) {
   }
 
   // Every pixel in each BC of the train; pulses of two clk_480 cycles let a
-  // pixel make a new edge in the next BC
+  // pixel make a new edge in the next BC. Staggered, every pixel is hit every
+  // fourth BC and stays high for three, so that the rows of four BCs wait in
+  // the three staging rows of every region at once.
   for (int i = 0; i < setting.bcs; i++) {
-    hit_every_pixel(h, first - kShortLatency + i, setting.bcs == 1 ? 3 : 0);
+    int64_t window = first - kShortLatency + i;
+    if (setting.staggered) {
+      for (int col = i % kPixelColsPerRegion; col < h.pixel_cols(); col += kPixelColsPerRegion) {
+        for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, kStaggeredTotBcs);
+      }
+    } else {
+      hit_every_pixel(h, window, setting.bcs == 1 ? 3 : 0);
+    }
     h.commands().trigger_at(first + i, static_cast<int>(i / kBcsPerFrame));
   }
 
@@ -120,6 +132,17 @@ std::vector<Scenario> whole_matrix_scenarios() {
         list.push_back({name, "matrix", [setting](Harness& h) { whole_matrix(h, setting); }, 200000});
       }
     }
+  }
+  return list;
+}
+
+// Registered after the random suite, so that the seeds of the earlier suites stay
+std::vector<Scenario> staggered_scenarios() {
+  std::vector<Scenario> list;
+  for (int lanes_code : {kLanesOne, kLanesFour}) {
+    WholeMatrix setting{lanes_code, false, kStaggeredBcs, true, true};
+    list.push_back({std::string("whole_matrix_staggered") + (lanes_code == kLanesOne ? "_1_lane" : "_4_lanes"),
+                    "matrix", [setting](Harness& h) { whole_matrix(h, setting); }, 200000});
   }
   return list;
 }
