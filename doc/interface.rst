@@ -907,7 +907,6 @@ Matrix reset (``rst_bx_ni``)
    Every tag pending at the reset, and every trigger whose window names a BC before BC *m* + 3, where *m* is the BC in which ``rst_bx_ni`` rises, gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is sent to the columns while the matrix is in reset.
    The matrix takes reads and triggers again from BC *m* + 2 and records hits from window *m* + 2, in which a pulse that is still high makes a leading edge.
-   The columns take no occupancy samples from the BC in which ``rst_bx_ni`` falls to BC *m* + 1, so the fill histogram counts none for these BCs.
 
 Periphery reset (``rst_480_ni``)
    The tag table, the read queue, the registers, the counters, the event builder and the output path are cleared.
