@@ -714,8 +714,9 @@ Busy and truncation
 
 The output unit holds a queue of 128 blocks in front of the lanes.
 Busy is set when the number of blocks in the queue is at or above BUSY_HIGH and cleared when it is at or below BUSY_LOW; in between it keeps its value.
-Busy drives ``busy_o``.
+Busy drives ``busy_o`` and follows the queue level one cycle later (`Cycle timing of the periphery`_, row busy).
 The event builder takes reads one at a time; BUSY, ENC_CTRL.tot_suppress and SIZE_CAP are sampled in the cycle in which it takes the read, and the event start carries the BUSY flag.
+So the first event to carry BUSY is the first whose read is taken in a cycle in which ``busy_o`` is high.
 
 An event whose header carries BUSY is truncated at SIZE_CAP data blocks.
 Its region records are coded in order until the first record whose coded bits would end beyond SIZE_CAP x 64 bits of hit data.
