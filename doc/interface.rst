@@ -195,7 +195,7 @@ Each step sees the results of the steps before it in the same BC.
    A row or entry of the named BC that is not yet triggered takes the tag and becomes triggered.
    If the trigger carries the discard flag, a matched entry is freed and its hits are counted TAG_REFUSED, and a matched row is marked to be dropped.
    A triggered row or entry ignores later triggers, and so does a row marked to be dropped.
-A row marked by a discard trigger is not pending for any read.
+   A row marked by a discard trigger is not pending for any read.
 2. **Expiry.** An untriggered entry whose age exceeds the trigger window is freed.
    An untriggered row whose age exceeds the trigger window is marked to be dropped.
    The age of a row or entry of BC *w* in the region's BC *t* is *t* - *w*, and the trigger window is *L* + *K* (`Trigger timing`_).
