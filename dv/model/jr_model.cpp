@@ -467,6 +467,10 @@ void Model::Impl::periph_edge(int64_t edge) {
   evb_edge(edge);
   output_edge(edge);
   while (!event_sent.empty() && event_sent.front().second < edge) event_sent.pop_front();
+
+  // The periphery uses a written value from the cycle after the write is released
+  for (const CmdAction& write : released_writes) write_register(write.a, write.b, write.edge);
+  released_writes.clear();
 }
 
 // Public interface

@@ -262,7 +262,7 @@ void Model::Impl::run_action(const CmdAction& action) {
       read_request(action.a, action.edge);
       break;
     case kActionWrite:
-      write_register(action.a, action.b, action.edge);
+      released_writes.push_back(action);
       break;
     case kActionRegisterRead: {
       if (static_cast<int>(service_pending.size()) >= timing::kRegisterReadsWaiting) {

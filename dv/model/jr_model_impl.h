@@ -408,6 +408,7 @@ struct Model::Impl {
   // Command decoder and tags
   CmdDecoder decoder;
   std::deque<CmdAction> actions;
+  std::vector<CmdAction> released_writes;
   std::array<TagEntry, kNumTags> tags;
   std::vector<int64_t> bcr_zeros;
 
