@@ -322,7 +322,12 @@ void Scoreboard::final_check(BlockStream& stream) {
     error(std::to_string(model_.register_reads().size()) + " predicted register reads never arrived");
   }
   if (compare_monitor_words_ && !model_.monitor_words().empty()) {
-    error(std::to_string(model_.monitor_words().size()) + " predicted monitor words never arrived");
+    const jr::ServiceWord& first = model_.monitor_words().front();
+    char text[160];
+    std::snprintf(text, sizeof(text),
+                  "%zu predicted monitor words never arrived, first 0x%04x = 0x%08x (model slot decided at edge %lld)",
+                  model_.monitor_words().size(), first.index, first.value, static_cast<long long>(first.slot_edge));
+    error(text);
   }
   if (!register_reads_.empty()) {
     error(std::to_string(register_reads_.size()) + " register reads never answered");
