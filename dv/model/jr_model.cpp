@@ -302,12 +302,20 @@ bool Model::Impl::sampler_dead(int64_t bc) const {
   return false;
 }
 
+// The columns keep sampling through a matrix reset, and find every region empty
+bool Model::Impl::columns_sample_in_matrix_reset(int64_t bc) const {
+  for (const Interval& reset : periph_resets) {
+    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetSamplerRunBcs;
+    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return false;
+  }
+  return true;
+}
+
 void Model::Impl::begin_matrix_reset(int64_t edge) {
   close_reads_for_matrix_reset(edge);
 
-  // Drop the column reports still on their way to the periphery
+  // Drop the column reports still on their way to the periphery; occupancy samples already taken still count
   matrix_reports.clear();
-  occupancy_samples.clear();
   if (timing::kMatrixResetClearsPixelConfig) {
     for (auto& bits : pixel_cfg) std::fill(bits.begin(), bits.end(), 0);
     for (auto& bits : pixel_view) std::fill(bits.begin(), bits.end(), 0);
@@ -316,11 +324,15 @@ void Model::Impl::begin_matrix_reset(int64_t edge) {
 }
 
 void Model::Impl::begin_periph_reset(int64_t edge) {
-  // Drop events and register reads that have not left the lanes
+  // Drop events, monitor words and register reads that have not left the lanes
   size_t unsent = 0;
   for (const auto& sent : event_sent) unsent += sent.second >= edge ? 1 : 0;
   for (; unsent > 0 && !events.empty(); --unsent) events.pop_back();
   event_sent.clear();
+  size_t unsent_words = 0;
+  for (int64_t last_byte : monitor_sent) unsent_words += last_byte >= edge ? 1 : 0;
+  for (; unsent_words > 0 && !monitor_words.empty(); --unsent_words) monitor_words.pop_back();
+  monitor_sent.clear();
   size_t unsent_reads = register_read_serial - register_read_sent;
   for (; unsent_reads > 0 && !register_reads.empty(); --unsent_reads) register_reads.pop_back();
   register_read_serial = register_read_sent = 0;
@@ -467,6 +479,7 @@ void Model::Impl::periph_edge(int64_t edge) {
   evb_edge(edge);
   output_edge(edge);
   while (!event_sent.empty() && event_sent.front().second < edge) event_sent.pop_front();
+  while (!monitor_sent.empty() && monitor_sent.front() < edge) monitor_sent.pop_front();
 
   // The periphery uses a written value from the cycle after the write is released
   for (const CmdAction& write : released_writes) write_register(write.a, write.b, write.edge);

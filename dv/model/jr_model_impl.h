@@ -444,6 +444,7 @@ struct Model::Impl {
   int stripes_since_align = 0;
   bool lanes_change = false;
   std::deque<std::pair<int64_t, int64_t>> event_sent;
+  std::deque<int64_t> monitor_sent;
   std::deque<PendingService> service_pending;
 
   // Monitor words and counter updates
@@ -488,6 +489,7 @@ struct Model::Impl {
   bool periph_sees_matrix_reset(int64_t edge) const;
   bool matrix_dead(int64_t bc, int64_t seen_edge = kNever) const;
   bool sampler_dead(int64_t bc) const;
+  bool columns_sample_in_matrix_reset(int64_t bc) const;
   bool window_in_reset(int64_t window, int64_t edge) const;
   void begin_periph_reset(int64_t edge);
   void end_periph_reset(int64_t edge);
@@ -562,6 +564,7 @@ struct Model::Impl {
   void output_edge(int64_t edge);
   void decide_slot(int64_t edge);
   int64_t gearbox_block_start(int64_t stripe) const;
+  int64_t last_byte_edge() const;
   bool service_ready(int64_t edge) const;
   void send_service(int64_t edge);
   void offer_monitor_word(int64_t edge);

@@ -477,6 +477,12 @@ void Model::Impl::send_service(int64_t edge) {
   fill_monitor_word(monitor_offered_position, edge);
 }
 
+// Gearbox cycle of the last byte of the stripe being decided
+int64_t Model::Impl::last_byte_edge() const {
+  if (gearbox_start == kNever) return kNever;
+  return gearbox_start + (timing::kBlockBits * (stripe_index + 1) - 1) / timing::kLaneBits;
+}
+
 // Gearbox cycle in which the lanes start the blocks of a stripe
 int64_t Model::Impl::gearbox_block_start(int64_t stripe) const {
   return gearbox_start + timing::kBlockBits * stripe / timing::kLaneBits;
@@ -514,12 +520,8 @@ void Model::Impl::decide_slot(int64_t edge) {
       block_queue.pop_front();
       kind = block.event_end ? 'E' : 'B';
       if (block.event_end) {
-        int64_t last_byte = kNever;
-        if (gearbox_start != kNever) {
-          last_byte = gearbox_start + (timing::kBlockBits * (stripe_index + 1) - 1) / timing::kLaneBits;
-        }
         for (auto& sent : event_sent) {
-          if (sent.first == block.event_serial) sent.second = last_byte;
+          if (sent.first == block.event_serial) sent.second = last_byte_edge();
         }
       }
     } else if (service_ready(edge)) {
@@ -527,6 +529,7 @@ void Model::Impl::decide_slot(int64_t edge) {
       send_service(edge);
     }
   }
+  if (kind == 'M') monitor_sent.push_back(last_byte_edge());
   if (slot_trace) slot_trace(edge, kind, level, queued_edge);
 
   // Next lane in the next cycle; the next stripe no more than two stripes ahead of the gearboxes

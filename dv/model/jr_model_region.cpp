@@ -435,7 +435,11 @@ void Model::Impl::matrix_step(int64_t bc) {
     while (!triggers.empty() && triggers.front().broadcast_bc <= bc) triggers.pop_front();
     while (!config_steps.empty() && config_steps.front().bc <= bc) config_steps.pop_front();
     while (!view_steps.empty() && view_steps.front().bc <= bc) view_steps.pop_front();
-    if (sampling) sample_occupancy(bc);
+    if (sampling) {
+      sample_occupancy(bc);
+    } else if (columns_sample_in_matrix_reset(bc)) {
+      for (int column = 0; column < num_columns; ++column) occupancy_samples.push_back({bc + timing::kOccupancyCaptureBcs, 0});
+    }
     return;
   }
   matrix_was_dead = false;
