@@ -25,6 +25,7 @@ struct WholeMatrix {
   int bcs;  // consecutive triggered BCs with every pixel hit
   bool read_counters = true;
   bool staggered = false;  // a quarter of the pixel columns in each BC, with long pulses
+  int band_rows = 0;       // only the pixel rows below this one, when not 0
 };
 
 // Every pixel hit in one or more consecutive triggered BCs, then lone hits on
@@ -63,6 +64,10 @@ void whole_matrix(Harness& h, const WholeMatrix& setting) {
       for (int col = i % kPixelColsPerRegion; col < h.pixel_cols(); col += kPixelColsPerRegion) {
         for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, kStaggeredTotBcs);
       }
+    } else if (setting.band_rows > 0) {
+      for (int col = 0; col < h.pixel_cols(); col++) {
+        for (int row = 0; row < setting.band_rows; row++) h.hit(col, row, window, 3);
+      }
     } else {
       hit_every_pixel(h, window, setting.bcs == 1 ? 3 : 0);
     }
@@ -76,7 +81,7 @@ void whole_matrix(Harness& h, const WholeMatrix& setting) {
     h.hit((5 * i) % h.pixel_cols(), (7 * i + 3) % h.pixel_rows(), command_bc - kShortLatency, 2);
     h.commands().trigger_at(command_bc, 8 + i);
   }
-  h.progress("every pixel hit in " + std::to_string(setting.bcs) + " BCs from window " +
+  h.progress("pixels hit in " + std::to_string(setting.bcs) + " BCs from window " +
              std::to_string(first - kShortLatency));
   run_to_bc(h, later + kBcsPerFrame * kLoneTriggers + kTriggerDelayK + 40);
   if (setting.capped) {
@@ -95,8 +100,9 @@ void whole_matrix(Harness& h, const WholeMatrix& setting) {
   }
   if (setting.bcs == 1 && !setting.capped) {
     auto events = events_of_tag(h, 0);
-    h.check(!events.empty() && events[0]->hits.size() == static_cast<size_t>(h.pixel_cols() * h.pixel_rows()),
-            "the whole-matrix event does not hold every pixel");
+    int rows = setting.band_rows > 0 ? setting.band_rows : h.pixel_rows();
+    h.check(!events.empty() && events[0]->hits.size() == static_cast<size_t>(h.pixel_cols() * rows),
+            "the event of the hit BC does not hold every hit pixel");
   }
   // Busy and truncation must come on one lane
   if (setting.capped && setting.lanes_code == kLanesOne) {
@@ -147,10 +153,16 @@ std::vector<Scenario> staggered_scenarios() {
   return list;
 }
 
-// Outside the ci run, for the full matrix only
+// Outside the ci run, for the full matrix only. A whole-matrix event drains
+// one beat per BC from each column in column order, about 19,000 BCs on the
+// full matrix, so the band of the two lowest region rows (eight beats per
+// column, which the column FIFOs hold) is the short case.
 std::vector<Scenario> full_matrix_scenarios() {
   WholeMatrix full{kLanesFour, false, 1, false};
-  return {{"whole_matrix_bc_full_chip", "full", [full](Harness& h) { whole_matrix(h, full); }, 2000000}};
+  WholeMatrix band{kLanesFour, false, 1, false};
+  band.band_rows = 2 * kPixelRowsPerRegion;
+  return {{"whole_matrix_bc_full_chip", "full", [full](Harness& h) { whole_matrix(h, full); }, 2000000},
+          {"bottom_band_bc_full_chip", "full", [band](Harness& h) { whole_matrix(h, band); }, 2000000}};
 }
 
 }  // namespace harness

@@ -7,6 +7,7 @@
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random)
 # make -f dv/top/top.mk top-full-scenario     every pixel of the full 50 x 96 matrix hit in one triggered BC
+#                                             (FULL_SCENARIO=bottom_band_bc_full_chip: the two lowest region rows)
 # make -f dv/top/top.mk top-selftest          lane receiver against a reference transmitter
 #
 # SIM=verilator or the team simulator (the default, see tools/). The 2 x 96
