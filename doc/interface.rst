@@ -195,7 +195,7 @@ Each step sees the results of the steps before it in the same BC.
    A row or entry of the named BC that is not yet triggered takes the tag and becomes triggered.
    If the trigger carries the discard flag, a matched entry is freed and its hits are counted TAG_REFUSED, and a matched row is marked to be dropped.
    A triggered row or entry ignores later triggers, and so does a row marked to be dropped.
-A row marked by a discard trigger is not pending for any read.
+   A row marked by a discard trigger is not pending for any read.
 2. **Expiry.** An untriggered entry whose age exceeds the trigger window is freed.
    An untriggered row whose age exceeds the trigger window is marked to be dropped.
    The age of a row or entry of BC *w* in the region's BC *t* is *t* - *w*, and the trigger window is *L* + *K* (`Trigger timing`_).
@@ -654,7 +654,7 @@ Core column readout
 A core column holds 2 x ``NUM_REGION_ROWS`` regions.
 Region *q* of a column (0 to 2 x ``NUM_REGION_ROWS`` - 1) is region row floor(*q* / 2) and region column *q* mod 2 (left is 0).
 The column is a chain of segments of 16 region rows (32 regions), segment 0 next to the periphery.
-Each segment has a registered repeater with a two-entry skid buffer toward the periphery.
+Each segment has a registered repeater toward the periphery, a skid buffer of two entries (`Column flow control`_).
 
 Every segment holds a queue of up to four read tags, in request order.
 For its head tag, a segment first sends the beats of its own regions in ascending *q*, and then forwards the beats of the segment above, unchanged.
@@ -689,7 +689,7 @@ In BC *t* each segment acts on its head tag as follows.
 
 * **Grant.** While it serves its own regions, the segment grants the lowest region that has the tag if that region holds the tag in its latency buffer, and if its hold stage is empty or its repeater holds fewer than two beats. The granted beat enters the hold stage, and the beat that was in the hold stage moves into the repeater. A lowest region that holds the tag only in a staging row is not granted, and the hold stage keeps its beat.
 * **End of own regions.** If none of its own regions has the tag, the segment serves the segment above from BC *t* + 1.
-* **Forward.** While it serves the segment above, the segment looks at the oldest beat in the repeater above. For the top segment of a column this is always an empty marker with the last flag. If there is such a beat and the segment's own repeater holds fewer than two beats, one beat moves into that repeater. If the hold stage has a beat, the held beat moves, with the last flag set when the beat above is an empty marker, and that empty marker is dropped. Otherwise the beat above moves unchanged. The tag ends in the BC in which the beat that moves carries the last flag.
+* **Forward.** While it serves the segment above, the segment looks at the oldest beat in the repeater above. For the top segment of a column this is always an empty marker with the last flag. If there is such a beat and the segment's own repeater holds fewer than two beats, one beat moves into that repeater. If the hold stage has a beat, the held beat moves, with the last flag set when the beat above is an empty marker, and that empty marker is dropped, while any other beat above stays for a later BC. Otherwise the beat above moves unchanged. The tag ends in the BC in which the beat that moves carries the last flag.
 * **Send.** Segment 0 moves the oldest beat of its repeater into the output register if the column holds a credit, and spends the credit. The register writes the beat into the FIFO in phase 1 of BC *t* + 1.
 
 The oldest beat of a repeater can leave it in the BC in which another beat enters it.
@@ -714,8 +714,9 @@ Busy and truncation
 
 The output unit holds a queue of 128 blocks in front of the lanes.
 Busy is set when the number of blocks in the queue is at or above BUSY_HIGH and cleared when it is at or below BUSY_LOW; in between it keeps its value.
-Busy drives ``busy_o``.
+Busy drives ``busy_o`` and follows the queue level one cycle later (`Cycle timing of the periphery`_, row busy).
 The event builder takes reads one at a time; BUSY, ENC_CTRL.tot_suppress and SIZE_CAP are sampled in the cycle in which it takes the read, and the event start carries the BUSY flag.
+So the first event to carry BUSY is the first whose read is taken in a cycle in which ``busy_o`` is high.
 
 An event whose header carries BUSY is truncated at SIZE_CAP data blocks.
 Its region records are coded in order until the first record whose coded bits would end beyond SIZE_CAP x 64 bits of hit data.
@@ -864,6 +865,7 @@ They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared b
 
 Each BC, every column samples the occupancy (entries in use) of one of its regions, taking the regions in turn in ascending *q*.
 The fill histogram counts these samples over the whole chip, one 32-bit bin per occupancy from 0 to ``NUM_ENTRIES``.
+The columns sample in every BC, also while the matrix is in reset, when every region holds no entries, so a matrix reset adds one sample per column to bin 0 for each BC from the one in which ``rst_bx_ni`` falls to BC *m* + 1 (`Resets`_).
 
 Hit-OR line *h* = 2 x (*r* mod 2) + (*c* mod 2) collects the pixels (*c*, *r*) whose hit-OR enable bit is set.
 ``hit_or_o[h]`` is high during the twelve clk_480 cycles of BC *w* + 6 when one of these pixels, unmasked, has a leading edge in window *w*, and when HITOR_MASK bit *h* is set.
@@ -906,7 +908,6 @@ Matrix reset (``rst_bx_ni``)
    Every tag pending at the reset, and every trigger whose window names a BC before BC *m* + 3, where *m* is the BC in which ``rst_bx_ni`` rises, gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is sent to the columns while the matrix is in reset.
    The matrix takes reads and triggers again from BC *m* + 2 and records hits from window *m* + 2, in which a pulse that is still high makes a leading edge.
-   The columns take no occupancy samples from the BC in which ``rst_bx_ni`` falls to BC *m* + 1, so the fill histogram counts none for these BCs.
 
 Periphery reset (``rst_480_ni``)
    The tag table, the read queue, the registers, the counters, the event builder and the output path are cleared.
