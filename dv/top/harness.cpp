@@ -24,6 +24,7 @@ constexpr int kErrorMessagesMax = 60;
 constexpr int kErrorsPerKindPrinted = 3;
 constexpr size_t kErrorKindChars = 24;
 constexpr int kLaneZeroSettleEdges = 4;
+constexpr int64_t kReceiverDrainEdges = 3 * kEdgesPerBc;
 constexpr int kResetBcs = 24;
 constexpr int64_t kPicosecondsPerEdge = 2083;
 constexpr int kSimulatorErrorLimit = 1000000;
@@ -366,7 +367,12 @@ void Harness::drive_inputs(int64_t edge) {
       // Nothing in flight comes out after a periphery reset
       periphery_reset_since_ = edge;
       stream_->expect_restart();
+      // Reads whose events left the lanes before the reset are still in the
+      // receiver, so they are forgotten only once it has decoded them
+      std::deque<ReadRecord> answered_soon = commands_->reads();
       commands_->reset_host();
+      commands_->reads() = answered_soon;
+      forget_reads_before_ = edge;
       commands_->set_latency(registers_->by_name("LATENCY").reset_value());
       scoreboard_->reset_register_reads();
       bcr_bcs_.clear();
@@ -558,6 +564,11 @@ void Harness::tick() {
     check_busy_exactly();
     if (trace_) print_trace();
     scoreboard_->update(*stream_, edge_);
+    if (forget_reads_before_ >= 0 && edge_ >= forget_reads_before_ + kReceiverDrainEdges) {
+      auto& reads = commands_->reads();
+      while (!reads.empty() && reads.front().sent_edge < forget_reads_before_) reads.pop_front();
+      forget_reads_before_ = -1;
+    }
     stream_->set_align_period(static_cast<int>(model_->reg_value(registers_->address("ALIGN_PERIOD"))), edge_);
     stream_->set_service_ratio(static_cast<int>(model_->reg_value(registers_->address("SERVICE_RATIO"))));
 

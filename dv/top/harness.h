@@ -185,6 +185,7 @@ class Harness : public CommandSink {
   int reset_release_phase_ = 5;
   uint64_t simulator_errors_ = 0;
   int64_t periphery_reset_since_ = 0;
+  int64_t forget_reads_before_ = -1;
 
   std::vector<int64_t> bcr_bcs_;
   std::deque<CalWindow> cal_windows_;
