@@ -45,6 +45,7 @@ struct ReadRecord {
   int tag = 0;
   int64_t sent_edge = 0;  // edge after the last bit of the read frame
   bool after_trigger = false;
+  bool before_periphery_reset = false;
 };
 
 // Host view of the 64 tags

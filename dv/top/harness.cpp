@@ -370,6 +370,7 @@ void Harness::drive_inputs(int64_t edge) {
       // Reads whose events left the lanes before the reset are still in the
       // receiver, so they are forgotten only once it has decoded them
       std::deque<ReadRecord> answered_soon = commands_->reads();
+      for (auto& read : answered_soon) read.before_periphery_reset = true;
       commands_->reset_host();
       commands_->reads() = answered_soon;
       forget_reads_before_ = edge;
@@ -566,7 +567,7 @@ void Harness::tick() {
     scoreboard_->update(*stream_, edge_);
     if (forget_reads_before_ >= 0 && edge_ >= forget_reads_before_ + kReceiverDrainEdges) {
       auto& reads = commands_->reads();
-      while (!reads.empty() && reads.front().sent_edge < forget_reads_before_) reads.pop_front();
+      while (!reads.empty() && reads.front().before_periphery_reset) reads.pop_front();
       forget_reads_before_ = -1;
     }
     stream_->set_align_period(static_cast<int>(model_->reg_value(registers_->address("ALIGN_PERIOD"))), edge_);
