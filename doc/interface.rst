@@ -948,7 +948,13 @@ They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared b
 
 Each BC, every column samples the occupancy (entries in use) of one of its regions, taking the regions in turn in ascending *q*.
 The fill histogram counts these samples over the whole chip, one 32-bit bin per occupancy from 0 to ``NUM_ENTRIES``.
-The columns sample in every BC, also while the matrix is in reset, when every region holds no entries, so a matrix reset adds one sample per column to bin 0 for each BC from the one in which ``rst_bx_ni`` falls to BC *m* + 1 (`Resets`_).
+The sample that a column takes in BC *n* is the occupancy of region *q* = (*n* - *m* - 2) mod (2 x ``NUM_REGION_ROWS``) at the start of BC *n*, where *m* is the BC in which ``rst_bx_ni`` last rose (`Resets`_).
+The periphery captures it at the end of phase 0 of BC *n* + 1 and counts it in that BC.
+Only a matrix reset restarts the region pointer, and it keeps stepping through a periphery reset.
+
+The columns sample in every BC, also while the matrix is in reset.
+A matrix reset turns into a bin-0 sample every sample not yet captured when ``rst_bx_ni`` falls, and every sample taken up to BC *m* + 1.
+So when ``rst_bx_ni`` falls in BC *f* after phase 0, the samples counted in BC *f* + 1 to BC *m* + 2 are all 0, and when it falls in phase 0 of BC *f*, the sample counted in BC *f* is 0 as well.
 
 Hit-OR line *h* = 2 x (*r* mod 2) + (*c* mod 2) collects the pixels (*c*, *r*) whose hit-OR enable bit is set.
 ``hit_or_o[h]`` is high during the twelve clk_480 cycles of BC *w* + 6 when one of these pixels, unmasked, has a leading edge in window *w*, and when HITOR_MASK bit *h* is set.
