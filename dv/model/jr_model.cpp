@@ -126,7 +126,7 @@ void Model::Impl::capture_reports(int64_t bc) {
 }
 
 void Model::Impl::report_loss(int column, int counter, uint32_t amount, int64_t edge) {
-  loss_reports.push_back({edge + timing::kLossReportEdges, column, counter, amount});
+  loss_reports.push_back({edge, column, counter, amount});
 }
 
 // Column j takes the periphery's loss reports in its own phase, at least two cycles after they were made
@@ -275,14 +275,16 @@ bool Model::Impl::window_in_reset(int64_t window, int64_t edge) const {
   return false;
 }
 
-bool Model::Impl::matrix_dead(int64_t bc) const {
+// A reset that begins after seen_edge is ignored, so that a decision sampled at
+// seen_edge does not foresee it
+bool Model::Impl::matrix_dead(int64_t bc, int64_t seen_edge) const {
   for (const Interval& reset : matrix_resets) {
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
   }
   for (const Interval& reset : periph_resets) {
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetMatrixRunBcs;
-    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
   }
   return false;
 }
@@ -300,12 +302,20 @@ bool Model::Impl::sampler_dead(int64_t bc) const {
   return false;
 }
 
+// The columns keep sampling through a matrix reset, and find every region empty
+bool Model::Impl::columns_sample_in_matrix_reset(int64_t bc) const {
+  for (const Interval& reset : periph_resets) {
+    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetSamplerRunBcs;
+    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return false;
+  }
+  return true;
+}
+
 void Model::Impl::begin_matrix_reset(int64_t edge) {
   close_reads_for_matrix_reset(edge);
 
-  // Drop the column reports still on their way to the periphery
+  // Drop the column reports still on their way to the periphery; occupancy samples already taken still count
   matrix_reports.clear();
-  occupancy_samples.clear();
   if (timing::kMatrixResetClearsPixelConfig) {
     for (auto& bits : pixel_cfg) std::fill(bits.begin(), bits.end(), 0);
     for (auto& bits : pixel_view) std::fill(bits.begin(), bits.end(), 0);
@@ -314,11 +324,15 @@ void Model::Impl::begin_matrix_reset(int64_t edge) {
 }
 
 void Model::Impl::begin_periph_reset(int64_t edge) {
-  // Drop events and register reads that have not left the lanes
+  // Drop events, monitor words and register reads that have not left the lanes
   size_t unsent = 0;
   for (const auto& sent : event_sent) unsent += sent.second >= edge ? 1 : 0;
   for (; unsent > 0 && !events.empty(); --unsent) events.pop_back();
   event_sent.clear();
+  size_t unsent_words = 0;
+  for (int64_t last_byte : monitor_sent) unsent_words += last_byte >= edge ? 1 : 0;
+  for (; unsent_words > 0 && !monitor_words.empty(); --unsent_words) monitor_words.pop_back();
+  monitor_sent.clear();
   size_t unsent_reads = register_read_serial - register_read_sent;
   for (; unsent_reads > 0 && !register_reads.empty(); --unsent_reads) register_reads.pop_back();
   register_read_serial = register_read_sent = 0;
@@ -333,8 +347,7 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   evb_reads.clear();
   owner_places = non_owner_places = 0;
   evb = EventBuilder{};
-  encoder_pipe.clear();
-  packer_carry = 0;
+  clear_encoder();
   block_queue.clear();
   busy_state = busy_out = false;
   next_decision_edge = kNever;
@@ -409,7 +422,12 @@ void Model::Impl::step_edge(int64_t edge) {
     decode_bit(bit);
   }
 
+  int level = static_cast<int>(block_queue.size());
   periph_edge(edge);
+  if (cycle_trace && !periph_in_reset(edge)) {
+    static const char stages[] = {'I', 'S', 'T'};
+    cycle_trace(edge, level, busy_out, stages[evb.stage]);
+  }
 
   // Keep the busy_o changes of the last few thousand cycles
   if (busy_changes.empty() || busy_changes.back().second != busy_out) busy_changes.push_back({edge, busy_out});
@@ -461,6 +479,11 @@ void Model::Impl::periph_edge(int64_t edge) {
   evb_edge(edge);
   output_edge(edge);
   while (!event_sent.empty() && event_sent.front().second < edge) event_sent.pop_front();
+  while (!monitor_sent.empty() && monitor_sent.front() < edge) monitor_sent.pop_front();
+
+  // The periphery uses a written value from the cycle after the write is released
+  for (const CmdAction& write : released_writes) write_register(write.a, write.b, write.edge);
+  released_writes.clear();
 }
 
 // Public interface
@@ -553,6 +576,7 @@ bool Model::busy_at(int64_t edge) const {
   return after == changes.begin() ? false : std::prev(after)->second;
 }
 void Model::set_slot_trace(SlotTrace trace) { impl_->slot_trace = std::move(trace); }
+void Model::set_cycle_trace(CycleTrace trace) { impl_->cycle_trace = std::move(trace); }
 
 uint32_t Model::fill_histogram(int bin) const {
   if (bin < 0 || bin >= static_cast<int>(impl_->histogram.size())) return 0;

@@ -24,6 +24,7 @@ constexpr int kErrorMessagesMax = 60;
 constexpr int kErrorsPerKindPrinted = 3;
 constexpr size_t kErrorKindChars = 24;
 constexpr int kLaneZeroSettleEdges = 4;
+constexpr int64_t kReceiverDrainEdges = 3 * kEdgesPerBc;
 constexpr int kResetBcs = 24;
 constexpr int64_t kPicosecondsPerEdge = 2083;
 constexpr int kSimulatorErrorLimit = 1000000;
@@ -120,6 +121,21 @@ Harness::Harness(const HarnessOptions& options) : options_(options) {
                      queued_edge);
       });
     }
+  }
+
+  // Trace every cycle (+trace), or the cycles FROM to TO (+trace=FROM:TO)
+  for (int i = 1; i < saved_argc; i++) {
+    std::string argument = saved_argv[i];
+    if (argument != "+trace" && argument.rfind("+trace=", 0) != 0) continue;
+    trace_ = true;
+    size_t colon = argument.find(':');
+    if (argument.size() > 7 && colon != std::string::npos) {
+      trace_from_ = std::stoll(argument.substr(7, colon - 7));
+      trace_to_ = std::stoll(argument.substr(colon + 1));
+    }
+    model_->set_cycle_trace([this](int64_t edge, int level, bool busy, char stage) {
+      if (edge >= trace_from_ && edge <= trace_to_) model_cycles_[edge] = {level, busy, stage};
+    });
   }
 
   size_t pixels = static_cast<size_t>(pixel_cols() * pixel_rows());
@@ -351,7 +367,13 @@ void Harness::drive_inputs(int64_t edge) {
       // Nothing in flight comes out after a periphery reset
       periphery_reset_since_ = edge;
       stream_->expect_restart();
+      // Reads whose events left the lanes before the reset are still in the
+      // receiver, so they are forgotten only once it has decoded them
+      std::deque<ReadRecord> answered_soon = commands_->reads();
+      for (auto& read : answered_soon) read.before_periphery_reset = true;
       commands_->reset_host();
+      commands_->reads() = answered_soon;
+      forget_reads_before_ = edge;
       commands_->set_latency(registers_->by_name("LATENCY").reset_value());
       scoreboard_->reset_register_reads();
       bcr_bcs_.clear();
@@ -412,6 +434,9 @@ void Harness::check_cal_strobe(int64_t edge, bool strobe) {
 void Harness::monitor_outputs(int64_t edge) {
   // Lanes
   uint32_t lanes = dut_->lane_data_o;
+  if (trace_ && edge >= trace_from_ && edge <= trace_to_) {
+    chip_cycles_.push_back({edge, static_cast<bool>(dut_->busy_o), static_cast<int>(dut_->hit_or_o), lanes});
+  }
   for (int lane = 0; lane < kNumLanes; lane++) {
     stream_->lane(lane).push_byte(static_cast<uint8_t>(lanes >> (8 * lane)), edge);
   }
@@ -444,24 +469,8 @@ void Harness::monitor_outputs(int64_t edge) {
     }
   }
 
-  // Busy, exactly once the model has run past this cycle, or within a tolerance around a change
-  bool busy = dut_->busy_o;
-  if (busy != busy_previous_) busy_changed_edge_ = edge;
-  busy_previous_ = busy;
-  if (options_.check_busy && kBusyToleranceCycles == 0) busy_seen_.push_back({edge, busy});
-  if (options_.check_busy && kBusyToleranceCycles > 0 && edge % kEdgesPerBc == 0) {
-    bool expected = model_->busy();
-    if (busy == expected) {
-      busy_mismatch_since_ = -1;
-    } else if (busy_mismatch_since_ < 0) {
-      busy_mismatch_since_ = edge;
-    } else if (edge - busy_mismatch_since_ > kBusyToleranceCycles &&
-               edge - busy_changed_edge_ > kBusyToleranceCycles) {
-      error(std::string("busy_o is ") + (busy ? "high" : "low") + " and the model says " +
-            (expected ? "high" : "low"));
-      busy_mismatch_since_ = edge;
-    }
-  }
+  // Busy, compared on every cycle once the model has run past it
+  if (options_.check_busy) busy_seen_.push_back({edge, static_cast<bool>(dut_->busy_o)});
 }
 
 // Report the first cycle of every run of cycles in which busy_o differs from the model
@@ -481,6 +490,28 @@ void Harness::check_busy_exactly() {
                std::to_string(edge - busy_mismatch_since_) + " cycles");
       busy_mismatch_since_ = -1;
     }
+  }
+}
+
+// Print the ports of every traced cycle beside the model's queue level, busy and event builder stage,
+// marking the cycles in which busy_o differs
+void Harness::print_trace() {
+  while (!chip_cycles_.empty() && chip_cycles_.front().edge <= model_->now()) {
+    const ChipCycle& chip = chip_cycles_.front();
+    auto found = model_cycles_.find(chip.edge);
+    if (found == model_cycles_.end()) {
+      std::printf("trace %" PRId64 " bc %" PRId64 ".%02d busy_o %d hit_or %x lanes %08x | model in reset\n", chip.edge,
+                  chip.edge / kEdgesPerBc, static_cast<int>(chip.edge % kEdgesPerBc), chip.busy, chip.hit_or,
+                  chip.lanes);
+    } else {
+      const ModelCycle& model = found->second;
+      std::printf("trace %" PRId64 " bc %" PRId64 ".%02d busy_o %d hit_or %x lanes %08x | model busy %d level %d evb %c%s\n",
+                  chip.edge, chip.edge / kEdgesPerBc, static_cast<int>(chip.edge % kEdgesPerBc), chip.busy,
+                  chip.hit_or, chip.lanes, model.busy, model.level, model.stage,
+                  chip.busy != model.busy ? " *" : "");
+    }
+    model_cycles_.erase(model_cycles_.begin(), model_cycles_.upper_bound(chip.edge));
+    chip_cycles_.pop_front();
   }
 }
 
@@ -532,7 +563,13 @@ void Harness::tick() {
   if (bc_start) {
     model_->advance_to(edge_);
     check_busy_exactly();
+    if (trace_) print_trace();
     scoreboard_->update(*stream_, edge_);
+    if (forget_reads_before_ >= 0 && edge_ >= forget_reads_before_ + kReceiverDrainEdges) {
+      auto& reads = commands_->reads();
+      while (!reads.empty() && reads.front().before_periphery_reset) reads.pop_front();
+      forget_reads_before_ = -1;
+    }
     stream_->set_align_period(static_cast<int>(model_->reg_value(registers_->address("ALIGN_PERIOD"))), edge_);
     stream_->set_service_ratio(static_cast<int>(model_->reg_value(registers_->address("SERVICE_RATIO"))));
 
