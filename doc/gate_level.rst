@@ -251,6 +251,36 @@ The reset and scenario runs take under a minute together.
      - Verilator
      - change seen (2 errors)
      - 158
+   * - upset, one copy of each site and of every trigger register (23 upsets)
+     - periphery, synthesized, trigger state triplicated
+     - Verilator
+     - pass, every copy repaired at the next edge
+     - 1182 build, 1605 run
+   * - upset, two copies of LATENCY
+     - periphery, synthesized, trigger state triplicated
+     - Verilator
+     - change seen (24 errors)
+     - 496
+   * - upset, two copies of a tag state
+     - periphery, synthesized, trigger state triplicated
+     - Verilator
+     - change seen (2 errors)
+     - 535
+   * - upset, two copies of a BCID counter bit
+     - periphery, synthesized, trigger state triplicated
+     - Verilator
+     - change seen (16 errors)
+     - 533
+   * - upset, two copies of the tag of a queued read
+     - periphery, synthesized, trigger state triplicated
+     - Verilator
+     - change seen (4 errors)
+     - 582
+   * - upset, two copies of a tag start time bit
+     - periphery, synthesized, trigger state triplicated
+     - Verilator
+     - change seen (3 errors)
+     - 676
    * - ``e2e_low_rate_4_lanes``
      - periphery, routed
      - the simulator
@@ -268,4 +298,6 @@ The reset and scenario runs take under a minute together.
      - 7 each
 
 The mutated netlist of the third row reported unknown bits on lane 0 in every cycle after reset, while the lanes still sent zeros in reset.
+The six runs with the trigger state triplicated come from ``make netlist-upset`` on the RTL just before the scan group of the tag timeout was held one-hot, a change that leaves every triplicated register as it was.
+They found 22 triplicated registers in the three netlists, 18 of them in ``jr_trig``.
 The routed netlists of ``make pnr`` predate the current ``jr_cfg`` and the voter in each copy, so the test found five triplicated registers in them instead of six.
