@@ -177,7 +177,7 @@ The harness, the file lists and ``cells.vlt`` are those of the simulator, with t
   Verilator runs the kit's table-based models as blocking code at the clock edge, so one flip-flop can take the new value of another.
   With the kit's models, the trigger netlist issued a tag that was still being read (``desc_tag_unique_a`` of ``jr_evb_chk``) about 100 BCs before the first upset.
   A netlist that holds any other sequential cell does not build, which ``netlist-table`` reports.
-* The model is compiled at ``-O0``, which keeps the build of about 280 MB of generated C++ near 8 minutes on two threads.
+* The model is compiled at ``-O0``, which kept the build of about 280 MB of generated C++ near 8 minutes on two threads before the trigger state was triplicated, and near 20 minutes since.
 
 An error before the first upset fails the run, whatever the test reports, because a negative control would otherwise pass on that error.
 
@@ -194,7 +194,7 @@ Results
 -------
 
 The runs below used seed 1 on a machine shared with other jobs, so the times are only a guide.
-The Verilator build of the upset test takes about 8 minutes, and the three upset runs about 6 more, two of them at a time.
+With the trigger state triplicated, the Verilator build of the upset test takes about 20 minutes, the run of one copy of every site about 27 minutes, and each negative control 8 to 11 minutes, two runs at a time.
 The reset and scenario runs take under a minute together.
 
 .. list-table::
