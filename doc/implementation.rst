@@ -62,8 +62,7 @@ run             module            size                  cells   registers area  
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
 The copies column gives the result of the triplication check, or ``none`` where the run holds no triplicated register.
-Every row comes from one ``make synth`` with three runs at a time and two threads each, except ``jr_mon`` and ``chip``, which were run again with ``make synth-jr_mon synth-chip`` after the monitor read slots were decoded a cycle ahead, and ``jr_trig`` and ``slice``, which come from ``make synth-jr_trig`` and ``make synth-slice`` after the trigger state was triplicated.
-The ``chip`` row holds the trigger unit as it was before that change, and has not been run again since.
+Every row comes from one ``make synth`` with three runs at a time and two threads each, except ``jr_mon`` and ``chip``, which were run again with ``make synth-jr_mon synth-chip`` after the monitor read slots were decoded a cycle ahead, and ``jr_trig``, ``slice`` and ``chip``, which come from ``make synth-jr_trig``, ``make synth-slice`` and ``make synth-chip`` after the trigger state was triplicated.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
@@ -82,7 +81,7 @@ run             module            size                  cells   registers area  
 ``col16``       ``jr_core_col``   16 region rows        4,552   977       86,919     1396    1004   1004  none   4
 ``col96``       ``jr_core_col``   96 region rows        22,263  3,698     520,637    1396    1007   1007  none   20
 ``slice``       ``jr_top``        2 x 8, flat           746,671 131,366   106,405    32      1495   1266  pass   507
-``chip``        ``jr_top``        50 x 96, on abstracts 227,886 54,740    26,065,230 88      1396   1256  pass   468
+``chip``        ``jr_top``        50 x 96, on abstracts 293,504 65,412    26,075,110 -74     1396   1256  pass   382
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
 The full chip cannot be synthesized flat in 24 GiB, so it is built in three levels.
@@ -93,16 +92,26 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         227,836     54,740
+``jr_top`` with the periphery 1         293,454     65,412
 ``jr_core_col`` logic         50        22,071      3,698
 ``jr_pix_region``             9,600     18,947      3,259
-full chip                     1         183,222,586 31,526,040
+full chip                     1         183,288,204 31,536,712
 ============================= ========= =========== ==============
 
 Failing paths
 ~~~~~~~~~~~~~
 
-No run of the second table misses setup.
+One run of the second table misses setup, so ``make synth`` fails.
+
+=========== =================================== ================================== ======= =====
+run         start                               end                                clocks  slack
+=========== =================================== ================================== ======= =====
+``chip``    ``u_evb.u_enc.u_pack.fill_q[1]``    ``u_evb.u_enc.u_pack.acc_q[64]``   clk_480 -74
+=========== =================================== ================================== ======= =====
+
+The path runs from the fill count of the payload packer of ``jr_enc`` through its shift select into the accumulator.
+The packer has not changed since the earlier ``chip`` run, which met with 88 ps, and the ``jr_enc`` unit run meets with 103 ps, so the miss comes from the larger periphery around it in the chip run.
+No path of ``jr_trig`` is among the 20 worst paths of the chip run.
 
 The earlier misses are closed:
 
@@ -126,14 +135,14 @@ run                target         instances copy bits flip-flops found result
 ``jr_trig``        ``make synth`` 18        16,431    16,431           pass
 ``jr_cfg``         ``make synth`` 2         471       471              pass
 ``slice``          ``make synth`` 22        16,935    16,935           pass
-``chip``           ``make synth`` 6         993       993              pass
+``chip``           ``make synth`` 22        16,935    16,935           pass
 ``jr_cmd`` routed  ``make pnr``   2         33        33               pass
 ``jr_trig`` routed ``make pnr``   18        16,431    16,431           pass
 ``jr_cfg`` routed  ``make pnr``   2         471       471              pass
 ================== ============== ========= ========= ================ ======
 
 Copy bits count each bit once in each of its three copies.
-The ``jr_trig`` and ``slice`` rows come from ``make synth-jr_trig``, ``make synth-slice`` and ``make pnr-jr_trig`` after the counters, BCR history, per-tag trigger data and read queue of the trigger unit were triplicated, and the ``chip`` row predates that change.
+The ``jr_trig``, ``slice`` and ``chip`` rows come from ``make synth-jr_trig``, ``make synth-slice``, ``make synth-chip`` and ``make pnr-jr_trig`` after the counters, BCR history, per-tag trigger data and read queue of the trigger unit were triplicated.
 The check fails when a copy flip-flop is missing.
 A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named.
 The check also fails when a register listed for the top in ``syn/tmr_required.txt`` is not a ``jr_tmr_reg`` of the source, so a register that loses its triplication in the RTL is caught as well.
@@ -262,6 +271,5 @@ Layout of ``jr_enc`` alone                           It is laid out inside ``jr_
 Flat synthesis of the full chip                      Some 180 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
-Chip with the triplicated trigger state              ``make synth-chip`` has not been run since ``jr_trig`` was triplicated.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
 ==================================================== ==================================================================================================================
