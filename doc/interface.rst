@@ -869,8 +869,8 @@ The arrays of the trigger unit (BCR history, per-tag trigger data and read queue
 Every copy of every entry reloads from its own vote in every cycle, and each read port takes the vote of the three copies.
 A single upset in an array is therefore repaired at the next clk_480 edge, whether or not the entry is in use, and stays latent for less than one clk_480 cycle.
 
-The registers of these units that are not triplicated are listed below with their reason.
-They are rewritten within one BC, or are read only within one BC of being written, so an upset in one of them can change at most the command, trigger or read that it carries in that BC.
+The table below lists the state of these units and how each part is protected.
+The registers that are not triplicated are rewritten within one BC, or are read only within one BC of being written, so an upset in one of them can change at most the command, trigger or read that it carries in that BC.
 
 .. list-table::
    :header-rows: 1
