@@ -194,7 +194,7 @@ Results
 -------
 
 The runs below used seed 1 on a machine shared with other jobs, so the times are only a guide.
-With the trigger state triplicated, the Verilator build of the upset test takes about 20 minutes, the run of one copy of every site about 27 minutes, and each negative control 8 to 11 minutes, two runs at a time.
+With the trigger state triplicated, the Verilator build of the upset test takes 18 to 20 minutes, the run of one copy of every site 20 to 27 minutes, and each negative control 6 to 11 minutes, two runs at a time.
 The reset and scenario runs take under a minute together.
 
 .. list-table::
@@ -255,7 +255,7 @@ The reset and scenario runs take under a minute together.
      - periphery, synthesized, trigger state triplicated
      - Verilator
      - pass, every copy repaired at the next edge
-     - 1182 build, 1605 run
+     - 1069 build, 1213 run
    * - upset, two copies of LATENCY
      - periphery, synthesized, trigger state triplicated
      - Verilator
@@ -270,17 +270,17 @@ The reset and scenario runs take under a minute together.
      - periphery, synthesized, trigger state triplicated
      - Verilator
      - change seen (16 errors)
-     - 533
+     - 455
    * - upset, two copies of the tag of a queued read
      - periphery, synthesized, trigger state triplicated
      - Verilator
      - change seen (4 errors)
-     - 582
+     - 352
    * - upset, two copies of a tag start time bit
      - periphery, synthesized, trigger state triplicated
      - Verilator
      - change seen (3 errors)
-     - 676
+     - 452
    * - ``e2e_low_rate_4_lanes``
      - periphery, routed
      - the simulator
@@ -298,6 +298,7 @@ The reset and scenario runs take under a minute together.
      - 7 each
 
 The mutated netlist of the third row reported unknown bits on lane 0 in every cycle after reset, while the lanes still sent zeros in reset.
-The six runs with the trigger state triplicated come from ``make netlist-upset`` on the RTL just before the scan group of the tag timeout was held one-hot, a change that leaves every triplicated register as it was.
-They found 22 triplicated registers in the three netlists, 18 of them in ``jr_trig``.
+The runs with the trigger state triplicated found 22 triplicated registers in the three netlists, 18 of them in ``jr_trig``.
+The one-copy run and the three trigger negative controls come from ``make netlist-upset-build`` and then ``make netlist-upset-single netlist-upset-double-bcid netlist-upset-double-queue netlist-upset-double-start`` on the final RTL.
+The two older negative controls (LATENCY and tag state) come from ``make netlist-upset`` on the RTL just before the scan group of the tag timeout was held one-hot, a change that leaves every triplicated register as it was, and that run also passed the other four rows (1,605 s for one copy of every site, 533 s, 582 s and 676 s for the trigger controls, with the same error counts).
 The routed netlists of ``make pnr`` predate the current ``jr_cfg`` and the voter in each copy, so the test found five triplicated registers in them instead of six.
