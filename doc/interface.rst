@@ -951,6 +951,7 @@ The fill histogram counts these samples over the whole chip, one 32-bit bin per 
 The sample that a column takes in BC *n* is the occupancy of region *q* = (*n* - *m* - 2) mod (2 x ``NUM_REGION_ROWS``) at the start of BC *n*, where *m* is the BC in which ``rst_bx_ni`` last rose (`Resets`_).
 The periphery captures it at the end of phase 0 of BC *n* + 1 and counts it in that BC.
 Only a matrix reset restarts the region pointer, and it keeps stepping through a periphery reset.
+The periphery captures no sample while it is in reset or has not yet found phase 0 (`Clocks and resets`_).
 
 The columns sample in every BC, also while the matrix is in reset.
 A matrix reset turns into a bin-0 sample every sample not yet captured when ``rst_bx_ni`` falls, and every sample taken up to BC *m* + 1.
