@@ -19,7 +19,7 @@ A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gat
      - One lane saturated and reads at 1 MHz. Columns stall on full FIFOs, read tags keep arriving with no handshake, a segment tag queue overflows and the event builder waits forever.
      - critical
      - Read tags are issued to the columns under credits, never more than the segment queue depth outstanding per column.
-     - Top scenario ``reads_into_saturated_lane``; core column unit ``credits``; queue-overflow SVA in the segment checker; formal job ``core_col``.
+     - Top scenarios ``reads_into_saturated_lane``, ``single_lane_saturation`` and the whole-matrix scenarios on one lane, each equal to the model on every event, counter and cycle of ``busy_o``; core column units ``credits`` and ``slow_credits``; queue-overflow SVA in the segment checker; formal job ``core_col``.
    * - DR-2
      - L + K equal to the staging time in dual-slope mode. The trigger arrives in the BC in which the row moves to the buffer and matches neither, so triggered hits expire uncounted.
      - critical
@@ -49,12 +49,12 @@ A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gat
      - Periphery reset with full FIFOs and queued tags leaves credits at zero or stale beats in the FIFOs.
      - critical
      - While the matrix sees the periphery in reset it clears queues, repeaters, skid buffers and flow control; credits restart at the FIFO depth.
-     - Core column unit ``periph_reset``; top scenario ``periphery_reset_under_backpressure``.
+     - Core column units ``periph_reset`` and ``periph_reset_read``; top scenario ``periphery_reset_under_backpressure`` and its sweep of reset starts over 13 BC offsets at two clk_480 phases; periphery resets at random times in the random stress scenarios.
    * - DR-8
      - Matrix reset while tags are in flight leaves the event builder waiting for a tag that will never end.
      - critical
      - Every tag issued to the columns is closed with the matrix-reset flag after a FIFO flush, and pending tags are flagged.
-     - Event builder unit, matrix reset with reads in flight; trigger unit ``test_matrix_reset``; top scenario ``matrix_reset_in_flight``.
+     - Event builder unit, matrix reset with reads in flight; trigger unit ``test_matrix_reset``; top scenarios ``matrix_reset_in_flight``, ``matrix_reset_stages`` and its sweep of reset starts over 13 BC offsets at two clk_480 phases; matrix resets at random times in the random stress scenarios.
    * - DR-9
      - A ToT-mode write with rows in staging makes them retire at once or never.
      - major
@@ -64,7 +64,7 @@ A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gat
      - Loss counters depend on grant and free timing that the plan left open, so no model can match them.
      - critical
      - The specification fixes every such rule, and the model times each decision to the cycle.
-     - Every top-level scenario compares every event and counter with the model; the design point matched exactly, six scenarios still disagree (known issue).
+     - Every top-level scenario compares every event, counter, register read and monitor word with the model, and ``busy_o`` in every clk_480 cycle. The rules for the column flow control, the encoder pipeline and the fill histogram samples were stated where the specification had been silent.
    * - DR-11
      - A separate end marker per column and several bubbles per column switch load the event builder to 65% to 85%.
      - major
