@@ -998,6 +998,9 @@ Matrix reset (``rst_bx_ni``)
    Every tag pending at the reset, and every trigger whose window names a BC before BC *m* + 3, where *m* is the BC in which ``rst_bx_ni`` rises, gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is sent to the columns while the matrix is in reset.
    The matrix takes reads and triggers again from BC *m* + 2 and records hits from window *m* + 2, in which a pulse that is still high makes a leading edge.
+   The discriminators are sampled again from edge 12 (*m* + 2) + 1, so every sample up to and including edge 12 (*m* + 2) reads low.
+   At WINDOW_PHASE 0 this is the first sample of window *m* + 2, and a pulse that is high in that sample alone makes no hit.
+   Such a hit is lost to the reset, and the event of that window carries MATRIX_RESET as stated above.
 
 Periphery reset (``rst_480_ni``)
    The tag table, the read queue, the registers, the counters, the event builder and the output path are cleared.
