@@ -18,18 +18,23 @@ module jr_bx_timer
   // in which the two samples differ is phase 1.
   localparam logic [PhaseWidth-1:0] PhaseAfterDetect = PhaseWidth'(2);
 
+  typedef struct packed {
+    logic                  valid;
+    logic [PhaseWidth-1:0] phase;
+  } phase_state_t;
+
+  localparam int unsigned PhaseStateWidth = $bits(phase_state_t);
+
   logic                  bx_rst_n;
   logic                  bx_toggle_q;
   logic                  toggle_sample_q;
   logic                  toggle_last_q;
   logic                  toggle_edge;
-  logic                  valid_q;
-  logic                  valid_d;
-  logic [PhaseWidth-1:0] phase_q;
-  logic [PhaseWidth-1:0] phase_d;
+  phase_state_t          phase_state;
+  phase_state_t          phase_state_d;
   logic                  start_q;
   logic                  ts_enable;
-  logic [   TsWidth-1:0] ts_q;
+  logic [   TsWidth-1:0] ts;
 
   // Reset the toggle from the periphery reset, so phase search ignores the matrix reset
   jr_reset_sync u_bx_reset_sync (
@@ -60,44 +65,55 @@ module jr_bx_timer
 
   assign toggle_edge = toggle_sample_q ^ toggle_last_q;
 
-  // Count phases, realigned at every toggle edge
+  // Count phases from the first toggle edge after reset. The phase then runs free, because the
+  // two clocks stay aligned, so an upset in the single toggle path cannot move it.
   always_comb begin
-    valid_d = valid_q | toggle_edge;
-    if (toggle_edge) begin
-      phase_d = PhaseAfterDetect;
-    end else if (phase_q == LastPhase) begin
-      phase_d = '0;
+    phase_state_d.valid = phase_state.valid | toggle_edge;
+    if (toggle_edge && !phase_state.valid) begin
+      phase_state_d.phase = PhaseAfterDetect;
+    end else if (phase_state.phase == LastPhase) begin
+      phase_state_d.phase = '0;
     end else begin
-      phase_d = phase_q + 1'b1;
+      phase_state_d.phase = phase_state.phase + 1'b1;
     end
   end
 
+  jr_tmr_reg #(
+      .Width     (PhaseStateWidth),
+      .ResetValue('0)
+  ) u_phase (
+      .clk_i   (clk_480_i),
+      .rst_ni  (rst_480_ni),
+      .enable_i(1'b1),
+      .data_i  (phase_state_d),
+      .data_o  (phase_state)
+  );
+
   always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
     if (!rst_480_ni) begin
-      valid_q <= 1'b0;
-      phase_q <= '0;
       start_q <= 1'b0;
     end else begin
-      valid_q <= valid_d;
-      phase_q <= phase_d;
-      start_q <= valid_d && (phase_d == '0);
+      start_q <= ts_enable;
     end
   end
 
   // Advance the timestamp as each BC starts
-  assign ts_enable = valid_d && (phase_d == '0);
+  assign ts_enable = phase_state_d.valid && (phase_state_d.phase == '0);
 
-  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
-    if (!rst_480_ni) begin
-      ts_q <= '0;
-    end else if (ts_enable) begin
-      ts_q <= ts_q + 1'b1;
-    end
-  end
+  jr_tmr_reg #(
+      .Width     (TsWidth),
+      .ResetValue('0)
+  ) u_ts (
+      .clk_i   (clk_480_i),
+      .rst_ni  (rst_480_ni),
+      .enable_i(ts_enable),
+      .data_i  (ts + 1'b1),
+      .data_o  (ts)
+  );
 
-  assign bx_valid_o = valid_q;
-  assign bx_phase_o = phase_q;
+  assign bx_valid_o = phase_state.valid;
+  assign bx_phase_o = phase_state.phase;
   assign bx_start_o = start_q;
-  assign bx_ts_o    = ts_q;
+  assign bx_ts_o    = ts;
 
 endmodule

@@ -33,21 +33,31 @@ module jr_cal
   localparam logic [IndexWidth-1:0] StrobeBase = IndexWidth'(CalBaseDelay - DecodeBcs);
   localparam logic [IndexWidth-1:0] WordBase = IndexWidth'(CalBaseDelay - DecodeBcs - WordLead - 1);
 
+  typedef struct packed {
+    logic                  digital;
+    logic                  analog;
+    logic [IndexWidth-1:0] strobe_first;
+    logic [IndexWidth-1:0] strobe_end;
+    logic [IndexWidth-1:0] word_first;
+    logic [IndexWidth-1:0] word_last;
+    logic [PhaseWidth-1:0] fine_phase;
+  } injection_t;
+
+  localparam int unsigned InjectionWidth = $bits(injection_t);
+
   logic                   fire;
-  logic                   busy_q;
-  logic                   digital_q;
-  logic                   analog_q;
-  logic [ IndexWidth-1:0] index_q;
+  logic                   busy;
+  logic                   busy_enable;
+  injection_t             injection;
+  injection_t             injection_d;
+  logic [ IndexWidth-1:0] index;
   logic [ IndexWidth-1:0] index_next;
+  logic                   index_enable;
   logic [ PhaseWidth-1:0] phase_next;
-  logic [ IndexWidth-1:0] strobe_first_q;
-  logic [ IndexWidth-1:0] strobe_end_q;
-  logic [ IndexWidth-1:0] word_first_q;
-  logic [ IndexWidth-1:0] word_last_q;
-  logic [ PhaseWidth-1:0] fine_phase_q;
   logic                   strobe_rise;
   logic                   strobe_fall;
-  logic                   strobe_q;
+  logic                   strobe;
+  logic                   strobe_enable;
   logic [PhasesPerBc-1:0] head_mask;
   logic [PhasesPerBc-1:0] word_d;
   logic                   word_enable;
@@ -56,78 +66,91 @@ module jr_cal
   logic [            9:0] amp_q;
 
   // Accept a CAL command only while idle; one with no mode bit fires nothing
-  assign fire  = cmd_cal_valid_i && !busy_q && (cmd_cal_mode_i != '0);
+  assign fire  = cmd_cal_valid_i && !busy && (cmd_cal_mode_i != '0);
   assign width = (cfg_cal_width_i == '0) ? 8'd1 : cfg_cal_width_i;
 
   // Latch the injection timing, counted in BCs from the decode BC
-  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
-    if (!rst_480_ni) begin
-      digital_q      <= 1'b0;
-      analog_q       <= 1'b0;
-      strobe_first_q <= '0;
-      strobe_end_q   <= '0;
-      word_first_q   <= '0;
-      word_last_q    <= '0;
-      fine_phase_q   <= '0;
-    end else if (fire) begin
-      digital_q      <= cmd_cal_mode_i[0];
-      analog_q       <= cmd_cal_mode_i[1];
-      strobe_first_q <= StrobeBase + IndexWidth'(cfg_cal_delay_i);
-      strobe_end_q   <= StrobeBase + IndexWidth'(cfg_cal_delay_i) + IndexWidth'(width);
-      word_first_q   <= WordBase + IndexWidth'(cfg_cal_delay_i);
-      word_last_q    <= WordBase + IndexWidth'(cfg_cal_delay_i) + IndexWidth'(width);
-      fine_phase_q   <= cfg_cal_phase_i;
-    end
-  end
+  assign injection_d.digital = cmd_cal_mode_i[0];
+  assign injection_d.analog = cmd_cal_mode_i[1];
+  assign injection_d.strobe_first = StrobeBase + IndexWidth'(cfg_cal_delay_i);
+  assign injection_d.strobe_end = StrobeBase + IndexWidth'(cfg_cal_delay_i) + IndexWidth'(width);
+  assign injection_d.word_first = WordBase + IndexWidth'(cfg_cal_delay_i);
+  assign injection_d.word_last = WordBase + IndexWidth'(cfg_cal_delay_i) + IndexWidth'(width);
+  assign injection_d.fine_phase = cfg_cal_phase_i;
+
+  jr_tmr_reg #(
+      .Width     (InjectionWidth),
+      .ResetValue('0)
+  ) u_injection (
+      .clk_i   (clk_480_i),
+      .rst_ni  (rst_480_ni),
+      .enable_i(fire),
+      .data_i  (injection_d),
+      .data_o  (injection)
+  );
 
   // Look one cycle ahead, so the strobe register changes exactly at the edge
   assign phase_next = (bx_phase_i == LastPhase) ? '0 : bx_phase_i + 1'b1;
-  assign index_next = (bx_phase_i == LastPhase) ? index_q + 1'b1 : index_q;
-  assign strobe_rise = busy_q && bx_valid_i && (phase_next == fine_phase_q)
-      && (index_next == strobe_first_q);
-  assign strobe_fall = busy_q && bx_valid_i && (phase_next == fine_phase_q)
-      && (index_next == strobe_end_q);
+  assign index_next = (bx_phase_i == LastPhase) ? index + 1'b1 : index;
+  assign strobe_rise = busy && bx_valid_i && (phase_next == injection.fine_phase)
+      && (index_next == injection.strobe_first);
+  assign strobe_fall = busy && bx_valid_i && (phase_next == injection.fine_phase)
+      && (index_next == injection.strobe_end);
 
-  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
-    if (!rst_480_ni) begin
-      index_q <= '0;
-    end else if (fire) begin
-      index_q <= '0;
-    end else if (busy_q && bx_valid_i && (bx_phase_i == LastPhase)) begin
-      index_q <= index_next;
-    end
-  end
+  // Count BCs from the fire
+  assign index_enable = fire || (busy && bx_valid_i && (bx_phase_i == LastPhase));
+
+  jr_tmr_reg #(
+      .Width     (IndexWidth),
+      .ResetValue('0)
+  ) u_index (
+      .clk_i   (clk_480_i),
+      .rst_ni  (rst_480_ni),
+      .enable_i(index_enable),
+      .data_i  (fire ? '0 : index_next),
+      .data_o  (index)
+  );
 
   // Stay busy until the last injected cycle, whichever mode fired
-  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
-    if (!rst_480_ni) begin
-      busy_q <= 1'b0;
-    end else if (fire || strobe_fall) begin
-      busy_q <= fire;
-    end
-  end
+  assign busy_enable = fire || strobe_fall;
+
+  jr_tmr_reg #(
+      .Width     (1),
+      .ResetValue('0)
+  ) u_busy (
+      .clk_i   (clk_480_i),
+      .rst_ni  (rst_480_ni),
+      .enable_i(busy_enable),
+      .data_i  (fire),
+      .data_o  (busy)
+  );
 
   // Analog strobe
-  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
-    if (!rst_480_ni) begin
-      strobe_q <= 1'b0;
-    end else if ((strobe_rise && analog_q) || strobe_fall) begin
-      strobe_q <= !strobe_fall;
-    end
-  end
+  assign strobe_enable = (strobe_rise && injection.analog) || strobe_fall;
+
+  jr_tmr_reg #(
+      .Width     (1),
+      .ResetValue('0)
+  ) u_strobe (
+      .clk_i   (clk_480_i),
+      .rst_ni  (rst_480_ni),
+      .enable_i(strobe_enable),
+      .data_i  (!strobe_fall),
+      .data_o  (strobe)
+  );
 
   // Digital samples of the next broadcast word: the tail of the first BC from the fine phase,
   // whole BCs, then the head of the last BC up to the fine phase
-  assign head_mask = ~({PhasesPerBc{1'b1}} << fine_phase_q);
+  assign head_mask = ~({PhasesPerBc{1'b1}} << injection.fine_phase);
 
   always_comb begin
     word_d = '0;
-    if (busy_q && digital_q) begin
-      if (index_q == word_first_q) begin
+    if (busy && injection.digital) begin
+      if (index == injection.word_first) begin
         word_d = ~head_mask;
-      end else if ((index_q > word_first_q) && (index_q < word_last_q)) begin
+      end else if ((index > injection.word_first) && (index < injection.word_last)) begin
         word_d = '1;
-      end else if (index_q == word_last_q) begin
+      end else if (index == injection.word_last) begin
         word_d = head_mask;
       end
     end
@@ -153,7 +176,7 @@ module jr_cal
   end
 
   assign cal_trig_inject_samples_o = word_q;
-  assign cal_strobe_o = strobe_q;
+  assign cal_strobe_o = strobe;
   assign cal_amp_o = amp_q;
 
 endmodule

@@ -70,6 +70,7 @@ module jr_cmd_decode
   } action_t;
 
   localparam int unsigned DecodeStateWidth = $bits(decode_state_t);
+  localparam int unsigned ActionWidth = $bits(action_t);
 
   // Symbol table: data, trigger and command symbols in ascending code order
   function automatic symbol_t symbol_decode(logic [7:0] code);
@@ -155,6 +156,7 @@ module jr_cmd_decode
   logic                             data_enable;
   logic          [RegDataWidth-1:0] data_q;
   logic          [RegDataWidth-1:0] data_d;
+  logic                             hold_enable;
   logic                             hold_valid_q;
   action_t                          hold_q;
   logic                             release_now;
@@ -269,21 +271,27 @@ module jr_cmd_decode
       && (frame_opens || ((first_q.kind == SYM_DATA) && (state.open != OPEN_WRITE_DATA)));
   assign data_enable = class_valid_q && frame_good && (frame_opens || (first_q.kind == SYM_DATA));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      address_q <= '0;
-    end else if (address_enable) begin
-      address_q <= address_d;
-    end
-  end
+  jr_tmr_reg #(
+      .Width     (RegAddrWidth),
+      .ResetValue('0)
+  ) u_address (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(address_enable),
+      .data_i  (address_d),
+      .data_o  (address_q)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_q <= '0;
-    end else if (data_enable) begin
-      data_q <= data_d;
-    end
-  end
+  jr_tmr_reg #(
+      .Width     (RegDataWidth),
+      .ResetValue('0)
+  ) u_data (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(data_enable),
+      .data_i  (data_d),
+      .data_o  (data_q)
+  );
 
   // Form the action of a good frame
   always_comb begin
@@ -318,23 +326,29 @@ module jr_cmd_decode
   // Hold the action until the release phase
   assign release_now = hold_valid_q && bx_valid_i && (bx_phase_i == ReleasePhase - 1'b1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-    end else if (class_valid_q && (action != '0)) begin
-      hold_valid_q <= 1'b1;
-    end else if (release_now) begin
-      hold_valid_q <= 1'b0;
-    end
-  end
+  assign hold_enable = class_valid_q && (action != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= '0;
-    end else if (class_valid_q && (action != '0)) begin
-      hold_q <= action;
-    end
-  end
+  jr_tmr_reg #(
+      .Width     (1),
+      .ResetValue('0)
+  ) u_hold_valid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(hold_enable || release_now),
+      .data_i  (hold_enable),
+      .data_o  (hold_valid_q)
+  );
+
+  jr_tmr_reg #(
+      .Width     (ActionWidth),
+      .ResetValue('0)
+  ) u_hold (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(hold_enable),
+      .data_i  (action),
+      .data_o  (hold_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -25,7 +25,7 @@ module jr_cmd_framer (
 
   localparam int unsigned LockStateWidth = $bits(lock_state_t);
 
-  logic        [FrameBits-1:0] shift_q;
+  logic        [FrameBits-1:0] shift;
   logic                        shifted_q;
   logic                        sync_match;
   logic                        frame_end;
@@ -36,13 +36,16 @@ module jr_cmd_framer (
   logic        [FrameBits-1:0] frame_q;
 
   // Shift bits in, first bit ending at the top
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shift_q <= '0;
-    end else if (sampler_frame_bit_valid_i) begin
-      shift_q <= {shift_q[FrameBits-2:0], sampler_frame_bit_i};
-    end
-  end
+  jr_tmr_reg #(
+      .Width     (FrameBits),
+      .ResetValue('0)
+  ) u_shift (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(sampler_frame_bit_valid_i),
+      .data_i  ({shift[FrameBits-2:0], sampler_frame_bit_i}),
+      .data_o  (shift)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,7 +56,7 @@ module jr_cmd_framer (
   end
 
   // Look at the window one cycle after each shift
-  assign sync_match = shifted_q && (shift_q == SyncFrame);
+  assign sync_match = shifted_q && (shift == SyncFrame);
   assign frame_end  = shifted_q && (state.bit_count == '0);
 
   // Search, count sync frames, keep alignment
@@ -104,7 +107,7 @@ module jr_cmd_framer (
     if (!rst_ni) begin
       frame_q <= '0;
     end else if (frame_end) begin
-      frame_q <= shift_q;
+      frame_q <= shift;
     end
   end
 

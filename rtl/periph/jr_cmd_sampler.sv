@@ -21,23 +21,29 @@ module jr_cmd_sampler (
   localparam logic [PositionWidth-1:0] MiddlePosition = PositionWidth'(1);
   localparam logic [WindowWidth-1:0] LastWindowBit = WindowWidth'(WindowBits - 1);
 
+  typedef struct packed {
+    logic [PositionWidth-1:0]                 position;
+    logic [WindowWidth-1:0]                   window_bit;
+    logic [SamplesPerBit-1:0][CountWidth-1:0] count;
+    logic [PositionWidth-1:0]                 pick;
+  } pick_state_t;
+
+  localparam int unsigned PickStateWidth = $bits(pick_state_t);
+  localparam pick_state_t PickStateReset = '{pick: MiddlePosition, default: '0};
+
   logic                                     sample;
   logic                                     sample_last_q;
   logic                                     sample_change;
-  logic [PositionWidth-1:0]                 position_q;
-  logic [PositionWidth-1:0]                 position_d;
-  logic [  WindowWidth-1:0]                 window_bit_q;
+  pick_state_t                              state;
+  pick_state_t                              state_d;
   logic                                     window_end;
   logic [SamplesPerBit-1:0]                 count_enable;
-  logic [SamplesPerBit-1:0][CountWidth-1:0] count_q;
-  logic [SamplesPerBit-1:0][CountWidth-1:0] count_d;
   logic [SamplesPerBit-1:0][ScoreWidth-1:0] score;
   logic [PositionWidth-1:0]                 best;
   logic [   ScoreWidth-1:0]                 best_score;
   logic [   ScoreWidth-1:0]                 pick_score;
   logic                                     pick_straddled;
   logic                                     pick_enable;
-  logic [PositionWidth-1:0]                 pick_q;
   logic                                     settle_q;
   logic                                     bit_valid_q;
   logic                                     bit_q;
@@ -53,46 +59,35 @@ module jr_cmd_sampler (
       .data_o(sample)
   );
 
-  // Track the sample position within a bit
-  assign position_d = (position_q == LastPosition) ? '0 : position_q + 1'b1;
-  assign window_end = (position_q == LastPosition) && (window_bit_q == LastWindowBit);
+  // End a window every 16 bits
+  assign window_end = (state.position == LastPosition) && (state.window_bit == LastWindowBit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sample_last_q <= 1'b0;
-      position_q    <= '0;
     end else begin
       sample_last_q <= sample;
-      position_q    <= position_d;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_bit_q <= '0;
-    end else if (position_q == LastPosition) begin
-      window_bit_q <= window_bit_q + 1'b1;
-    end
-  end
-
-  // Count transitions in the gap before each sample position
   assign sample_change = sample ^ sample_last_q;
 
+  // Track the sample position and count transitions in the gap before each position
   always_comb begin
-    for (int unsigned gap = 0; gap < SamplesPerBit; gap++) begin
-      count_enable[gap] = window_end || (sample_change && (position_q == PositionWidth'(gap)));
-      count_d[gap] = window_end ? '0 : count_q[gap] + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
+    state_d = state;
+    if (state.position == LastPosition) begin
+      state_d.position   = '0;
+      state_d.window_bit = state.window_bit + 1'b1;
     end else begin
-      for (int unsigned gap = 0; gap < SamplesPerBit; gap++) begin
-        if (count_enable[gap]) begin
-          count_q[gap] <= count_d[gap];
-        end
+      state_d.position = state.position + 1'b1;
+    end
+    if (pick_enable) begin
+      state_d.pick = best;
+    end
+    for (int unsigned gap = 0; gap < SamplesPerBit; gap++) begin
+      count_enable[gap] = window_end || (sample_change && (state.position == PositionWidth'(gap)));
+      if (count_enable[gap]) begin
+        state_d.count[gap] = window_end ? '0 : state.count[gap] + 1'b1;
       end
     end
   end
@@ -100,8 +95,8 @@ module jr_cmd_sampler (
   // Score each position by the transitions on both sides of it
   always_comb begin
     for (int unsigned position = 0; position < SamplesPerBit; position++) begin
-      score[position] = ScoreWidth'(count_q[position])
-          + ScoreWidth'(count_q[(position + 1) % SamplesPerBit]);
+      score[position] = ScoreWidth'(state.count[position])
+          + ScoreWidth'(state.count[(position + 1) % SamplesPerBit]);
     end
   end
 
@@ -122,9 +117,10 @@ module jr_cmd_sampler (
     pick_score = '0;
     pick_straddled = 1'b0;
     for (int unsigned position = 0; position < SamplesPerBit; position++) begin
-      if (pick_q == PositionWidth'(position)) begin
+      if (state.pick == PositionWidth'(position)) begin
         pick_score = score[position];
-        pick_straddled = (count_q[position] != '0) && (count_q[(position+1)%SamplesPerBit] != '0);
+        pick_straddled = (state.count[position] != '0)
+            && (state.count[(position+1)%SamplesPerBit] != '0);
       end
     end
   end
@@ -132,13 +128,16 @@ module jr_cmd_sampler (
   assign pick_enable = window_end && !frame_sampler_locked_i && (best_score < pick_score)
       && ((best_score == '0) || pick_straddled);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_q <= MiddlePosition;
-    end else if (pick_enable) begin
-      pick_q <= best;
-    end
-  end
+  jr_tmr_reg #(
+      .Width     (PickStateWidth),
+      .ResetValue(PickStateReset)
+  ) u_state (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .data_i  (state_d),
+      .data_o  (state)
+  );
 
   // Skip the strobe right after a move, so that two bits are never one cycle apart
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,7 +154,7 @@ module jr_cmd_sampler (
       bit_valid_q <= 1'b0;
       bit_q       <= 1'b0;
     end else begin
-      bit_valid_q <= (position_q == pick_q) && !settle_q;
+      bit_valid_q <= (state.position == state.pick) && !settle_q;
       bit_q       <= sample;
     end
   end

@@ -34,7 +34,14 @@ module jr_mon_hist
   logic [    NumBanks-1:0][CounterWidth-1:0] bank_read_value;
   logic [AddressWidth-1:0]                   read_address;
 
-  assign read_address = AddressWidth'(32'(read_hist_bin_i) >> BankShift);
+  // Read word 0 for a bin past the last, because the banks are not filled up to a power of two
+  // and a read past their end has no defined value
+  always_comb begin
+    read_address = '0;
+    if ((32'(read_hist_bin_i) >> BankShift) < BankDepth) begin
+      read_address = AddressWidth'(32'(read_hist_bin_i) >> BankShift);
+    end
+  end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic [ AddressWidth-1:0]                      ram_read_address;

@@ -37,7 +37,7 @@ bind jr_cal jr_cal_chk u_jr_cal_chk (
     .clk_i     (clk_480_i),
     .rst_ni    (rst_480_ni),
     .bx_phase_i(bx_phase_i),
-    .busy_i    (busy_q),
+    .busy_i    (busy),
     .fire_i    (fire),
     .strobe_i  (cal_strobe_o),
     .samples_i (cal_trig_inject_samples_o)
