@@ -23,7 +23,7 @@ SLICE_NETLIST ?= $(firstword $(wildcard $(NETLIST_DIR)/synth/slice/net.v) $(BUIL
 # Periphery units whose netlists replace their RTL in the harness runs: synth
 # (synthesized here at the slice size) or routed (6_final.v of make pnr)
 NETLIST_STAGE ?= synth
-NETLIST_UNITS := jr_cmd jr_trig jr_cfg
+NETLIST_UNITS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal
 NETLIST_SCENARIO ?= e2e_low_rate_4_lanes
 
 CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -44,7 +44,7 @@ endef
 
 .PHONY: netlist-test netlist-table netlist-reset netlist-synth netlist-prepare netlist-flow \
   netlist-upset netlist-upset-build netlist-upset-single netlist-upset-double-latency \
-  netlist-upset-double-tag netlist-upset-rtl netlist-synth-slice
+  netlist-upset-double-tag netlist-upset-double-timestamp netlist-upset-rtl netlist-synth-slice
 
 # ------------------------------------------------------------------------------
 # Netlists
@@ -72,8 +72,8 @@ netlist-prepare: netlist-synth
 	@echo "[netlist] periphery netlists ($(NETLIST_STAGE)): $(NETLIST_UNITS)"
 	@$(foreach unit,$(NETLIST_UNITS),python3 dv/netlist/prepare_netlist.py $(call netlist_source,$(unit)) \
 	  $(PERIPH_DIR)/$(unit).v --top $(unit) $(if $(filter jr_cfg,$(unit)),--top-name jr_cfg_netlist) &&) true
-	@grep -v -E 'periph/jr_(cmd|trig|cfg)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' rtl/jr_rtl.f > $(PERIPH_DIR)/rtl.f
-	@grep -v -E 'sva/jr_(cmd|trig|cfg|tmr_reg)_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
+	@grep -v -E 'periph/jr_(bx_timer|cmd|trig|cfg|cal)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' rtl/jr_rtl.f > $(PERIPH_DIR)/rtl.f
+	@grep -v -E 'sva/jr_(cmd|trig|cfg|cal|tmr_reg)_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
 	@printf '%s\n' dv/netlist/cells.vlt $(CELL_MODELS) \
 	  dv/netlist/jr_cfg_shell.sv $(addprefix $(PERIPH_DIR)/,$(addsuffix .v,$(NETLIST_UNITS))) > $(PERIPH_DIR)/netlist.f
 
@@ -145,7 +145,7 @@ netlist-upset-build: netlist-prepare
 	  > $(UPSET_DIR)/build.log 2>&1)
 
 netlist-upset-single: netlist-upset-build
-	@echo "[netlist] upset one copy of a LATENCY bit and of a tag state bit"
+	@echo "[netlist] upset one copy of a LATENCY bit, a tag state bit and each command, timer and calibration register"
 	@$(call upset_run,upset-single,+upset_copies=1 +upset_site=both)
 
 netlist-upset-double-latency: netlist-upset-build
@@ -156,10 +156,15 @@ netlist-upset-double-tag: netlist-upset-build
 	@echo "[netlist] negative control: upset two copies of the tag state bit"
 	@$(call upset_run,upset-double-tag,+upset_copies=2 +upset_site=tag_state)
 
+netlist-upset-double-timestamp: netlist-upset-build
+	@echo "[netlist] negative control: upset two copies of a timestamp bit"
+	@$(call upset_run,upset-double-timestamp,+upset_copies=2 +upset_site=timestamp)
+
 netlist-upset:
 	@$(NETLIST_MAKE) netlist-upset-build
 	@$(NETLIST_MAKE) -k -j 2 -o netlist-upset-build \
-	  netlist-upset-single netlist-upset-double-latency netlist-upset-double-tag
+	  netlist-upset-single netlist-upset-double-latency netlist-upset-double-tag \
+	  netlist-upset-double-timestamp
 
 # The same test on the RTL, as a reference for the netlist runs
 netlist-upset-rtl:
@@ -185,7 +190,8 @@ netlist-table:
 	awk '{ printf "%-22s %-6s %8s\n", $$1, $$2, $$3 }' $(RESULTS); \
 	passed=$$(awk '$$1 !~ /build$$/ && $$2 == "pass"' $(RESULTS) | wc -l); \
 	failed=$$(awk '$$1 !~ /build$$/ && $$2 != "pass"' $(RESULTS) | wc -l); \
-	for step in reset flow upset-single upset-double-latency upset-double-tag; do \
+	for step in reset flow upset-single upset-double-latency upset-double-tag \
+	    upset-double-timestamp; do \
 	  grep -q "^$$step " $(RESULTS) || { echo "[netlist] $$step did not run"; failed=$$(( failed + 1 )); }; \
 	done; \
 	echo "netlist: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -34,7 +34,7 @@ CHIP_COLS := 50
 CHIP_ROWS := 96
 PERIPH_UNITS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_evb jr_enc jr_out jr_mon
 SYNTH_RUNS := $(PERIPH_UNITS) region col8 col16 slice col96 chip
-TMR_RUNS := jr_cmd jr_trig jr_cfg slice chip
+TMR_RUNS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal slice chip
 
 $(foreach unit,$(PERIPH_UNITS),$(eval $(unit).top := $(unit))$(eval $(unit).sdc := syn/jr_periph.sdc))
 jr_cfg.params := NUM_CORE_COLS=$(CHIP_COLS)
@@ -171,7 +171,6 @@ EQ_DIR := $(SYNTH_DIR)/eq
 # golden_x: free the check gives no answer, as it cannot show that the pointers
 # stay in range.
 jr_trig.golden_x := dont_care
-jr_mon.golden_x := dont_care
 
 # eqcheck refuses inputs in its working folder, so they go one folder below
 # $(call eq_job,top,macro libraries,clocks,hints,golden x)
@@ -236,7 +235,7 @@ equiv:
 
 PNR_BLOCKS ?= jr_pix_region jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_evb jr_out jr_mon
 PNR_DIR := $(SYNTH_DIR)/pnr
-PNR_TMR_BLOCKS := jr_cmd jr_trig jr_cfg jr_top
+PNR_TMR_BLOCKS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_top
 
 $(foreach unit,$(PERIPH_UNITS),$(eval pnr-$(unit).top := $(unit))$(eval pnr-$(unit).sdc := syn/jr_periph.sdc) \
   $(eval pnr-$(unit).boxes := $($(unit).boxes))$(eval pnr-$(unit).macros := $($(unit).macros)) \
