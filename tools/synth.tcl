@@ -164,8 +164,12 @@ foreach line [split [read $record] "\n"] {
     continue
   }
   set source [lindex $fields 0]
-  if {![regexp {^(.*)u_copy_([abc])[./]value_q\[([0-9]+)\]$} $source match owner copy bit]} {
+  if {![regexp {^(.*)u_copy_([abc])[./]value_q(?:\[([0-9]+)\])?$} $source match owner copy bit]} {
     continue
+  }
+  # A copy of one bit has no index
+  if {$bit eq ""} {
+    set bit 0
   }
   incr bits
   puts $expected "$owner $copy $bit"
