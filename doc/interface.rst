@@ -27,6 +27,7 @@ Clocks and resets
 Every twelfth rising edge of ``clk_480_i`` coincides with a rising edge of ``clk_bx_i``.
 In this document, BC *n* is the clk_bx cycle that starts at clk_bx rising edge *n*, and phase *j* of BC *n* (0 to 11) is the clk_480 cycle that starts at clk_480 edge 12 *n* + *j*.
 The periphery finds phase 0 by itself within four BCs after both resets have ended.
+It finds the phase once after each periphery reset and then keeps counting it, because the two clocks stay aligned.
 
 Each clock domain has its own asynchronous active-low reset.
 ``rst_bx_ni`` resets the matrix (regions and core columns).
@@ -833,6 +834,79 @@ The register header ``sw/jr_regs.h`` and the table below are generated from ``sw
 
 Commands act in stream order, so a register read that follows a write of the same address returns the written value, and a counter read returns the count at the BC in which the read command takes effect.
 The global registers are triplicated with voting and self-correction, so a single upset in one copy is corrected within one clk_480 cycle and never seen at the outputs.
+
+Command and trigger state
+-------------------------
+
+Command and trigger state is every register of the command decoder, the trigger and tag logic, the BC timer and the calibration unit whose value lives longer than the BC in which it is written.
+Every such register is triplicated like the global registers.
+Each of its three copies votes with the other two and reloads from its own vote in every clk_480 cycle, so an upset in one copy is corrected at the next clk_480 edge and changes no event, counter, tag state or register read.
+An upset in two copies of one bit is not corrected.
+
+The registers of these units that are not triplicated are listed below with their reason.
+They are rewritten within one BC, or are read only within one BC of being written, so an upset in one of them can change at most the command, trigger or injection that it carries in that BC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - state
+     - unit
+     - protection
+   * - BC phase and the flag that the phase was found (``u_bx_timer.u_phase``)
+     - BC timer
+     - Triplicated.
+   * - Timestamp counter (``u_bx_timer.u_ts``)
+     - BC timer
+     - Triplicated.
+   * - BC toggle on clk_bx, its reset synchronizer and its two samples on clk_480
+     - BC timer
+     - Single. The toggle is rewritten every BC and the samples every cycle, and they are read only until the phase is found after a periphery reset.
+   * - BC start strobe
+     - BC timer
+     - Single, rewritten every cycle.
+   * - Sample position within a bit, bit count of the 16-bit phase window, transition counts of the three gaps, and the chosen sample position (``u_cmd.u_sampler.u_state``)
+     - command decoder
+     - Triplicated.
+   * - Input synchronizer, previous sample, settle flag, bit strobe and bit
+     - command decoder
+     - Single, rewritten every cycle.
+   * - Frame shift register (``u_cmd.u_framer.u_shift``)
+     - command decoder
+     - Triplicated.
+   * - Lock flag, sync frame count and bit count within the frame (``u_cmd.u_framer.u_lock_state``)
+     - command decoder
+     - Triplicated.
+   * - Frame register, frame strobe and shift strobe
+     - command decoder
+     - Single. The frame is read only in the cycle after it is written, and the strobes are rewritten every cycle.
+   * - Symbol classes of the frame and their strobe
+     - command decoder
+     - Single. They are read only in the cycle after they are written.
+   * - Open command and run of bad frames (``u_cmd.u_decode.u_decode_state``)
+     - command decoder
+     - Triplicated.
+   * - Register address and data of an open register command (``u_cmd.u_decode.u_address``, ``u_cmd.u_decode.u_data``)
+     - command decoder
+     - Triplicated.
+   * - Decoded action held until its release phase, and its valid flag (``u_cmd.u_decode.u_hold``, ``u_cmd.u_decode.u_hold_valid``)
+     - command decoder
+     - Triplicated, because an upset valid flag would release the last action a second time.
+   * - Released action, bad-frame and lock-loss strobes
+     - command decoder
+     - Single, one-cycle strobes that are cleared in the next cycle.
+   * - Injection mode, delay, width and fine phase taken at the CAL command (``u_cal.u_injection``)
+     - calibration
+     - Triplicated.
+   * - BC count since the CAL command, busy flag and analog strobe (``u_cal.u_index``, ``u_cal.u_busy``, ``u_cal.u_strobe``)
+     - calibration
+     - Triplicated.
+   * - Injected samples of the next broadcast word
+     - calibration
+     - Single, rewritten in phase 10 of every BC.
+   * - Amplitude code
+     - calibration
+     - Single, rewritten every cycle from CAL_AMP.
 
 Monitoring
 ----------
