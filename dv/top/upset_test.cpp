@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <iterator>
 #include <map>
 #include <string>
 #include <vector>
@@ -68,6 +69,13 @@ bool path_holds(const std::vector<std::string>& path, const std::vector<std::str
     if (next < wanted.size() && scope == wanted[next]) next++;
   }
   return next == wanted.size() && !path.empty() && path.back() == wanted.back();
+}
+
+// True for the name of a copy flip-flop cell: value_q, then an index, a suffix or nothing
+bool cell_of_copy(const std::string& name) {
+  const std::string stem = "value_q";
+  if (name.rfind(stem, 0) != 0) return false;
+  return name.size() == stem.size() || name[stem.size()] == '[' || name[stem.size()] == '$';
 }
 
 vpiHandle child_named(vpiHandle parent, const char* name) {
@@ -151,10 +159,13 @@ class CopyIndex {
       }
     }
 
-    // Record one flip-flop cell of a netlist copy, named value_q[bit] after synthesis
+    // Record one flip-flop cell of a netlist copy, named value_q[bit] after synthesis, or
+    // value_q alone in a copy of one bit
     if (count >= 2 && scopes[count - 2].rfind("u_copy_", 0) == 0 && scopes[count - 2].size() == 8 &&
-        scopes[count - 1].rfind("value_q[", 0) == 0) {
-      int bit = std::atoi(scopes[count - 1].c_str() + std::strlen("value_q["));
+        cell_of_copy(scopes[count - 1])) {
+      int bit = scopes[count - 1][std::strlen("value_q")] == '['
+                    ? std::atoi(scopes[count - 1].c_str() + std::strlen("value_q["))
+                    : 0;
       Copy& copy = entry(std::vector<std::string>(scopes.begin(), scopes.end() - 2), scopes[count - 2][7]);
       copy.cells[bit] = module;
       copy.width = std::max(copy.width, bit + 1);
@@ -300,6 +311,62 @@ void upset(harness::Harness& h, TmrBit& target, const std::string& what, int bit
   }
 }
 
+// Upset one bit of a register that may change at every edge, such as a counter or a
+// shift register. The flipped copies must differ from the third, and one edge later all
+// three must agree: on the voted value with one copy, on the flipped value with two.
+void upset_moving(harness::Harness& h, TmrBit& target, const std::string& what, int bit, int copies,
+                  int& faults) {
+  std::vector<int> flipped = copies == 1 ? std::vector<int>{0} : std::vector<int>{0, 1};
+  h.progress("upset " + what + " (bit " + std::to_string(bit) + ") in " + std::to_string(copies) +
+             (copies == 1 ? " copy" : " copies") + ", copies read " + target.values(bit));
+  if (!target.flip(flipped, bit)) {
+    faults++;
+    return;
+  }
+
+  std::string taken = target.values(bit);
+  bool took = true;
+  for (int copy : flipped) took = took && target.value(copy, bit) != target.value(2, bit);
+  if (copies == 1) took = took && target.value(1, bit) == target.value(2, bit);
+  h.progress("after the upset the copies read " + taken);
+  if (!took) {
+    h.error(what + ": the upset did not take, copies read " + taken);
+    faults++;
+  }
+
+  h.run_edges(1);
+  bool agree = true;
+  for (int other = 0; other < target.width(); other++) {
+    agree = agree && target.value(0, other) == target.value(1, other) &&
+            target.value(1, other) == target.value(2, other);
+  }
+  h.progress(std::string(copies == 1 ? "repaired" : "outvoted") + " at the next edge, copies read " +
+             target.values(bit));
+  if (!agree) {
+    h.error(what + ": the copies still disagree one edge after the upset");
+    faults++;
+  }
+}
+
+// Registers of the command path, the BC timer and calibration, each with the bit to upset.
+// A negative bit counts from the top of the register.
+struct CommandSite {
+  const char* path;
+  int bit;
+};
+
+const CommandSite kCommandSites[] = {
+    {"u_bx_timer.u_phase", 2},         {"u_bx_timer.u_ts", 4},
+    {"u_cmd.u_sampler.u_state", -2},   {"u_cmd.u_framer.u_shift", 7},
+    {"u_cmd.u_decode.u_address", 3},   {"u_cmd.u_decode.u_data", 9},
+    {"u_cmd.u_decode.u_hold_valid", 0}, {"u_cmd.u_decode.u_hold", 0},
+    {"u_cal.u_injection", 0},          {"u_cal.u_index", 0},
+    {"u_cal.u_busy", 0},               {"u_cal.u_strobe", 0},
+};
+
+constexpr int kTimestampBit = 4;
+constexpr int kCommandSpacingBcs = 40;
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -309,8 +376,13 @@ int main(int argc, char** argv) {
   std::string site = plusarg(argc, argv, "upset_site", "both");
   bool upset_latency = site == "both" || site == "latency";
   bool upset_tag_state = site == "both" || site == "tag_state";
-  if ((copies != 1 && copies != 2) || !(upset_latency || upset_tag_state)) {
-    std::printf("FAIL: +upset_copies must be 1 or 2 and +upset_site both, latency or tag_state\n");
+  bool upset_command = site == "both" || site == "command";
+  bool upset_timestamp = site == "timestamp";
+  bool any_site = upset_latency || upset_tag_state || upset_command || upset_timestamp;
+  if ((copies != 1 && copies != 2) || !any_site) {
+    std::printf(
+        "FAIL: +upset_copies must be 1 or 2 and +upset_site both, latency, tag_state, command or "
+        "timestamp\n");
     return 1;
   }
 
@@ -331,6 +403,14 @@ int main(int argc, char** argv) {
   TmrBit tag_state(h, index, "u_trig.u_table.u_state");
   int faults = 0;
   if (!global.found() || !tag_state.found()) faults++;
+
+  // Command path, timer and calibration copies
+  std::vector<TmrBit> command_sites;
+  command_sites.reserve(std::size(kCommandSites));
+  for (const CommandSite& command_site : kCommandSites) {
+    command_sites.emplace_back(h, index, command_site.path);
+    if (!command_sites.back().found()) faults++;
+  }
 
   h.start(2);
   h.write("LATENCY", kLatency);
@@ -377,6 +457,26 @@ int main(int argc, char** argv) {
     } else {
       upset(h, tag_state, "state of tag " + std::to_string(pending), pending * kTagStateBits, copies, faults);
     }
+    h.run_bcs(kTrafficBcs);
+  }
+
+  // Upset every command, timer and calibration register in turn while traffic runs
+  if (upset_command) {
+    for (size_t i = 0; i < command_sites.size(); i++) {
+      TmrBit& target = command_sites[i];
+      if (!target.found()) continue;
+      int bit = kCommandSites[i].bit;
+      if (bit < 0) bit += target.width();
+      upset_moving(h, target, kCommandSites[i].path, bit, copies, faults);
+      h.run_bcs(kCommandSpacingBcs);
+    }
+    h.run_bcs(kTrafficBcs);
+  }
+
+  // Upset the timestamp counter, which shifts every later timestamp when two copies flip
+  if (upset_timestamp) {
+    TmrBit& timestamp = command_sites[1];
+    if (timestamp.found()) upset_moving(h, timestamp, "timestamp", kTimestampBit, copies, faults);
     h.run_bcs(kTrafficBcs);
   }
 
