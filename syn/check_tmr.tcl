@@ -30,8 +30,12 @@ set faults 0
 set flops 0
 foreach cell [get_cells -hierarchical *value_q*] {
   set name [string map {"\\" ""} [get_full_name $cell]]
-  if {![regexp {^(.*)u_copy_([abc])[./]value_q\[([0-9]+)\]} $name match owner copy bit]} {
+  if {![regexp {^(.*)u_copy_([abc])[./]value_q(?:\[([0-9]+)\])?(?![A-Za-z0-9_])} $name match owner copy bit]} {
     continue
+  }
+  # A copy of one bit has no index
+  if {$bit eq ""} {
+    set bit 0
   }
   # Pass over cells that layout named after a copy, such as its tie cells
   if {![string match DFF* [get_property $cell ref_name]]} {
