@@ -67,15 +67,15 @@ Every row comes from one ``make synth`` with three runs at a time and two thread
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
-``jr_bx_timer`` ``jr_bx_timer``   unit                  74      22        12         1335    24817  1264  none   1
-``jr_cmd``      ``jr_cmd``        unit                  1,316   234       186        803     -      1061  pass   1
+``jr_bx_timer`` ``jr_bx_timer``   unit                  275     54        41         1395    24816  1236  pass   1
+``jr_cmd``      ``jr_cmd``        unit                  2,583   454       372        762     -      1076  pass   1
 ``jr_trig``     ``jr_trig``       unit                  26,631  6,264     4,014      -41     -      -41   pass   7
 ``jr_cfg``      ``jr_cfg``        50 columns            4,912   932       725        635     -      635   pass   1
-``jr_cal``      ``jr_cal``        unit                  444     85        68         720     -      720   none   0
+``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   1
 ``jr_evb``      ``jr_evb``        50 columns            108,017 27,171    15,528     8       -      8     none   23
 ``jr_enc``      ``jr_enc``        unit                  7,630   1,648     1,074      103     -      614   none   2
 ``jr_out``      ``jr_out``        unit                  7,491   1,906     1,436      103     -      103   none   2
-``jr_mon``      ``jr_mon``        50 columns            69,679  18,119    10,344     97      -      97    none   11
+``jr_mon``      ``jr_mon``        50 columns            69,596  18,119    10,357     113     -      113   none   10
 ``region``      ``jr_pix_region`` block                 18,947  3,259     2,694      1397    1887   1397  none   11
 ``col8``        ``jr_core_col``   8 region rows         3,455   944       43,658     1396    1015   1015  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,552   977       86,919     1396    1004   1004  none   4
@@ -83,6 +83,9 @@ run             module            size                  cells   registers area  
 ``slice``       ``jr_top``        2 x 8, flat           675,820 120,690   96,240     33      1496   1257  pass   367
 ``chip``        ``jr_top``        50 x 96, on abstracts 227,886 54,740    26,065,230 88      1396   1256  pass   468
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
+
+The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal synth-jr_mon`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
+The ``slice`` and ``chip`` rows predate these changes and were not run again.
 
 The full chip cannot be synthesized flat in 24 GiB, so it is built in three levels.
 ``jr_pix_region`` is synthesized alone, and its timing abstract (a Liberty model written by the layout tool) stands for each region in ``jr_core_col`` at 96 region rows.
@@ -127,22 +130,29 @@ Triplicated registers
 ``make synth`` checks that every bit of the three copies of each ``jr_tmr_reg`` remains a flip-flop of its own, first in the register record of synthesis and then by name in the written netlist.
 ``make pnr`` repeats the netlist check on the routed netlist of each block that holds copies.
 
-================== ============== ========= ========= ================ ======
-run                target         instances copy bits flip-flops found result
-================== ============== ========= ========= ================ ======
-``jr_cmd``         ``make synth`` 2         33        33               pass
-``jr_trig``        ``make synth`` 2         489       489              pass
-``jr_cfg``         ``make synth`` 2         471       471              pass
-``slice``          ``make synth`` 6         993       993              pass
-``chip``           ``make synth`` 6         993       993              pass
-``jr_cmd`` routed  ``make pnr``   2         33        33               pass
-``jr_trig`` routed ``make pnr``   2         489       489              pass
-``jr_cfg`` routed  ``make pnr``   2         471       471              pass
-================== ============== ========= ========= ================ ======
+====================== ============== ========= ========= ================ ======
+run                    target         instances copy bits flip-flops found result
+====================== ============== ========= ========= ================ ======
+``jr_bx_timer``        ``make synth`` 2         48        48               pass
+``jr_cmd``             ``make synth`` 8         363       363              pass
+``jr_trig``            ``make synth`` 2         489       489              pass
+``jr_cfg``             ``make synth`` 2         471       471              pass
+``jr_cal``             ``make synth`` 4         189       189              pass
+``slice``              ``make synth`` 6         993       993              pass
+``chip``               ``make synth`` 6         993       993              pass
+``jr_bx_timer`` routed ``make pnr``   2         48        48               pass
+``jr_cmd`` routed      ``make pnr``   8         363       363              pass
+``jr_trig`` routed     ``make pnr``   2         489       489              pass
+``jr_cfg`` routed      ``make pnr``   2         471       471              pass
+``jr_cal`` routed      ``make pnr``   4         189       189              pass
+====================== ============== ========= ========= ================ ======
 
 Copy bits count each bit once in each of its three copies.
+The ``slice`` and ``chip`` rows predate the triplication of the command, timer and calibration state, which adds 12 instances and 567 copy bits to them, and were not run again.
 The check fails when a copy flip-flop is missing.
 A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named.
+A copy of a one-bit register has a flip-flop named ``value_q`` with no index, which the check takes as bit 0.
+A ``jr_cal`` netlist without the flip-flop of its one-bit copies failed it with the six copies of ``u_busy`` and ``u_strobe`` named.
 
 Layout
 ------
@@ -157,18 +167,19 @@ Setup (``max``) and hold (``min``) slack are the worst over all path groups, rec
 block             cells  flops area  WC setup WC hold BC setup BC hold faults copies equivalence time (s)
 ================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
 ``jr_pix_region`` 21,624 3,259 2,926 1170     37      1302     10      0      -      proved      205
-``jr_bx_timer``   102    22    15    1213     48      1331     10      0      -      proved      113
-``jr_cmd``        1,468  234   200   951      48      1270     11      0      pass   proved      133
+``jr_bx_timer``   374    54    48    1162     49      1305     10      0      pass   proved      69
+``jr_cmd``        3,192  454   411   915      47      1272     11      0      pass   proved      71
 ``jr_trig``       29,393 6,264 4,234 375      47      926      11      0      pass   proved      300
 ``jr_cfg``        4,911  836   678   847      46      1155     16      0      pass   proved      148
-``jr_cal``        539    85    77    783      43      1125     18      0      -      proved      128
+``jr_cal``        1,479  211   197   751      44      1111     19      0      pass   proved      69
 ``jr_evb``        13,633 2,982 1,911 577      29      709      10      0      -      proved      209
 ``jr_out``        8,656  1,906 1,536 138      35      498      14      0      -      proved      139
-``jr_mon``        9,886  2,448 1,430 478      40      1050     12      0      -      proved      136
+``jr_mon``        9,925  2,448 1,437 491      48      1027     13      0      -      proved      89
 ================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL.
-The rows of ``jr_cmd``, ``jr_trig``, ``jr_cfg``, ``jr_evb`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"`` on the final RTL, and the other four blocks have not changed since their layout.
+The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_bx_timer jr_cmd jr_cal jr_mon"`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
+The rows of ``jr_trig``, ``jr_cfg`` and ``jr_evb`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"`` on the RTL of that time, and the other two blocks have not changed since their layout.
 The times are those of the flow alone, with two blocks at a time on a loaded machine, where an earlier run of ``jr_evb`` took 3,290 s.
 
 In ``jr_out`` the block queue is placed as one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um, with a halo of 2 um, in a die of 57.7 x 57.7 um.
@@ -185,23 +196,28 @@ Equivalence
 ``make equiv`` proves the synthesized netlists of ``jr_cmd``, ``jr_trig``, ``jr_out`` and ``jr_mon`` at full size equal to their RTL, and ``make pnr`` proves the routed netlist of each block.
 The register file macro of ``jr_out`` is compared at its pins.
 
-The checks of ``jr_trig`` and ``jr_mon`` take an x of the RTL as a value that synthesis may choose.
-Both units index arrays whose depth is not a power of two, such as the 80 places of the trigger read queue, and the RTL reads x past their end.
+The check of ``jr_trig`` takes an x of the RTL as a value that synthesis may choose.
+It indexes arrays whose depth is not a power of two, such as the 80 places of the trigger read queue, and the RTL reads x past their end.
 If the netlist has to match every value of that x, the check must first show that the pointers never leave the array, and it found no proof within its budget.
-The routed ``jr_trig`` ended without an answer after 300 s and the routed ``jr_mon`` ran out of its 1,800 s.
-With the reset named, and also with the stages of synthesis as hints, the check of ``jr_trig`` was still searching after 540 s and 600 s.
+The routed ``jr_trig`` ended without an answer after 300 s.
+With the reset named, and also with the stages of synthesis as hints, it was still searching after 540 s and 600 s.
 Of its three parts synthesized alone, the broadcast unit and the tag table were proved in 14 s and 19 s, and only the read queue kept searching.
-With x taken as a free choice, both routed netlists were proved in 20 s and 6 s.
-To show that this setting still finds faults, one AND2 cell of each routed netlist was changed to OR2, and both checks then ended with a difference (after 109 s and 55 s).
-Because the other units were proved without that freedom, they keep the stricter setting.
+With x taken as a free choice, the routed netlist was proved in 20 s.
+To show that this setting still finds faults, one AND2 cell of the routed netlist was changed to OR2, and the check then ended with a difference after 109 s.
+
+Every other unit is proved with the stricter setting, in which the netlist must match every value of an x.
+``jr_mon`` needed the same freedom while its fill histogram read 7-word banks at any bin up to 31, and its routed netlist ran out of the 1,800 s budget without it.
+The register read of the histogram now takes word 0 for a bin past the last word of a bank, so every read is in range by construction and no x remains.
+Its synthesized netlist at 50 columns was then proved in 34 s and its routed netlist at 2 columns in 3 s.
+With one AND2 cell of the routed netlist changed to OR2, the check ended with a difference after 4 s.
 
 ===================================== ============== ================================= ========
 netlist                               target         result                            time (s)
 ===================================== ============== ================================= ========
-``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      5
+``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      4
 ``jr_trig``, synthesized at full size ``make equiv`` proved equal                      23
 ``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 14
-``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      50
+``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      34
 routed blocks of the slice            ``make pnr``   see the layout table
 ===================================== ============== ================================= ========
 
