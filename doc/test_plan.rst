@@ -171,7 +171,7 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
      - stress
      - One short hit on every BC from four BCs before to 31 BCs after the end of a reset of one domain, each BC triggered. Every hit must be delivered or its event must carry MATRIX_RESET, and the scenario prints which windows gave which.
 
-The forced upset of one register copy is a separate test (``top/jr_top_upset``, ``dv/top/upset_test.cpp``), because it reaches the copy flip-flops through the simulator's access interface. It flips one copy of a LATENCY bit and of a pending tag's state bit, checks that the copy is repaired at the next edge and that every event and counter still matches the model, and then flips two copies of one bit and checks that the change is seen. ``make netlist-test`` runs the same test on the synthesized periphery netlists (``doc/gate_level.rst``).
+The forced upset of one register copy is a separate test (``top/jr_top_upset``, ``dv/top/upset_test.cpp``), because it reaches the copy flip-flops through the simulator's access interface. It flips one copy of a LATENCY bit, of a pending tag's state bit and of one bit of every triplicated register of the command decoder, the BC timer and the calibration unit (`Command and trigger state` in ``doc/interface.rst``), checks that the copies agree again at the next edge and that every event and counter still matches the model, and then flips two copies of one bit (LATENCY, a tag state or the timestamp counter) and checks that the change is seen. ``make netlist-test`` runs the same test on the synthesized periphery netlists (``doc/gate_level.rst``).
 
 Cover points
 ------------
