@@ -374,15 +374,15 @@ int main(int argc, char** argv) {
   uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed", "1")));
   int copies = std::stoi(plusarg(argc, argv, "upset_copies", "1"));
   std::string site = plusarg(argc, argv, "upset_site", "both");
-  bool upset_latency = site == "both" || site == "latency";
-  bool upset_tag_state = site == "both" || site == "tag_state";
-  bool upset_command = site == "both" || site == "command";
+  bool upset_latency = site == "both" || site == "all" || site == "latency";
+  bool upset_tag_state = site == "both" || site == "all" || site == "tag_state";
+  bool upset_command = site == "both" || site == "all" || site == "command";
   bool upset_timestamp = site == "timestamp";
   bool any_site = upset_latency || upset_tag_state || upset_command || upset_timestamp;
   if ((copies != 1 && copies != 2) || !any_site) {
     std::printf(
-        "FAIL: +upset_copies must be 1 or 2 and +upset_site both, latency, tag_state, command or "
-        "timestamp\n");
+        "FAIL: +upset_copies must be 1 or 2 and +upset_site both, all, latency, tag_state, command "
+        "or timestamp\n");
     return 1;
   }
 
