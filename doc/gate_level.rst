@@ -30,11 +30,11 @@ Results, logs and netlists go to ``build/netlist/``.
    * - ``netlist-flow``
      - one top-level scenario with the periphery netlists
    * - ``netlist-upset``
-     - the forced upsets with the periphery netlists, one copy and the two negative controls
+     - the forced upsets with the periphery netlists, one copy and the three negative controls
    * - ``netlist-upset-rtl``
      - the same forced upsets on the RTL
    * - ``netlist-synth``
-     - synthesis of ``jr_cmd``, ``jr_trig`` and ``jr_cfg`` at the slice size
+     - synthesis of ``jr_bx_timer``, ``jr_cmd``, ``jr_trig``, ``jr_cfg`` and ``jr_cal`` at the slice size
    * - ``netlist-synth-slice``
      - synthesis of the whole slice into ``build/netlist/synth/slice/``
 
@@ -109,10 +109,10 @@ A top-level scenario
 --------------------
 
 The full slice netlist (about 670,000 cells) runs in the four-state simulator, but its build for the C++ harness took over 7 GB within two minutes and was stopped.
-The harness tests therefore replace only the three periphery units that hold triplicated registers, ``jr_cmd``, ``jr_trig`` and ``jr_cfg``, by their netlists, in an otherwise RTL top.
-The bound checkers of those three units are left out, as their signals no longer exist.
+The harness tests therefore replace only the five periphery units that hold triplicated registers, ``jr_bx_timer``, ``jr_cmd``, ``jr_trig``, ``jr_cfg`` and ``jr_cal``, by their netlists, in an otherwise RTL top.
+The bound checkers of those units are left out, as their signals no longer exist.
 
-``tools/netlist.mk`` synthesizes the three units at the slice size with the script of ``make synth``, which also checks that every copy bit is a flip-flop of its own.
+``tools/netlist.mk`` synthesizes the five units at the slice size with the script of ``make synth``, which also checks that every copy bit is a flip-flop of its own.
 ``dv/netlist/prepare_netlist.py`` renames the modules of each netlist apart.
 The ``jr_cfg`` netlist sits inside ``dv/netlist/jr_cfg_shell.sv``, because its column ports are unpacked arrays in the RTL and flat vectors in the netlist.
 Synthesis places element 0 of such an array in the most significant bits, as a bit-stream cast does.
@@ -128,8 +128,8 @@ Forced upsets
 -------------
 
 ``dv/top/upset_test.cpp`` runs on the RTL (``dv/top/jr_top_upset.f``) and on the periphery netlists (``dv/netlist/jr_top_periph_upset.f``).
-It finds every copy of a triplicated register through VPI, either the ``value_q`` register of a ``jr_tmr_copy`` or the flip-flop cell named ``value_q[bit]`` below a ``u_copy_a``, ``u_copy_b`` or ``u_copy_c`` scope.
-It writes LATENCY = 200, runs triggers at one per 40 BCs with clusters at 50 kHz per pixel, and upsets two bits while the traffic runs.
+It finds every copy of a triplicated register through VPI, either the ``value_q`` register of a ``jr_tmr_copy`` or the flip-flop cell named ``value_q[bit]`` (``value_q`` alone in a copy of one bit) below a ``u_copy_a``, ``u_copy_b`` or ``u_copy_c`` scope.
+It writes LATENCY = 200, runs triggers at one per 40 BCs with clusters at 50 kHz per pixel, and upsets the sites below one after another while the traffic runs.
 
 .. list-table::
    :header-rows: 1
@@ -144,12 +144,20 @@ It writes LATENCY = 200, runs triggers at one per 40 BCs with clusters at 50 kHz
    * - tag state
      - ``u_trig.u_table.u_state``, the low state bit of a tag that is waiting for its read (state 1 in all copies).
      - The tag is freed, so its read finds no tag and the event carries TAG_UNKNOWN.
+   * - timestamp
+     - ``u_bx_timer.u_ts``, bit 4.
+     - Every later timestamp is 16 BCs off, so triggers select the wrong hits and the events differ from the model.
+   * - command, timer and calibration registers
+     - Bit 2 of ``u_bx_timer.u_phase``, bit 4 of ``u_bx_timer.u_ts``, the low bit of the sample position in ``u_cmd.u_sampler.u_state``, bit 7 of ``u_cmd.u_framer.u_shift``, bit 3 of ``u_cmd.u_decode.u_address``, bit 9 of ``u_cmd.u_decode.u_data``, bit 0 of ``u_cmd.u_decode.u_hold_valid`` and ``u_cmd.u_decode.u_hold``, and bit 0 of ``u_cal.u_injection``, ``u_cal.u_index``, ``u_cal.u_busy`` and ``u_cal.u_strobe``, 40 BCs apart.
+     - Not run, because most of these registers are idle between commands, so a change would not always be seen.
 
 An RTL copy takes the flipped value as a deposit.
 A netlist flip-flop holds its state in a primitive that takes no deposit, so the test forces the data pin of that one cell to the inverse of its value over one clk_480 edge and releases it.
 ``dv/netlist/cells.vlt`` makes that pin forceable.
 In the synthesized netlist each copy is a module of its own, and its input port keeps the force inside the copy.
 After each upset the test checks that the flipped copies differ from the copy that was left alone, and one edge later that all three copies agree again.
+The LATENCY and tag state copies hold their value, so they must also agree on the value that copy c held before the upset.
+The timestamp, the BC phase and the command shift and sample registers change at many edges, so for them and the other command, timer and calibration sites the test checks that every bit of the three copies agrees one edge later.
 
 These checks also guard the injection itself.
 When the three copies of a bit still shared one voter in ``jr_tmr_reg``, their data pins in the flat routed netlist were one net, and a force on it flipped all three copies.
@@ -170,14 +178,14 @@ An error before the first upset fails the run, whatever the test reports, becaus
 
 Each site is upset in the following two ways.
 
-* One copy (``+upset_copies=1``): the copy must be repaired at the next edge, LATENCY must still read 200, and every event, hit and counter must match the model. The test passes with no error.
-* Two copies (``+upset_copies=2``, with ``+upset_site=latency`` or ``+upset_site=tag_state``): the vote takes the flipped value into all three copies at the next edge. This is the negative control, which shows that the test can see a change. It passes only if the harness reports errors.
+* One copy (``+upset_copies=1``, every site with ``+upset_site=both``, or one group with ``latency``, ``tag_state`` or ``command``): the copy must be repaired at the next edge, LATENCY must still read 200, and every event, hit and counter must match the model. The test passes with no error.
+* Two copies (``+upset_copies=2``, with ``+upset_site=latency``, ``tag_state`` or ``timestamp``): the vote takes the flipped value into all three copies at the next edge. This is the negative control, which shows that the test can see a change. It passes only if the harness reports errors.
 
 Results
 -------
 
 The runs below used seed 1 on a machine shared with other jobs, so the times are only a guide.
-The Verilator build of the upset test takes about 8 minutes, and the three upset runs about 6 more, two of them at a time.
+The Verilator build of the upset test takes about 8 minutes, and the four upset runs about 14 more, two of them at a time.
 The reset and scenario runs take under a minute together.
 
 .. list-table::
@@ -249,6 +257,43 @@ The reset and scenario runs take under a minute together.
      - the simulator
      - pass, change seen
      - 7 each
+   * - upset, one copy of every site, 14 triplicated registers
+     - RTL
+     - the simulator
+     - pass on seeds 1 and 2, every copy repaired at the next edge
+     - 46 build
+   * - upset, two copies of a timestamp bit
+     - RTL
+     - the simulator
+     - change seen (2 errors)
+     - under 10
+   * - ``e2e_low_rate_4_lanes``
+     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
+     - the simulator
+     - pass
+     - 20 build, 3 run
+   * - upset, one copy of every site, 14 triplicated registers
+     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
+     - Verilator
+     - pass, every copy repaired at the next edge
+     - 460 build, 570 run
+   * - upset, two copies of LATENCY
+     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
+     - Verilator
+     - change seen (24 errors)
+     - 268
+   * - upset, two copies of a tag state
+     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
+     - Verilator
+     - change seen (2 errors)
+     - 298
+   * - upset, two copies of a timestamp bit
+     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
+     - Verilator
+     - change seen (2 errors)
+     - 184
 
 The mutated netlist of the third row reported unknown bits on lane 0 in every cycle after reset, while the lanes still sent zeros in reset.
+The last seven rows come from ``make test TESTS=top/jr_top_upset``, the test program of that build run by hand with ``+upset_copies=2 +upset_site=timestamp`` and with ``+seed=2``, ``make netlist-flow`` and ``make netlist-upset`` after the command, timer and calibration state was triplicated.
+In both timestamp controls the timestamp checker of every region fails at the next BC, because the broadcast timestamp jumps by 16, and the next event arrives without its four hits.
 The routed netlists of ``make pnr`` predate the current ``jr_cfg`` and the voter in each copy, so the test found five triplicated registers in them instead of six.
