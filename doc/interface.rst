@@ -844,7 +844,7 @@ Each of its three copies votes with the other two and reloads from its own vote 
 An upset in two copies of one bit is not corrected.
 
 The registers of these units that are not triplicated are listed below with their reason.
-They are rewritten within one BC, or are read only within one BC of being written, so an upset in one of them can change at most the command, trigger or injection that it carries in that BC.
+They are rewritten within one BC, or are read only within one BC of being written, so an upset in one of them can change at most the command, trigger, read or injection that it carries in that BC.
 
 .. list-table::
    :header-rows: 1
