@@ -62,14 +62,15 @@ run             module            size                  cells   registers area  
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
 The copies column gives the result of the triplication check, or ``none`` where the run holds no triplicated register.
-Every row comes from one ``make synth`` with three runs at a time and two threads each, except ``jr_mon`` and ``chip``, which were run again with ``make synth-jr_mon synth-chip`` after the monitor read slots were decoded a cycle ahead.
+Every row comes from one ``make synth`` with three runs at a time and two threads each, except ``jr_mon`` and ``chip``, which were run again with ``make synth-jr_mon synth-chip`` after the monitor read slots were decoded a cycle ahead, and ``jr_trig``, which comes from ``make synth-jr_trig`` after its state was triplicated.
+The ``slice`` and ``chip`` rows hold the trigger unit as it was before that change, and have not been run again since.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 ``jr_bx_timer`` ``jr_bx_timer``   unit                  275     54        41         1395    24816  1236  pass   1
 ``jr_cmd``      ``jr_cmd``        unit                  2,583   454       372        762     -      1076  pass   1
-``jr_trig``     ``jr_trig``       unit                  26,631  6,264     4,014      -41     -      -41   pass   7
+``jr_trig``     ``jr_trig``       unit                  92,003  16,895    13,848     195     -      235   pass   6
 ``jr_cfg``      ``jr_cfg``        50 columns            4,912   932       725        635     -      635   pass   1
 ``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   1
 ``jr_evb``      ``jr_evb``        50 columns            108,017 27,171    15,528     8       -      8     none   23
@@ -85,7 +86,7 @@ run             module            size                  cells   registers area  
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
 The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal synth-jr_mon`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
-The ``slice`` and ``chip`` rows predate these changes and were not run again.
+The ``slice`` and ``chip`` rows predate these changes as well.
 
 The full chip cannot be synthesized flat in 24 GiB, so it is built in three levels.
 ``jr_pix_region`` is synthesized alone, and its timing abstract (a Liberty model written by the layout tool) stands for each region in ``jr_core_col`` at 96 region rows.
@@ -104,21 +105,11 @@ full chip                     1         183,222,586 31,526,040
 Failing paths
 ~~~~~~~~~~~~~
 
-One run misses setup, so ``make synth`` fails.
-
-=========== ================= ============================ ======= =====
-run         start             end                          clocks  slack
-=========== ================= ============================ ======= =====
-``jr_trig`` ``bx_phase_i[0]`` ``u_table.age_q[118]``       clk_480 -41
-=========== ================= ============================ ======= =====
-
-The path starts at ``bx_phase_i``, which the unit constraints give the pin budget of 600 ps.
-In ``jr_trig_table`` the phase selects the group of eight start times that the age subtraction reads.
-On the chip the phase comes straight from a register of ``jr_bx_timer``, and the slice and chip runs, which contain this path, meet setup.
-It is the second attempt at this unit: the first took the same kind of path out of the BC counter of ``jr_trig_bcast``, which now keeps its next count in a register of its own (it missed by 47 ps).
-The unit still misses at its own pin budget, and the fix is to decode the scan group a cycle ahead, as ``jr_mon`` now does.
+No run of the second table misses setup.
 
 The earlier misses are closed:
+
+* ``jr_trig`` missed by 41 ps from ``bx_phase_i`` through the scan-group select to the tag age subtraction of ``jr_trig_table``, with the pin budget of 600 ps on the phase. The group is now decoded a cycle ahead into a register from the phase of the cycle before, and the phase reaches only the one-bit valid flag of the scan. An earlier attempt took the same kind of path out of the BC counter of ``jr_trig_bcast``, which keeps its next count in a register of its own (it missed by 47 ps).
 
 * The matrix configuration crossed from clk_480 to clk_bx in one clk_480 period (region -346 ps, slice -549 ps). ``jr_cfg`` now drives the matrix from a triplicated copy that loads only in the last clk_480 cycle of a BC, under the multicycle exception above.
 * The pixel configuration step register of each column drove the clock-gate enables of its 192 regions and its own enable loop (-1,264 ps on the chip). Hold registers now keep the loop, and drive registers, reloaded every cycle from the hold value, drive the columns.
@@ -135,35 +126,40 @@ run                    target         instances copy bits flip-flops found resul
 ====================== ============== ========= ========= ================ ======
 ``jr_bx_timer``        ``make synth`` 2         48        48               pass
 ``jr_cmd``             ``make synth`` 8         363       363              pass
-``jr_trig``            ``make synth`` 2         489       489              pass
+``jr_trig``            ``make synth`` 18        16,431    16,431           pass
 ``jr_cfg``             ``make synth`` 2         471       471              pass
 ``jr_cal``             ``make synth`` 4         189       189              pass
 ``slice``              ``make synth`` 6         993       993              pass
 ``chip``               ``make synth`` 6         993       993              pass
 ``jr_bx_timer`` routed ``make pnr``   2         48        48               pass
 ``jr_cmd`` routed      ``make pnr``   8         363       363              pass
-``jr_trig`` routed     ``make pnr``   2         489       489              pass
+``jr_trig`` routed     ``make pnr``   18        16,431    16,431           pass
 ``jr_cfg`` routed      ``make pnr``   2         471       471              pass
 ``jr_cal`` routed      ``make pnr``   4         189       189              pass
 ====================== ============== ========= ========= ================ ======
 
 Copy bits count each bit once in each of its three copies.
-The ``slice`` and ``chip`` rows predate the triplication of the command, timer and calibration state, which adds 12 instances and 567 copy bits to them, and were not run again.
+The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr-jr_trig`` after its counters, BCR history, per-tag trigger data and read queue were triplicated.
+The ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal`` rows come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal`` and ``make pnr`` after the command, timer and calibration state was triplicated.
+The ``slice`` and ``chip`` rows predate both changes.
 The check fails when a copy flip-flop is missing.
 A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named.
 A copy of a one-bit register has a flip-flop named ``value_q`` with no index, which the check takes as bit 0.
 A ``jr_cal`` netlist without the flip-flop of its one-bit copies failed it with the six copies of ``u_busy`` and ``u_strobe`` named.
+The check also fails when a register listed for the top in ``syn/tmr_required.txt`` is not a ``jr_tmr_reg`` of the source, so a register that loses its triplication in the RTL is caught as well.
+For ``jr_trig`` it lists all 18 registers and arrays.
+A record of the ``jr_trig`` source without ``u_bcast.u_bcid_now`` failed it with that register named.
 
 Layout
 ------
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
 The slice as a whole holds 676,515 cells, far beyond the 40,000 cells up to which a block is laid out whole.
+``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (see below).
 Each block goes to ``finish``: routed, filled and merged to GDS.
 The routed netlist is then checked for its triplicated registers and proved equal to the RTL of the block at the same size.
 Setup (``max``) and hold (``min``) slack are the worst over all path groups, recovery and removal included, after extraction, at the WC corner (SS, 0.63 V, 100 C) and the BC corner (FF, 0.77 V, 25 C).
 
-================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
 block             cells  flops area  WC setup WC hold BC setup BC hold faults copies equivalence time (s)
 ================= ====== ===== ===== ======== ======= ======== ======= ====== ====== =========== ========
 ``jr_pix_region`` 21,624 3,259 2,926 1170     37      1302     10      0      -      proved      205
@@ -180,6 +176,28 @@ block             cells  flops area  WC setup WC hold BC setup BC hold faults co
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL.
 The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_bx_timer jr_cmd jr_cal jr_mon"`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
 The rows of ``jr_trig``, ``jr_cfg`` and ``jr_evb`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"`` on the RTL of that time, and the other two blocks have not changed since their layout.
+=======
+================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
+block             cells   flops  area   WC setup WC hold BC setup BC hold faults copies equivalence time (s)
+================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
+``jr_pix_region`` 22,025  3,259  2,957  1070     31      1243     10      0      -      proved      132
+``jr_core_col``   26,178  944    98,930 114      42      797      9       0      -      proved      121
+``jr_bx_timer``   374     54     48     1162     49      1305     10      0      pass   proved      69
+``jr_cmd``        3,192   454    411    915      47      1272     11      0      pass   proved      71
+``jr_trig``       111,951 16,895 15,027 627      43      1072     10      0      pass   proved      374
+``jr_cfg``        4,911   836    678    847      46      1155     16      0      pass   proved      148
+``jr_cal``        1,479   211    197    751      44      1111     19      0      pass   proved      69
+``jr_evb``        13,633  2,982  1,911  577      29      709      10      0      -      proved      209
+``jr_out``        8,656   1,906  1,536  138      35      498      14      0      -      proved      139
+``jr_mon``        9,925   2,448  1,437  491      48      1027     13      0      -      proved      89
+================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
+
+Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL.
+The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_bx_timer jr_cmd jr_cal jr_mon"`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
+The rows of ``jr_cfg`` and ``jr_evb`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"``, and ``jr_out`` has not changed since its layout.
+The rows of ``jr_pix_region`` and ``jr_core_col`` come from ``make pnr PNR_BLOCKS="jr_pix_region jr_core_col"``.
+The ``jr_trig`` row comes from ``make pnr-jr_trig`` after its state was triplicated, which took the block from 29,393 to 111,951 cells and from 4,234 to 15,027 um2.
+It is laid out whole, although it is past 40,000 cells, because it has no smaller size and the flow finished it in about six minutes.
 The times are those of the flow alone, with two blocks at a time on a loaded machine, where an earlier run of ``jr_evb`` took 3,290 s.
 
 In ``jr_out`` the block queue is placed as one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um, with a halo of 2 um, in a die of 57.7 x 57.7 um.
@@ -190,32 +208,70 @@ The macro is not characterized for a read of the word that is written in the sam
 The queue of ``jr_out`` never reads the place that it writes, because it pushes only when not full and pops only when not empty.
 The macro has no GDS of its own in the platform, so the merged GDS leaves its area empty.
 
+Core column
+~~~~~~~~~~~
+
+``jr_core_col`` is laid out with ``NUM_REGION_ROWS`` at 8, as in the slice, from ``syn/jr_matrix.sdc``.
+Each of its 16 regions is a macro made from the routed ``jr_pix_region`` of the same ``make pnr``.
+After that layout, the flow's abstract step writes a LEF view and one Liberty view for each corner from the routed region with its extracted parasitics, and the column is synthesized on the WC view and timed on both.
+The region GDS is merged into the column GDS.
+``make pnr-jr_core_col`` alone reuses a finished region layout in place, and writes the views again only when that layout is newer than them.
+
+The region is routed on M2 to M5 only, with its power grid on M5 and a ring on M4 and M5, so that the column can route signals and run its M6 power straps over the regions.
+Its M6 straps connect to the region M5 straps.
+The region pins lie on M4 and M5 at its edges, where ``place_pins`` put them in the region layout.
+
+The regions are placed by ``syn/place_regions.tcl`` in two columns of eight, region row 0 at the bottom, spread evenly over the core.
+With a core utilization of 63 % and an aspect ratio of 3.5, the die is 217.1 x 739.8 um, and the channels are 18.1 um wide beside the regions and 12.5 um high between them.
+Rows narrower than about 14 um beside a macro get no tap cells, so you should keep the side channels wider than that if you change the utilization.
+The column logic and its buffers stand in the channels.
+In the layout table the cells and area of ``jr_core_col`` include its 16 region macros, and its time excludes the region layout and the 55 s taken by its views.
+
+===================================== ====================================
+figure                                value
+===================================== ====================================
+region macros                         16 of 77.4 x 77.4 um, 95,847 um2
+standard cells, without fill and taps 26,162 cells, 3,083 um2
+repair buffers among them             22,586
+flip-flops                            944
+clock tree sinks of clk_bx            960 (944 flip-flops and 16 regions)
+clock tree sinks of clk_480           16 (the regions)
+===================================== ====================================
+
+Most of the cells are buffers that the repair steps insert, 8,849 of them for hold.
+The Liberty view of a region carries its own clock tree delay in the hold time of each input, while a column port has a minimum delay of only 100 ps, so 6,327 hold buffers sit on the 256 pixel inputs and 308 on the configuration inputs of the regions.
+Another 2,061 sit in front of column registers, most of them on the broadcast input.
+Port buffers and the long wires from the die edge to the regions take most of the others.
+
+The worst setup path of clk_480 ends at ``rst_bx_ni`` of the top regions (114 ps at WC), because the matrix reset has the 600 ps budget of the periphery inputs and also clears the region samplers.
+The worst setup path of clk_bx ends at the credit counter of ``jr_col_output``, which takes ``evb_col_credit_i`` from clk_480 (649 ps at WC).
+The worst hold paths end at the broadcast delay registers (42 ps at WC, 9 ps at BC).
+The column holds no triplicated register, so it has no copy check.
+Its only timing exceptions are the multicycle paths of ``jr_matrix.sdc`` on ``cfg_i``, ``cfg_col_pixcfg_i`` and ``col_cfg_tail_o``, with the reasons given above.
+The routed netlist is proved equal to the column RTL at 8 region rows, with the 16 regions compared at their pins.
+A copy of the routed netlist with one ``AND2x2`` cell changed to ``OR2x2`` failed that check.
+
 Equivalence
 -----------
 
 ``make equiv`` proves the synthesized netlists of ``jr_cmd``, ``jr_trig``, ``jr_out`` and ``jr_mon`` at full size equal to their RTL, and ``make pnr`` proves the routed netlist of each block.
 The register file macro of ``jr_out`` is compared at its pins.
 
-The check of ``jr_trig`` takes an x of the RTL as a value that synthesis may choose.
-It indexes arrays whose depth is not a power of two, such as the 80 places of the trigger read queue, and the RTL reads x past their end.
-If the netlist has to match every value of that x, the check must first show that the pointers never leave the array, and it found no proof within its budget.
-The routed ``jr_trig`` ended without an answer after 300 s.
-With the reset named, and also with the stages of synthesis as hints, it was still searching after 540 s and 600 s.
-Of its three parts synthesized alone, the broadcast unit and the tag table were proved in 14 s and 19 s, and only the read queue kept searching.
-With x taken as a free choice, the routed netlist was proved in 20 s.
-To show that this setting still finds faults, one AND2 cell of the routed netlist was changed to OR2, and the check then ended with a difference after 109 s.
+Every unit is proved with the strict setting, in which the netlist must match every value of an x of the RTL.
+``jr_mon`` and ``jr_trig`` index arrays whose depth is not a power of two, and their RTL once read x past the end (the 7-word banks of the fill histogram at any bin up to 31, and the 80 places of the trigger read queue).
+The check then had to show that the pointers never leave the arrays, and it found no proof within its budget: the routed ``jr_mon`` ran out of its 1,800 s and the routed ``jr_trig`` gave no answer after 300 s.
+With x taken as a free choice, they were proved in 6 s and 20 s, and with one AND2 cell changed to OR2 both checks ended with a difference (after 55 s and 109 s).
 
-Every other unit is proved with the stricter setting, in which the netlist must match every value of an x.
-``jr_mon`` needed the same freedom while its fill histogram read 7-word banks at any bin up to 31, and its routed netlist ran out of the 1,800 s budget without it.
-The register read of the histogram now takes word 0 for a bin past the last word of a bank, so every read is in range by construction and no x remains.
-Its synthesized netlist at 50 columns was then proved in 34 s and its routed netlist at 2 columns in 3 s.
-With one AND2 cell of the routed netlist changed to OR2, the check ended with a difference after 4 s.
+Both now keep every read in range by construction.
+The register read of the histogram takes word 0 for a bin past the last word of a bank, and the read queue reads and writes its places through a comparison with each place number, so an address past the last place reads 0.
+Under the strict setting, the synthesized ``jr_mon`` at 50 columns was proved in 34 s and its routed netlist at 2 columns in 3 s, and ``make equiv-jr_trig`` proved the synthesized trigger unit in 128 s and ``make pnr-jr_trig`` the routed one in 63 s.
+Copies of the two routed netlists with one AND2 cell changed to OR2 ended with a difference after 4 s and 21 s.
 
 ===================================== ============== ================================= ========
 netlist                               target         result                            time (s)
 ===================================== ============== ================================= ========
 ``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      4
-``jr_trig``, synthesized at full size ``make equiv`` proved equal                      23
+``jr_trig``, synthesized at full size ``make equiv`` proved equal                      128
 ``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 14
 ``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      34
 routed blocks of the slice            ``make pnr``   see the layout table
@@ -232,5 +288,6 @@ Layout of ``jr_enc`` alone                           It is laid out inside ``jr_
 Flat synthesis of the full chip                      Some 180 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
+Slice and chip with the triplicated trigger state    ``make synth-slice synth-chip`` (about 30 minutes) has not been run since ``jr_trig`` was triplicated.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
 ==================================================== ==================================================================================================================
