@@ -147,7 +147,7 @@ A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_
 A copy of a one-bit register has a flip-flop named ``value_q`` with no index, which the check takes as bit 0.
 A ``jr_cal`` netlist without the flip-flop of its one-bit copies failed it with the six copies of ``u_busy`` and ``u_strobe`` named.
 The check also fails when a register listed for the top in ``syn/tmr_required.txt`` is not a ``jr_tmr_reg`` of the source, so a register that loses its triplication in the RTL is caught as well.
-For ``jr_trig`` it lists all 18 registers and arrays.
+For ``jr_trig`` it lists all 18 registers and arrays, and for ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal`` their 2, 8 and 4 registers.
 A record of the ``jr_trig`` source without ``u_bcast.u_bcid_now`` failed it with that register named.
 
 Layout
