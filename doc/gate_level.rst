@@ -202,7 +202,7 @@ Results
 -------
 
 The runs below used seed 1 on a machine shared with other jobs, so the times are only a guide.
-The Verilator build of the upset test takes about 8 minutes, and the four upset runs about 14 more, two of them at a time.
+The Verilator build of the upset test takes about 8 minutes, and each upset run 3 to 10 more, two of them at a time.
 The reset and scenario runs take under a minute together.
 
 .. list-table::
