@@ -68,15 +68,15 @@ The ``chip`` row holds the trigger unit as it was before that change, and has no
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
-``jr_bx_timer`` ``jr_bx_timer``   unit                  74      22        12         1335    24817  1264  none   1
-``jr_cmd``      ``jr_cmd``        unit                  1,316   234       186        803     -      1061  pass   1
+``jr_bx_timer`` ``jr_bx_timer``   unit                  275     54        41         1395    24816  1236  pass   1
+``jr_cmd``      ``jr_cmd``        unit                  2,583   454       372        762     -      1076  pass   1
 ``jr_trig``     ``jr_trig``       unit                  91,970  16,903    13,850     160     -      160   pass   12
 ``jr_cfg``      ``jr_cfg``        50 columns            4,912   932       725        635     -      635   pass   1
-``jr_cal``      ``jr_cal``        unit                  444     85        68         720     -      720   none   0
+``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   1
 ``jr_evb``      ``jr_evb``        50 columns            108,017 27,171    15,528     8       -      8     none   23
 ``jr_enc``      ``jr_enc``        unit                  7,630   1,648     1,074      103     -      614   none   2
 ``jr_out``      ``jr_out``        unit                  7,491   1,906     1,436      103     -      103   none   2
-``jr_mon``      ``jr_mon``        50 columns            69,679  18,119    10,344     97      -      97    none   11
+``jr_mon``      ``jr_mon``        50 columns            69,596  18,119    10,357     113     -      113   none   10
 ``region``      ``jr_pix_region`` block                 18,947  3,259     2,694      1397    1887   1397  none   11
 ``col8``        ``jr_core_col``   8 region rows         3,455   944       43,658     1396    1015   1015  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,552   977       86,919     1396    1004   1004  none   4
@@ -84,6 +84,9 @@ run             module            size                  cells   registers area  
 ``slice``       ``jr_top``        2 x 8, flat           746,671 131,366   106,405    32      1495   1266  pass   507
 ``chip``        ``jr_top``        50 x 96, on abstracts 227,886 54,740    26,065,230 88      1396   1256  pass   468
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
+
+The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal synth-jr_mon`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
+The ``slice`` and ``chip`` rows predate these changes as well.
 
 The full chip cannot be synthesized flat in 24 GiB, so it is built in three levels.
 ``jr_pix_region`` is synthesized alone, and its timing abstract (a Liberty model written by the layout tool) stands for each region in ``jr_core_col`` at 96 region rows.
@@ -119,25 +122,33 @@ Triplicated registers
 ``make synth`` checks that every bit of the three copies of each ``jr_tmr_reg`` remains a flip-flop of its own, first in the register record of synthesis and then by name in the written netlist.
 ``make pnr`` repeats the netlist check on the routed netlist of each block that holds copies.
 
-================== ============== ========= ========= ================ ======
-run                target         instances copy bits flip-flops found result
-================== ============== ========= ========= ================ ======
-``jr_cmd``         ``make synth`` 2         33        33               pass
-``jr_trig``        ``make synth`` 18        16,431    16,431           pass
-``jr_cfg``         ``make synth`` 2         471       471              pass
-``slice``          ``make synth`` 22        16,935    16,935           pass
-``chip``           ``make synth`` 6         993       993              pass
-``jr_cmd`` routed  ``make pnr``   2         33        33               pass
-``jr_trig`` routed ``make pnr``   18        16,431    16,431           pass
-``jr_cfg`` routed  ``make pnr``   2         471       471              pass
-================== ============== ========= ========= ================ ======
+====================== ============== ========= ========= ================ ======
+run                    target         instances copy bits flip-flops found result
+====================== ============== ========= ========= ================ ======
+``jr_bx_timer``        ``make synth`` 2         48        48               pass
+``jr_cmd``             ``make synth`` 8         363       363              pass
+``jr_trig``            ``make synth`` 18        16,431    16,431           pass
+``jr_cfg``             ``make synth`` 2         471       471              pass
+``jr_cal``             ``make synth`` 4         189       189              pass
+``slice``              ``make synth`` 22        16,935    16,935           pass
+``chip``               ``make synth`` 6         993       993              pass
+``jr_bx_timer`` routed ``make pnr``   2         48        48               pass
+``jr_cmd`` routed      ``make pnr``   8         363       363              pass
+``jr_trig`` routed     ``make pnr``   18        16,431    16,431           pass
+``jr_cfg`` routed      ``make pnr``   2         471       471              pass
+``jr_cal`` routed      ``make pnr``   4         189       189              pass
+====================== ============== ========= ========= ================ ======
 
 Copy bits count each bit once in each of its three copies.
-The ``jr_trig`` and ``slice`` rows come from ``make synth-jr_trig``, ``make synth-slice`` and ``make pnr-jr_trig`` after the counters, BCR history, per-tag trigger data and read queue of the trigger unit were triplicated, and the ``chip`` row predates that change.
+The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr-jr_trig`` after its counters, BCR history, per-tag trigger data and read queue were triplicated.
+The ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal`` rows come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal`` and ``make pnr`` after the command, timer and calibration state was triplicated.
+The ``slice`` row comes from ``make synth-slice`` after the trigger unit was triplicated and before the command, timer and calibration state was, and the ``chip`` row predates both changes.
 The check fails when a copy flip-flop is missing.
 A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named.
+A copy of a one-bit register has a flip-flop named ``value_q`` with no index, which the check takes as bit 0.
+A ``jr_cal`` netlist without the flip-flop of its one-bit copies failed it with the six copies of ``u_busy`` and ``u_strobe`` named.
 The check also fails when a register listed for the top in ``syn/tmr_required.txt`` is not a ``jr_tmr_reg`` of the source, so a register that loses its triplication in the RTL is caught as well.
-It lists all 18 registers and arrays of the trigger unit, for ``jr_trig`` alone and inside ``jr_top``.
+For ``jr_trig`` it lists all 18 registers and arrays, for the unit alone and inside ``jr_top``, and for ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal`` their 2, 8 and 4 registers.
 A record of the ``jr_trig`` source without ``u_bcast.u_bcid_now`` failed it with that register named.
 
 Layout
@@ -155,18 +166,19 @@ block             cells   flops  area   WC setup WC hold BC setup BC hold faults
 ================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
 ``jr_pix_region`` 22,025  3,259  2,957  1070     31      1243     10      0      -      proved      132
 ``jr_core_col``   26,178  944    98,930 114      42      797      9       0      -      proved      121
-``jr_bx_timer``   102     22     15     1213     48      1331     10      0      -      proved      113
-``jr_cmd``        1,468   234    200    951      48      1270     11      0      pass   proved      133
+``jr_bx_timer``   374     54     48     1162     49      1305     10      0      pass   proved      69
+``jr_cmd``        3,192   454    411    915      47      1272     11      0      pass   proved      71
 ``jr_trig``       112,567 16,903 15,089 551      24      1032     10      0      pass   proved      432
 ``jr_cfg``        4,911   836    678    847      46      1155     16      0      pass   proved      148
-``jr_cal``        539     85     77     783      43      1125     18      0      -      proved      128
+``jr_cal``        1,479   211    197    751      44      1111     19      0      pass   proved      69
 ``jr_evb``        13,633  2,982  1,911  577      29      709      10      0      -      proved      209
 ``jr_out``        8,656   1,906  1,536  138      35      498      14      0      -      proved      139
-``jr_mon``        9,886   2,448  1,430  478      40      1050     12      0      -      proved      136
+``jr_mon``        9,925   2,448  1,437  491      48      1027     13      0      -      proved      89
 ================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL.
-The rows of ``jr_cmd``, ``jr_cfg``, ``jr_evb`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"``, and ``jr_bx_timer``, ``jr_cal`` and ``jr_out`` have not changed since their layout.
+The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_bx_timer jr_cmd jr_cal jr_mon"`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
+The rows of ``jr_cfg`` and ``jr_evb`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"``, and ``jr_out`` has not changed since its layout.
 The rows of ``jr_pix_region`` and ``jr_core_col`` come from ``make pnr PNR_BLOCKS="jr_pix_region jr_core_col"``.
 The ``jr_trig`` row comes from ``make pnr-jr_trig`` after its state was triplicated, which took the block from 29,393 to 112,567 cells and from 4,234 to 15,089 um2.
 It is laid out whole, although it is past 40,000 cells, because it has no smaller size and the flow finished it in about seven minutes.
@@ -229,25 +241,23 @@ Equivalence
 ``make equiv`` proves the synthesized netlists of ``jr_cmd``, ``jr_trig``, ``jr_out`` and ``jr_mon`` at full size equal to their RTL, and ``make pnr`` proves the routed netlist of each block.
 The register file macro of ``jr_out`` is compared at its pins.
 
-The check of ``jr_mon`` takes an x of the RTL as a value that synthesis may choose.
-It indexes arrays whose depth is not a power of two, and the RTL reads x past their end.
-If the netlist has to match every value of that x, the check must first show that the pointers never leave the array, and it found no proof within its budget.
-The routed ``jr_mon`` ran out of its 1,800 s under that setting, and was proved in 6 s with x taken as a free choice.
-To show that this setting still finds faults, one AND2 cell of the routed netlist was changed to OR2, and the check then ended with a difference after 55 s.
+Every unit is proved with the strict setting, in which the netlist must match every value of an x of the RTL.
+``jr_mon`` and ``jr_trig`` index arrays whose depth is not a power of two, and their RTL once read x past the end (the 7-word banks of the fill histogram at any bin up to 31, and the 80 places of the trigger read queue).
+The check then had to show that the pointers never leave the arrays, and it found no proof within its budget: the routed ``jr_mon`` ran out of its 1,800 s and the routed ``jr_trig`` gave no answer after 300 s.
+With x taken as a free choice, they were proved in 6 s and 20 s, and with one AND2 cell changed to OR2 both checks ended with a difference (after 55 s and 109 s).
 
-``jr_trig`` is proved with the strict setting of the other units.
-Its read queue has 80 places, and the RTL once read x past them, so that the check needed the same freedom as ``jr_mon`` (the routed netlist was proved in 20 s with it and gave no answer after 300 s without it).
-The queue now reads and writes its places through a comparison with each place number, so every read is in range by construction, and an address past the last place reads 0.
-With x as a value that the netlist must match, ``make equiv-jr_trig`` proved the synthesized netlist in 84 s and ``make pnr-jr_trig`` the routed netlist in 37 s.
-A copy of the routed netlist with one AND2 cell changed to OR2 ended with a difference after 30 s.
+Both now keep every read in range by construction.
+The register read of the histogram takes word 0 for a bin past the last word of a bank, and the read queue reads and writes its places through a comparison with each place number, so an address past the last place reads 0.
+Under the strict setting, the synthesized ``jr_mon`` at 50 columns was proved in 34 s and its routed netlist at 2 columns in 3 s, and ``make equiv-jr_trig`` proved the synthesized trigger unit in 84 s and ``make pnr-jr_trig`` the routed one in 37 s.
+Copies of the two routed netlists with one AND2 cell changed to OR2 ended with a difference after 4 s and 30 s.
 
 ===================================== ============== ================================= ========
 netlist                               target         result                            time (s)
 ===================================== ============== ================================= ========
-``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      5
+``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      4
 ``jr_trig``, synthesized at full size ``make equiv`` proved equal                      84
 ``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 14
-``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      50
+``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      34
 routed blocks of the slice            ``make pnr``   see the layout table
 ===================================== ============== ================================= ========
 
