@@ -56,7 +56,7 @@ The run prints a PASS or FAIL line per scenario and ends with the counts of both
    * - ``make -f dv/top/top.mk top-suite SUITE=flow``
      - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix`` or ``random``), outside the test runner
    * - ``make -f dv/top/top.mk top-full-scenario``
-     - ``whole_matrix_bc_full_chip``, every pixel of the full 50 x 96 matrix hit in one triggered BC on four lanes, outside CI; it does not read the column counters back
+     - ``whole_matrix_bc_full_chip``, every pixel of the full 50 x 96 matrix hit in one triggered BC on four lanes, outside CI, without reading the column counters back. By the column readout rules its event drains one beat per BC from each column in column order, which takes about 19,000 BCs, or five hours at the full matrix's 1 BC/s. ``FULL_SCENARIO=bottom_band_bc_full_chip`` runs the same with only the two lowest region rows hit, eight beats per column, which the column FIFOs hold.
    * - ``make -f dv/top/top.mk top-efficiency``
      - the design point on the 2 x 96 slice
    * - ``make -f dv/top/top.mk top-efficiency-table``
@@ -195,7 +195,7 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
      - random
      - Fourteen random steps on a fixed seed each: cluster traffic at 10 to 95 kHz with random trigger rates and read delays, bursts of every pixel every one to four BCs with up to every BC triggered, runs of consecutive triggers (some with a tag base that may be in use), unknown and repeated reads, BCR, LANES, SERVICE_RATIO and MON_CTRL, SIZE_CAP and watermark changes, and one matrix reset and one periphery reset alone at random steps and phases. Every check of the harness stays on.
 
-The forced upset of one register copy is a separate test (``top/jr_top_upset``, ``dv/top/upset_test.cpp``), because it reaches the copy flip-flops through the simulator's access interface. It flips one copy of a LATENCY bit and of a pending tag's state bit, checks that the copy is repaired at the next edge and that every event and counter still matches the model, and then flips two copies of one bit and checks that the change is seen. ``make netlist-test`` runs the same test on the synthesized periphery netlists (``doc/gate_level.rst``).
+The forced upset of one register copy is a separate test (``top/jr_top_upset``, ``dv/top/upset_test.cpp``), because it reaches the copy flip-flops through the simulator's access interface. It flips one copy of a LATENCY bit, of a pending tag's state bit, of a BCID counter bit, of the tag of a queued read, of a pending tag's start time and of a random bit of every triplicated register and array of the trigger unit, checks that each copy is repaired at the next edge and that every event and counter still matches the model, and with two copies of one of the first five bits checks that the change is seen. ``make netlist-test`` runs the same test on the synthesized periphery netlists (``doc/gate_level.rst``).
 
 Cover points
 ------------
