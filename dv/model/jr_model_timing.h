@@ -57,14 +57,14 @@ constexpr int kCreditReturnBcs = 2;
 
 // Event builder, in clk_480 cycles from the cycle p in which a read is taken
 constexpr int kEvbFirstBeatEdges = 2;
+constexpr int kEvbEndAfterLastBeatEdges = 1;
+constexpr int kEvbNextEventEdges = 1;
 
 // Encoder: the builder's output register, a two-item input buffer, four code stages and the packer's
 // input register, then an output buffer of four blocks in front of the block queue
 constexpr int kEncoderInputItems = 2;
 constexpr int kEncoderStages = 5;
 constexpr int kPackerOutputPlaces = 4;
-constexpr int kEvbEndAfterLastBeatEdges = 1;
-constexpr int kEvbNextEventEdges = 1;
 
 // Output: a block reaches its lane four cycles after its slot is decided, and at most two stripes
 // are decided ahead of the gearboxes
