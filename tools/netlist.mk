@@ -23,7 +23,7 @@ SLICE_NETLIST ?= $(firstword $(wildcard $(NETLIST_DIR)/synth/slice/net.v) $(BUIL
 # Periphery units whose netlists replace their RTL in the harness runs: synth
 # (synthesized here at the slice size) or routed (6_final.v of make pnr)
 NETLIST_STAGE ?= synth
-NETLIST_UNITS := jr_cmd jr_trig jr_cfg
+NETLIST_UNITS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal
 NETLIST_SCENARIO ?= e2e_low_rate_4_lanes
 
 CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -45,7 +45,7 @@ endef
 .PHONY: netlist-test netlist-table netlist-reset netlist-synth netlist-prepare netlist-flow \
   netlist-upset netlist-upset-build netlist-upset-single netlist-upset-double-latency \
   netlist-upset-double-tag netlist-upset-rtl netlist-synth-slice netlist-upset-double-bcid \
-  netlist-upset-double-queue netlist-upset-double-start
+  netlist-upset-double-queue netlist-upset-double-start netlist-upset-double-timestamp
 
 # ------------------------------------------------------------------------------
 # Netlists
@@ -73,8 +73,8 @@ netlist-prepare: netlist-synth
 	@echo "[netlist] periphery netlists ($(NETLIST_STAGE)): $(NETLIST_UNITS)"
 	@$(foreach unit,$(NETLIST_UNITS),python3 dv/netlist/prepare_netlist.py $(call netlist_source,$(unit)) \
 	  $(PERIPH_DIR)/$(unit).v --top $(unit) $(if $(filter jr_cfg,$(unit)),--top-name jr_cfg_netlist) &&) true
-	@grep -v -E 'periph/jr_(cmd|trig|cfg)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' rtl/jr_rtl.f > $(PERIPH_DIR)/rtl.f
-	@grep -v -E 'sva/jr_(cmd|trig|cfg|tmr_reg)_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
+	@grep -v -E 'periph/jr_(bx_timer|cmd|trig|cfg|cal)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' rtl/jr_rtl.f > $(PERIPH_DIR)/rtl.f
+	@grep -v -E 'sva/jr_(cmd|trig|cfg|cal|tmr_reg)_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
 	@printf '%s\n' dv/netlist/cells.vlt $(CELL_MODELS) \
 	  dv/netlist/jr_cfg_shell.sv $(addprefix $(PERIPH_DIR)/,$(addsuffix .v,$(NETLIST_UNITS))) > $(PERIPH_DIR)/netlist.f
 
@@ -146,7 +146,7 @@ netlist-upset-build: netlist-prepare
 	  > $(UPSET_DIR)/build.log 2>&1)
 
 netlist-upset-single: netlist-upset-build
-	@echo "[netlist] upset one copy of a LATENCY bit, a tag state bit and every trigger register"
+	@echo "[netlist] upset one copy of a LATENCY bit, a tag state bit, every trigger register and each command, timer and calibration register"
 	@$(call upset_run,upset-single,+upset_copies=1 +upset_site=all)
 
 netlist-upset-double-latency: netlist-upset-build
@@ -172,10 +172,18 @@ netlist-upset-double-start: netlist-upset-build
 
 UPSET_TRIG_RUNS := netlist-upset-double-bcid netlist-upset-double-queue netlist-upset-double-start
 
+# Command path and timer: the timestamp counter
+netlist-upset-double-timestamp: netlist-upset-build
+	@echo "[netlist] negative control: upset two copies of a timestamp bit"
+	@$(call upset_run,upset-double-timestamp,+upset_copies=2 +upset_site=timestamp)
+
+UPSET_CMD_RUNS := netlist-upset-double-timestamp
+
 netlist-upset:
 	@$(NETLIST_MAKE) netlist-upset-build
 	@$(NETLIST_MAKE) -k -j 2 -o netlist-upset-build \
-	  netlist-upset-single netlist-upset-double-latency netlist-upset-double-tag $(UPSET_TRIG_RUNS)
+	  netlist-upset-single netlist-upset-double-latency netlist-upset-double-tag $(UPSET_TRIG_RUNS) \
+	  $(UPSET_CMD_RUNS)
 
 # The same test on the RTL, as a reference for the netlist runs
 netlist-upset-rtl:
@@ -202,7 +210,7 @@ netlist-table:
 	passed=$$(awk '$$1 !~ /build$$/ && $$2 == "pass"' $(RESULTS) | wc -l); \
 	failed=$$(awk '$$1 !~ /build$$/ && $$2 != "pass"' $(RESULTS) | wc -l); \
 	for step in reset flow upset-single upset-double-latency upset-double-tag \
-	  upset-double-bcid upset-double-queue upset-double-start; do \
+	  upset-double-bcid upset-double-queue upset-double-start upset-double-timestamp; do \
 	  grep -q "^$$step " $(RESULTS) || { echo "[netlist] $$step did not run"; failed=$$(( failed + 1 )); }; \
 	done; \
 	echo "netlist: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
