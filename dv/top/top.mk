@@ -3,6 +3,7 @@
 # make -f dv/top/top.mk top-efficiency        design point on the 2 x 96 slice, with the fill histogram
 # make -f dv/top/top.mk top-efficiency-table  latency and rate table on the 2 x 96 slice
 # make -f dv/top/top.mk top-full              design point on the full 50 x 96 matrix, without counter reads
+# make -f dv/top/top.mk top-full-latency      read-to-last-block percentile over FULL_SEEDS run side by side
 # make -f dv/top/top.mk model-stats           reference model alone at the design point (MODEL_SIZE=50x96)
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress)
@@ -28,6 +29,9 @@ TABLE_POINTS ?= dv/top/stats/efficiency_points.csv
 TABLE_SELECT ?=
 DESIGN_POINT_BCS ?= 20000
 FULL_BCS ?= 1000
+FULL_SEEDS ?= 1 2 3 4 5
+FULL_BUILD ?= 1
+FULL_NICE ?= 10
 MODEL_SIZE ?= 50x96
 MODEL_BCS ?= 20000
 
@@ -43,7 +47,7 @@ TOP_BUILD = mkdir -p $(TOP_DIR)/$(SIM)/$(2) && ulimit -v $(MEMORY_LIMIT_KB) && s
     status=$$?; echo "build of $(2): exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status; }
 TOP_RUN = ulimit -v $(MEMORY_LIMIT_KB) && $(call $(SIM)_run_cpp,$(1),jr_top,$(TOP_DIR)/$(SIM)/$(2),$(SEED))
 
-.PHONY: top-efficiency top-efficiency-table top-full model-stats compare-events top-suite top-selftest
+.PHONY: top-efficiency top-efficiency-table top-full top-full-latency top-full-latency-report model-stats compare-events top-suite top-selftest
 
 top-efficiency:
 	$(call TOP_BUILD,dv/top/jr_top_efficiency.f,jr_top_efficiency)
@@ -68,6 +72,22 @@ top-full:
 	$(call TOP_RUN,dv/top/stats/jr_top_full.f,jr_top_full) +bcs=$(FULL_BCS) +counters=0 \
 	  +events=$(TOP_DIR)/$(SIM)/jr_top_full/events-$(SEED).csv 2>&1 | \
 	  tee $(TOP_DIR)/$(SIM)/jr_top_full/run-$(SEED).log
+
+# One process per seed, all side by side on one build, then the merged percentile. FULL_BUILD=0 reuses
+# the build, so that more seeds can start while others still run on it.
+FULL_LOG := $(TOP_DIR)/$(SIM)/jr_top_full
+top-full-latency:
+	$(if $(filter 0,$(FULL_BUILD)),@echo "using the build in $(FULL_LOG)",$(call TOP_BUILD,dv/top/stats/jr_top_full.f,jr_top_full))
+	printf '%s\n' $(FULL_SEEDS) | xargs -P $(words $(FULL_SEEDS)) -I{} sh -c \
+	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(FULL_NICE) $(call $(SIM)_run_cpp,,jr_top,$(FULL_LOG),{}) \
+	   +bcs=$(FULL_BCS) +counters=0 +events=$(FULL_LOG)/events-{}.csv > $(FULL_LOG)/run-{}.log 2>&1; \
+	   echo "seed {}: $$(tail -n 1 $(FULL_LOG)/run-{}.log)"'
+	$(MAKE) -f dv/top/top.mk top-full-latency-report
+
+# Merge the event files of FULL_SEEDS, with the model's events of the same seeds when they exist
+top-full-latency-report:
+	python3 dv/top/stats/latency_percentile.py --chip $(foreach seed,$(FULL_SEEDS),$(FULL_LOG)/events-$(seed).csv) \
+	  --model $(wildcard $(foreach seed,$(FULL_SEEDS),$(MODEL_DIR)/events-50x96-$(seed).csv))
 
 # The reference model without the design, cycle-timed at the periphery. It draws the stimulus of the
 # design-point runs of the same SEED, so its events pair one to one with theirs.

@@ -1,10 +1,41 @@
 #!/usr/bin/env python3
 """Efficiency table from the logs of the table points."""
 
+import math
 import re
 import sys
 
 DESIGN_PRODUCT = 500 * 95
+MIN_TRIGGERED = 1000
+CONFIDENCE = 0.95
+
+
+def binomial_tail(n, p, k):
+    """P(X >= k) for X ~ Bin(n, p)."""
+    if k <= 0:
+        return 1.0
+    if p <= 0.0:
+        return 0.0
+    if p >= 1.0:
+        return 1.0
+    return sum(math.exp(math.lgamma(n + 1) - math.lgamma(i + 1) - math.lgamma(n - i + 1)
+                        + i * math.log(p) + (n - i) * math.log1p(-p)) for i in range(k, n + 1))
+
+
+def clopper_pearson_lower(k, n, confidence=CONFIDENCE):
+    """One-sided lower bound: the p at which k or more successes of n have probability 1 - confidence."""
+    if k == 0:
+        return 0.0
+    if k == n:
+        return (1.0 - confidence) ** (1.0 / n)
+    low, high = 0.0, k / n
+    for _ in range(60):
+        middle = (low + high) / 2
+        if binomial_tail(n, middle, k) < 1.0 - confidence:
+            low = middle
+        else:
+            high = middle
+    return low
 
 
 def main():
@@ -50,9 +81,20 @@ def main():
             cells.append("%10s" % ("%.2f" % (100 * float(fields["efficiency"])) if fields else "-"))
         print("%8d" % latency + "".join(cells))
 
-    print("\nlatency  rate  ToT         efficiency  delivered/triggered  events  p99 ns  fill mean/Poisson  inside  result")
+    # Dual-slope points beside the table
+    for latency, rate, mode in grid:
+        fields = results.get((latency, rate, mode))
+        if mode != "linear" and fields:
+            delivered, triggered = int(fields["delivered"]), int(fields["triggered"])
+            lower = clopper_pearson_lower(min(delivered, triggered), triggered) if triggered else 0.0
+            print("%s ToT at L = %d and %.0f kHz: %.2f%% (%d of %d hits, at least %.2f%% with 95%% confidence)" % (
+                mode, latency, rate, 100 * float(fields["efficiency"]), delivered, triggered, 100 * lower))
+
+    print("\nlatency  rate  ToT         efficiency  95% lower  delivered/triggered  events  p99 ns  fill mean/Poisson"
+          "  inside  result")
     missing = 0
     failures = 0
+    too_few = 0
     for latency, rate, mode in grid:
         fields = results.get((latency, rate, mode))
         inside = latency * rate <= DESIGN_PRODUCT
@@ -61,16 +103,24 @@ def main():
             missing += 1
             continue
         efficiency = float(fields["efficiency"])
+        triggered = int(fields["triggered"])
+        lower = clopper_pearson_lower(min(int(fields["delivered"]), triggered), triggered) if triggered else 0.0
         verdict = "met" if efficiency >= 0.99 else ("missed" if inside else "outside")
-        print("%7d %5.0f  %-10s  %9.2f%%  %8s/%-10s  %6s  %6s  %8s/%-8s  %-6s  %s" % (
-            latency, rate, mode, 100 * efficiency, fields["delivered"], fields["triggered"],
+        if triggered < MIN_TRIGGERED:
+            verdict += ", under %d hits" % MIN_TRIGGERED
+            too_few += 1
+        print("%7d %5.0f  %-10s  %9.2f%%  %8.2f%%  %8s/%-10s  %6s  %6s  %8s/%-8s  %-6s  %s" % (
+            latency, rate, mode, 100 * efficiency, 100 * lower, fields["delivered"], fields["triggered"],
             fields["events"], fields["p99_ns"], fields["fill_mean"], fields["fill_predicted"],
             "yes" if inside else "no", verdict))
         if inside and efficiency < 0.99:
             failures += 1
+    print("95% lower: one-sided Clopper-Pearson bound on the efficiency from the delivered and triggered counts")
+    print("%d points with fewer than %d triggered hits" % (too_few, MIN_TRIGGERED))
     print("%d points with other errors, listed above" % run_errors)
-    print("efficiency table: %d passed, %d failed" % (len(grid) - failures - missing, failures + missing))
-    return 1 if failures or missing or run_errors else 0
+    failed = failures + missing + too_few
+    print("efficiency table: %d passed, %d failed" % (len(grid) - failed, failed))
+    return 1 if failures or missing or run_errors or too_few else 0
 
 
 if __name__ == "__main__":
