@@ -126,7 +126,7 @@ void Model::Impl::capture_reports(int64_t bc) {
 }
 
 void Model::Impl::report_loss(int column, int counter, uint32_t amount, int64_t edge) {
-  loss_reports.push_back({edge + timing::kLossReportEdges, column, counter, amount});
+  loss_reports.push_back({edge, column, counter, amount});
 }
 
 // Column j takes the periphery's loss reports in its own phase, at least two cycles after they were made
@@ -275,14 +275,16 @@ bool Model::Impl::window_in_reset(int64_t window, int64_t edge) const {
   return false;
 }
 
-bool Model::Impl::matrix_dead(int64_t bc) const {
+// A reset that begins after seen_edge is ignored, so that a decision sampled at
+// seen_edge does not foresee it
+bool Model::Impl::matrix_dead(int64_t bc, int64_t seen_edge) const {
   for (const Interval& reset : matrix_resets) {
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
   }
   for (const Interval& reset : periph_resets) {
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetMatrixRunBcs;
-    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
   }
   return false;
 }
@@ -333,8 +335,7 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   evb_reads.clear();
   owner_places = non_owner_places = 0;
   evb = EventBuilder{};
-  encoder_pipe.clear();
-  packer_carry = 0;
+  clear_encoder();
   block_queue.clear();
   busy_state = busy_out = false;
   next_decision_edge = kNever;
@@ -409,7 +410,12 @@ void Model::Impl::step_edge(int64_t edge) {
     decode_bit(bit);
   }
 
+  int level = static_cast<int>(block_queue.size());
   periph_edge(edge);
+  if (cycle_trace && !periph_in_reset(edge)) {
+    static const char stages[] = {'I', 'S', 'T'};
+    cycle_trace(edge, level, busy_out, stages[evb.stage]);
+  }
 
   // Keep the busy_o changes of the last few thousand cycles
   if (busy_changes.empty() || busy_changes.back().second != busy_out) busy_changes.push_back({edge, busy_out});
@@ -553,6 +559,7 @@ bool Model::busy_at(int64_t edge) const {
   return after == changes.begin() ? false : std::prev(after)->second;
 }
 void Model::set_slot_trace(SlotTrace trace) { impl_->slot_trace = std::move(trace); }
+void Model::set_cycle_trace(CycleTrace trace) { impl_->cycle_trace = std::move(trace); }
 
 uint32_t Model::fill_histogram(int bin) const {
   if (bin < 0 || bin >= static_cast<int>(impl_->histogram.size())) return 0;
