@@ -52,12 +52,14 @@ def summary(name, latencies):
         print(f"{name}: no events with clusters")
         return None
     rank = upper_bound_rank(n, FRACTION, CONFIDENCE)
-    bound = "%.0f ns (rank %d of %d)" % (ordered[rank - 1] * NS_PER_EDGE, rank, n) if rank else "none below %d events" % (
-        math.ceil(math.log(1.0 - CONFIDENCE) / math.log(FRACTION)))
+    if rank:
+        bound = "p99 at most %.0f ns (rank %d of %d)" % (ordered[rank - 1] * NS_PER_EDGE, rank, n)
+    else:
+        bound = "no bound on p99 below %d events" % math.ceil(math.log(1.0 - CONFIDENCE) / math.log(FRACTION))
     p99 = nearest_rank(ordered, FRACTION) * NS_PER_EDGE
     print(f"{name}: {n} events, p50 {nearest_rank(ordered, 0.5) * NS_PER_EDGE:.0f} ns, "
           f"p99 {p99:.0f} ns (rank {int(FRACTION * (n - 1) + 0.5) + 1} of {n}), max {ordered[-1] * NS_PER_EDGE:.0f} ns, "
-          f"p99 at most {bound} with {100 * CONFIDENCE:.0f}% confidence")
+          f"{bound} with {100 * CONFIDENCE:.0f}% confidence")
     return p99, ordered[rank - 1] * NS_PER_EDGE if rank else None
 
 
