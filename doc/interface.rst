@@ -195,7 +195,7 @@ Each step sees the results of the steps before it in the same BC.
    A row or entry of the named BC that is not yet triggered takes the tag and becomes triggered.
    If the trigger carries the discard flag, a matched entry is freed and its hits are counted TAG_REFUSED, and a matched row is marked to be dropped.
    A triggered row or entry ignores later triggers, and so does a row marked to be dropped.
-A row marked by a discard trigger is not pending for any read.
+   A row marked by a discard trigger is not pending for any read.
 2. **Expiry.** An untriggered entry whose age exceeds the trigger window is freed.
    An untriggered row whose age exceeds the trigger window is marked to be dropped.
    The age of a row or entry of BC *w* in the region's BC *t* is *t* - *w*, and the trigger window is *L* + *K* (`Trigger timing`_).
@@ -714,8 +714,9 @@ Busy and truncation
 
 The output unit holds a queue of 128 blocks in front of the lanes.
 Busy is set when the number of blocks in the queue is at or above BUSY_HIGH and cleared when it is at or below BUSY_LOW; in between it keeps its value.
-Busy drives ``busy_o``.
+Busy drives ``busy_o`` and follows the queue level one cycle later (`Cycle timing of the periphery`_, row busy).
 The event builder takes reads one at a time; BUSY, ENC_CTRL.tot_suppress and SIZE_CAP are sampled in the cycle in which it takes the read, and the event start carries the BUSY flag.
+So the first event to carry BUSY is the first whose read is taken in a cycle in which ``busy_o`` is high.
 
 An event whose header carries BUSY is truncated at SIZE_CAP data blocks.
 Its region records are coded in order until the first record whose coded bits would end beyond SIZE_CAP x 64 bits of hit data.
@@ -856,6 +857,89 @@ The register header ``sw/jr_regs.h`` and the table below are generated from ``sw
 Commands act in stream order, so a register read that follows a write of the same address returns the written value, and a counter read returns the count at the BC in which the read command takes effect.
 The global registers are triplicated with voting and self-correction, so a single upset in one copy is corrected within one clk_480 cycle and never seen at the outputs.
 
+Command and trigger state
+-------------------------
+
+Command and trigger state is every register of the command decoder, the trigger and tag logic, the BC timer and the calibration unit whose value lives longer than the BC in which it is written.
+Every such register is triplicated like the global registers.
+Each of its three copies votes with the other two and reloads from its own vote in every clk_480 cycle, so an upset in one copy is corrected at the next clk_480 edge and changes no event, counter, tag state or register read.
+An upset in two copies of one bit is not corrected.
+
+The arrays of the trigger unit (BCR history, per-tag trigger data and read queue places) are triplicated in the same way.
+Every copy of every entry reloads from its own vote in every cycle, and each read port takes the vote of the three copies.
+A single upset in an array is therefore repaired at the next clk_480 edge, whether or not the entry is in use, and stays latent for less than one clk_480 cycle.
+
+The registers of these units that are not triplicated are listed below with their reason.
+They are rewritten within one BC, or are read only within one BC of being written, so an upset in one of them can change at most the command, trigger or read that it carries in that BC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - state
+     - unit
+     - protection
+   * - BCs counted after a periphery reset until reads are issued (``u_trig.u_start_count``)
+     - trigger
+     - Triplicated.
+   * - BC counter of the periphery and its next count (``u_trig.u_bcast.u_bc_count``)
+     - trigger
+     - Triplicated.
+   * - Trigger slots of the four coming BCs, with valid, accepted, tag, trigger timestamp and window (``u_trig.u_bcast.u_slots``)
+     - trigger
+     - Triplicated.
+   * - BCR and matrix reset seen in the current BC (``u_trig.u_bcast.u_seen``)
+     - trigger
+     - Triplicated, because an upset BCR flag would restart the BCID counter.
+   * - BCID counter (``u_trig.u_bcast.u_bcid_now``)
+     - trigger
+     - Triplicated.
+   * - BCR history word of the current 64 BCs (``u_trig.u_bcast.u_block``)
+     - trigger
+     - Triplicated.
+   * - BCR history, 32 words of a first BCID and 64 BCR marks, and a written flag per word (``u_trig.u_bcast.u_history``, ``u_trig.u_bcast.u_block_valid``)
+     - trigger
+     - Triplicated array.
+   * - BCs since the matrix was last seen in reset (``u_trig.u_bcast.u_since_reset``)
+     - trigger
+     - Triplicated.
+   * - Tag states (``u_trig.u_table.u_state``)
+     - trigger
+     - Triplicated.
+   * - Start time, BCID and matrix-reset mark of each tag (``u_trig.u_table.u_start``, ``u_trig.u_table.u_bcid``, ``u_trig.u_table.u_matrix_reset``)
+     - trigger
+     - Triplicated arrays.
+   * - Read queue places with tag, owner and discard bits (``u_trig.u_queue.u_entries``)
+     - trigger
+     - Triplicated array.
+   * - Read queue pointers, counts and head (``u_trig.u_queue.u_state``)
+     - trigger
+     - Triplicated.
+   * - Settle count of the head, read descriptor offered to the event builder, and owner read waiting for the broadcast word (``u_trig.u_queue.u_settle``, ``u_trig.u_queue.u_issue``, ``u_trig.u_queue.u_bcast_read``)
+     - trigger
+     - Triplicated.
+   * - Timestamp label and window of the next trigger frame
+     - trigger
+     - Single, rewritten every cycle.
+   * - History read, BCR search and BCID of the next trigger window
+     - trigger
+     - Single, rewritten every cycle.
+   * - Broadcast word to the columns
+     - trigger
+     - Single, rewritten at the end of every BC.
+   * - Frame positions decided by the tag table, the push into the read queue, and their strobes
+     - trigger
+     - Single. They are read only in the cycle after they are written.
+   * - Scan group, ages and expiry flags of the tag timeout
+     - trigger
+     - Single. Each group of eight tags is scanned again in every BC.
+   * - Start time, BCID, matrix-reset mark and hold flag of the tag at the queue head
+     - trigger
+     - Single, looked up again from the tag table every cycle.
+   * - Counter strobes and the count of tags in use
+     - trigger
+     - Single, rewritten every cycle.
+
 Monitoring
 ----------
 
@@ -864,6 +948,14 @@ They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared b
 
 Each BC, every column samples the occupancy (entries in use) of one of its regions, taking the regions in turn in ascending *q*.
 The fill histogram counts these samples over the whole chip, one 32-bit bin per occupancy from 0 to ``NUM_ENTRIES``.
+The sample that a column takes in BC *n* is the occupancy of region *q* = (*n* - *m* - 2) mod (2 x ``NUM_REGION_ROWS``) at the start of BC *n*, where *m* is the BC in which ``rst_bx_ni`` last rose (`Resets`_).
+The periphery captures it at the end of phase 0 of BC *n* + 1 and counts it in that BC.
+Only a matrix reset restarts the region pointer, and it keeps stepping through a periphery reset.
+The periphery captures no sample while it is in reset or has not yet found phase 0 (`Clocks and resets`_).
+
+The columns sample in every BC, also while the matrix is in reset.
+A matrix reset turns into a bin-0 sample every sample not yet captured when ``rst_bx_ni`` falls, and every sample taken up to BC *m* + 1.
+So when ``rst_bx_ni`` falls in BC *f* after phase 0, the samples counted in BC *f* + 1 to BC *m* + 2 are all 0, and when it falls in phase 0 of BC *f*, the sample counted in BC *f* is 0 as well.
 
 Hit-OR line *h* = 2 x (*r* mod 2) + (*c* mod 2) collects the pixels (*c*, *r*) whose hit-OR enable bit is set.
 ``hit_or_o[h]`` is high during the twelve clk_480 cycles of BC *w* + 6 when one of these pixels, unmasked, has a leading edge in window *w*, and when HITOR_MASK bit *h* is set.
@@ -906,7 +998,6 @@ Matrix reset (``rst_bx_ni``)
    Every tag pending at the reset, and every trigger whose window names a BC before BC *m* + 3, where *m* is the BC in which ``rst_bx_ni`` rises, gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is sent to the columns while the matrix is in reset.
    The matrix takes reads and triggers again from BC *m* + 2 and records hits from window *m* + 2, in which a pulse that is still high makes a leading edge.
-   The columns take no occupancy samples from the BC in which ``rst_bx_ni`` falls to BC *m* + 1, so the fill histogram counts none for these BCs.
 
 Periphery reset (``rst_480_ni``)
    The tag table, the read queue, the registers, the counters, the event builder and the output path are cleared.
