@@ -31,7 +31,7 @@ Inputs change between clk_480 edges, so sample *k* of a pixel or of ``cmd_i`` is
    * - scoreboard
      - Compares every event (all fields and every hit in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. A watchdog fails the test when a predicted event, register read or monitor word has not arrived within a bound, and anything still predicted or unmatched at the end of the test is an error. Monitor words count as progress for the watchdog only while no event or register read is outstanding, so a hung event is not hidden by a running monitor.
    * - pin monitors
-     - Compare ``hit_or_o`` with the model at every edge, ``busy_o`` with the model at every BC within 16 clk_480 cycles of a change (or in every cycle, when that tolerance is set to 0), ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
+     - Compare ``hit_or_o`` with the model at every edge, ``busy_o`` with the model in every clk_480 cycle, ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
 
 At the end of a test, triggers and clusters stop, every host read is answered, and the untriggered hits expire.
 The test then reads the status registers and every per-column counter through MON_SEL and MON_DATA, and compares each with the model.
@@ -256,8 +256,6 @@ The harness keeps each choice that the specification leaves open in ``dv/top/spe
      - assumption
    * - Which tail bit PIXCFG_RDATA holds for a step
      - The bit that leaves the chain tail in that step.
-   * - Tolerance of ``busy_o`` against the model
-     - 16 clk_480 cycles around a change on either side.
    * - BCID zero of a BCR frame that starts in phase 5 to 11
      - Four BCs after the next BC, as for the triggers of such a frame.
 
@@ -266,23 +264,19 @@ The reference model keeps its own choices, where the specification gives no cycl
 Status
 ------
 
-The 33 CI scenarios have been run on the 2 x 8 slice with seeds 1, 2 and 3.
-29 pass on every seed, and the four saturation scenarios fail on every seed (``busy_without_service``, ``single_lane_saturation``, ``reads_into_saturated_lane`` and ``service_ratios``).
+The 100 CI scenarios of seven suites run on the 2 x 8 slice in ``make test`` with seed 1, and were also run with seeds 2 and 3.
+Every scenario agrees with the model on every event, register read, monitor word and counter, and on ``busy_o`` in every cycle, except those listed per scenario in ``dv/known_issues.txt``.
+The four saturation scenarios that disagreed before were traced to their first differing cycle.
+One was a fault of the chip (a monitor word whose slot fell in phase 0 carried the counts of two BCs before), and the others were points that the specification had left open and the model had chosen otherwise: the cycle at which the encoder puts a record's block into the block queue, when a size-cap loss is reported, and when a segment grants while its column is out of credits.
+These rules are now stated in the specification (`Cycle timing of the periphery`, `Column flow control`), and the model follows them.
 
-* In ``busy_without_service`` every event matches the model up to BC 950. Event 15, the first whose start samples BUSY, carries BUSY and TRUNCATED in the model and neither flag in the chip, ``busy_o`` is high for longer than 16 cycles while the model says low (BC 952), and the TRUNCATED counters end 48 and 32 hits apart.
-* In ``single_lane_saturation`` ``busy_o`` rises before the model predicts it (BC 764), and the BUSY and TRUNCATED flags of the events that follow differ.
-* In ``reads_into_saturated_lane`` the BUFFER_FULL count of column 1 runs ahead in the model by whole regions from BC 293 on, and from event 16 the events carry fewer hits in the model than in the chip.
-* In ``service_ratios`` the end block of an event that waits for the empty markers of its columns reaches the block queue later in the chip than the model predicts (by one or two cycles as far as the slots show, for example in slot 1041 instead of slot 1040 on seed 1). The late blocks then take slots in which the model sends a monitor word, so the chip sends one monitor word fewer each time (six in all on seed 1), and the later words carry newer values. The reserved slots themselves agree with the model at all four ratios.
-
-Where the specification gives no cycle, the model makes a choice of its own, kept as a named constant in ``dv/model/jr_model_timing.h``.
-A segment grants a beat only while fewer than three beats are held in its repeater or still on their way to it, an empty marker leaves the column two BCs after it is made, and the columns sample the occupancy from BC *e* + 2 after a periphery reset in BC *e*, although the matrix records again only from window *e* + 10.
-``busy_o`` is still compared with a tolerance of 16 cycles, because the saturation scenarios do not yet agree with the model.
+To find the first cycle at which chip and model part, run a scenario with ``+trace=FROM:TO`` (clk_480 edges).
+The run then prints, for every cycle in that range, ``busy_o``, ``hit_or_o`` and the lane bytes beside the model's block queue level, busy and event builder step.
 
 Verilator runs out of memory on the 24 GiB machine when it builds the 2 x 96 slice, so the efficiency runs use the team simulator.
 At the design point on the 2 x 96 slice (21,000 BCs, seed 1) all 548 events and every counter matched the model, the hit efficiency was 100.0% (8,289 of 8,289 leading edges on triggered BCs), the host never ran out of tags, and the read-to-last-block time was 598 ns at the median and 858 ns at the 99th percentile.
-That latency covers two core columns only. The 10 us target needs the full matrix, which has not been run.
-A first efficiency table with 3,000 BCs per point gave 100.0% at 15 of its 16 points (latencies 160 to 1,023, rates 10 to 95 kHz), on 70 to 1,190 leading edges per point, so it resolves about 0.1% at the highest rates only.
-The point at L = 1,023 and 95 kHz did not finish in the time the machine allowed.
+That latency covers two core columns only, so the 10 us target is measured on the full matrix (``top-full-latency``, README).
+The efficiency table runs every point until it has passed 1,000 leading edges on triggered BCs, and prints the one-sided 95% lower bound of each efficiency (``top-efficiency-table``, README).
 The forced-upset test runs on the integrated design in ``make test`` and on the synthesized periphery netlists in ``make netlist-test``; the routed netlists are not forced, because the simulator crashed there.
 
 .. list-table::
@@ -294,9 +288,9 @@ The forced-upset test runs on the integrated design in ``make test`` and on the 
    * - 2 x 8 slice, Verilator build
      - 9.5 to 23 minutes on 2 jobs, depending on the load of the machine
    * - 2 x 8 slice, Verilator simulation
-     - 100 to 320 BCs per second, so the 33 CI scenarios (about 100,000 BCs) take 6 to 12 minutes
+     - 100 to 320 BCs per second; the 100 CI scenarios hold about 230,000 BCs, and coverage runs their seven suites side by side
    * - 2 x 8 slice, team simulator
-     - build in about 2 minutes, all 33 CI scenarios in 6 minutes on a shared machine (150 to 700 BCs per second)
+     - build in about 2 minutes, all 100 CI scenarios in about 5 minutes on a shared machine (about 800 BCs per second)
    * - 2 x 96 slice, Verilator build
      - stopped by the operating system after 10 to 13 minutes for lack of memory
    * - 2 x 96 slice, team simulator
