@@ -53,7 +53,9 @@ class Stress {
       if (step == periphery_step) action = Action::kPeripheryReset;
       act(action);
     }
+    // Stop triggers first, as their reads keep the command queue busy
     h_.set_bc_hook(nullptr);
+    h_.commands().set_trigger_rate(0.0);
     h_.write("MON_CTRL", 0);
     h_.wait_commands();
     conclude(h_);
