@@ -56,7 +56,7 @@ The run prints a PASS or FAIL line per scenario and ends with the counts of both
    * - ``make -f dv/top/top.mk top-suite SUITE=flow``
      - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix`` or ``random``), outside the test runner
    * - ``make -f dv/top/top.mk top-full-scenario``
-     - ``whole_matrix_bc_full_chip``, every pixel of the full 50 x 96 matrix hit in one triggered BC on four lanes, outside CI, without reading the column counters back. By the column readout rules its event drains one beat per BC from each column in column order, which takes about 19,000 BCs, or five hours at the full matrix's 1 BC/s. ``FULL_SCENARIO=bottom_band_bc_full_chip`` runs the same with only the two lowest region rows hit, eight beats per column, which the column FIFOs hold.
+     - ``whole_matrix_bc_full_chip``, every pixel of the full 50 x 96 matrix hit in one triggered BC on four lanes, outside CI, without reading the column counters back. By the column readout rules its event drains one beat per BC from each column in column order, which takes about 19,000 BCs, or two to five hours at the full matrix's 1 to 3 BCs per second. ``FULL_SCENARIO=bottom_band_bc_full_chip`` runs the same with only the two lowest region rows hit, eight beats per column, which the column FIFOs hold.
    * - ``make -f dv/top/top.mk top-efficiency``
      - the design point on the 2 x 96 slice
    * - ``make -f dv/top/top.mk top-efficiency-table``
