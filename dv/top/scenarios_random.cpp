@@ -123,12 +123,13 @@ class Stress {
         return;
       }
       case Action::kTriggerRun: {
-        // Consecutive triggered BCs, some with a tag base of our own that may be in use
+        // Consecutive triggered BCs. The source picks free tag bases, because a
+        // tag that the host still reads may already be free in the chip, and a
+        // trigger of it would then be accepted without the host knowing.
         int count = pick(2, 16);
         int64_t first = h_.commands().frame_start_bc_at_or_after(h_.bc() + 16);
-        int base = pick(0, 1) ? pick(0, 15) : -1;
-        say(std::to_string(count) + " consecutive triggers, tag base " + std::to_string(base));
-        for (int i = 0; i < count; i++) h_.commands().trigger_at(first + i, base < 0 ? -1 : (base + i / 4) % 16);
+        say(std::to_string(count) + " consecutive triggers");
+        for (int i = 0; i < count; i++) h_.commands().trigger_at(first + i, -1);
         h_.commands().set_read_delay(pick(0, 60));
         run_traffic(h_, pick(100, 200));
         return;
