@@ -119,8 +119,9 @@ void Model::Impl::capture_reports(int64_t bc) {
     if (!in_reset) columns[report.column].counters[report.counter] += report.amount;
     matrix_reports.pop_front();
   }
+  bool cleared = occupancy_cleared(bc);
   while (!occupancy_samples.empty() && occupancy_samples.front().first <= bc) {
-    if (!in_reset) ++histogram[occupancy_samples.front().second];
+    if (!in_reset) ++histogram[cleared ? 0 : occupancy_samples.front().second];
     occupancy_samples.pop_front();
   }
 }
@@ -289,15 +290,30 @@ bool Model::Impl::matrix_dead(int64_t bc, int64_t seen_edge) const {
   return false;
 }
 
-// The columns sample the occupancy again before the matrix records after a periphery reset
-bool Model::Impl::sampler_dead(int64_t bc) const {
+bool Model::Impl::matrix_in_reset(int64_t bc) const {
   for (const Interval& reset : matrix_resets) {
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
     if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
   }
+  return false;
+}
+
+// The columns sample the occupancy again before the matrix records after a periphery reset
+bool Model::Impl::sampler_dead(int64_t bc) const {
+  if (matrix_in_reset(bc)) return true;
   for (const Interval& reset : periph_resets) {
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetSamplerRunBcs;
     if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+  }
+  return false;
+}
+
+// A matrix reset clears the column's sample register, so every sample captured from the BC in whose
+// phase 0 or earlier rst_bx_ni falls, up to BC m + 2, is 0
+bool Model::Impl::occupancy_cleared(int64_t bc) const {
+  for (const Interval& reset : matrix_resets) {
+    int64_t last_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
+    if (reset.from <= timing::kEdgesPerBc * bc + timing::kOccupancyCaptureEdge && bc <= last_bc) return true;
   }
   return false;
 }
@@ -314,7 +330,7 @@ bool Model::Impl::columns_sample_in_matrix_reset(int64_t bc) const {
 void Model::Impl::begin_matrix_reset(int64_t edge) {
   close_reads_for_matrix_reset(edge);
 
-  // Drop the column reports still on their way to the periphery; occupancy samples already taken still count
+  // Drop the column reports still on their way to the periphery
   matrix_reports.clear();
   if (timing::kMatrixResetClearsPixelConfig) {
     for (auto& bits : pixel_cfg) std::fill(bits.begin(), bits.end(), 0);

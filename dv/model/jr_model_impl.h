@@ -379,7 +379,7 @@ struct Model::Impl {
   std::vector<std::pair<int64_t, int>> matrix_phase;
   int64_t matrix_bc = -1;
   bool matrix_was_dead = false;
-  bool sampler_running = false;
+  bool occupancy_pointer_held = false;
   int64_t occupancy_origin = 0;
   std::vector<uint32_t> histogram;
 
@@ -489,6 +489,8 @@ struct Model::Impl {
   bool periph_sees_matrix_reset(int64_t edge) const;
   bool matrix_dead(int64_t bc, int64_t seen_edge = kNever) const;
   bool sampler_dead(int64_t bc) const;
+  bool matrix_in_reset(int64_t bc) const;
+  bool occupancy_cleared(int64_t bc) const;
   bool columns_sample_in_matrix_reset(int64_t bc) const;
   bool window_in_reset(int64_t window, int64_t edge) const;
   void begin_periph_reset(int64_t edge);

@@ -423,10 +423,11 @@ void Model::Impl::sample_occupancy(int64_t bc) {
 void Model::Impl::matrix_step(int64_t bc) {
   matrix_bc = bc;
 
-  // Restart the occupancy pointer when the columns sample again after a reset
+  // Restart the occupancy pointer when the matrix leaves reset
+  bool held = matrix_in_reset(bc);
+  if (!held && occupancy_pointer_held) occupancy_origin = bc;
+  occupancy_pointer_held = held;
   bool sampling = !sampler_dead(bc);
-  if (sampling && !sampler_running) occupancy_origin = bc;
-  sampler_running = sampling;
 
   // Hold the matrix cleared while it is in reset or sees the periphery in reset
   if (matrix_dead(bc)) {

@@ -148,8 +148,13 @@ constexpr int kPeriphResetSyncEdges = 2;
 // e + this, while the matrix still sees the periphery in reset
 constexpr int kPeriphResetSamplerRunBcs = 2;
 
-// The occupancy pointer of each column is at region 1 in the first BC the columns sample after a reset
+// The occupancy pointer of each column is at region 1 in the first BC the matrix runs after a matrix
+// reset, and a periphery reset leaves it stepping
 constexpr int kOccupancyPointerLead = 1;
+
+// The periphery captures the occupancy sample of BC c at edge 12 c + this, and a matrix reset that
+// falls at or before that edge clears it
+constexpr int kOccupancyCaptureEdge = 1;
 
 // Open choices of behaviour
 
