@@ -558,7 +558,7 @@ void Model::matrix_reset(int64_t from_edge, int64_t to_edge) {
   Impl& m = *impl_;
   m.matrix_resets.push_back({from_edge, to_edge});
   int64_t end_bc = floor_div(to_edge, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-  m.dead_samples.push_back({from_edge, timing::kEdgesPerBc * end_bc});
+  m.dead_samples.push_back({from_edge, timing::kEdgesPerBc * end_bc + timing::kMatrixResetFirstSample});
 }
 
 void Model::periph_reset(int64_t from_edge, int64_t to_edge) {

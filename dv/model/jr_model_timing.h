@@ -90,6 +90,10 @@ constexpr int kPixcfgFirstStepBcs = 1;
 // the windows before m + 3 are flagged
 constexpr int kMatrixResetRunBcs = 2;
 
+// The discriminators are sampled again from edge 12 (m + 2) + this, so a pulse high only in the first
+// sample of window m + 2 at WINDOW_PHASE 0 makes no hit
+constexpr int kMatrixResetFirstSample = 1;
+
 // After rst_480_ni rises in BC e the matrix records hits from window e + 10 and runs again from BC
 // e + 13, and the windows before e + 11 are flagged
 constexpr int kPeriphResetRecordWindow = 10;
