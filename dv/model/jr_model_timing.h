@@ -90,6 +90,10 @@ constexpr int kPixcfgFirstStepBcs = 1;
 // the windows before m + 3 are flagged
 constexpr int kMatrixResetRunBcs = 2;
 
+// The discriminators are sampled again from edge 12 (m + 2) + this, so a pulse high only in the first
+// sample of window m + 2 at WINDOW_PHASE 0 makes no hit
+constexpr int kMatrixResetFirstSample = 1;
+
 // After rst_480_ni rises in BC e the matrix records hits from window e + 10 and runs again from BC
 // e + 13, and the windows before e + 11 are flagged
 constexpr int kPeriphResetRecordWindow = 10;
@@ -148,8 +152,13 @@ constexpr int kPeriphResetSyncEdges = 2;
 // e + this, while the matrix still sees the periphery in reset
 constexpr int kPeriphResetSamplerRunBcs = 2;
 
-// The occupancy pointer of each column is at region 1 in the first BC the columns sample after a reset
+// The occupancy pointer of each column is at region 1 in the first BC the matrix runs after a matrix
+// reset, and a periphery reset leaves it stepping
 constexpr int kOccupancyPointerLead = 1;
+
+// The periphery captures the occupancy sample of BC c at edge 12 c + this, and a matrix reset that
+// falls at or before that edge clears it
+constexpr int kOccupancyCaptureEdge = 1;
 
 // Open choices of behaviour
 
