@@ -26,6 +26,9 @@ SEED ?= 1
 SUITE ?= flow
 TOP_DIR := $(BUILD_DIR)/top
 MEMORY_LIMIT_KB ?= 10000000
+
+# Build the full matrix under a higher limit, as the simulator cannot write its image within 10 GB
+FULL_MEMORY_LIMIT_KB ?= 20000000
 TABLE_JOBS ?= 2
 TABLE_POINTS ?= dv/top/stats/efficiency_points.csv
 TABLE_SELECT ?=
@@ -43,8 +46,8 @@ verilator_build_cpp ?= $(VERILATOR) --assert --timescale 1ns/1ps -Wno-fatal -j $
   --cc --exe --build -f $(1) --top-module $(2) -Mdir $(3)/obj -o sim
 verilator_run_cpp ?= $(3)/obj/sim +verilator+seed+$(4) +verilator+rand+reset+2 +seed=$(4)
 
-# Build with the time it took, under the memory limit
-TOP_BUILD = mkdir -p $(TOP_DIR)/$(SIM)/$(2) && ulimit -v $(MEMORY_LIMIT_KB) && start=$$(date +%s) && \
+# Build with the time it took, under the memory limit or the one given as the third argument
+TOP_BUILD = mkdir -p $(TOP_DIR)/$(SIM)/$(2) && ulimit -v $(or $(3),$(MEMORY_LIMIT_KB)) && start=$$(date +%s) && \
   { $(call $(SIM)_build_cpp,$(1),jr_top,$(TOP_DIR)/$(SIM)/$(2)) > $(TOP_DIR)/$(SIM)/$(2)/build.log 2>&1; \
     status=$$?; echo "build of $(2): exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status; }
 TOP_RUN = ulimit -v $(MEMORY_LIMIT_KB) && $(call $(SIM)_run_cpp,$(1),jr_top,$(TOP_DIR)/$(SIM)/$(2),$(SEED))
@@ -71,7 +74,7 @@ top-efficiency-table:
 	python3 dv/top/stats/efficiency_table.py $(TABLE_POINTS) $$log/point-*-$(SEED).log
 
 top-full:
-	$(call TOP_BUILD,dv/top/stats/jr_top_full.f,jr_top_full)
+	$(call TOP_BUILD,dv/top/stats/jr_top_full.f,jr_top_full,$(FULL_MEMORY_LIMIT_KB))
 	$(call TOP_RUN,dv/top/stats/jr_top_full.f,jr_top_full) +bcs=$(FULL_BCS) +counters=0 \
 	  +events=$(TOP_DIR)/$(SIM)/jr_top_full/events-$(SEED).csv 2>&1 | \
 	  tee $(TOP_DIR)/$(SIM)/jr_top_full/run-$(SEED).log
@@ -80,7 +83,7 @@ top-full:
 # the build, so that more seeds can start while others still run on it.
 FULL_LOG := $(TOP_DIR)/$(SIM)/jr_top_full
 top-full-latency:
-	$(if $(filter 0,$(FULL_BUILD)),@echo "using the build in $(FULL_LOG)",$(call TOP_BUILD,dv/top/stats/jr_top_full.f,jr_top_full))
+	$(if $(filter 0,$(FULL_BUILD)),@echo "using the build in $(FULL_LOG)",$(call TOP_BUILD,dv/top/stats/jr_top_full.f,jr_top_full,$(FULL_MEMORY_LIMIT_KB)))
 	printf '%s\n' $(FULL_SEEDS) | xargs -P $(words $(FULL_SEEDS)) -I{} sh -c \
 	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(FULL_NICE) $(call $(SIM)_run_cpp,,jr_top,$(FULL_LOG),{}) \
 	   +bcs=$(FULL_BCS) +counters=0 +events=$(FULL_LOG)/events-{}.csv > $(FULL_LOG)/run-{}.log 2>&1; \
@@ -122,7 +125,7 @@ top-suite:
 # Scenarios of the full suite on the full matrix, at about 1 BC per second
 FULL_SCENARIO ?= whole_matrix_bc_full_chip
 top-full-scenario:
-	$(call TOP_BUILD,dv/top/jr_top_full_scenarios.f,jr_top_full_scenarios)
+	$(call TOP_BUILD,dv/top/jr_top_full_scenarios.f,jr_top_full_scenarios,$(FULL_MEMORY_LIMIT_KB))
 	$(call TOP_RUN,dv/top/jr_top_full_scenarios.f,jr_top_full_scenarios) +test=$(FULL_SCENARIO) 2>&1 | \
 	  tee $(TOP_DIR)/$(SIM)/jr_top_full_scenarios/run-$(FULL_SCENARIO)-$(SEED).log
 
