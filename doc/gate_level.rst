@@ -314,5 +314,5 @@ The mutated netlist of the third row reported unknown bits on lane 0 in every cy
 The last seven rows come from ``make test TESTS=top/jr_top_upset``, the test program of that build run by hand with ``+upset_copies=2 +upset_site=timestamp`` and with ``+seed=2``, ``make netlist-flow`` and ``make netlist-upset`` after the command, timer and calibration state was triplicated, before the trigger sites joined the test, so their single-copy runs upset 14 registers: LATENCY, a tag state and the 12 command, timer and calibration sites.
 In both timestamp controls the timestamp checker of every region fails at the next BC, because the broadcast timestamp jumps by 16, and the next event arrives without its four hits.
 After the trigger sites joined the test, ``make netlist-upset`` on the synthesized periphery netlists built in 1,111 s, and the single-copy run of every site (35 registers and arrays repaired at the next edge, with every event and counter equal to the model) passed in 1,467 s.
-The negative controls of LATENCY, a tag state and the BCID counter saw the change (377 s, 410 s and 425 s); the queued read, tag start time and timestamp controls had not finished when these results were taken.
+The negative controls of LATENCY, a tag state, the BCID counter and a queued read saw the change (377 s, 410 s, 425 s and 441 s), and the tag start time and timestamp controls had not finished when these results were taken.
 The routed netlists of ``make pnr`` predate the current ``jr_cfg`` and the voter in each copy, so the test found five triplicated registers in them instead of six.
