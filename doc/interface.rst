@@ -1000,6 +1000,8 @@ Monitoring
 
 Every core column has six 32-bit wrapping counters: 0 hits written, 1 STAGING_FULL, 2 BUFFER_FULL, 3 TAG_REFUSED, 4 TAG_TIMEOUT and 5 TRUNCATED.
 They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared by MON_CLEAR and by a periphery reset.
+The reports of hits written, STAGING_FULL, BUFFER_FULL and TAG_REFUSED reach the periphery through the column like the occupancy samples below, and a matrix reset clears every such report that the periphery has not captured when ``rst_bx_ni`` falls.
+These counts are lost with the reset, and the events of the windows involved carry MATRIX_RESET (`Resets`_).
 
 Each BC, every column samples the occupancy (entries in use) of one of its regions, taking the regions in turn in ascending *q*.
 The fill histogram counts these samples over the whole chip, one 32-bit bin per occupancy from 0 to ``NUM_ENTRIES``.

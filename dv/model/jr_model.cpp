@@ -114,12 +114,14 @@ void Model::Impl::count(int column, int counter, uint32_t amount) {
 // Count the column reports and occupancy samples that the periphery captures in this BC
 void Model::Impl::capture_reports(int64_t bc) {
   bool in_reset = periph_in_reset(timing::kEdgesPerBc * bc + timing::kReportCapturePhase);
+  bool cleared = occupancy_cleared(bc);
+
+  // A matrix reset clears the reports still on their way to the periphery, like the samples
   while (!matrix_reports.empty() && matrix_reports.front().bc <= bc) {
     const MatrixReport& report = matrix_reports.front();
-    if (!in_reset) columns[report.column].counters[report.counter] += report.amount;
+    if (!in_reset && !cleared) columns[report.column].counters[report.counter] += report.amount;
     matrix_reports.pop_front();
   }
-  bool cleared = occupancy_cleared(bc);
   while (!occupancy_samples.empty() && occupancy_samples.front().first <= bc) {
     if (!in_reset) ++histogram[cleared ? 0 : occupancy_samples.front().second];
     occupancy_samples.pop_front();
