@@ -69,7 +69,7 @@ A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gat
      - A separate end marker per column and several bubbles per column switch load the event builder to 65% to 85%.
      - major
      - Last-beat flag, empty columns skipped at no cost, at most one lost cycle per column with hits.
-     - Event builder unit, cycle cost per column switch; read-to-last-block percentile in ``top-efficiency`` (full matrix not run).
+     - Event builder unit, cycle cost per column switch; read-to-last-block percentile on the full matrix over 456 events (``top-full-latency``, README).
    * - DR-12
      - The full chip does not fit a flat timing run in 24 GiB.
      - major
@@ -94,7 +94,7 @@ A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gat
      - Synthesis merges the three copies of a triplicated register, and every planned check still passes.
      - major
      - Each copy is a kept instance of its own; the netlist is checked for three copies, and the upset test runs on it.
-     - Register unit ``test_upset``; copy count after synthesis in ``make synth`` and after layout in ``make pnr``; one-copy and two-copy upsets on the synthesized periphery netlists in ``make netlist-test``; ``top/jr_top_upset`` on the RTL.
+     - Register unit ``test_upset``; copy count after synthesis in ``make synth`` and after layout in ``make pnr``, for every register listed in ``syn/tmr_required.txt`` (the global registers and the command and trigger state); one-copy upsets of every triplicated register and two-copy upsets of six of them on the synthesized periphery netlists in ``make netlist-test``; ``top/jr_top_upset`` on the RTL.
    * - DR-17
      - The three copies of a triplicated register load from one voter and load multiplexer. A transient on that shared net at a clock edge writes the same wrong value into all three copies, and the vote cannot repair it.
      - major
