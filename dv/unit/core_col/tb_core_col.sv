@@ -159,6 +159,31 @@ module tb_core_col;
   logic           [ CorePixelCols-1:0][ChainBits-1:0] chain_image;
   longint                                             hit_or_checked;
 
+  // Column flow control reference, stepped once per BC
+  localparam int unsigned NumSegments = (NUM_REGION_ROWS + SegmentRegionRows - 1) / SegmentRegionRows;
+  localparam int unsigned SegmentRegions = CoreRegionCols * SegmentRegionRows;
+
+  typedef struct {
+    int q;
+    int tag;
+    bit last;
+    bit empty;
+  } flow_beat_t;
+
+  typedef struct {
+    int     tag;
+    longint arrived;
+  } flow_tag_t;
+
+  flow_tag_t                                          flow_queue              [NumSegments][$];
+  flow_beat_t                                         flow_repeater           [NumSegments][$];
+  flow_beat_t                                         flow_hold               [NumSegments];
+  bit                                                 flow_hold_valid         [NumSegments];
+  bit                                                 flow_forward            [NumSegments];
+  longint                                             flow_ended              [NumSegments];
+  int                                                 flow_credits;
+  longint                                             flow_checked;
+
   // Count one check
   function automatic void check(bit condition, string what);
     checks++;
@@ -338,11 +363,117 @@ module tb_core_col;
     pixcfg_shift_next = 1'b0;
   endfunction
 
+  // Clear the flow state in a reset
+  function automatic void flow_clear();
+    for (int segment = 0; segment < NumSegments; segment++) begin
+      flow_queue[segment].delete();
+      flow_repeater[segment].delete();
+      flow_hold_valid[segment] = 1'b0;
+      flow_forward[segment] = 1'b0;
+      flow_ended[segment] = -1;
+    end
+    flow_credits = ColFifoDepth;
+  endfunction
+
+  // Predict the grants and the send of BC n from the state at its start, and compare
+  function automatic void flow_step(longint n);
+    int size[NumSegments];
+    bit send;
+    col_beat_t sent;
+
+    if (!rst_bx_n || periph_rst) begin
+      flow_clear();
+      return;
+    end
+    foreach (size[segment]) size[segment] = flow_repeater[segment].size();
+
+    // Send the oldest beat of segment 0 while a credit is left
+    send = dut.seg_down_beat_valid[0] && dut.down_seg_beat_ready[0];
+    sent = dut.seg_down_beat[0];
+    check(send == (size[0] > 0 && flow_credits > 0), $sformatf(
+          "flow: send %0d, expected %0d (repeater %0d, credits %0d)", send, !send, size[0],
+          flow_credits));
+    if (send && size[0] > 0) begin
+      flow_beat_t want = flow_repeater[0].pop_front();
+      check(sent.tag == want.tag && sent.last == want.last && sent.empty == want.empty &&
+                (want.empty || sent.region == want.q), $sformatf(
+            "flow: sent tag %0d region %0d last %0d empty %0d, expected %0d %0d %0d %0d", sent.tag,
+            sent.region, sent.last, sent.empty, want.tag, want.q, want.last, want.empty));
+      flow_credits--;
+    end
+    flow_credits += int'(credit);
+
+    // Each segment acts on its head tag
+    for (int segment = 0; segment < NumSegments; segment++) begin
+      int first = segment * SegmentRegions;
+      int regions = (NumRegions - first < SegmentRegions) ? NumRegions - first : SegmentRegions;
+      int grant = -1;
+      logic [MaxRegionsPerCol-1:0] granted = '0;
+      if (flow_queue[segment].size() != 0 && flow_queue[segment][0].arrived < n &&
+          flow_ended[segment] < n) begin
+        int tag = flow_queue[segment][0].tag;
+        check(dut.seg_region_read_valid[segment] && dut.seg_region_read_tag[segment] == tag,
+              $sformatf("flow: segment %0d head tag %0d", segment, tag));
+        if (!flow_forward[segment]) begin
+          int lowest = -1;
+          for (int q = first + regions - 1; q >= first; q--) if (dut.region_seg_pend[q]) lowest = q;
+          if (lowest < 0) begin
+            flow_forward[segment] = 1'b1;
+          end else if (dut.region_seg_ready[lowest] &&
+                       (!flow_hold_valid[segment] || size[segment] < 2)) begin
+            grant = lowest;
+            if (flow_hold_valid[segment]) flow_repeater[segment].push_back(flow_hold[segment]);
+            flow_hold[segment] = '{q: lowest, tag: tag, last: 1'b0, empty: 1'b0};
+            flow_hold_valid[segment] = 1'b1;
+          end
+        end else if ((segment == NumSegments - 1 || size[segment+1] > 0) && size[segment] < 2) begin
+          bit top = (segment == NumSegments - 1);
+          flow_beat_t above;
+          flow_beat_t moved;
+          above = top ? '{q: 0, tag: tag, last: 1'b1, empty: 1'b1} : flow_repeater[segment+1][0];
+          if (flow_hold_valid[segment]) begin
+            moved = flow_hold[segment];
+            moved.last = above.empty;
+            flow_hold_valid[segment] = 1'b0;
+            if (above.empty && !top) void'(flow_repeater[segment+1].pop_front());
+          end else begin
+            moved = above;
+            if (!top) void'(flow_repeater[segment+1].pop_front());
+          end
+          flow_repeater[segment].push_back(moved);
+          if (moved.last) begin
+            void'(flow_queue[segment].pop_front());
+            flow_forward[segment] = 1'b0;
+            flow_ended[segment] = n;
+          end
+        end
+      end
+      if (grant >= 0) granted[grant] = 1'b1;
+      for (int q = first; q < first + regions; q++) begin
+        if (dut.seg_region_grant[q] != granted[q]) begin
+          check(0, $sformatf("flow: segment %0d grants region %0d: %0d, expected %0d", segment, q,
+                             dut.seg_region_grant[q], granted[q]));
+        end
+      end
+      if (grant >= 0) flow_checked++;
+
+      // Queue the read tag that reaches the segment in this BC
+      if (dut.seg_bcast[segment].read_valid) begin
+        flow_tag_t item;
+        item.tag = int'(dut.seg_bcast[segment].read_tag);
+        item.arrived = n;
+        flow_queue[segment].push_back(item);
+      end
+    end
+  endfunction
+
   // Column side at the end of BC n
   function automatic void end_bc(longint n);
     col_report_t sum = '0;
     longint credit_available;
     bit in_reset = !rst_bx_n;
+
+    flow_step(n);
 
     // Beats and credits
     if (!in_reset && beat_valid) begin
@@ -725,6 +856,38 @@ module tb_core_col;
     end_test(errors_before);
   endtask
 
+  task automatic t_slow_credits();
+    int unsigned errors_before = errors;
+    longint window = bc_now + 2;
+    begin_test("slow_credits");
+
+    // Fill the FIFO with a long tag, then queue short tags, one of them empty, so that tags end
+    // while beats wait for credits
+    pop_policy = PopNone;
+    for (int q = 0; q < NumRegions; q++) hit_pixel(q, (q + 5) % 16, window, 2, 1);
+    void'(trigger(window, take_tag(), 0));
+    window += 2;
+    for (int t = 0; t < 8; t++) begin
+      if (t != 3) begin
+        for (int k = 0; k < 3; k++) begin
+          hit_pixel((5 * t + 11 * k) % NumRegions, (t + k) % 16, window + 2 * t, 1, 1);
+        end
+      end
+      if (t == 5) hit_pixel((5 * t + 1) % NumRegions, 2, window + 2 * t, 1, 1);
+      void'(trigger(window + 2 * t, take_tag(), 0));
+    end
+
+    // Return one credit after gaps of one to three BCs
+    wait_bcs(60);
+    for (int round = 0; round < 160; round++) begin
+      pop_budget = 1;
+      wait_bcs(1 + round % 3);
+    end
+    pop_policy = PopAll;
+    drain(400);
+    end_test(errors_before);
+  endtask
+
   task automatic t_staging_overtake();
     int unsigned errors_before = errors;
     longint pulses_before = pulses.size();
@@ -1079,6 +1242,8 @@ module tb_core_col;
     occupancy_pointer = 0;
     occupancy_armed = 0;
     hit_or_checked = 0;
+    flow_checked = 0;
+    flow_clear();
     pixcfg_shift_next = 1'b0;
     pixcfg_recirculate_next = 1'b0;
     pixcfg_data_next = '0;
@@ -1109,6 +1274,7 @@ module tb_core_col;
     if (only == "" || only == "two_beats") t_two_beats();
     if (only == "" || only == "binary_mode") t_binary_mode();
     if (only == "" || only == "credits") t_credits();
+    if (only == "" || only == "slow_credits") t_slow_credits();
     if (only == "" || only == "staging_overtake") t_staging_overtake();
     if (only == "" || only == "readout_stuck") t_readout_stuck();
     if (only == "" || only == "periph_reset") t_periph_reset();
@@ -1118,6 +1284,8 @@ module tb_core_col;
     if ((only == "" && CHAIN_TESTS) || only == "hit_or") t_hit_or();
     if (only == "" || only == "random") t_random(random_bcs);
 
+    $display("tb_core_col: %0d grants followed by the flow rule", flow_checked);
+    check(flow_checked > 0, "no grant followed by the flow rule");
     $display("tb_core_col: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && tests_failed == 0 && tests_passed > 0) begin
       $display("PASS: %0d passed, %0d failed", tests_passed, tests_failed);
