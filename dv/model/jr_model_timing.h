@@ -44,13 +44,10 @@ constexpr int kReadDispatchPhase = 10;
 constexpr int kReadReleaseToBroadcastBcs = 2;
 constexpr int kBroadcastToRegionBcs = 8;
 
-// Column grants: a segment grants from the BC after a read tag reaches it, and a beat granted in BC g
-// is sent to the FIFO in BC g + 2, or g + 3 for the last own beat of a tag in the top segment. The next
-// tag is granted from BC g + 3 after the last grant g of the previous one.
+// Column flow control: a segment takes a read tag as its head tag from the BC after the tag reached it,
+// and every segment has a hold stage of one beat and a repeater of two
 constexpr int kReadTagToGrantBcs = 1;
-constexpr int kGrantToOutputBcs = 2;
-constexpr int kTopLastGrantToOutputBcs = 3;
-constexpr int kLastGrantToNextTagBcs = 3;
+constexpr int kRepeaterBeats = 2;
 
 // Column FIFO: a beat sent in BC t is written in phase 1 of BC t + 1 and can be taken by the event
 // builder from phase 2; pops of BC t are spent from BC t + 2
@@ -58,10 +55,14 @@ constexpr int kFifoWritePhase = 1;
 constexpr int kFifoReadAfterWriteEdges = 1;
 constexpr int kCreditReturnBcs = 2;
 
-// Event builder and encoder, in clk_480 cycles from the cycle p in which a read is taken
+// Event builder, in clk_480 cycles from the cycle p in which a read is taken
 constexpr int kEvbFirstBeatEdges = 2;
-constexpr int kEvbStartBlockEdges = 8;
-constexpr int kEncoderEdges = 6;
+
+// Encoder: the builder's output register, a two-item input buffer, four code stages and the packer's
+// input register, then an output buffer of four blocks in front of the block queue
+constexpr int kEncoderInputItems = 2;
+constexpr int kEncoderStages = 5;
+constexpr int kPackerOutputPlaces = 4;
 constexpr int kEvbEndAfterLastBeatEdges = 1;
 constexpr int kEvbNextEventEdges = 1;
 
@@ -102,18 +103,6 @@ constexpr int kWindowPhaseFirstWindow = -1;
 
 // Not stated by the specification. Each value below is the model's choice.
 
-// An empty marker made in BC g leaves the column for its FIFO in BC g + 2
-constexpr int kMarkerToOutputBcs = 2;
-
-// A column spends its credit when a beat or empty marker leaves it (true: when it grants the beat or
-// makes the marker)
-constexpr bool kCreditAtGrant = false;
-
-// A segment grants while fewer than this many beats are held in its repeater (the register and the
-// two-entry skid buffer) or still on their way to it from its regions (false: held beats only)
-constexpr bool kGrantCountsBeatsInFlight = true;
-constexpr int kSegmentHeldBeats = 3;
-
 // An owner read dispatched in cycle x can be taken by the event builder from cycle x + this;
 // a non-owner read leaving the read queue likewise
 constexpr int kEvbReadEdges = 2;
@@ -121,9 +110,6 @@ constexpr int kEvbReadEdges = 2;
 // A non-owner read, and an owner read closed by a matrix reset before it started, ends this many
 // cycles after it is taken
 constexpr int kEvbEmptyEventEndEdges = 3;
-
-// The encoder pipeline stalls as a whole while the block queue holds this many blocks
-constexpr int kQueueStallLevel = kBlockQueueDepth;
 
 // A block offered to the queue in cycle e can fill a slot decided in cycle e + this
 constexpr int kQueueToSlotEdges = 1;
@@ -148,9 +134,6 @@ constexpr int kReportCaptureBcs = 8;
 
 // The occupancy sample of the region's BC t is counted in BC t + this
 constexpr int kOccupancyCaptureBcs = 2;
-
-// A TAG_TIMEOUT or TRUNCATED report is made this many cycles after the event builder takes the beat
-constexpr int kLossReportEdges = 0;
 
 // The tag timeout is checked in this phase of every BC (any phase before command release fits)
 constexpr int kTimeoutPhase = 0;
