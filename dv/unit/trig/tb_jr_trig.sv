@@ -295,6 +295,14 @@ module tb_jr_trig;
     return count;
   endfunction
 
+  function automatic int unsigned tags_pending_count();
+    int unsigned count = 0;
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      if (tags[tag].state == TAG_PENDING) count++;
+    end
+    return count;
+  endfunction
+
   function automatic int unsigned tags_in_use();
     int unsigned count = 0;
     for (int unsigned tag = 0; tag < NumTags; tag++) begin
@@ -697,8 +705,10 @@ module tb_jr_trig;
     int unsigned waited = 0;
     stream_drain();
     wait_bcs(DecodeBcs + 2);
+    // Wait out the timeout of every tag still pending, which adds its discard read
     while (((queue_expect.size() != 0) || (free_due.size() != 0) || (read_expect.size() != 0)
-            || (trig_expect.size() != 0)) && (waited < 4000)) begin
+            || (trig_expect.size() != 0) || ((tag_timeout != 0) && (tags_pending_count() != 0)))
+           && (waited < 4000)) begin
       wait_bcs(1);
       waited++;
     end
