@@ -132,7 +132,7 @@ Results
 -------
 
 The figures below come from ``make coverage`` as ``make ci`` runs it on 8 cores, over 16 tests: every test of ``dv/tests.mk`` but the three skipped above.
-Every test passed except ``top/jr_top_ci``, which fails its checks in the four scenarios listed in ``dv/known_issues.txt`` and writes its counts for every scenario.
+Every test passed, and the top-level test ran its 100 scenarios as seven parts.
 
 .. list-table::
    :header-rows: 1
@@ -145,8 +145,8 @@ Every test passed except ``top/jr_top_ci``, which fails its checks in the four s
      - 559 of 559 (100%)
      - 199 of 199 (100%)
    * - ``rtl/periph``
-     - 1,952 of 1,952 (100%)
-     - 871 of 873 (99.8%)
+     - 1,863 of 1,863 (100%)
+     - 818 of 820 (99.8%)
    * - ``rtl/lib``
      - 67 of 67 (100%)
      - 34 of 34 (100%)
@@ -154,8 +154,8 @@ Every test passed except ``top/jr_top_ci``, which fails its checks in the four s
      - no counted code
      - no counted code
    * - total
-     - 2,578 of 2,578 (100%)
-     - 1,104 of 1,106 (99.8%)
+     - 2,489 of 2,489 (100%)
+     - 1,051 of 1,053 (99.8%)
 
 Both figures meet the goal of 90%, and every required cover property of the checkers was hit.
 The matrix reaches its last lines only with the core column tests, since the staging-row trigger match (``jr_region_staging.sv`` and ``jr_region_lbuf.sv``) is never reached by the top-level test.
@@ -173,11 +173,11 @@ Two branch arms are left, both in ``jr_enc_pack.sv``.
      - The saturation of the 16-bit block count of an event.
 
 Both need an event of more than 65,535 hits or blocks, far more than the slices that the tests build can produce, so only a directed test of the encoder alone can reach them.
-The test plan points are confirmed except those whose scenarios are known to fail.
+Every test plan point is confirmed.
 
 Run time
 --------
 
-In ``make ci`` on 8 cores the coverage step took about 17 minutes.
-The top-level test (about 17 minutes for its build and four suites side by side) and the core column test (about 17 minutes for its build and two seeds) run in parallel and take almost all of it, and every other test takes 1 to 5 minutes.
-The compile of a model is split over ``BUILD_JOBS`` parts, and the four suites of the top-level test run side by side up to ``COVERAGE_RUN_JOBS``, so more cores shorten exactly these two steps.
+In ``make ci`` on 8 cores the coverage step took about 18 minutes.
+The top-level test (11 minutes for its build and 15 minutes for its seven suites side by side) and the core column test (about 11 minutes for its build and two seeds) run in parallel and take almost all of it, and every other test takes 1 to 4 minutes.
+The compile of a model is split over ``BUILD_JOBS`` parts, and the seven suites of the top-level test run side by side up to ``COVERAGE_RUN_JOBS``, so more cores shorten exactly these two steps.
