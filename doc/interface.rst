@@ -12,6 +12,7 @@ A trigger on the command input names a BC and gives it a 6-bit tag.
 Every region marks the hits of that BC with the tag, and frees unmarked hits once no trigger can name them any more.
 A read request on the command input names a tag.
 The core columns drain the hits of that tag, the event builder merges the columns into one event, the encoder codes the hits, and the output unit sends the event in 64b/66b blocks on one, two or four lanes of 3.84 Gb/s.
+In streaming mode the chip triggers every BC itself and reads out every hit, one event per frame of 8 to 64 BCs (`Streaming mode`_).
 
 This document is the contract for the ports, the command stream, the registers and the output data.
 Where it gives a rule in cycles, the rule is exact, and the reference model follows it.
@@ -201,7 +202,7 @@ Each step sees the results of the steps before it in the same BC.
    An untriggered row whose age exceeds the trigger window is marked to be dropped.
    The age of a row or entry of BC *w* in the region's BC *t* is *t* - *w*, and the trigger window is *L* + *K* (`Trigger timing`_).
    Expired hits are not triggered and are never counted.
-3. **Drain.** If the column grants the region (`Core column readout`_), it sends one beat of its triggered entry of the current read tag.
+3. **Drain.** If the column grants the region (`Core column readout`_), it sends one beat of its triggered entry of the current read tag, the oldest one when it holds several (`Region order`_).
    An entry with one slot row, or none in binary mode, is sent as one beat, and an entry with two slot rows as two beats in two consecutive grants.
    After its last beat the entry and its slot rows are freed.
 4. **Retire.** Of the staging rows that are ready, the oldest one leaves staging.
@@ -226,7 +227,7 @@ STAGING_FULL and BUFFER_FULL count every hit lost at that point, triggered or no
 Trigger timing
 --------------
 
-The trigger latency *L* is the value of register LATENCY, from 16 to 1,023.
+The trigger latency *L* is the value of register LATENCY in force, from 16 to 1,023 (in streaming mode the value latched at mode entry, `Mode changes`_).
 A trigger names a BC on the command input (`Trigger command`_).
 A trigger named at command BC *c* selects the hits of window *w* = *c* - *L*.
 
@@ -661,6 +662,7 @@ Every segment holds a queue of up to four read tags, in request order.
 For its head tag, a segment first sends the beats of its own regions in ascending *q*, and then forwards the beats of the segment above, unchanged.
 Among its own regions, the segment serves the lowest region that has the tag, whether its hits are in the latency buffer or still in a staging row.
 It grants that region one beat per BC while the hits are in the buffer, and waits while they are still in staging, without serving any higher region.
+A region that holds several entries of the tag in streaming mode keeps the tag until it has sent them all, so the segment grants it again for its next entry, and waits while the region is not ready (`Region order`_).
 The column therefore delivers a tag's hits in ascending *q* across the whole column, which the hit format relies on.
 
 The last beat of a column's part of a tag carries the last flag.
@@ -688,7 +690,7 @@ A segment takes the next read tag of its queue as its head tag in the BC after t
 It first serves its own regions and then the segment above.
 In BC *t* each segment acts on its head tag as follows.
 
-* **Grant.** While it serves its own regions, the segment grants the lowest region that has the tag if that region holds the tag in its latency buffer, and if its hold stage is empty or its repeater holds fewer than two beats. The granted beat enters the hold stage, and the beat that was in the hold stage moves into the repeater. A lowest region that holds the tag only in a staging row is not granted, and the hold stage keeps its beat.
+* **Grant.** While it serves its own regions, the segment grants the lowest region that has the tag if that region is ready (it holds the tag in its latency buffer, and in streaming mode no older staging row of the tag, `Region order`_), and if its hold stage is empty or its repeater holds fewer than two beats. The granted beat enters the hold stage, and the beat that was in the hold stage moves into the repeater. A lowest region that has the tag but is not ready is not granted, and the hold stage keeps its beat.
 * **End of own regions.** If none of its own regions has the tag, the segment serves the segment above from BC *t* + 1.
 * **Forward.** While it serves the segment above, the segment looks at the oldest beat in the repeater above. For the top segment of a column this is always an empty marker with the last flag. If there is such a beat and the segment's own repeater holds fewer than two beats, one beat moves into that repeater. If the hold stage has a beat, the held beat moves, with the last flag set when the beat above is an empty marker, and that empty marker is dropped, while any other beat above stays for a later BC. Otherwise the beat above moves unchanged. The tag ends in the BC in which the beat that moves carries the last flag.
 * **Send.** Segment 0 moves the oldest beat of its repeater into the output register if the column holds a credit, and spends the credit. The register writes the beat into the FIFO in phase 1 of BC *t* + 1.
@@ -752,7 +754,7 @@ Unused payload bits are 0.
      - [9:8] lane index, [11:10] LANES.count, [31:16] alignment sequence number
    * - event start
      - 0x78
-     - [13:8] tag, [27:16] BCID, [28] BUSY, [29] TAG_UNKNOWN, [30] MATRIX_RESET, [31] TOT_PRESENT
+     - [13:8] tag, [27:16] BCID, [28] BUSY, [29] TAG_UNKNOWN, [30] MATRIX_RESET, [31] TOT_PRESENT, [32] STREAM, [34:33] frame length code
    * - event end
      - 0xB4
      - [13:8] tag, [31:16] number of hits in the data, [38:32] valid bits of the last data block (0 when there is none), [40] TRUNCATED, [41] MATRIX_RESET, [42] TAG_UNKNOWN, [59:44] number of data blocks
@@ -761,6 +763,7 @@ Unused payload bits are 0.
      - [15:8] kind (0x01 register read, 0x02 monitor word), [31:16] index, [63:32] value
 
 TOT_PRESENT is the inverse of ENC_CTRL.tot_suppress, sampled with BUSY.
+STREAM is set in the event of a frame (`Streaming mode`_), whose BCID field holds the BCID of the frame's first window and whose frame length code is the latched FRAME_LENGTH.code of the frame (frame length 8 x 2^code); both are 0 in every other event.
 The number of hits counts the hits in the sent data, saturating at 65,535.
 
 Hit data
@@ -773,6 +776,7 @@ The last data block is padded with zeros, and the event end gives the number of 
 
 The stream is a sequence of region records, one per region with hits, in the order of the event: core columns in ascending order, and within a core column regions in ascending *q*.
 A region with two beats gives one record.
+In a frame event a region gives one record per window with hits, in ascending window offset, and the step of 0 codes every record of the region after its first.
 
 .. list-table::
    :header-rows: 1
@@ -788,8 +792,11 @@ A region with two beats gives one record.
      - 6
      - Only after new column = 1. Core column index.
    * - region
-     - 1, 5 or 10
-     - Region *q* as a step from the previous record of the same core column (the step from -1 at a new column): ``1`` for a step of 1; ``01`` and 3 bits of step - 2 for a step of 2 to 9; ``00`` and 8 bits of *q* otherwise.
+     - 1, 5 or 10; 1, 3, 5 or 11 in a frame event
+     - Region *q* as a step from the previous record of the same core column (the step from -1 at a new column): ``1`` for a step of 1; ``01`` and 3 bits of step - 2 for a step of 2 to 9; ``00`` and 8 bits of *q* otherwise. In a frame event ``001`` is a step of 0, the region of the record before, and the code for any other step is ``000`` and 8 bits of *q*.
+   * - window offset
+     - 3 to 6
+     - Only in a frame event, with log2 of the frame length bits. The window offset of the record's hits (`Frames`_).
    * - hitmap
      - 4 to 30
      - The 16-pixel hitmap as a binary tree (below).
@@ -1033,7 +1040,7 @@ Every hit on a triggered BC is either delivered once, in the event of its trigge
    * - BUFFER_FULL
      - A row leaving staging finds no free entry or too few free slot rows. Counted for every hit of the row, triggered or not.
    * - TAG_REFUSED
-     - The hits of a BC whose trigger was refused.
+     - The hits of a BC whose trigger was refused, and of every window of a refused frame.
    * - TAG_TIMEOUT
      - The hits of a tag drained by a discard read.
    * - TRUNCATED
@@ -1078,11 +1085,135 @@ LATENCY, LANES and WINDOW_PHASE are meant to be written while no triggers are se
 A LATENCY, TOT_CTRL or WINDOW_PHASE write released in BC *b* is in force in the matrix from the start of BC *b* + 1, because the matrix takes its configuration from a copy that is loaded in the last clk_480 cycle of every BC.
 The periphery and register reads use the new value from the next clk_480 cycle.
 
-* LATENCY: triggers decoded after the write use the new value, and expiry uses it from the BC after the write. Hits already in the matrix may expire before a trigger that was sent for them under the old latency, and are then lost uncounted. Nothing hangs and no entry is leaked, because expiry compares age.
+* LATENCY: triggers decoded after the write use the new value, and expiry uses it from the BC after the write. A write while streaming is held (`Mode changes`_). Hits already in the matrix may expire before a trigger that was sent for them under the old latency, and are then lost uncounted. Nothing hangs and no entry is leaked, because expiry compares age.
 * LANES: the output unit finishes the current stripe, then starts an alignment stripe on the new lanes. No block is lost.
 * WINDOW_PHASE: windows *b* - 1 and later use the new phase. Window *b* - 2 is built partly with the old and partly with the new phase, so it may see one edge twice or miss one.
 * TOT_CTRL: rows allocated from BC *b* + 1 use the new mode and knee, rows already in staging keep theirs.
 * ENC_CTRL: takes effect at the next event start.
+
+Streaming mode
+--------------
+
+In streaming mode the chip sends every hit without trigger commands.
+The periphery triggers every BC itself, groups the windows into frames of 8, 16, 32 or 64 BCs, gives each frame one tag, and reads each frame out as one event.
+The matrix, the core columns, the event builder and the output path work as in triggered mode.
+You select the mode with STREAM_CTRL.enable and the frame length with FRAME_LENGTH.
+Like LATENCY, the mode is meant to be changed on a stopped chip, and `Mode changes`_ states what a change during traffic does.
+
+Send a BC reset before you enable streaming mode, because frames are placed on the BCID timeline, and BCIDs are unspecified until the first BC reset after a periphery reset.
+
+Frames
+~~~~~~
+
+Let *F* = 8 x 2^FRAME_LENGTH.code be the frame length and *L* the latency, both as latched at mode entry (`Mode changes`_).
+Window *w* starts a frame when its BCID (`BCID`_) is a multiple of *F*.
+A frame holds the window that starts it and every later window up to the next window that starts a frame.
+So a frame normally holds *F* windows, and a BC reset ends the running frame early, because the window that gets BCID 0 starts a new frame.
+The *window offset* of a window is its distance from the first window of its frame (0 to *F* - 1), so the BCID of every hit is the BCID of its frame's first window plus its window offset.
+
+Streaming is in effect from the *entry BC* *c*\ :sub:`s` up to, but not including, the *exit BC* *c*\ :sub:`e`.
+In every command BC *c* in that range the periphery makes one internal trigger.
+It names window *w* = *c* - *L*, exactly as a trigger command at command BC *c* would, and follows the same `Trigger timing`_: it goes on the column broadcast in BC *c* + 6 and reaches the regions in their BC *c* + *K*.
+The BCID of the window comes from the same BCR history as in triggered mode, so it is exact.
+Each window from the first window of the stream on is therefore named exactly once, and the trigger of every window of a frame carries the frame's tag.
+Window *c*\ :sub:`s` - *L* starts a frame, and so does window *c*\ :sub:`e` - *L*, which is not named.
+
+Frame tags
+~~~~~~~~~~
+
+The periphery takes the tag of a frame in phase 11 of the command BC *c*\ :sub:`0` that names the frame's first window.
+It takes the first free tag after the tag of the last accepted frame, in ascending order and wrapping from 63 to 0, so tags that are pending or reading are passed over.
+After a periphery reset the first frame looks from tag 0.
+The tag table is taken as it stands in phase 11: a tag whose event end entered the block queue before that cycle is free (`Tags`_), and a tag taken by a trigger command released in phase 10 of the same BC is not.
+The frame's tag becomes pending as for an accepted trigger, and the frame is counted once in TRIG_ACCEPTED.
+
+When no tag is free, the frame is *refused*.
+The trigger of every window of a refused frame carries the discard flag, even when a tag becomes free during the frame, so the hits of its windows are freed in the regions and counted TAG_REFUSED.
+The frame is counted once in TRIG_REFUSED and gives no event.
+The next frame looks again from the tag of the last accepted frame.
+The tag field of a discard trigger is not used by the regions.
+
+For the tag of an accepted frame, the tag table holds the BCID and the timestamp of the frame's first window, the frame length, a stream mark and the trigger time.
+The trigger of the first window sets the trigger time to *c*\ :sub:`0`, and the trigger of every later window of the frame sets it again to its own command BC, so once the frame has ended it is the command BC of the frame's last window.
+The read hold margin and the tag timeout count from this trigger time (`Trigger timing`_, `Tags`_), so neither acts while the frame is open.
+The event builder takes the frame fields from the read, never from the registers.
+
+Frame reads
+~~~~~~~~~~~
+
+When a frame of an accepted tag ends, the periphery queues an owner read of its tag.
+This happens in the BC after the frame's last window was named, which is the BC that names the first window of the next frame, or the exit BC.
+The read enters the read queue in phase 11 of that BC, after every tag timeout of that BC and every read command released in its phase 10.
+It moves the tag from pending to reading and owns it, and from then on it is handled like the owner read of a read command released in that BC.
+Its read hold counts from the frame's trigger time, so it reaches the regions after the trigger of the frame's last window.
+A frame's tag is therefore never timed out, because its read is queued before the timeout could fire at any TAG_TIMEOUT.
+A refused frame queues no read.
+
+Commands in streaming mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A trigger position of a trigger command (`Trigger command`_) is ignored when its command BC lies in the range *c*\ :sub:`s` to *c*\ :sub:`e` - 1 of a stream.
+An ignored position takes no tag, changes no tag state, is not broadcast, and is counted in TRIG_IGNORED.
+Positions whose command BC lies outside the stream are taken as usual, also when the frame that carries them is released during the stream.
+
+Read commands are taken as in triggered mode, except that a read command never owns the tag of a frame.
+A read command of a tag held by a frame, pending or reading, is a non-owner read (TAG_UNKNOWN, counted in READ_UNKNOWN).
+A read command of a tag that a trigger command left pending is an owner read, also during a stream, and the rotation passes over that tag until it is free again.
+Register access, calibration and BC reset commands act as in triggered mode.
+
+Region order
+~~~~~~~~~~~~
+
+In streaming mode a region can hold several triggered entries and staging rows of one tag, up to one per window of the frame.
+It sends them in ascending timestamp order, oldest first.
+In each grant the region sends the oldest of its triggered latency-buffer entries of the read tag (the one of largest age).
+It is *ready* for a grant when it holds such an entry and no staging row of the read tag holds an older timestamp.
+An entry with two slot rows sends both beats in consecutive grants before the next entry.
+The region has the tag, and the column keeps serving it (`Core column readout`_), until none of its entries and staging rows holds the tag.
+Every beat carries the low six bits of its entry's timestamp, from which the event builder finds the window offset.
+In triggered mode a region holds at most one entry or row of each tag, so the order changes nothing there.
+
+Frame events
+~~~~~~~~~~~~
+
+The event builder handles a frame read like any owner read (`Event building`_), in read order, so every accepted frame gives one event.
+Its event start carries the STREAM flag, the frame length code and, as BCID, the BCID of the frame's first window.
+Every region record of a frame event carries its window offset, and a record can repeat the region of the record before it, for a later window (`Hit data`_).
+A region's records in a frame event are in ascending window offset.
+Busy and the size cap act on frame events as on any event (`Busy and truncation`_).
+A frame without hits gives an event start and an event end, so the stream has one event per accepted frame.
+A read command that is an owner read during a stream gives a triggered-mode event without the STREAM flag.
+
+Mode changes
+~~~~~~~~~~~~
+
+The mode is decided in phase 11 of every BC *c*, after the commands released in phase 10 of that BC.
+
+* Entry. When streaming is not in effect, STREAM_CTRL.enable is 1 and window *c* - *L* starts a frame, BC *c* is the entry BC *c*\ :sub:`s`.
+* Exit. When streaming is in effect, STREAM_CTRL.enable is 0 and window *c* - *L* starts a frame, BC *c* is the exit BC *c*\ :sub:`e`. The frame that ended with window *c* - *L* - 1 queues its read in that BC, and every frame still pending or reading is read out as usual.
+
+So a mode write takes effect at the next frame boundary, after the read of the running frame is queued.
+A write that sets STREAM_CTRL.enable while it is 0 and streaming is not in effect latches the values of LATENCY and FRAME_LENGTH in the cycle after the write, including the value of a LATENCY write that was held.
+The latched latency is in force in the matrix from the start of the BC after the write, like a LATENCY write released in the same BC (`Writes during traffic`_).
+A LATENCY write released while STREAM_CTRL.enable is 1 or streaming is in effect is *held*: the register takes the value and a register read returns it, but the latency in force in the periphery and in the matrix does not change until the next entry write latches it.
+FRAME_LENGTH only ever acts through the latch of an entry write.
+A LATENCY write released while STREAM_CTRL.enable is 0 and streaming is not in effect acts at once, as in triggered mode.
+So the window naming never skips or repeats a window within a stream.
+
+Entering streaming mode discards nothing: tags pending from trigger commands keep their owner reads and their timeouts.
+Leaving it stops the internal triggers at the exit BC, and trigger commands are taken again for command BCs from the exit BC on.
+STATUS.streaming is 1 while streaming is in effect, from phase 11 of the entry BC to phase 11 of the exit BC.
+
+Resets during a stream
+~~~~~~~~~~~~~~~~~~~~~~
+
+A matrix reset alone does not stop the stream.
+The internal triggers go on, and the rules of `Resets`_ apply to each frame as to a trigger: a frame whose tag is pending at the reset, or that holds a window before BC *m* + 3, gives an event with the MATRIX_RESET flag in its event start and event end, and a frame whose read was already issued to the columns is closed with MATRIX_RESET.
+The hits lost to the reset are the reset exemption of `Loss counting`_.
+
+A periphery reset alone clears STREAM_CTRL and FRAME_LENGTH with every other register, so streaming ends at once without a read of the running frame, and no event is sent for any frame in flight.
+The matrix frees every staging row and entry while it sees the periphery in reset (`Resets`_), so no entry of a frame's tag is left behind.
+After the reset the chip is in triggered mode.
 
 Meeting requests
 ----------------
@@ -1113,6 +1244,26 @@ Meeting requests
      - Independent; the injection makes hits like a pulse at the pixel.
    * - service word and data
      - Service words take the reserved slots, data the others (`Output lanes`_).
+   * - trigger command during a stream
+     - Each position whose command BC lies in the stream is ignored and counted in TRIG_IGNORED; the other positions are taken (`Commands in streaming mode`_).
+   * - read command of a frame's tag
+     - Non-owner read (TAG_UNKNOWN); the frame's own read keeps the tag.
+   * - read command of a tag left pending by a trigger command, during a stream
+     - Owner read, served as in triggered mode; the rotation passes over the tag until it is free.
+   * - frame start with no free tag
+     - The frame is refused: its windows are triggered with discard, counted once in TRIG_REFUSED, and give no event.
+   * - frame start and tag freed
+     - The tag is free for the frame when its event end entered the block queue before phase 11 of the frame's first BC.
+   * - frame start and trigger command of one tag
+     - A trigger command released in phase 10 takes its tag first, and the frame passes over it.
+   * - frame read and read command in one BC
+     - The read command, released in phase 10, is queued first, the frame read in phase 11.
+   * - BCR during a stream
+     - The window that gets BCID 0 starts a new frame, so the running frame ends early.
+   * - LATENCY or FRAME_LENGTH write while streaming
+     - Held: register reads return the new value, and it acts at the next entry (`Mode changes`_).
+   * - STREAM_CTRL write
+     - Acts at the next frame boundary; the running frame is read out in full.
 
 Cycle timing of the periphery
 -----------------------------
@@ -1158,6 +1309,10 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
      - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record is held in the packer's input register, and counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports.
    * - MON_DATA
      - The selected counter is sampled in phase 11 of every BC.
+   * - streaming mode
+     - In phase 11 of BC *c*: the mode decision (entry or exit), the tag of a frame whose first window is named in BC *c*, the read of the frame that ended with the window named in BC *c* - 1, and the trigger of BC *c*, which goes on the broadcast of BC *c* + 6. An entry write released in BC *b* latches LATENCY and FRAME_LENGTH in the next cycle, and the entry BC is BC *b* + 1 or later.
+   * - frame read to the columns
+     - As an owner read released in the BC in which it entered the queue, held until BC *c* + *K* + 2 of its frame's last window.
 
 Pixel configuration
 -------------------

@@ -11,10 +11,12 @@ package jr_evb_pkg;
   localparam int unsigned WordOffsetWidth = $clog2(PayloadBits);
   localparam int unsigned CapBitsWidth = SizeCapWidth + WordOffsetWidth;
 
-  // Coded record sizes in bits
-  localparam int unsigned RegionCodeBitsMax = 2 + RegionIndexWidth;
+  // Coded record sizes in bits; a frame event codes any step but 0 and 1 to 9
+  // as 000 and the region index, and adds the window offset
+  localparam int unsigned RegionCodeBitsMax = 3 + RegionIndexWidth;
   localparam int unsigned RegionCodeLenWidth = $clog2(RegionCodeBitsMax + 1);
-  localparam int unsigned HeaderBitsMax = 1 + CoreColWidth + RegionCodeBitsMax;
+  localparam int unsigned OffsetBitsMax = BeatTsWidth;
+  localparam int unsigned HeaderBitsMax = 1 + CoreColWidth + RegionCodeBitsMax + OffsetBitsMax;
   localparam int unsigned HeaderLenWidth = $clog2(HeaderBitsMax + 1);
   localparam int unsigned RowCodeBitsMax = 3 * 2;
   localparam int unsigned RowCodeLenWidth = $clog2(RowCodeBitsMax + 1);
@@ -38,6 +40,7 @@ package jr_evb_pkg;
     logic                                 empty;
     logic                                 second;
     logic                                 binary;
+    logic [BeatTsWidth-1:0]               ts;
     logic [RegionIndexWidth-1:0]          region;
     logic [RegionPixels-1:0]              hitmap;
     logic [SlotsPerRow-1:0][TotWidth-1:0] tot;
@@ -51,20 +54,23 @@ package jr_evb_pkg;
 
   // Event fields carried by the start and end items
   typedef struct packed {
-    logic [TagWidth-1:0]  tag;
-    logic [BcidWidth-1:0] bcid;
-    logic                 busy;
-    logic                 tag_unknown;
-    logic                 matrix_reset;
-    logic                 tot_present;
-    logic                 silent;
-    logic                 free_tag;
+    logic [TagWidth-1:0]       tag;
+    logic [BcidWidth-1:0]      bcid;
+    logic                      busy;
+    logic                      tag_unknown;
+    logic                      matrix_reset;
+    logic                      tot_present;
+    logic                      stream;
+    logic [FrameCodeWidth-1:0] frame_code;
+    logic                      silent;
+    logic                      free_tag;
   } evb_event_t;
 
   // One region record; ToT slot k holds the k-th hit in pixel order
   typedef struct packed {
     logic [CoreColWidth-1:0]               column;
     logic [RegionIndexWidth-1:0]           region;
+    logic [BeatTsWidth-1:0]                offset;
     logic [RegionPixels-1:0]               hitmap;
     logic [RegionPixels-1:0][TotWidth-1:0] tot;
   } evb_record_t;
@@ -78,15 +84,17 @@ package jr_evb_pkg;
 
   // Event start block payload
   typedef struct packed {
-    logic [31:0]          unused_high;
-    logic                 tot_present;
-    logic                 matrix_reset;
-    logic                 tag_unknown;
-    logic                 busy;
-    logic [BcidWidth-1:0] bcid;
-    logic [1:0]           unused_tag;
-    logic [TagWidth-1:0]  tag;
-    logic [7:0]           block_type;
+    logic [28:0]               unused_high;
+    logic [FrameCodeWidth-1:0] frame_code;
+    logic                      stream;
+    logic                      tot_present;
+    logic                      matrix_reset;
+    logic                      tag_unknown;
+    logic                      busy;
+    logic [BcidWidth-1:0]      bcid;
+    logic [1:0]                unused_tag;
+    logic [TagWidth-1:0]       tag;
+    logic [7:0]                block_type;
   } evb_start_payload_t;
 
   // Event end block payload

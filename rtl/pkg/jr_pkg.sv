@@ -26,6 +26,12 @@ package jr_pkg;
   localparam int unsigned LatencyWidth = 10;
   localparam int unsigned LatencyMin = 16;
 
+  // Streaming frames of 8 x 2^code BCs; a beat carries the low timestamp bits of its window
+  localparam int unsigned FrameCodeWidth = 2;
+  localparam int unsigned FrameLengthMin = 8;
+  localparam int unsigned FrameLengthMax = 64;
+  localparam int unsigned BeatTsWidth = $clog2(FrameLengthMax);
+
   // Trigger distribution delay K and read hold margin, in BCs
   localparam int unsigned TrigDelayK = 14;
   localparam int unsigned ReadHoldMargin = 2;
@@ -98,48 +104,51 @@ package jr_pkg;
 
   // Global register values, as voted, seen by the periphery units
   typedef struct packed {
-    logic [LatencyWidth-1:0] latency;
-    tot_mode_e               tot_mode;
-    logic [3:0]              tot_knee;
-    logic [PhaseWidth-1:0]   window_phase;
-    logic [1:0]              lanes;
-    logic [11:0]             size_cap;
-    logic [7:0]              busy_high;
-    logic [7:0]              busy_low;
-    logic [7:0]              service_ratio;
-    logic [15:0]             tag_timeout;
-    logic                    tot_suppress;
-    logic                    mon_enable;
-    logic [7:0]              align_period;
-    logic [NumHitOrLines-1:0] hitor_mask;
-    logic [9:0]              cal_delay;
-    logic [PhaseWidth-1:0]   cal_phase;
-    logic [7:0]              cal_width;
-    logic [9:0]              cal_amp;
+    logic [LatencyWidth-1:0]   latency;
+    tot_mode_e                 tot_mode;
+    logic [3:0]                tot_knee;
+    logic [PhaseWidth-1:0]     window_phase;
+    logic [1:0]                lanes;
+    logic [11:0]               size_cap;
+    logic [7:0]                busy_high;
+    logic [7:0]                busy_low;
+    logic [7:0]                service_ratio;
+    logic [15:0]               tag_timeout;
+    logic                      tot_suppress;
+    logic                      mon_enable;
+    logic [7:0]                align_period;
+    logic [NumHitOrLines-1:0]  hitor_mask;
+    logic [9:0]                cal_delay;
+    logic [PhaseWidth-1:0]     cal_phase;
+    logic [7:0]                cal_width;
+    logic [9:0]                cal_amp;
+    logic                      stream_enable;
+    logic [FrameCodeWidth-1:0] frame_code;
   } periph_cfg_t;
 
   // Per-BC broadcast from the periphery to every region, delay-matched
   typedef struct packed {
-    logic [TsWidth-1:0]      ts;
-    logic                    trig_valid;
-    logic [TsWidth-1:0]      trig_ts;
-    logic [TagWidth-1:0]     trig_tag;
-    logic                    trig_discard;
-    logic                    read_valid;
-    logic [TagWidth-1:0]     read_tag;
-    logic [PhasesPerBc-1:0]  inject_samples;
+    logic [TsWidth-1:0]     ts;
+    logic                   trig_valid;
+    logic [TsWidth-1:0]     trig_ts;
+    logic [TagWidth-1:0]    trig_tag;
+    logic                   trig_discard;
+    logic                   read_valid;
+    logic [TagWidth-1:0]    read_tag;
+    logic [PhasesPerBc-1:0] inject_samples;
   } bcast_t;
 
   // One column beat: a region's slot row, or the column's empty marker
   typedef struct packed {
-    logic                                  last;
-    logic                                  empty;
-    logic                                  second;
-    logic                                  binary;
-    logic [TagWidth-1:0]                   tag;
-    logic [RegionIndexWidth-1:0]           region;
-    logic [RegionPixels-1:0]               hitmap;
-    logic [SlotsPerRow-1:0][TotWidth-1:0]  tot;
+    logic                                 last;
+    logic                                 empty;
+    logic                                 second;
+    logic                                 binary;
+    logic [TagWidth-1:0]                  tag;
+    logic [BeatTsWidth-1:0]               ts;
+    logic [RegionIndexWidth-1:0]          region;
+    logic [RegionPixels-1:0]              hitmap;
+    logic [SlotsPerRow-1:0][TotWidth-1:0] tot;
   } col_beat_t;
 
   // Per-BC hit and loss counts of one region
@@ -160,9 +169,9 @@ package jr_pkg;
 
   // Pixel configuration shift control for one core column
   typedef struct packed {
-    logic                      shift;
-    logic                      recirculate;
-    logic [CorePixelCols-1:0]  data;
+    logic                     shift;
+    logic                     recirculate;
+    logic [CorePixelCols-1:0] data;
   } pixcfg_ctrl_t;
 
   // Command decoder outputs
@@ -173,19 +182,23 @@ package jr_pkg;
   } cmd_trig_t;
 
   typedef struct packed {
-    logic                write;
-    logic                read;
+    logic                    write;
+    logic                    read;
     logic [RegAddrWidth-1:0] addr;
     logic [RegDataWidth-1:0] data;
   } reg_req_t;
 
-  // One read taken from the read queue, in request order
+  // One read taken from the read queue, in request order; a frame read
+  // carries its frame's first BCID, first timestamp bits and length code
   typedef struct packed {
-    logic                 owner;
-    logic                 discard;
-    logic                 matrix_reset;
-    logic [TagWidth-1:0]  tag;
-    logic [BcidWidth-1:0] bcid;
+    logic                      owner;
+    logic                      discard;
+    logic                      matrix_reset;
+    logic [TagWidth-1:0]       tag;
+    logic [BcidWidth-1:0]      bcid;
+    logic                      stream;
+    logic [FrameCodeWidth-1:0] frame_code;
+    logic [BeatTsWidth-1:0]    first_ts;
   } read_desc_t;
 
   // Block handed to the output unit: sync header 10 when ctrl, else 01

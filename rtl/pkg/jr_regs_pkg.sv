@@ -90,6 +90,18 @@ package jr_regs_pkg;
   localparam int unsigned RegHitorMaskLinesLsb = 0;
   localparam int unsigned RegHitorMaskLinesWidth = 4;
 
+  // STREAM_CTRL
+  localparam logic [7:0] RegStreamCtrlAddr = 8'h0E;
+  localparam logic [15:0] RegStreamCtrlReset = 16'h0000;
+  localparam int unsigned RegStreamCtrlEnableLsb = 0;
+  localparam int unsigned RegStreamCtrlEnableWidth = 1;
+
+  // FRAME_LENGTH
+  localparam logic [7:0] RegFrameLengthAddr = 8'h0F;
+  localparam logic [15:0] RegFrameLengthReset = 16'h0001;
+  localparam int unsigned RegFrameLengthCodeLsb = 0;
+  localparam int unsigned RegFrameLengthCodeWidth = 2;
+
   // CAL_DELAY
   localparam logic [7:0] RegCalDelayAddr = 8'h10;
   localparam logic [15:0] RegCalDelayReset = 16'h0000;
@@ -155,6 +167,8 @@ package jr_regs_pkg;
   localparam int unsigned RegStatusBusyWidth = 1;
   localparam int unsigned RegStatusMatrixResetLsb = 2;
   localparam int unsigned RegStatusMatrixResetWidth = 1;
+  localparam int unsigned RegStatusStreamingLsb = 3;
+  localparam int unsigned RegStatusStreamingWidth = 1;
 
   // CMD_BAD_FRAMES
   localparam logic [7:0] RegCmdBadFramesAddr = 8'h21;
@@ -215,6 +229,12 @@ package jr_regs_pkg;
   localparam logic [15:0] RegRdregDroppedReset = 16'h0000;
   localparam int unsigned RegRdregDroppedCountLsb = 0;
   localparam int unsigned RegRdregDroppedCountWidth = 16;
+
+  // TRIG_IGNORED
+  localparam logic [7:0] RegTrigIgnoredAddr = 8'h2B;
+  localparam logic [15:0] RegTrigIgnoredReset = 16'h0000;
+  localparam int unsigned RegTrigIgnoredCountLsb = 0;
+  localparam int unsigned RegTrigIgnoredCountWidth = 16;
 
   // MON_SEL
   localparam logic [7:0] RegMonSelAddr = 8'h30;
