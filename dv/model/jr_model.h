@@ -17,17 +17,24 @@ struct ModelConfig {
   int num_slot_rows = 24;
 };
 
-// Chip pixel column, pixel row counted from the periphery, ToT as sent (0 when ToT is absent)
+// Chip pixel column, pixel row counted from the periphery, ToT as sent (0 when ToT is absent), and
+// the window offset of the hit in a frame event (0 in any other event)
 struct Hit {
   int col;
   int row;
   int tot;
+  int offset = 0;
 };
 
 struct Event {
   int tag;
   int bcid;
   bool busy, tag_unknown, matrix_reset_start, tot_present;
+
+  // Frame event of streaming mode: STREAM flag and frame length code of the event start
+  bool stream = false;
+  int frame_code = 0;
+
   bool truncated, matrix_reset_end, tag_unknown_end;
   int hit_count;
   int data_blocks;
