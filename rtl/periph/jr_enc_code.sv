@@ -190,7 +190,7 @@ module jr_enc_code
       for (int unsigned bit_index = 0; bit_index < RegionIndexWidth; bit_index++) begin
         region_code[2+bit_index] = in_record_data.region[RegionIndexWidth-1-bit_index];
       end
-      region_length = RegionCodeLenWidth'(RegionCodeBitsMax);
+      region_length = RegionCodeLenWidth'(2 + RegionIndexWidth);
     end
   end
 
