@@ -947,7 +947,7 @@ The registers that are not triplicated are rewritten within one BC, or are read 
    * - BC counter of the periphery and its next count (``u_trig.u_bcast.u_bc_count``)
      - trigger
      - Triplicated.
-   * - Trigger slots of the four coming BCs, with valid, accepted, tag, trigger timestamp and window (``u_trig.u_bcast.u_slots``)
+   * - Trigger slots of the four coming BCs and the internal trigger of the BC before, with valid, stream and first-window marks, accepted, tag, trigger timestamp and window (``u_trig.u_bcast.u_slots``)
      - trigger
      - Triplicated.
    * - BCR and matrix reset seen in the current BC (``u_trig.u_bcast.u_seen``)
@@ -971,6 +971,21 @@ The registers that are not triplicated are rewritten within one BC, or are read 
    * - Start time, BCID and matrix-reset mark of each tag (``u_trig.u_table.u_start``, ``u_trig.u_table.u_bcid``, ``u_trig.u_table.u_matrix_reset``)
      - trigger
      - Triplicated arrays.
+   * - Frame fields of each tag: low six bits of the first window's timestamp, stream mark and frame length code (``u_trig.u_table.u_first_ts``, ``u_trig.u_table.u_frame_info``)
+     - trigger
+     - Triplicated arrays.
+   * - Latency and frame length in force (``u_trig.u_stream.u_force``)
+     - trigger
+     - Triplicated. A held LATENCY or FRAME_LENGTH write lives only in the register until an entry write copies it here.
+   * - Streaming flag and the enable seen at the end of the BC before (``u_trig.u_stream.u_mode``)
+     - trigger
+     - Triplicated.
+   * - Running frame: its tag, whether it was accepted, and the tag of the last accepted frame (``u_trig.u_stream.u_frame``)
+     - trigger
+     - Triplicated.
+   * - Tag search of a new frame: pending flag, free tags per group of eight, and the chosen tag (``u_trig.u_stream.u_search``, ``u_trig.u_stream.u_choice``)
+     - trigger
+     - Triplicated, because an upset would give the frame a tag that is not free.
    * - Read queue places with tag, owner and discard bits (``u_trig.u_queue.u_entries``)
      - trigger
      - Triplicated array.
@@ -983,7 +998,7 @@ The registers that are not triplicated are rewritten within one BC, or are read 
    * - Timestamp label and window of the next trigger frame
      - trigger
      - Single, rewritten every cycle.
-   * - History read, BCR search and BCID of the next trigger window
+   * - History read, BCR search and BCID of the next trigger window, and the same for the window that the stream names in the current BC
      - trigger
      - Single, rewritten every cycle.
    * - Broadcast word to the columns

@@ -51,6 +51,8 @@ rtl/periph/jr_out_queue.sv
 rtl/periph/jr_out_sched.sv
 rtl/periph/jr_out_scrambler.sv
 rtl/periph/jr_trig.sv
+rtl/periph/jr_trig_lookup.sv
+rtl/periph/jr_trig_stream.sv
 rtl/periph/jr_trig_bcast.sv
 rtl/periph/jr_trig_queue.sv
 rtl/periph/jr_trig_table.sv

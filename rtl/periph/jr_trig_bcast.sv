@@ -14,31 +14,34 @@ module jr_trig_bcast
     input  logic                                cmd_bcast_bcr_i,
     input  logic                                table_bcast_positions_valid_i,
     input  trig_position_t [FramePositions-1:0] table_bcast_positions_i,
+    input  stream_trig_t                        stream_bcast_trig_i,
+    input  frame_take_t                         stream_bcast_take_i,
+    output logic           [FramePositions-1:0] bcast_table_stream_bcs_o,
+    output logic           [     BcidWidth-1:0] bcast_stream_bcid_o,
     input  logic                                queue_bcast_read_valid_i,
     input  logic           [      TagWidth-1:0] queue_bcast_read_tag_i,
     input  logic           [   PhasesPerBc-1:0] cal_trig_inject_samples_i,
     output logic           [  BcCountWidth-1:0] bcast_bc_count_o,
     output logic                                bcast_table_bcid_valid_o,
+    output logic                                bcast_table_bcid_write_o,
     output logic           [      TagWidth-1:0] bcast_table_bcid_tag_o,
     output logic           [     BcidWidth-1:0] bcast_table_bcid_o,
+    output logic           [   BeatTsWidth-1:0] bcast_table_first_ts_o,
     output logic                                bcast_table_matrix_reset_o,
     output bcast_t                              trig_col_bcast_o
 );
 
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
 
-  // BCR history: one mark bit per BC in words of 64 BCs, each word with the BCID of its first
-  // BC, over the last 2048 BCs
-  localparam int unsigned HistoryWidth = TsWidth;
-  localparam int unsigned OffsetWidth = 6;
-  localparam int unsigned BlockBcs = 1 << OffsetWidth;
-  localparam int unsigned BlockWidth = HistoryWidth - OffsetWidth;
-  localparam int unsigned NumBlocks = 1 << BlockWidth;
+  localparam int unsigned OffsetWidth = HistoryOffsetWidth;
+  localparam int unsigned NumBlocks = HistoryBlocks;
   localparam logic [HistoryWidth-1:0] DistanceMax = '1;
 
   // Frame positions reach the slots in phase 11 of the decode BC, which is BC c + 4 for command
-  // BC c, and go out 2 to 5 BCs later
+  // BC c, and go out 2 to 5 BCs later. The internal trigger of BC c enters the slot above them
+  // in phase 11 of BC c, as if it were position 4 of that BC's decode.
   localparam int unsigned DecodeLag = 4;
+  localparam int unsigned StreamSlot = FramePositions + 1;
   localparam int unsigned FirstWordBcs = 2;
 
   // Trigger timestamps name the hit label of the window, RegionWindowDelay BCs after it
@@ -46,16 +49,15 @@ module jr_trig_bcast
 
   typedef struct packed {
     logic                    valid;
+    logic                    stream;
+    logic                    first;
     logic                    accepted;
     logic [TagWidth-1:0]     tag;
     logic [TsWidth-1:0]      trig_ts;
     logic [HistoryWidth-1:0] window;
   } slot_t;
 
-  typedef struct packed {
-    logic [BcidWidth-1:0] first_bcid;
-    logic [BlockBcs-1:0]  marks;
-  } block_t;
+  typedef history_block_t block_t;
 
   localparam int unsigned BlockDataWidth = $bits(block_t);
 
@@ -79,8 +81,11 @@ module jr_trig_bcast
   logic       [ OffsetWidth-1:0] offset_now;
   logic       [     TsWidth-1:0] ts_base_q;
   logic       [HistoryWidth-1:0] window_base_q;
-  slot_t      [FramePositions:1] slot_q;
-  slot_t      [FramePositions:1] slot_d;
+  slot_t      [    StreamSlot:1] slot_q;
+  slot_t      [    StreamSlot:1] slot_d;
+  logic       [FramePositions:1] slot_stream;
+  logic       [     TsWidth-1:0] stream_ts;
+  logic       [HistoryWidth-1:0] stream_window_q;
   logic                          slot_enable;
   seen_t                         seen_q;
   seen_t                         seen_d;
@@ -93,21 +98,8 @@ module jr_trig_bcast
   logic       [   NumBlocks-1:0] block_valid_d;
   block_t     [   NumBlocks-1:0] history_q;
   block_t     [   NumBlocks-1:0] history_d;
-  block_t                        history_word;
-  logic       [  BlockWidth-1:0] lookup_block;
-  logic       [ OffsetWidth-1:0] lookup_offset;
-  logic                          lookup_valid_q;
-  block_t                        lookup_word_q;
-  logic       [ OffsetWidth-1:0] lookup_offset_q;
-  logic       [    BlockBcs-1:0] earlier_marks;
-  logic                          mark_found;
-  logic       [ OffsetWidth-1:0] mark_offset;
-  logic                          found_q;
-  logic       [ OffsetWidth-1:0] found_offset_q;
-  logic       [ OffsetWidth-1:0] search_offset_q;
-  logic       [   BcidWidth-1:0] search_first_q;
-  logic                          search_valid_q;
   logic       [   BcidWidth-1:0] window_bcid_q;
+  logic       [   BcidWidth-1:0] stream_bcid_q;
   logic       [HistoryWidth-1:0] window_distance;
   logic                          reset_seen_q;
   logic       [HistoryWidth-1:0] since_reset_q;
@@ -155,26 +147,57 @@ module jr_trig_bcast
     end
   end
 
+  // Keep the internal trigger already in the slot of a position whose BC lies in the stream, so
+  // that position is ignored
   always_comb begin
-    slot_d = slot_q;
-    if (bc_end) begin
-      for (int unsigned slot = 1; slot < FramePositions; slot++) begin
-        slot_d[slot] = slot_q[slot+1];
-      end
-      slot_d[FramePositions] = '0;
-    end
-    if (table_bcast_positions_valid_i) begin
-      for (int unsigned position = 0; position < FramePositions; position++) begin
-        slot_d[position+1].valid = table_bcast_positions_i[position].valid;
-        slot_d[position+1].accepted = table_bcast_positions_i[position].accepted;
-        slot_d[position+1].tag = table_bcast_positions_i[position].tag;
-        slot_d[position+1].trig_ts = ts_base_q + TsWidth'(position);
-        slot_d[position+1].window = window_base_q + HistoryWidth'(position);
-      end
+    for (int unsigned position = 0; position < FramePositions; position++) begin
+      slot_stream[position+1] = slot_q[position+2].stream;
     end
   end
 
-  assign slot_enable = bc_end || table_bcast_positions_valid_i;
+  assign stream_ts = ts_base_q + TsWidth'(FramePositions);
+
+  always_comb begin
+    slot_d = slot_q;
+    if (bc_end) begin
+      for (int unsigned slot = 1; slot < StreamSlot; slot++) begin
+        slot_d[slot] = slot_q[slot+1];
+      end
+      slot_d[StreamSlot] = '0;
+      if (stream_bcast_trig_i.valid) begin
+        slot_d[StreamSlot] = '{
+            valid: 1'b1,
+            stream: 1'b1,
+            first: stream_bcast_trig_i.first,
+            accepted: stream_bcast_trig_i.accepted,
+            tag: stream_bcast_trig_i.tag,
+            trig_ts: stream_ts,
+            window: window_base_q + HistoryWidth'(FramePositions)
+        };
+      end
+    end
+    if (table_bcast_positions_valid_i) begin
+      for (int unsigned position = 0; position < FramePositions; position++) begin
+        if (!slot_stream[position+1]) begin
+          slot_d[position+1].valid = table_bcast_positions_i[position].valid;
+          slot_d[position+1].stream = 1'b0;
+          slot_d[position+1].first = 1'b0;
+          slot_d[position+1].accepted = table_bcast_positions_i[position].accepted;
+          slot_d[position+1].tag = table_bcast_positions_i[position].tag;
+          slot_d[position+1].trig_ts = ts_base_q + TsWidth'(position);
+          slot_d[position+1].window = window_base_q + HistoryWidth'(position);
+        end
+      end
+    end
+
+    // The tag search of a frame ends in the BC after its first window was named
+    if (stream_bcast_take_i.valid) begin
+      slot_d[StreamSlot].accepted = stream_bcast_take_i.found;
+      slot_d[StreamSlot].tag = stream_bcast_take_i.tag;
+    end
+  end
+
+  assign slot_enable = bc_end || table_bcast_positions_valid_i || stream_bcast_take_i.valid;
 
   jr_tmr_reg #(
       .Width     ($bits(slot_d)),
@@ -288,74 +311,40 @@ module jr_trig_bcast
       .data_o  (history_q)
   );
 
-  assign history_word  = history_q[lookup_block];
-
   // ---------------------------------------------------------------------------
   // BCID of the window of the trigger that goes out next, over three cycles
 
-  assign lookup_block  = slot_q[1].window[HistoryWidth-1:OffsetWidth];
-  assign lookup_offset = slot_q[1].window[OffsetWidth-1:0];
+  jr_trig_lookup u_slot_lookup (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .history_i    (history_q),
+      .block_valid_i(block_valid_q),
+      .window_i     (slot_q[1].window),
+      .bcid_o       (window_bcid_q)
+  );
 
-  // Read the word of the window; a word not written since the reset holds no marks
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_valid_q  <= 1'b0;
-      lookup_word_q   <= '0;
-      lookup_offset_q <= '0;
-    end else begin
-      lookup_valid_q  <= block_valid_q[lookup_block];
-      lookup_word_q   <= block_valid_q[lookup_block] ? history_word : '0;
-      lookup_offset_q <= lookup_offset;
-    end
-  end
-
-  // Find the last BCR at or before the window within its word
-  always_comb begin
-    for (int unsigned offset = 0; offset < BlockBcs; offset++) begin
-      earlier_marks[offset] = lookup_word_q.marks[offset]
-          && (OffsetWidth'(offset) <= lookup_offset_q);
-    end
-  end
-
-  always_comb begin
-    mark_found  = 1'b0;
-    mark_offset = '0;
-    for (int unsigned offset = 0; offset < BlockBcs; offset++) begin
-      if (earlier_marks[offset]) begin
-        mark_found  = 1'b1;
-        mark_offset = OffsetWidth'(offset);
-      end
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // BCID of the window that the stream names in this BC, ready from phase 4
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      found_q         <= 1'b0;
-      found_offset_q  <= '0;
-      search_offset_q <= '0;
-      search_first_q  <= '0;
-      search_valid_q  <= 1'b0;
+      stream_window_q <= '0;
     end else begin
-      found_q         <= mark_found;
-      found_offset_q  <= mark_offset;
-      search_offset_q <= lookup_offset_q;
-      search_first_q  <= lookup_word_q.first_bcid;
-      search_valid_q  <= lookup_valid_q;
+      stream_window_q <= history_now - HistoryWidth'(cfg_bcast_latency_i);
     end
   end
 
-  // Count from that BCR, or from the first BC of the word; unspecified before any history
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_bcid_q <= '0;
-    end else if (found_q) begin
-      window_bcid_q <= BcidWidth'(search_offset_q - found_offset_q);
-    end else if (search_valid_q) begin
-      window_bcid_q <= search_first_q + BcidWidth'(search_offset_q);
-    end else begin
-      window_bcid_q <= '0;
-    end
-  end
+  jr_trig_lookup u_stream_lookup (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .history_i    (history_q),
+      .block_valid_i(block_valid_q),
+      .window_i     (stream_window_q),
+      .bcid_o       (stream_bcid_q)
+  );
+
+  assign bcast_stream_bcid_o = stream_bcid_q;
+  assign bcast_table_stream_bcs_o = slot_stream;
 
   // ---------------------------------------------------------------------------
   // BCs since the last BC in which the matrix was seen in reset
@@ -384,9 +373,12 @@ module jr_trig_bcast
   // the last BC with the matrix in reset when it lies further back than that BC.
   assign window_distance = history_now - slot_q[1].window;
 
+  // Record the BCID and timestamp of a frame from its first window only
   assign bcast_table_bcid_valid_o = bc_end && slot_q[1].valid && slot_q[1].accepted;
+  assign bcast_table_bcid_write_o = !slot_q[1].stream || slot_q[1].first;
   assign bcast_table_bcid_tag_o = slot_q[1].tag;
   assign bcast_table_bcid_o = window_bcid_q;
+  assign bcast_table_first_ts_o = slot_q[1].trig_ts[BeatTsWidth-1:0];
   assign bcast_table_matrix_reset_o = matrix_in_reset_i || reset_seen_q
       || (window_distance > since_reset_q);
 

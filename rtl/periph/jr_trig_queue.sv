@@ -4,25 +4,28 @@ module jr_trig_queue
   import jr_pkg::*;
   import jr_trig_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           bx_valid_i,
-    input  logic        [  PhaseWidth-1:0] bx_phase_i,
-    input  logic        [BcCountWidth-1:0] bcast_queue_bc_count_i,
-    input  logic                           matrix_in_reset_i,
-    input  logic                           table_queue_push_valid_i,
-    input  read_entry_t                    table_queue_push_i,
-    output logic                           queue_table_other_full_o,
-    output logic        [    TagWidth-1:0] queue_table_lookup_tag_o,
-    input  logic        [BcCountWidth-1:0] table_queue_start_i,
-    input  logic        [   BcidWidth-1:0] table_queue_bcid_i,
-    input  logic                           table_queue_matrix_reset_i,
-    output logic                           trig_evb_desc_valid_o,
-    output read_desc_t                     trig_evb_desc_o,
-    input  logic                           evb_trig_desc_ready_i,
-    input  logic                           evb_trig_issue_ok_i,
-    output logic                           queue_bcast_read_valid_o,
-    output logic        [    TagWidth-1:0] queue_bcast_read_tag_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             bx_valid_i,
+    input  logic        [    PhaseWidth-1:0] bx_phase_i,
+    input  logic        [  BcCountWidth-1:0] bcast_queue_bc_count_i,
+    input  logic                             matrix_in_reset_i,
+    input  logic                             table_queue_push_valid_i,
+    input  read_entry_t                      table_queue_push_i,
+    output logic                             queue_table_other_full_o,
+    output logic        [      TagWidth-1:0] queue_table_lookup_tag_o,
+    input  logic        [  BcCountWidth-1:0] table_queue_start_i,
+    input  logic        [     BcidWidth-1:0] table_queue_bcid_i,
+    input  logic                             table_queue_matrix_reset_i,
+    input  logic                             table_queue_stream_i,
+    input  logic        [FrameCodeWidth-1:0] table_queue_frame_code_i,
+    input  logic        [   BeatTsWidth-1:0] table_queue_first_ts_i,
+    output logic                             trig_evb_desc_valid_o,
+    output read_desc_t                       trig_evb_desc_o,
+    input  logic                             evb_trig_desc_ready_i,
+    input  logic                             evb_trig_issue_ok_i,
+    output logic                             queue_bcast_read_valid_o,
+    output logic        [      TagWidth-1:0] queue_bcast_read_tag_o
 );
 
   localparam int unsigned AddressWidth = $clog2(ReadQueueDepth);
@@ -81,6 +84,9 @@ module jr_trig_queue
   logic         [  BcCountWidth-1:0] start_q;
   logic         [     BcidWidth-1:0] bcid_q;
   logic                              matrix_reset_q;
+  logic                              stream_q;
+  logic         [FrameCodeWidth-1:0] frame_code_q;
+  logic         [   BeatTsWidth-1:0] first_ts_q;
   logic         [  BcCountWidth-1:0] hold_distance;
   logic                              early_q;
   logic                              owner_go;
@@ -209,10 +215,16 @@ module jr_trig_queue
       start_q        <= '0;
       bcid_q         <= '0;
       matrix_reset_q <= 1'b0;
+      stream_q       <= 1'b0;
+      frame_code_q   <= '0;
+      first_ts_q     <= '0;
     end else begin
       start_q        <= table_queue_start_i;
       bcid_q         <= table_queue_bcid_i;
       matrix_reset_q <= table_queue_matrix_reset_i;
+      stream_q       <= table_queue_stream_i;
+      frame_code_q   <= table_queue_frame_code_i;
+      first_ts_q     <= table_queue_first_ts_i;
     end
   end
 
@@ -241,6 +253,9 @@ module jr_trig_queue
     desc_d.tag = state.head.tag;
     desc_d.matrix_reset = state.head.owner && matrix_reset_q;
     desc_d.bcid = state.head.owner ? bcid_q : '0;
+    desc_d.stream = state.head.owner && stream_q;
+    desc_d.frame_code = (state.head.owner && stream_q) ? frame_code_q : '0;
+    desc_d.first_ts = (state.head.owner && stream_q) ? first_ts_q : '0;
   end
 
   assign handshake = desc_valid_q && evb_trig_desc_ready_i;

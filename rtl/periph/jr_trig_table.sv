@@ -12,6 +12,14 @@ module jr_trig_table
     input  logic           [              15:0] cfg_table_tag_timeout_i,
     input  logic                                matrix_in_reset_i,
     input  cmd_trig_t                           cmd_table_trigger_i,
+    input  logic           [FramePositions-1:0] bcast_table_stream_bcs_i,
+    input  frame_take_t                         stream_table_take_i,
+    input  logic                                stream_table_start_valid_i,
+    input  logic                                stream_table_refresh_valid_i,
+    input  logic                                stream_table_read_valid_i,
+    input  logic           [      TagWidth-1:0] stream_table_tag_i,
+    input  logic           [FrameCodeWidth-1:0] stream_table_frame_code_i,
+    output logic           [       NumTags-1:0] table_stream_free_o,
     input  logic                                cmd_table_read_valid_i,
     input  logic           [      TagWidth-1:0] cmd_table_read_tag_i,
     input  logic                                queue_table_other_full_i,
@@ -20,17 +28,23 @@ module jr_trig_table
     output logic                                table_bcast_positions_valid_o,
     output trig_position_t [FramePositions-1:0] table_bcast_positions_o,
     input  logic                                bcast_table_bcid_valid_i,
+    input  logic                                bcast_table_bcid_write_i,
     input  logic           [      TagWidth-1:0] bcast_table_bcid_tag_i,
     input  logic           [     BcidWidth-1:0] bcast_table_bcid_i,
+    input  logic           [   BeatTsWidth-1:0] bcast_table_first_ts_i,
     input  logic                                bcast_table_matrix_reset_i,
     input  logic           [      TagWidth-1:0] queue_table_lookup_tag_i,
     output logic           [  BcCountWidth-1:0] table_queue_start_o,
     output logic           [     BcidWidth-1:0] table_queue_bcid_o,
     output logic                                table_queue_matrix_reset_o,
+    output logic                                table_queue_stream_o,
+    output logic           [FrameCodeWidth-1:0] table_queue_frame_code_o,
+    output logic           [   BeatTsWidth-1:0] table_queue_first_ts_o,
     input  logic                                evb_trig_tag_free_valid_i,
     input  logic           [      TagWidth-1:0] evb_trig_tag_free_tag_i,
     output logic           [               2:0] table_cfg_accepted_o,
     output logic           [               2:0] table_cfg_refused_o,
+    output logic           [               2:0] table_cfg_ignored_o,
     output logic                                table_cfg_timeout_o,
     output logic                                table_cfg_read_unknown_o,
     output logic                                table_cfg_read_dropped_o,
@@ -48,13 +62,30 @@ module jr_trig_table
 
   // The trigger of command BC c reaches the matrix in BC c + K, and c is the decode BC minus 4
   // plus the position.
-  localparam logic [BcCountWidth-1:0] StartOffset = BcCountWidth'(TrigDelayK - FramePositions);
+  localparam logic [BcCountWidth-1:0] StartOffset = BcCountWidth'(TrigDelayK - FramePositions);  // A frame's first window and each later one set the start time in their own BC
+  localparam logic [BcCountWidth-1:0] RefreshOffset = BcCountWidth'(TrigDelayK);
+
+  // Frame data of a tag: the stream mark and the frame length code
+  typedef struct packed {
+    logic                      stream;
+    logic [FrameCodeWidth-1:0] frame_code;
+  } frame_info_t;
 
   logic           [       NumTags-1:0][             1:0] state_flat;
   tag_state_e     [       NumTags-1:0]                   state;
   tag_state_e     [       NumTags-1:0]                   state_d;
   logic                                                  state_enable;
   logic           [       NumTags-1:0]                   accept;
+  logic           [       NumTags-1:0]                   frame_accept;
+  logic           [       NumTags-1:0]                   refresh;
+  logic           [FramePositions-1:0]                   position_ignore;
+  frame_info_t    [       NumTags-1:0]                   info_q;
+  frame_info_t    [       NumTags-1:0]                   info_d;
+  logic                                                  info_enable;
+  logic           [       NumTags-1:0][ BeatTsWidth-1:0] first_ts_q;
+  logic           [       NumTags-1:0][ BeatTsWidth-1:0] first_ts_d;
+  logic                                                  bcid_enable;
+  logic           [               2:0]                   ignored_q;
   logic           [       NumTags-1:0]                   take;
   logic           [       NumTags-1:0]                   release_tag;
   logic           [FramePositions-1:0]                   position_hit;
@@ -128,8 +159,12 @@ module jr_trig_table
 
   always_comb begin
     for (int unsigned position = 0; position < FramePositions; position++) begin
+      position_ignore[position] = cmd_table_trigger_i.valid
+          && cmd_table_trigger_i.pattern[FramePositions-1-position]
+          && bcast_table_stream_bcs_i[position];
       position_hit[position] = cmd_table_trigger_i.valid
-          && cmd_table_trigger_i.pattern[FramePositions-1-position];
+          && cmd_table_trigger_i.pattern[FramePositions-1-position]
+          && !bcast_table_stream_bcs_i[position];
       position_free[position] = (state[{cmd_table_trigger_i.tag_base,
                                         PositionWidth'(position)}] == TAG_FREE);
       position_accept[position] = position_hit[position] && position_free[position];
@@ -145,6 +180,9 @@ module jr_trig_table
     for (int unsigned position = 0; position < FramePositions; position++) begin
       accept[{cmd_table_trigger_i.tag_base, PositionWidth'(position)}] = position_accept[position];
     end
+    frame_accept = '0;
+    frame_accept[stream_table_take_i.tag] = stream_table_take_i.valid && stream_table_take_i.found;
+    accept = accept | frame_accept;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,9 +202,10 @@ module jr_trig_table
   end
 
   // ---------------------------------------------------------------------------
-  // Read request: the read that finds its tag pending owns it
+  // Read request: the read that finds its tag pending owns it, unless a frame holds the tag
 
-  assign read_pending = (state[cmd_table_read_tag_i] == TAG_PENDING);
+  assign read_pending = (state[cmd_table_read_tag_i] == TAG_PENDING)
+      && !info_q[cmd_table_read_tag_i].stream;
   assign read_owner = cmd_table_read_valid_i && read_pending;
   assign read_other = cmd_table_read_valid_i && !read_pending;
   assign read_drop = read_other && queue_table_other_full_i;
@@ -278,6 +317,9 @@ module jr_trig_table
     if (timeout_take) begin
       take[timeout_tag] = 1'b1;
     end
+    if (stream_table_read_valid_i) begin
+      take[stream_table_tag_i] = 1'b1;
+    end
     if (evb_trig_tag_free_valid_i) begin
       release_tag[evb_trig_tag_free_tag_i] = 1'b1;
     end
@@ -299,7 +341,7 @@ module jr_trig_table
   end
 
   assign state_enable = cmd_table_trigger_i.valid || read_owner || timeout_take
-      || evb_trig_tag_free_valid_i;
+      || evb_trig_tag_free_valid_i || stream_table_take_i.valid || stream_table_read_valid_i;
 
   // ---------------------------------------------------------------------------
   // Per-tag trigger data
@@ -307,15 +349,22 @@ module jr_trig_table
   // Each copy of every tag reloads from its own vote in every cycle, so an upset in one copy is
   // repaired at the next clock edge
   always_comb begin
+    refresh = '0;
+    refresh[stream_table_tag_i] = stream_table_refresh_valid_i;
+  end
+
+  always_comb begin
     start_d = start_q;
     for (int unsigned tag = 0; tag < NumTags; tag++) begin
-      if (accept[tag]) begin
+      if ((stream_table_start_valid_i && !tag_busy[tag]) || refresh[tag]) begin
+        start_d[tag] = bcast_table_bc_count_i + RefreshOffset;
+      end else if (accept[tag]) begin
         start_d[tag] = bcast_table_bc_count_i + StartOffset + BcCountWidth'(tag % FramePositions);
       end
     end
   end
-
-  assign start_enable = cmd_table_trigger_i.valid;
+  assign start_enable = cmd_table_trigger_i.valid || stream_table_start_valid_i
+      || stream_table_refresh_valid_i;
 
   jr_tmr_reg #(
       .Width     (NumTags * BcCountWidth),
@@ -328,10 +377,15 @@ module jr_trig_table
       .data_o  (start_q)
   );
 
+  // A frame keeps the BCID and timestamp of its first window
   always_comb begin
     bcid_d = bcid_q;
     bcid_d[bcast_table_bcid_tag_i] = bcast_table_bcid_i;
+    first_ts_d = first_ts_q;
+    first_ts_d[bcast_table_bcid_tag_i] = bcast_table_first_ts_i;
   end
+
+  assign bcid_enable = bcast_table_bcid_valid_i && bcast_table_bcid_write_i;
 
   jr_tmr_reg #(
       .Width     (NumTags * BcidWidth),
@@ -339,9 +393,45 @@ module jr_trig_table
   ) u_bcid (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .enable_i(bcast_table_bcid_valid_i),
+      .enable_i(bcid_enable),
       .data_i  (bcid_d),
       .data_o  (bcid_q)
+  );
+
+  jr_tmr_reg #(
+      .Width     (NumTags * BeatTsWidth),
+      .ResetValue('0)
+  ) u_first_ts (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(bcid_enable),
+      .data_i  (first_ts_d),
+      .data_o  (first_ts_q)
+  );
+
+  // Mark the tags taken by frames, with their length; a trigger command clears the mark
+  always_comb begin
+    info_d = info_q;
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      if (frame_accept[tag]) begin
+        info_d[tag] = '{stream: 1'b1, frame_code: stream_table_frame_code_i};
+      end else if (accept[tag]) begin
+        info_d[tag] = '0;
+      end
+    end
+  end
+
+  assign info_enable = cmd_table_trigger_i.valid || stream_table_take_i.valid;
+
+  jr_tmr_reg #(
+      .Width     ($bits(info_q)),
+      .ResetValue('0)
+  ) u_frame_info (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(info_enable),
+      .data_i  (info_d),
+      .data_o  (info_q)
   );
 
   // Mark every tag held during a matrix reset, and every trigger naming a BC before its end
@@ -369,15 +459,20 @@ module jr_trig_table
   assign table_queue_start_o = start_q[queue_table_lookup_tag_i];
   assign table_queue_bcid_o = bcid_q[queue_table_lookup_tag_i];
   assign table_queue_matrix_reset_o = matrix_reset_q[queue_table_lookup_tag_i];
+  assign table_queue_stream_o = info_q[queue_table_lookup_tag_i].stream;
+  assign table_queue_frame_code_o = info_q[queue_table_lookup_tag_i].frame_code;
+  assign table_queue_first_ts_o = first_ts_q[queue_table_lookup_tag_i];
 
   // ---------------------------------------------------------------------------
-  // Pushes into the read queue, at most one per cycle by phase
+  // Pushes into the read queue, at most one per cycle by phase: timeouts in phases 2 to 9, read
+  // commands in phase 10 and frame reads in phase 11
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       push_valid_q <= 1'b0;
     end else begin
-      push_valid_q <= (cmd_table_read_valid_i && !read_drop) || timeout_take;
+      push_valid_q <= (cmd_table_read_valid_i && !read_drop) || timeout_take
+          || stream_table_read_valid_i;
     end
   end
 
@@ -388,6 +483,8 @@ module jr_trig_table
       push_q <= '{owner: read_owner, discard: 1'b0, tag: cmd_table_read_tag_i};
     end else if (timeout_take) begin
       push_q <= '{owner: 1'b1, discard: 1'b1, tag: timeout_tag};
+    end else if (stream_table_read_valid_i) begin
+      push_q <= '{owner: 1'b1, discard: 1'b0, tag: stream_table_tag_i};
     end
   end
 
@@ -398,12 +495,14 @@ module jr_trig_table
     if (!rst_ni) begin
       accepted_q     <= '0;
       refused_q      <= '0;
+      ignored_q      <= '0;
       timeout_q      <= 1'b0;
       read_unknown_q <= 1'b0;
       read_dropped_q <= 1'b0;
     end else begin
       accepted_q     <= 3'($countones(position_accept));
       refused_q      <= 3'($countones(position_refuse));
+      ignored_q      <= 3'($countones(position_ignore));
       timeout_q      <= timeout_take;
       read_unknown_q <= read_other;
       read_dropped_q <= read_drop;
@@ -416,6 +515,8 @@ module jr_trig_table
       tag_busy[tag] = (state[tag] != TAG_FREE);
     end
   end
+
+  assign table_stream_free_o = ~tag_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,6 +549,7 @@ module jr_trig_table
   assign table_bcast_positions_o = positions_q;
   assign table_cfg_accepted_o = accepted_q;
   assign table_cfg_refused_o = refused_q;
+  assign table_cfg_ignored_o = ignored_q;
   assign table_cfg_timeout_o = timeout_q;
   assign table_cfg_read_unknown_o = read_unknown_q;
   assign table_cfg_read_dropped_o = read_dropped_q;
