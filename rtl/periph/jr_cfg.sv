@@ -3,37 +3,42 @@
 module jr_cfg
   import jr_pkg::*;
   import jr_regs_pkg::*;
+  import jr_trig_pkg::*;
 #(
     parameter int unsigned NUM_CORE_COLS = 2
 ) (
-    input  logic                             clk_480_i,
-    input  logic                             rst_480_ni,
-    input  logic                             bx_valid_i,
-    input  logic         [   PhaseWidth-1:0] bx_phase_i,
-    input  reg_req_t                         cmd_cfg_reg_i,
-    input  logic                             cmd_cfg_locked_i,
-    input  logic                             cmd_cfg_bad_frame_i,
-    input  logic                             cmd_cfg_lock_loss_i,
-    input  logic         [              2:0] trig_cfg_accepted_i,
-    input  logic         [              2:0] trig_cfg_refused_i,
-    input  logic                             trig_cfg_timeout_i,
-    input  logic                             trig_cfg_read_unknown_i,
-    input  logic                             trig_cfg_read_dropped_i,
-    input  logic         [       TagWidth:0] trig_cfg_tags_pending_i,
-    input  logic                             evb_cfg_event_sent_i,
-    input  logic                             out_cfg_busy_i,
-    input  logic                             matrix_in_reset_i,
-    output periph_cfg_t                      cfg_periph_o,
-    output matrix_cfg_t                      cfg_col_matrix_cfg_o,
-    output pixcfg_ctrl_t                     cfg_col_pixcfg_o       [NUM_CORE_COLS],
-    input  logic         [CorePixelCols-1:0] col_cfg_tail_i         [NUM_CORE_COLS],
-    output logic                             cfg_out_svc_valid_o,
-    output svc_word_t                        cfg_out_svc_o,
-    input  logic                             out_cfg_svc_ready_i,
-    output logic         [ CoreColWidth-1:0] cfg_mon_sel_column_o,
-    output logic         [              2:0] cfg_mon_sel_counter_o,
-    input  logic         [             31:0] mon_cfg_value_i,
-    output logic                             cfg_mon_clear_o
+    input  logic                              clk_480_i,
+    input  logic                              rst_480_ni,
+    input  logic                              bx_valid_i,
+    input  logic          [   PhaseWidth-1:0] bx_phase_i,
+    input  reg_req_t                          cmd_cfg_reg_i,
+    input  logic                              cmd_cfg_locked_i,
+    input  logic                              cmd_cfg_bad_frame_i,
+    input  logic                              cmd_cfg_lock_loss_i,
+    input  logic          [              2:0] trig_cfg_accepted_i,
+    input  logic          [              2:0] trig_cfg_refused_i,
+    input  logic          [              2:0] trig_cfg_ignored_i,
+    input  logic                              trig_cfg_timeout_i,
+    input  logic                              trig_cfg_read_unknown_i,
+    input  logic                              trig_cfg_read_dropped_i,
+    input  logic          [       TagWidth:0] trig_cfg_tags_pending_i,
+    input  logic                              trig_cfg_streaming_i,
+    input  logic          [ LatencyWidth-1:0] trig_cfg_latency_i,
+    output stream_write_t                     cfg_trig_stream_write_o,
+    input  logic                              evb_cfg_event_sent_i,
+    input  logic                              out_cfg_busy_i,
+    input  logic                              matrix_in_reset_i,
+    output periph_cfg_t                       cfg_periph_o,
+    output matrix_cfg_t                       cfg_col_matrix_cfg_o,
+    output pixcfg_ctrl_t                      cfg_col_pixcfg_o       [NUM_CORE_COLS],
+    input  logic          [CorePixelCols-1:0] col_cfg_tail_i         [NUM_CORE_COLS],
+    output logic                              cfg_out_svc_valid_o,
+    output svc_word_t                         cfg_out_svc_o,
+    input  logic                              out_cfg_svc_ready_i,
+    output logic          [ CoreColWidth-1:0] cfg_mon_sel_column_o,
+    output logic          [              2:0] cfg_mon_sel_counter_o,
+    input  logic          [             31:0] mon_cfg_value_i,
+    output logic                              cfg_mon_clear_o
 );
 
   localparam int unsigned CounterWidth = RegDataWidth;
@@ -62,6 +67,8 @@ module jr_cfg
     logic [RegCalPhasePhaseWidth-1:0]         cal_phase;
     logic [RegCalWidthBcsWidth-1:0]           cal_width;
     logic [RegCalAmpCodeWidth-1:0]            cal_amp;
+    logic [RegStreamCtrlEnableWidth-1:0]      stream_enable;
+    logic [RegFrameLengthCodeWidth-1:0]       frame_code;
     logic [RegPixcfgColColWidth-1:0]          pixcfg_column;
     logic [RegPixcfgColAllWidth-1:0]          pixcfg_all;
     logic [RegPixcfgCtrlRecirculateWidth-1:0] pixcfg_recirculate;
@@ -90,6 +97,8 @@ module jr_cfg
       cal_phase: RegCalPhaseReset[RegCalPhasePhaseLsb+:RegCalPhasePhaseWidth],
       cal_width: RegCalWidthReset[RegCalWidthBcsLsb+:RegCalWidthBcsWidth],
       cal_amp: RegCalAmpReset[RegCalAmpCodeLsb+:RegCalAmpCodeWidth],
+      stream_enable: RegStreamCtrlReset[RegStreamCtrlEnableLsb+:RegStreamCtrlEnableWidth],
+      frame_code: RegFrameLengthReset[RegFrameLengthCodeLsb+:RegFrameLengthCodeWidth],
       pixcfg_column: RegPixcfgColReset[RegPixcfgColColLsb+:RegPixcfgColColWidth],
       pixcfg_all: RegPixcfgColReset[RegPixcfgColAllLsb+:RegPixcfgColAllWidth],
       pixcfg_recirculate:
@@ -119,6 +128,7 @@ module jr_cfg
     logic [CounterWidth-1:0] read_dropped;
     logic [CounterWidth-1:0] events_sent;
     logic [CounterWidth-1:0] rdreg_dropped;
+    logic [CounterWidth-1:0] trig_ignored;
   } counters_t;
 
   logic                                  write;
@@ -140,6 +150,7 @@ module jr_cfg
   logic         [      RegAddrWidth-1:0] read_done_address_q;
   logic         [      RegDataWidth-1:0] read_value_q;
   logic         [         HalfWidth-1:0] mon_high_q;
+  logic         [      RegDataWidth-1:0] read_status;
   svc_word_t                             svc_push;
   logic                                  svc_push_ready;
   logic                                  svc_dropped;
@@ -210,6 +221,12 @@ module jr_cfg
       end
       RegCalWidthAddr: global_d.cal_width = write_data[RegCalWidthBcsLsb+:RegCalWidthBcsWidth];
       RegCalAmpAddr: global_d.cal_amp = write_data[RegCalAmpCodeLsb+:RegCalAmpCodeWidth];
+      RegStreamCtrlAddr: begin
+        global_d.stream_enable = write_data[RegStreamCtrlEnableLsb+:RegStreamCtrlEnableWidth];
+      end
+      RegFrameLengthAddr: begin
+        global_d.frame_code = write_data[RegFrameLengthCodeLsb+:RegFrameLengthCodeWidth];
+      end
       RegPixcfgColAddr: begin
         global_d.pixcfg_column = write_data[RegPixcfgColColLsb+:RegPixcfgColColWidth];
         global_d.pixcfg_all = write_data[RegPixcfgColAllLsb+:RegPixcfgColAllWidth];
@@ -236,6 +253,17 @@ module jr_cfg
       .data_i  (global_d),
       .data_o  (global_q)
   );
+
+  // Tell the trigger unit about writes that can change the latency and frame length in force. It
+  // holds a LATENCY write while streaming and takes both values at an entry write.
+  always_comb begin
+    cfg_trig_stream_write_o.latency_write = write && (write_address == RegLatencyAddr)
+        && !global_q.stream_enable;
+    cfg_trig_stream_write_o.entry_write = write && (write_address == RegStreamCtrlAddr)
+        && write_data[RegStreamCtrlEnableLsb] && !global_q.stream_enable;
+    cfg_trig_stream_write_o.latency = global_d.latency;
+    cfg_trig_stream_write_o.frame_code = global_d.frame_code;
+  end
 
   // Pulse the monitor clear
   always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
@@ -268,6 +296,8 @@ module jr_cfg
     cfg_periph_o.cal_phase = global_q.cal_phase;
     cfg_periph_o.cal_width = global_q.cal_width;
     cfg_periph_o.cal_amp = global_q.cal_amp;
+    cfg_periph_o.stream_enable = global_q.stream_enable;
+    cfg_periph_o.frame_code = global_q.frame_code;
   end
 
   assign cfg_mon_sel_column_o = global_q.mon_column;
@@ -279,10 +309,12 @@ module jr_cfg
 
   // Load the matrix copy in the last cycle of a BC only, so that it changes with a clk_bx edge and
   // the matrix has the whole BC to take it. It reloads every BC and is triplicated like its source.
+  // The latency is the one in force in the trigger unit, which differs from the register while a
+  // write is held.
   assign matrix_load = bx_valid_i && (bx_phase_i == MaxPhase);
 
   always_comb begin
-    matrix_voted.latency = cfg_periph_o.latency;
+    matrix_voted.latency = trig_cfg_latency_i;
     matrix_voted.tot_mode = cfg_periph_o.tot_mode;
     matrix_voted.tot_knee = cfg_periph_o.tot_knee;
     matrix_voted.window_phase = cfg_periph_o.window_phase;
@@ -424,6 +456,17 @@ module jr_cfg
       .count_o(counters.rdreg_dropped)
   );
 
+  jr_cfg_counter #(
+      .Width    (CounterWidth),
+      .StepWidth(3),
+      .Saturate (1'b1)
+  ) u_trig_ignored (
+      .clk_i  (clk_480_i),
+      .rst_ni (rst_480_ni),
+      .step_i (trig_cfg_ignored_i),
+      .count_o(counters.trig_ignored)
+  );
+
   // ---------------------------------------------------------------------------
   // Register reads
 
@@ -486,6 +529,12 @@ module jr_cfg
       end
       RegCalWidthAddr: read_value[RegCalWidthBcsLsb+:RegCalWidthBcsWidth] = global_q.cal_width;
       RegCalAmpAddr: read_value[RegCalAmpCodeLsb+:RegCalAmpCodeWidth] = global_q.cal_amp;
+      RegStreamCtrlAddr: begin
+        read_value[RegStreamCtrlEnableLsb+:RegStreamCtrlEnableWidth] = global_q.stream_enable;
+      end
+      RegFrameLengthAddr: begin
+        read_value[RegFrameLengthCodeLsb+:RegFrameLengthCodeWidth] = global_q.frame_code;
+      end
       RegPixcfgColAddr: begin
         read_value[RegPixcfgColColLsb+:RegPixcfgColColWidth] = global_q.pixcfg_column;
         read_value[RegPixcfgColAllLsb+:RegPixcfgColAllWidth] = global_q.pixcfg_all;
@@ -515,6 +564,7 @@ module jr_cfg
         read_value[RegTagsPendingCountLsb+:RegTagsPendingCountWidth] = trig_cfg_tags_pending_i;
       end
       RegRdregDroppedAddr: read_value = counters.rdreg_dropped;
+      RegTrigIgnoredAddr: read_value = counters.trig_ignored;
       RegMonSelAddr: begin
         read_value[RegMonSelColumnLsb+:RegMonSelColumnWidth]   = global_q.mon_column;
         read_value[RegMonSelCounterLsb+:RegMonSelCounterWidth] = global_q.mon_counter;
@@ -555,10 +605,19 @@ module jr_cfg
   // ---------------------------------------------------------------------------
   // Read values as service words; a read that finds the queue full is dropped and counted
 
+  // Add STATUS.streaming one cycle late, after the mode decision of the BC in which the read
+  // was released
+  always_comb begin
+    read_status = '0;
+    if (read_done_address_q == RegStatusAddr) begin
+      read_status[RegStatusStreamingLsb] = trig_cfg_streaming_i;
+    end
+  end
+
   always_comb begin
     svc_push.kind  = SVC_REG_READ;
     svc_push.index = MonIndexWidth'(read_done_address_q);
-    svc_push.value = 32'(read_value_q);
+    svc_push.value = 32'(read_value_q | read_status);
   end
 
   assign svc_dropped = read_done_q && !svc_push_ready;

@@ -12,6 +12,11 @@ module jr_cfg_chk
     input logic                            reg_write_i,
     input logic                            reg_read_i,
     input logic        [ LatencyWidth-1:0] latency_i,
+    input logic        [ LatencyWidth-1:0] latency_force_i,
+    input logic                            latency_write_i,
+    input logic                            entry_write_i,
+    input logic        [ LatencyWidth-1:0] write_latency_i,
+    input logic                            stream_enable_i,
     input logic        [   PhaseWidth-1:0] window_phase_i,
     input logic        [   PhaseWidth-1:0] cal_phase_i,
     input matrix_cfg_t                     matrix_cfg_i,
@@ -57,6 +62,22 @@ module jr_cfg_chk
   // Clamped fields stay in range
   latency_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(latency_i) >= LatencyMin);
+
+  latency_force_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(latency_force_i) >= LatencyMin);
+
+  // A write that may change the latency in force is a write, one kind at a time, and only with
+  // STREAM_CTRL.enable clear
+  stream_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latency_write_i || entry_write_i
+      |-> reg_write_i && !stream_enable_i
+          && !(latency_write_i && entry_write_i));
+
+  stream_write_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latency_write_i || entry_write_i
+      |-> 32'(write_latency_i) >= LatencyMin);
 
   phase_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -109,6 +130,11 @@ bind jr_cfg jr_cfg_chk #(
     .reg_write_i              (cmd_cfg_reg_i.write),
     .reg_read_i               (cmd_cfg_reg_i.read),
     .latency_i                (cfg_periph_o.latency),
+    .latency_force_i          (trig_cfg_latency_i),
+    .latency_write_i          (cfg_trig_stream_write_o.latency_write),
+    .entry_write_i            (cfg_trig_stream_write_o.entry_write),
+    .write_latency_i          (cfg_trig_stream_write_o.latency),
+    .stream_enable_i          (cfg_periph_o.stream_enable),
     .window_phase_i           (cfg_periph_o.window_phase),
     .cal_phase_i              (cfg_periph_o.cal_phase),
     .matrix_cfg_i             (cfg_col_matrix_cfg_o),

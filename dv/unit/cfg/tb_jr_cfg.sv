@@ -4,6 +4,7 @@ module tb_jr_cfg;
 
   import jr_pkg::*;
   import jr_regs_pkg::*;
+  import jr_trig_pkg::*;
 
   `include "tb_cmd_stream.svh"
 
@@ -25,35 +26,39 @@ module tb_jr_cfg;
   // ---------------------------------------------------------------------------
   // Design
 
-  logic                             rst_n;
-  logic                             bx_valid;
-  logic         [   PhaseWidth-1:0] bx_phase;
-  logic                             bx_start;
-  logic         [      TsWidth-1:0] bx_ts;
-  reg_req_t                         request;
-  logic                             locked;
-  logic                             bad_frame;
-  logic                             lock_loss;
-  logic         [              2:0] accepted;
-  logic         [              2:0] refused;
-  logic                             timeout;
-  logic                             read_unknown;
-  logic                             read_dropped;
-  logic         [       TagWidth:0] tags_pending;
-  logic                             event_sent;
-  logic                             out_busy;
-  logic                             matrix_in_reset;
-  periph_cfg_t                      periph;
-  matrix_cfg_t                      matrix;
-  pixcfg_ctrl_t                     pixcfg          [NumCols];
-  logic         [CorePixelCols-1:0] tails           [NumCols];
-  logic                             svc_valid;
-  svc_word_t                        svc;
-  logic                             svc_ready;
-  logic         [ CoreColWidth-1:0] mon_column;
-  logic         [              2:0] mon_counter;
-  logic         [             31:0] mon_value;
-  logic                             mon_clear;
+  logic                              rst_n;
+  logic                              bx_valid;
+  logic          [   PhaseWidth-1:0] bx_phase;
+  logic                              bx_start;
+  logic          [      TsWidth-1:0] bx_ts;
+  reg_req_t                          request;
+  logic                              locked;
+  logic                              bad_frame;
+  logic                              lock_loss;
+  logic          [              2:0] accepted;
+  logic          [              2:0] refused;
+  logic          [              2:0] ignored;
+  logic                              streaming;
+  logic          [ LatencyWidth-1:0] latency_force;
+  stream_write_t                     stream_write;
+  logic                              timeout;
+  logic                              read_unknown;
+  logic                              read_dropped;
+  logic          [       TagWidth:0] tags_pending;
+  logic                              event_sent;
+  logic                              out_busy;
+  logic                              matrix_in_reset;
+  periph_cfg_t                       periph;
+  matrix_cfg_t                       matrix;
+  pixcfg_ctrl_t                      pixcfg          [NumCols];
+  logic          [CorePixelCols-1:0] tails           [NumCols];
+  logic                              svc_valid;
+  svc_word_t                         svc;
+  logic                              svc_ready;
+  logic          [ CoreColWidth-1:0] mon_column;
+  logic          [              2:0] mon_counter;
+  logic          [             31:0] mon_value;
+  logic                              mon_clear;
 
   jr_bx_timer u_bx_timer (
       .clk_bx_i  (clk_bx),
@@ -78,10 +83,14 @@ module tb_jr_cfg;
       .cmd_cfg_lock_loss_i    (lock_loss),
       .trig_cfg_accepted_i    (accepted),
       .trig_cfg_refused_i     (refused),
+      .trig_cfg_ignored_i     (ignored),
       .trig_cfg_timeout_i     (timeout),
       .trig_cfg_read_unknown_i(read_unknown),
       .trig_cfg_read_dropped_i(read_dropped),
       .trig_cfg_tags_pending_i(tags_pending),
+      .trig_cfg_streaming_i   (streaming),
+      .trig_cfg_latency_i     (latency_force),
+      .cfg_trig_stream_write_o(stream_write),
       .evb_cfg_event_sent_i   (event_sent),
       .out_cfg_busy_i         (out_busy),
       .matrix_in_reset_i      (matrix_in_reset),
@@ -97,6 +106,16 @@ module tb_jr_cfg;
       .mon_cfg_value_i        (mon_value),
       .cfg_mon_clear_o        (mon_clear)
   );
+
+  // Stand-in for the latency in force of the trigger unit: it takes the value of a write that
+  // the register unit passes on, unless streaming is in effect
+  always_ff @(posedge clk_480 or negedge rst_n) begin
+    if (!rst_n) begin
+      latency_force <= LatencyWidth'(500);
+    end else if ((stream_write.latency_write || stream_write.entry_write) && !streaming) begin
+      latency_force <= stream_write.latency;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Register map model
@@ -114,7 +133,7 @@ module tb_jr_cfg;
   int unsigned clear_pulses;
   int unsigned svc_received;
   logic [15:0] latency_edges[5] = '{16'd15, 16'd16, 16'd17, 16'd1023, 16'd0};
-  logic [7:0] status_addresses[11] = '{
+  logic [7:0] status_addresses[12] = '{
       RegCmdBadFramesAddr,
       RegCmdLockLossAddr,
       RegTrigAcceptedAddr,
@@ -125,6 +144,7 @@ module tb_jr_cfg;
       RegEventsSentAddr,
       RegTagsPendingAddr,
       RegRdregDroppedAddr,
+      RegTrigIgnoredAddr,
       RegStatusAddr
   };
 
@@ -165,6 +185,8 @@ module tb_jr_cfg;
     define(RegMonCtrlAddr, ACCESS_RW, 16'h0001, 16'h0000);
     define(RegAlignPeriodAddr, ACCESS_RW, 16'h00FF, 16'd64);
     define(RegHitorMaskAddr, ACCESS_RW, 16'h000F, 16'h000F);
+    define(RegStreamCtrlAddr, ACCESS_RW, 16'h0001, 16'h0000);
+    define(RegFrameLengthAddr, ACCESS_RW, 16'h0003, 16'h0001);
     define(RegCalDelayAddr, ACCESS_RW, 16'h03FF, 16'h0000);
     define(RegCalPhaseAddr, ACCESS_RW, 16'h000F, 16'h0000);
     define(RegCalWidthAddr, ACCESS_RW, 16'h00FF, 16'd4);
@@ -185,6 +207,7 @@ module tb_jr_cfg;
     define(RegEventsSentAddr, ACCESS_RO, '0, '0);
     define(RegTagsPendingAddr, ACCESS_RO, '0, '0);
     define(RegRdregDroppedAddr, ACCESS_RO, '0, '0);
+    define(RegTrigIgnoredAddr, ACCESS_RO, '0, '0);
     define(RegMonSelAddr, ACCESS_RW, 16'h073F, 16'h0000);
     define(RegMonDataLoAddr, ACCESS_RO, '0, '0);
     define(RegMonDataHiAddr, ACCESS_RO, '0, '0);
@@ -202,6 +225,8 @@ module tb_jr_cfg;
     generated[RegTagTimeoutAddr] = RegTagTimeoutReset;
     generated[RegHitorMaskAddr] = RegHitorMaskReset;
     generated[RegCalWidthAddr] = RegCalWidthReset;
+    generated[RegStreamCtrlAddr] = RegStreamCtrlReset;
+    generated[RegFrameLengthAddr] = RegFrameLengthReset;
     foreach (generated[address]) begin
       if (generated[address] != reset_of[address]) begin
         fail($sformatf(
@@ -226,6 +251,7 @@ module tb_jr_cfg;
     counts["dropped"] = 0;
     counts["events"] = 0;
     counts["rdreg_dropped"] = 0;
+    counts["ignored"] = 0;
     mon_high = 0;
     expected_reads.delete();
     expected_addresses.delete();
@@ -242,7 +268,7 @@ module tb_jr_cfg;
       RegChipIdAddr: return 16'h4A52;
       RegPixcfgRdataAddr: return pixcfg_read_expect;
       RegPixcfgStatusAddr: return 16'(pixcfg_steps_left != 0);
-      RegStatusAddr: return {13'b0, matrix_in_reset, out_busy, locked};
+      RegStatusAddr: return {12'b0, streaming, matrix_in_reset, out_busy, locked};
       RegCmdBadFramesAddr: return 16'(saturate(counts["bad_frames"]));
       RegCmdLockLossAddr: return 16'(saturate(counts["lock_loss"]));
       RegTrigAcceptedAddr: return 16'(counts["accepted"]);
@@ -253,6 +279,7 @@ module tb_jr_cfg;
       RegEventsSentAddr: return 16'(counts["events"]);
       RegTagsPendingAddr: return 16'(tags_pending);
       RegRdregDroppedAddr: return 16'(saturate(counts["rdreg_dropped"]));
+      RegTrigIgnoredAddr: return 16'(saturate(counts["ignored"]));
       RegMonDataLoAddr: return mon_value[15:0];
       RegMonDataHiAddr: return 16'(mon_high);
       default: begin
@@ -430,19 +457,49 @@ module tb_jr_cfg;
     logic [15:0] value;
     int unsigned write_bc = bc_now();
     int unsigned write_phase = phase_now();
+    bit enable_before = stored[RegStreamCtrlAddr][0];
+    bit latency_write;
+    bit entry_write;
     request.write = 1'b1;
-    request.read  = 1'b0;
-    request.addr  = address;
-    request.data  = data;
+    request.read = 1'b0;
+    request.addr = address;
+    request.data = data;
+    value = data & writable[address];
+    if ((address == RegLatencyAddr) && (value < LatencyMin)) value = LatencyMin;
+    if ((address == RegWindowPhaseAddr) && (value > 11)) value = 11;
+    if ((address == RegCalPhaseAddr) && (value > 11)) value = 11;
+
+    // A LATENCY write passes on only with STREAM_CTRL.enable clear, and a write that sets the
+    // enable passes on the stored LATENCY and FRAME_LENGTH
+    latency_write = (address == RegLatencyAddr) && !enable_before;
+    entry_write   = (address == RegStreamCtrlAddr) && data[0] && !enable_before;
+    #(HalfPeriod / 2);
+    checks++;
+    if ((stream_write.latency_write != latency_write) || (stream_write.entry_write != entry_write)
+        || ((latency_write || entry_write) && (stream_write.latency != (latency_write ? value[9:0]
+        : stored[RegLatencyAddr][9:0]))) || (entry_write && (stream_write.frame_code
+        != stored[RegFrameLengthAddr][1:0]))) begin
+      fail($sformatf(
+           "write of 0x%02h: stream write %p, expected latency %0b entry %0b",
+           address,
+           stream_write,
+           latency_write,
+           entry_write
+           ));
+    end
     @(negedge clk_480);
     request = '0;
     if (access_of[address] == ACCESS_RW) begin
-      value = data & writable[address];
-      if ((address == RegLatencyAddr) && (value < LatencyMin)) value = LatencyMin;
-      if ((address == RegWindowPhaseAddr) && (value > 11)) value = 11;
-      if ((address == RegCalPhaseAddr) && (value > 11)) value = 11;
       stored[address] = value;
-      matrix_queue(address, value, write_bc, write_phase);
+      if (address == RegLatencyAddr) begin
+        if (latency_write && !streaming) matrix_queue(address, value, write_bc, write_phase);
+      end else if (address == RegStreamCtrlAddr) begin
+        if (entry_write && !streaming) begin
+          matrix_queue(RegLatencyAddr, stored[RegLatencyAddr], write_bc, write_phase);
+        end
+      end else begin
+        matrix_queue(address, value, write_bc, write_phase);
+      end
     end
     if (address == RegPixcfgDataAddr) pixcfg_steps_left = 2;
   endtask
@@ -497,7 +554,9 @@ module tb_jr_cfg;
         || (periph.cal_delay != stored[RegCalDelayAddr][9:0])
         || (periph.cal_phase != stored[RegCalPhaseAddr][3:0])
         || (periph.cal_width != stored[RegCalWidthAddr][7:0])
-        || (periph.cal_amp != stored[RegCalAmpAddr][9:0])) begin
+        || (periph.cal_amp != stored[RegCalAmpAddr][9:0])
+        || (periph.stream_enable != stored[RegStreamCtrlAddr][0])
+        || (periph.frame_code != stored[RegFrameLengthAddr][1:0])) begin
       fail($sformatf("%s: configuration outputs differ from the registers", step));
     end
     if ((mon_column != stored[RegMonSelAddr][5:0]) || (mon_counter != stored[RegMonSelAddr][10:8])) begin
@@ -594,6 +653,7 @@ module tb_jr_cfg;
       lock_loss = ($urandom_range(0, 7) == 0);
       accepted = 3'($urandom_range(0, 4));
       refused = 3'($urandom_range(0, 4));
+      ignored = 3'($urandom_range(0, 4));
       timeout = $urandom_range(0, 1);
       read_unknown = $urandom_range(0, 1);
       read_dropped = ($urandom_range(0, 2) == 0);
@@ -602,6 +662,7 @@ module tb_jr_cfg;
       counts["lock_loss"] += lock_loss;
       counts["accepted"] = (counts["accepted"] + accepted) % 65536;
       counts["refused"] += refused;
+      counts["ignored"] += ignored;
       counts["timeouts"] += timeout;
       counts["unknown"] += read_unknown;
       counts["dropped"] += read_dropped;
@@ -611,6 +672,7 @@ module tb_jr_cfg;
     {bad_frame, lock_loss, timeout, read_unknown, read_dropped, event_sent} = '0;
     accepted = '0;
     refused = '0;
+    ignored = '0;
   endtask
 
   task automatic read_counters(input string step);
@@ -627,7 +689,7 @@ module tb_jr_cfg;
     matrix_in_reset = 1'b0;
     pulse_counters(300);
     read_counters("counters after random pulses");
-    for (int unsigned address = 8'h21; address <= 8'h2A; address++) begin
+    for (int unsigned address = 8'h21; address <= 8'h2B; address++) begin
       reg_write(8'(address), 16'h1234);
     end
     read_counters("counters ignore writes");
@@ -809,6 +871,88 @@ module tb_jr_cfg;
              matrix_checks - start_checks, matrix_changes, errors);
   endtask
 
+  // Read STATUS with the streaming flag changing in the mode decision of the read's BC, phase 11
+  task automatic status_read_at_decision(input bit streaming_next);
+    request_slot();
+    request.write = 1'b0;
+    request.read  = 1'b1;
+    request.addr  = RegStatusAddr;
+    @(negedge clk_480);
+    request   = '0;
+    streaming = streaming_next;
+    expected_reads.push_back(model_read(RegStatusAddr));
+    expected_addresses.push_back(RegStatusAddr);
+  endtask
+
+  // Writes passed on to the trigger unit, held LATENCY writes, the new registers and STATUS
+  task automatic test_stream();
+    reset_design();
+    wait (bx_valid);
+    wait_bcs(2);
+    streaming = 1'b0;
+
+    // Triggered mode: LATENCY acts at once, FRAME_LENGTH waits for an entry write
+    reg_write(RegFrameLengthAddr, 16'h0003);
+    reg_write(RegLatencyAddr, 16'd40);
+    reg_read(RegFrameLengthAddr);
+    reg_read(RegStreamCtrlAddr);
+    check_outputs("frame length written");
+
+    // Entry write, then a held LATENCY write and a second enable write that is no entry
+    reg_write(RegStreamCtrlAddr, 16'hFFFF);
+    reg_write(RegLatencyAddr, 16'd60);
+    reg_write(RegStreamCtrlAddr, 16'h0001);
+    reg_write(RegFrameLengthAddr, 16'h0000);
+    reg_read(RegLatencyAddr);
+    reg_read(RegStreamCtrlAddr);
+    settle_reads("entry write and held LATENCY write");
+    wait_bcs(2);
+    checks++;
+    if ((latency_force != 10'd40) || (matrix.latency != 10'd40)) begin
+      fail($sformatf(
+           "held write changed the latency in force to %0d, matrix %0d",
+           latency_force,
+           matrix.latency
+           ));
+    end
+
+    // Streaming in effect: clearing the enable passes nothing on, and LATENCY stays held
+    streaming = 1'b1;
+    reg_write(RegStreamCtrlAddr, 16'h0000);
+    reg_write(RegLatencyAddr, 16'd70);
+    reg_read(RegStatusAddr);
+    settle_reads("writes while streaming");
+    wait_bcs(2);
+    checks++;
+    if ((latency_force != 10'd40) || (matrix.latency != 10'd40)) begin
+      fail("a write while streaming changed the latency in force");
+    end
+
+    // The next entry takes the held value
+    streaming = 1'b0;
+    reg_write(RegStreamCtrlAddr, 16'h0001);
+    wait_bcs(2);
+    checks++;
+    if ((latency_force != 10'd70) || (matrix.latency != 10'd70)) begin
+      fail($sformatf(
+           "entry write latched %0d, matrix %0d, expected 70", latency_force, matrix.latency));
+    end
+    reg_write(RegStreamCtrlAddr, 16'h0000);
+    reg_write(RegLatencyAddr, 16'd33);
+    wait_bcs(2);
+    checks++;
+    if (matrix.latency != 10'd33) fail("LATENCY write in triggered mode did not act at once");
+    check_outputs("stream registers");
+
+    // STATUS.streaming follows the mode decision of the read's own BC
+    status_read_at_decision(1'b1);
+    status_read_at_decision(1'b1);
+    status_read_at_decision(1'b0);
+    status_read_at_decision(1'b0);
+    settle_reads("STATUS.streaming at the mode decision");
+    streaming = 1'b0;
+  endtask
+
   // Expected chain contents after loading words, the first bit ending at the top pixel's bit 7
   function automatic bit loaded_bit(input logic [15:0] words[], input int unsigned k,
                                     input int unsigned position);
@@ -912,6 +1056,8 @@ module tb_jr_cfg;
     {locked, bad_frame, lock_loss, timeout, read_unknown, read_dropped, event_sent} = '0;
     accepted = '0;
     refused = '0;
+    ignored = '0;
+    streaming = 1'b0;
     tags_pending = '0;
     out_busy = 1'b0;
     matrix_in_reset = 1'b0;
@@ -929,6 +1075,7 @@ module tb_jr_cfg;
     test_upset();
     test_matrix_timing();
     test_pixcfg();
+    test_stream();
     if (errors == 0) begin
       $display("tb_jr_cfg: PASS, %0d checks, %0d matrix cycle checks, %0d service words", checks,
                matrix_checks, svc_received);
