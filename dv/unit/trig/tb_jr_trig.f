@@ -1,5 +1,6 @@
 +incdir+dv/unit/cmd
 rtl/pkg/jr_pkg.sv
+rtl/pkg/jr_regs_pkg.sv
 rtl/periph/jr_trig_pkg.sv
 rtl/lib/jr_sync.sv
 rtl/lib/jr_reset_sync.sv
@@ -12,6 +13,8 @@ rtl/periph/jr_cmd_framer.sv
 rtl/periph/jr_cmd_decode.sv
 rtl/periph/jr_cmd.sv
 rtl/periph/jr_cal.sv
+rtl/periph/jr_trig_lookup.sv
+rtl/periph/jr_trig_stream.sv
 rtl/periph/jr_trig_table.sv
 rtl/periph/jr_trig_queue.sv
 rtl/periph/jr_trig_bcast.sv

@@ -3,11 +3,13 @@
 module tb_jr_trig;
 
   import jr_pkg::*;
+  import jr_regs_pkg::*;
+  import jr_trig_pkg::*;
 
   `include "tb_cmd_stream.svh"
 
   localparam int unsigned WatchdogBcs = 60_000;
-  localparam int unsigned MessagesMax = 30;
+  localparam int unsigned MessagesMax = 60;
   localparam int unsigned DecodeBcs = 4;
   localparam int unsigned BcastLead = TrigDelayK - ColBcastStages;
   localparam int unsigned TsLag = TrigDelayK - RegionWindowDelay;
@@ -34,7 +36,8 @@ module tb_jr_trig;
     INTENT_TRIGGER,
     INTENT_READ,
     INTENT_BCR,
-    INTENT_CAL
+    INTENT_CAL,
+    INTENT_WRITE
   } intent_e;
 
   typedef struct {
@@ -43,6 +46,8 @@ module tb_jr_trig;
     int unsigned base;
     int unsigned tag;
     int unsigned mode;
+    int unsigned address;
+    int unsigned data;
   } intent_t;
 
   typedef struct {
@@ -51,6 +56,9 @@ module tb_jr_trig;
     int           w;
     int unsigned  start;
     bit           matrix_reset;
+    bit           stream;
+    int unsigned  frame_code;
+    int unsigned  first_ts;
   } tag_model_t;
 
   typedef struct {
@@ -58,6 +66,7 @@ module tb_jr_trig;
     bit          discard;
     int unsigned tag;
     int unsigned decode_bc;
+    bit          stream;
   } read_expect_t;
 
   typedef struct {
@@ -65,7 +74,14 @@ module tb_jr_trig;
     int unsigned tag;
     bit          discard;
     int unsigned latency;
+    bit          stream;
+    bit          first;
   } trig_expect_t;
+
+  typedef struct {
+    int unsigned tag;
+    int          w;
+  } mark_t;
 
   // ---------------------------------------------------------------------------
   // Design
@@ -105,6 +121,15 @@ module tb_jr_trig;
   read_desc_t              desc;
   logic [             2:0] count_accepted;
   logic [             2:0] count_refused;
+  logic [             2:0] count_ignored;
+  logic                    streaming;
+  logic [LatencyWidth-1:0] latency_force;
+  stream_write_t           stream_write;
+  logic                    reg_enable_q;
+  logic [LatencyWidth-1:0] reg_latency_q;
+  logic [             1:0] reg_frame_q;
+  logic                    legacy_write;
+  logic [LatencyWidth-1:0] legacy_latency;
   logic                    count_timeout;
   logic                    count_unknown;
   logic                    count_dropped;
@@ -160,7 +185,8 @@ module tb_jr_trig;
       .bx_valid_i               (bx_valid),
       .bx_phase_i               (bx_phase),
       .bx_ts_i                  (bx_ts),
-      .cfg_trig_latency_i       (latency),
+      .cfg_trig_stream_enable_i (reg_enable_q),
+      .cfg_trig_stream_write_i  (stream_write),
       .cfg_trig_tag_timeout_i   (tag_timeout),
       .matrix_in_reset_i        (matrix_in_reset),
       .cmd_trig_trigger_i       (trigger),
@@ -177,11 +203,54 @@ module tb_jr_trig;
       .evb_trig_tag_free_tag_i  (free_tag),
       .trig_cfg_accepted_o      (count_accepted),
       .trig_cfg_refused_o       (count_refused),
+      .trig_cfg_ignored_o       (count_ignored),
       .trig_cfg_timeout_o       (count_timeout),
       .trig_cfg_read_unknown_o  (count_unknown),
       .trig_cfg_read_dropped_o  (count_dropped),
-      .trig_cfg_tags_pending_o  (tags_pending)
+      .trig_cfg_tags_pending_o  (tags_pending),
+      .trig_cfg_streaming_o     (streaming),
+      .trig_cfg_latency_o       (latency_force)
   );
+
+  // ---------------------------------------------------------------------------
+  // Register stand-in: LATENCY, STREAM_CTRL and FRAME_LENGTH, and the writes it passes on
+
+  function automatic logic [LatencyWidth-1:0] clamp_latency(input logic [15:0] data);
+    logic [LatencyWidth-1:0] value = data[LatencyWidth-1:0];
+    return (value < LatencyMin) ? LatencyWidth'(LatencyMin) : value;
+  endfunction
+
+  always_comb begin
+    stream_write = '0;
+    stream_write.latency = reg_latency_q;
+    stream_write.frame_code = reg_frame_q;
+    if (reg_request.write && (reg_request.addr == RegLatencyAddr)) begin
+      stream_write.latency_write = !reg_enable_q;
+      stream_write.latency = clamp_latency(reg_request.data);
+    end
+    if (reg_request.write && (reg_request.addr == RegStreamCtrlAddr)) begin
+      stream_write.entry_write = reg_request.data[0] && !reg_enable_q;
+    end
+    if (legacy_write) begin
+      stream_write.latency_write = 1'b1;
+      stream_write.latency = legacy_latency;
+    end
+  end
+
+  always_ff @(posedge clk_480 or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_enable_q  <= 1'b0;
+      reg_latency_q <= LatencyWidth'(500);
+      reg_frame_q   <= 2'd1;
+    end else if (reg_request.write) begin
+      case (reg_request.addr)
+        RegLatencyAddr: reg_latency_q <= clamp_latency(reg_request.data);
+        RegStreamCtrlAddr: reg_enable_q <= reg_request.data[0];
+        RegFrameLengthAddr: reg_frame_q <= reg_request.data[1:0];
+        default: ;
+      endcase
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Bookkeeping
@@ -215,7 +284,33 @@ module tb_jr_trig;
   bit reset_seen_ever;
   bit issue_ok_at[int unsigned];
   bit reset_at[int unsigned];
-  int unsigned mark_window[int unsigned][$];
+  mark_t mark_window[int unsigned][$];
+
+  // Streaming model
+  bit legacy_mode;
+  bit model_streaming;
+  bit model_enable_seen;
+  bit model_reg_enable;
+  int unsigned model_reg_latency;
+  int unsigned model_reg_frame;
+  int unsigned frame_force;
+  int unsigned last_frame_tag;
+  bit frame_accepted;
+  int unsigned frame_tag;
+  bit stream_bc[int unsigned];
+  int unsigned model_ignored;
+  int unsigned seen_ignored;
+  int unsigned frames_accepted;
+  int unsigned frames_refused;
+  int unsigned frame_reads;
+  int unsigned stream_entries;
+  int unsigned stream_exits;
+  int unsigned frame_lengths[int unsigned];
+  int unsigned frame_first_bc;
+  int unsigned enable_write_bc;
+  int unsigned edge_entries;
+  int unsigned edge_exits;
+  int unsigned straddles;
 
   // Issue records
   int unsigned issue_bc_of_tag[NumTags];
@@ -252,6 +347,7 @@ module tb_jr_trig;
     for (int unsigned tag = 0; tag < NumTags; tag++) begin
       tags[tag].state = TAG_FREE;
       tags[tag].matrix_reset = 1'b0;
+      tags[tag].stream = 1'b0;
       issue_bc_of_tag[tag] = 0;
     end
     queue_expect.delete();
@@ -264,6 +360,18 @@ module tb_jr_trig;
     model_timeouts = 0;
     model_unknown = 0;
     model_dropped = 0;
+    model_ignored = 0;
+    seen_ignored = 0;
+    model_streaming = 1'b0;
+    model_enable_seen = 1'b0;
+    model_reg_enable = 1'b0;
+    model_reg_latency = 500;
+    model_reg_frame = 1;
+    frame_force = 1;
+    last_frame_tag = NumTags - 1;
+    frame_accepted = 1'b0;
+    frame_tag = 0;
+    stream_bc.delete();
     seen_accepted = 0;
     seen_refused = 0;
     seen_timeouts = 0;
@@ -325,6 +433,7 @@ module tb_jr_trig;
         entry.discard = 1'b1;
         entry.tag = tag;
         entry.decode_bc = bc;
+        entry.stream = 1'b0;
         queue_expect.push_back(entry);
         model_timeouts++;
       end
@@ -333,22 +442,36 @@ module tb_jr_trig;
 
   function automatic void model_trigger(input int unsigned f, input int unsigned pattern,
                                         input int unsigned base);
+    int unsigned ignored = 0;
+    int unsigned taken = 0;
+    for (int unsigned position = 0; position < 4; position++) begin
+      if (pattern[3-position] && stream_bc.exists(f + position)) ignored++;
+      else if (pattern[3-position]) taken++;
+    end
+    if ((ignored != 0) && (taken != 0)) straddles++;
     for (int unsigned position = 0; position < 4; position++) begin
       if (pattern[3-position]) begin
         int unsigned tag = base * 4 + position;
         int unsigned c = f + position;
         trig_expect_t word;
+        if (stream_bc.exists(c)) begin
+          model_ignored++;
+          continue;
+        end
         word.valid = 1'b1;
         word.tag = tag;
         word.latency = latency;
+        word.stream = 1'b0;
+        word.first = 1'b0;
         if (tags[tag].state == TAG_FREE) begin
           tags[tag].state = TAG_PENDING;
           tags[tag].c = c;
           tags[tag].w = int'(c) - int'(latency);
           tags[tag].start = c + TrigDelayK;
           tags[tag].matrix_reset = 1'b0;
+          tags[tag].stream = 1'b0;
           word.discard = 1'b0;
-          mark_window[c+BcastLead-1].push_back(tag);
+          mark_window[c+BcastLead-1].push_back('{tag: tag, w: tags[tag].w});
           model_accepted++;
         end else begin
           word.discard = 1'b1;
@@ -367,7 +490,8 @@ module tb_jr_trig;
     entry.tag = tag;
     entry.discard = 1'b0;
     entry.decode_bc = bc;
-    if (tags[tag].state == TAG_PENDING) begin
+    entry.stream = 1'b0;
+    if ((tags[tag].state == TAG_PENDING) && !tags[tag].stream) begin
       tags[tag].state = TAG_READING;
       entry.owner = 1'b1;
       queue_expect.push_back(entry);
@@ -399,6 +523,134 @@ module tb_jr_trig;
     cal_fired++;
   endfunction
 
+  // Register writes as the register unit and the trigger unit take them: a LATENCY write acts at
+  // once in triggered mode with the enable clear, an entry write latches LATENCY and
+  // FRAME_LENGTH, and any other write is held in the register
+  function automatic void model_write(input int unsigned address, input int unsigned data);
+    bit enable_before = model_reg_enable;
+    case (address)
+      RegLatencyAddr: begin
+        model_reg_latency = ((data & 'h3FF) < LatencyMin) ? LatencyMin : (data & 'h3FF);
+        if (!enable_before && !model_streaming) latency = model_reg_latency;
+      end
+      RegStreamCtrlAddr: begin
+        if (data[0] && !enable_before && !model_streaming) begin
+          latency = model_reg_latency;
+          frame_force = model_reg_frame;
+        end
+        model_reg_enable = data[0];
+        enable_write_bc = bc_now();
+      end
+      RegFrameLengthAddr: model_reg_frame = data & 3;
+      default: ;
+    endcase
+  endfunction
+
+  // Internal trigger of BC c, naming window c - L with the running frame's tag
+  function automatic void stream_trigger(input int unsigned c, input bit first);
+    trig_expect_t word;
+    word.valid = 1'b1;
+    word.tag = frame_tag;
+    word.discard = !frame_accepted;
+    word.latency = latency;
+    word.stream = 1'b1;
+    word.first = first;
+    if (trig_expect.exists(c + BcastLead)) begin
+      fail($sformatf("two triggers expected in BC %0d", c + BcastLead));
+    end
+    trig_expect[c+BcastLead] = word;
+    stream_bc[c] = 1'b1;
+    if (frame_accepted) begin
+      tags[frame_tag].start = c + TrigDelayK;
+      mark_window[c+BcastLead-1].push_back('{tag: frame_tag, w: int'(c) - int'(latency)});
+    end
+  endfunction
+
+  // A new frame takes the first free tag after the last accepted frame's tag
+  function automatic void stream_new_frame(input int unsigned c);
+    frame_accepted = 1'b0;
+    for (int unsigned step = 1; step <= NumTags; step++) begin
+      int unsigned tag = (last_frame_tag + step) % NumTags;
+      if (tags[tag].state == TAG_FREE) begin
+        frame_accepted = 1'b1;
+        frame_tag = tag;
+        break;
+      end
+    end
+    if (frame_accepted) begin
+      last_frame_tag = frame_tag;
+      tags[frame_tag].state = TAG_PENDING;
+      tags[frame_tag].stream = 1'b1;
+      tags[frame_tag].frame_code = frame_force;
+      tags[frame_tag].c = c;
+      tags[frame_tag].w = int'(c) - int'(latency);
+      tags[frame_tag].start = c + TrigDelayK;
+      tags[frame_tag].matrix_reset = 1'b0;
+      model_accepted++;
+      frames_accepted++;
+    end else begin
+      model_refused++;
+      frames_refused++;
+    end
+    frame_first_bc = c;
+  endfunction
+
+  // The frame that ended with the window named in the BC before queues its owner read
+  function automatic void stream_close_frame(input int unsigned c);
+    int unsigned length = c - frame_first_bc;
+    if (frame_lengths.exists(length)) frame_lengths[length]++;
+    else frame_lengths[length] = 1;
+    if (frame_accepted) begin
+      read_expect_t entry;
+      tags[frame_tag].state = TAG_READING;
+      entry.owner = 1'b1;
+      entry.discard = 1'b0;
+      entry.tag = frame_tag;
+      entry.decode_bc = c;
+      entry.stream = 1'b1;
+      queue_expect.push_back(entry);
+      frame_reads++;
+    end
+  endfunction
+
+  // Mode decision of BC c, in phase 11
+  function automatic void model_stream_bc(input int unsigned c);
+    int w = int'(c) - int'(latency);
+    int bcid = bcid_of(w);
+    int unsigned length = 8 << frame_force;
+    bit start;
+    if (model_streaming || (model_reg_enable && model_enable_seen)) begin
+      if (bcid < 0) fail($sformatf("stream names window %0d before the first BC reset", w));
+    end
+    start = (bcid >= 0) && ((bcid % length) == 0);
+
+    // Note writes of the enable released in a BC whose window starts a frame
+    if ((c == enable_write_bc) && start) begin
+      if (model_streaming && !model_reg_enable) edge_exits++;
+      if (!model_streaming && model_reg_enable) edge_entries++;
+    end
+    if (!model_streaming) begin
+      if (model_reg_enable && model_enable_seen && start) begin
+        model_streaming = 1'b1;
+        stream_entries++;
+        stream_new_frame(c);
+        stream_trigger(c, 1'b1);
+      end
+    end else if (start) begin
+      stream_close_frame(c);
+      if (!model_reg_enable) begin
+        model_streaming = 1'b0;
+        stream_exits++;
+      end else begin
+        stream_new_frame(c);
+        stream_trigger(c, 1'b1);
+      end
+    end else begin
+      stream_trigger(c, 1'b0);
+    end
+    model_enable_seen = model_reg_enable;
+  endfunction
+
   // Process the frames decoded in this BC
   function automatic void model_decode(input int unsigned bc, input int unsigned at_edge);
     while (frame_seen < sent_items.size()) begin
@@ -416,6 +668,7 @@ module tb_jr_trig;
           INTENT_READ: model_read(intent.tag, bc);
           INTENT_BCR: bcr_list.push_back(f + DecodeBcs);
           INTENT_CAL: model_cal(f, intent.mode, at_edge);
+          INTENT_WRITE: model_write(intent.address, intent.data);
           default: ;
         endcase
       end
@@ -440,6 +693,18 @@ module tb_jr_trig;
         reset_at[bc] = matrix_in_reset || (start_bcs < StartReadBcs);
       end
 
+      // Mode decision after the commands of phase 10, before the frees of this cycle
+      if (bx_valid && (phase == 11)) begin
+        model_stream_bc(bc);
+        checks++;
+      end
+      if (bx_valid && (phase == 0) && (streaming != model_streaming)) begin
+        fail($sformatf("streaming %0b, expected %0b", streaming, model_streaming));
+      end
+      if (!legacy_mode && (phase == 0) && (latency_force != LatencyWidth'(latency))) begin
+        fail($sformatf("latency in force %0d, expected %0d", latency_force, latency));
+      end
+
       // Matrix reset marks on every held tag, and on windows at or before the reset or the
       // first BCs after a periphery reset
       if (matrix_in_reset || (start_bcs < StartFlagBcs)) begin
@@ -452,8 +717,8 @@ module tb_jr_trig;
       end
       if ((phase == 11) && mark_window.exists(bc)) begin
         foreach (mark_window[bc][index]) begin
-          window_tag = mark_window[bc][index];
-          if (reset_seen_ever && (tags[window_tag].w <= int'(last_reset_bc))) begin
+          window_tag = mark_window[bc][index].tag;
+          if (reset_seen_ever && (mark_window[bc][index].w <= int'(last_reset_bc))) begin
             tags[window_tag].matrix_reset = 1'b1;
           end
         end
@@ -493,6 +758,7 @@ module tb_jr_trig;
       // Counter pulses
       seen_accepted += count_accepted;
       seen_refused += count_refused;
+      seen_ignored += count_ignored;
       seen_timeouts += count_timeout;
       seen_unknown += count_unknown;
       seen_dropped += count_dropped;
@@ -521,10 +787,24 @@ module tb_jr_trig;
     end
     if (!want.owner) begin
       others_since_owner++;
-      if ((desc.bcid != 0) || desc.matrix_reset) begin
-        fail($sformatf("non-owner descriptor of tag %0d carries BCID or reset flag", desc.tag));
+      if ((desc.bcid != 0) || desc.matrix_reset || desc.stream || (desc.frame_code != 0)
+          || (desc.first_ts != 0)) begin
+        fail($sformatf("non-owner descriptor of tag %0d carries BCID, reset or frame fields",
+                       desc.tag));
       end
       return;
+    end
+    if (desc.stream != want.stream) begin
+      fail($sformatf("tag %0d stream flag %0b, expected %0b", desc.tag, desc.stream, want.stream));
+    end
+    if (want.stream && ((desc.frame_code != tags[want.tag].frame_code)
+                        || (desc.first_ts != BeatTsWidth'(tags[want.tag].first_ts)))) begin
+      fail($sformatf("tag %0d frame code %0d first ts %0d, expected %0d %0d", desc.tag,
+                     desc.frame_code, desc.first_ts, tags[want.tag].frame_code,
+                     tags[want.tag].first_ts % 64));
+    end
+    if (!want.stream && ((desc.frame_code != 0) || (desc.first_ts != 0))) begin
+      fail($sformatf("triggered-mode descriptor of tag %0d carries frame fields", desc.tag));
     end
     expected_bcid = bcid_of(tags[want.tag].w);
     if ((expected_bcid >= 0) && (desc.bcid != BcidWidth'(expected_bcid))) begin
@@ -588,7 +868,11 @@ module tb_jr_trig;
       trig_expect.delete(bc);
       expected_ts = (bcast.ts + 2 * TsSpan - want.latency - TsLag) % TsSpan;
       checks++;
-      if (!bcast.trig_valid || (bcast.trig_tag != want.tag) || (bcast.trig_discard != want.discard)
+      if (want.stream && want.first && !want.discard) tags[want.tag].first_ts = expected_ts;
+
+      // The tag field of a discard trigger of the stream is not used
+      if (!bcast.trig_valid || ((bcast.trig_tag != want.tag) && !(want.stream && want.discard))
+          || (bcast.trig_discard != want.discard)
           || (bcast.trig_ts != TsWidth'(expected_ts))) begin
         fail($sformatf(
              "broadcast trigger %0b tag %0d discard %0b ts %0d, expected tag %0d discard %0b ts %0d",
@@ -672,6 +956,27 @@ module tb_jr_trig;
     send_intent(frame_cal(5'(mode)), intent);
   endtask
 
+  task automatic send_write(input int unsigned address, input int unsigned data);
+    intent_t intent;
+    logic [7:0] code_address = 8'(address);
+    logic [15:0] code_data = 16'(data);
+    intent.kind = INTENT_WRITE;
+    intent.address = address;
+    intent.data = data;
+    void'(send_frame({symbol_code(IndexWrreg), sym_data(code_address[7:3])}));
+    void'(send_frame({sym_data({code_address[2:0], code_data[15:14]}), sym_data(code_data[13:9])}));
+    send_intent({sym_data(code_data[8:4]), sym_data({code_data[3:0], 1'b0})}, intent);
+  endtask
+
+  // Triggered-mode tests set the latency in force directly, as a LATENCY write would
+  task automatic set_latency(input int unsigned value);
+    latency = value;
+    legacy_latency = LatencyWidth'(value);
+    legacy_write = 1'b1;
+    @(negedge clk_480);
+    legacy_write = 1'b0;
+  endtask
+
   task automatic send_noops(input int unsigned count);
     repeat (count) void'(send_frame(frame_noop()));
   endtask
@@ -685,6 +990,7 @@ module tb_jr_trig;
     free_valid = 1'b0;
     wait_bcs(2);
     model_reset();
+    if (!legacy_mode) latency = 500;
     intents.delete();
     sent_items.delete();
     frame_seen = 0;
@@ -698,6 +1004,9 @@ module tb_jr_trig;
     stream_drain();
     wait_bcs(8);
     if (!locked) fail($sformatf("%s: no lock", step));
+
+    // The reset restored the latency in force
+    if (legacy_mode) set_latency(latency);
   endtask
 
   // Wait until every expected read was taken and every tag freed
@@ -719,11 +1028,12 @@ module tb_jr_trig;
                                                 trig_expect.size()));
     if ((seen_accepted != model_accepted) || (seen_refused != model_refused)
         || (seen_timeouts != model_timeouts) || (seen_unknown != model_unknown)
-        || (seen_dropped != model_dropped)) begin
+        || (seen_dropped != model_dropped) || (seen_ignored != model_ignored)) begin
       fail($sformatf(
-           "%s: counts accepted %0d/%0d refused %0d/%0d timeouts %0d/%0d unknown %0d/%0d dropped %0d/%0d",
+           "%s: counts accepted %0d/%0d refused %0d/%0d timeouts %0d/%0d unknown %0d/%0d dropped %0d/%0d ignored %0d/%0d",
            step, seen_accepted, model_accepted, seen_refused, model_refused, seen_timeouts,
-           model_timeouts, seen_unknown, model_unknown, seen_dropped, model_dropped));
+           model_timeouts, seen_unknown, model_unknown, seen_dropped, model_dropped,
+           seen_ignored, model_ignored));
     end
     if (tags_pending != (TagWidth + 1)'(tags_in_use())) begin
       fail($sformatf("%s: %0d tags in use, expected %0d", step, tags_pending, tags_in_use()));
@@ -739,7 +1049,7 @@ module tb_jr_trig;
   // Every BC of 64 triggered, the 65th refused and broadcast with discard
   task automatic test_consecutive();
     restart("consecutive triggers");
-    latency = 200;
+    set_latency(200);
     for (int unsigned base = 0; base < 16; base++) send_trigger(4'b1111, base);
     send_trigger(4'b1000, 0);
     send_noops(4);
@@ -753,7 +1063,7 @@ module tb_jr_trig;
   // BC reset with triggers whose windows fall before and after it
   task automatic test_bcr();
     restart("BC reset");
-    latency = 60;
+    set_latency(60);
     send_noops(2);
     for (int unsigned step = 0; step < 30; step++) begin
       send_trigger(4'($urandom_range(1, 15)), step % 16);
@@ -773,7 +1083,7 @@ module tb_jr_trig;
   task automatic test_latency_limits();
     restart("latency limits");
     for (int unsigned index = 0; index < 2; index++) begin
-      latency = (index == 0) ? 16 : 1023;
+      set_latency((index == 0) ? 16 : 1023);
       wait_bcs(2);
       for (int unsigned step = 0; step < 150; step++) begin
         int unsigned base = step % 16;
@@ -789,7 +1099,7 @@ module tb_jr_trig;
   // A read in the frame right after its trigger waits for the hold margin, at every position
   task automatic test_read_after_trigger();
     restart("read after trigger");
-    latency = 40;
+    set_latency(40);
     for (int unsigned position = 0; position < 4; position++) begin
       int unsigned tag = 4 * (3 + position) + position;
       send_trigger(1 << (3 - position), 3 + position);
@@ -808,7 +1118,7 @@ module tb_jr_trig;
   // An unknown read queued behind a backlog, then the tag reused; duplicate reads
   task automatic test_unknown_and_duplicate();
     restart("unknown read");
-    latency = 30;
+    set_latency(30);
     issue_ok = 1'b0;
     send_trigger(4'b1111, 1);
     send_noops(1);
@@ -830,7 +1140,7 @@ module tb_jr_trig;
   // A read after its tag timed out is a non-owner read
   task automatic test_timeout();
     restart("timeout");
-    latency = 20;
+    set_latency(20);
     tag_timeout = 40;
     send_trigger(4'b1010, 5);
     send_noops(20);
@@ -846,7 +1156,7 @@ module tb_jr_trig;
   // Non-owner reads fill their places; owner reads and timeouts still get theirs
   task automatic test_saturation();
     restart("saturation");
-    latency = 20;
+    set_latency(20);
     tag_timeout = 120;
     issue_ok = 1'b0;
     send_trigger(4'b1100, 0);
@@ -866,7 +1176,7 @@ module tb_jr_trig;
   // No read goes out while the event builder has no room
   task automatic test_credits();
     restart("credits");
-    latency = 25;
+    set_latency(25);
     for (int unsigned base = 0; base < 8; base++) send_trigger(4'b1111, base);
     for (int unsigned tag = 0; tag < 32; tag++) send_read(tag);
     for (int unsigned round = 0; round < 40; round++) begin
@@ -881,7 +1191,7 @@ module tb_jr_trig;
   // Matrix reset: held tags and windows before the reset end are flagged
   task automatic test_matrix_reset();
     restart("matrix reset");
-    latency = 50;
+    set_latency(50);
     issue_ok = 1'b1;
     send_trigger(4'b1111, 0);
     send_trigger(4'b1111, 1);
@@ -918,7 +1228,7 @@ module tb_jr_trig;
     flagged_before = flagged_reads;
 
     // Name windows on both sides of the first unflagged one
-    latency = bc_now() + 2 + DecodeBcs - start_end_bc + StartFlagBcs;
+    set_latency(bc_now() + 2 + DecodeBcs - start_end_bc + StartFlagBcs);
     $display("[tb_jr_trig] periphery start: first unflagged window %0d, latency %0d",
              start_end_bc, latency);
     for (int unsigned base = 0; base < 4; base++) send_trigger(4'b1111, base);
@@ -962,7 +1272,7 @@ module tb_jr_trig;
   // Periphery reset with tags held and reads queued, then the first access after it
   task automatic test_periphery_reset();
     restart("periphery reset");
-    latency = 100;
+    set_latency(100);
     issue_ok = 1'b0;
     for (int unsigned base = 0; base < 4; base++) send_trigger(4'b1111, base);
     for (int unsigned tag = 0; tag < 10; tag++) send_read(tag);
@@ -1033,7 +1343,7 @@ module tb_jr_trig;
   // Random traffic with random back-pressure, credits, event lengths and upsets
   task automatic test_random();
     restart("random");
-    latency = 16 + $urandom_range(0, 300);
+    set_latency(16 + $urandom_range(0, 300));
     tag_timeout = 900;
     ready_percent = 70;
     liveness_on = 1'b0;
@@ -1065,6 +1375,278 @@ module tb_jr_trig;
     free_delay_max = 200;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Frame generator
+
+  // Reset into streaming tests; the latency is then written through the register stand-in
+  task automatic stream_restart(input string step);
+    legacy_mode = 1'b0;
+    restart(step);
+  endtask
+
+  // Write the latency and frame length, wait until the stream's windows follow the BC reset of
+  // the restart, and enable streaming
+  task automatic stream_enter(input int unsigned length_latency, input int unsigned code);
+    send_write(RegLatencyAddr, length_latency);
+    send_write(RegFrameLengthAddr, code);
+    stream_drain();
+    wait_bcs(length_latency + 4);
+    send_write(RegStreamCtrlAddr, 1);
+  endtask
+
+  // Leave streaming mode and wait for the exit
+  task automatic stream_leave();
+    int unsigned waited = 0;
+    send_write(RegStreamCtrlAddr, 0);
+    stream_drain();
+    while (model_streaming && (waited < 200)) begin
+      wait_bcs(1);
+      waited++;
+    end
+    if (model_streaming) fail("streaming did not end");
+  endtask
+
+  task automatic stream_report(input string step);
+    string lengths = "";
+    foreach (frame_lengths[length]) lengths = {lengths, $sformatf(" %0d:%0d", length,
+                                                                  frame_lengths[length])};
+    $display("[tb_jr_trig] %s: %0d entries, %0d exits, frames accepted %0d refused %0d, %0d frame reads, ignored positions %0d, frame lengths%s",
+             step, stream_entries, stream_exits, frames_accepted, frames_refused, frame_reads,
+             model_ignored, lengths);
+  endtask
+
+  // Random command traffic during a stream: trigger frames, reads and BC resets
+  task automatic stream_traffic(input int unsigned steps, input int unsigned bcr_percent);
+    for (int unsigned step = 0; step < steps; step++) begin
+      int unsigned pick = $urandom_range(0, 99);
+      if (pick < 30) begin
+        send_trigger($urandom_range(1, 15), $urandom_range(0, 15));
+      end else if (pick < 60) begin
+        send_read($urandom_range(0, 63));
+      end else if (pick < 60 + bcr_percent) begin
+        send_bcr();
+      end else begin
+        send_noops(1);
+      end
+    end
+    stream_drain();
+  endtask
+
+  // Every frame length, BC resets at several offsets, small timeouts, reads of frame tags and of
+  // command-pending tags, and trigger frames across the entry and the exit
+  task automatic test_stream_frames();
+    for (int unsigned code = 0; code < 4; code++) begin
+      int unsigned timeouts_before;
+      stream_restart($sformatf("stream frames of %0d BCs", 8 << code));
+      tag_timeout = (code == 3) ? 1 : 2 + code;
+      free_delay_min = 20;
+      free_delay_max = 150;
+
+      // Tags left pending by trigger commands before the stream, read during it
+      send_trigger(4'b1010, 9);
+      send_trigger(4'b0110, 13);
+      stream_enter(16 + 7 * code, code);
+      for (int unsigned position = 0; position < 6; position++) begin
+        send_trigger(4'b1111, 2 * position + 1);
+      end
+      stream_traffic(40, 4);
+      send_read(36);
+      send_read(38);
+      send_read(53);
+      send_read(54);
+      stream_traffic(60, 6);
+      for (int unsigned position = 0; position < 4; position++) begin
+        send_trigger(4'b1111, 2 * position);
+      end
+      stream_leave();
+      for (int unsigned position = 0; position < 4; position++) begin
+        send_trigger(4'b1111, 2 * position);
+      end
+      for (int unsigned tag = 0; tag < NumTags; tag++) send_read(tag);
+      timeouts_before = model_timeouts;
+      drain($sformatf("stream of %0d-BC frames, TAG_TIMEOUT %0d", 8 << code, tag_timeout));
+      stream_report($sformatf("frames of %0d BCs", 8 << code));
+    end
+    tag_timeout = 0;
+    free_delay_min = 20;
+    free_delay_max = 200;
+  endtask
+
+  // Every tag busy at the entry: frames are refused until reads free tags, and the rotation
+  // passes over tags that trigger commands hold
+  task automatic test_stream_tags();
+    int unsigned refused_before;
+    stream_restart("stream tags");
+    tag_timeout = 0;
+    for (int unsigned base = 0; base < 16; base++) send_trigger(4'b1111, base);
+    refused_before = frames_refused;
+    stream_enter(20, 0);
+    stream_drain();
+    wait_bcs(60);
+    if (frames_refused == refused_before) fail("no frame was refused with every tag busy");
+
+    // Free a few tags out of order; the rotation takes them in ascending order after the last
+    send_read(5);
+    send_read(40);
+    send_read(41);
+    send_read(63);
+    send_read(2);
+    stream_drain();
+    wait_bcs(120);
+    for (int unsigned tag = 0; tag < NumTags; tag += 3) send_read(tag);
+    stream_drain();
+    wait_bcs(100);
+    for (int unsigned tag = 0; tag < NumTags; tag++) send_read(tag);
+    stream_drain();
+    wait_bcs(100);
+    stream_leave();
+    drain("stream with every tag busy at the entry");
+    stream_report("stream tags");
+  endtask
+
+  // LATENCY and FRAME_LENGTH writes while enabled and while streaming are held until the next
+  // entry, in both directions; a LATENCY write in triggered mode acts at once
+  task automatic test_stream_writes();
+    stream_restart("held writes");
+    tag_timeout = 3;
+    stream_enter(30, 1);
+    stream_traffic(10, 0);
+    send_write(RegLatencyAddr, 20);
+    send_write(RegFrameLengthAddr, 0);
+    stream_traffic(10, 0);
+    send_write(RegLatencyAddr, 45);
+    stream_traffic(10, 3);
+    stream_leave();
+    wait_bcs(8);
+    send_write(RegLatencyAddr, 25);
+    send_write(RegStreamCtrlAddr, 1);
+    send_write(RegLatencyAddr, 61);
+    stream_traffic(30, 3);
+    send_write(RegFrameLengthAddr, 3);
+    send_write(RegLatencyAddr, 17);
+    stream_traffic(30, 3);
+    stream_leave();
+
+    // 64-BC frames: a LATENCY write after the enable is cleared but before the exit is held too
+    send_write(RegStreamCtrlAddr, 1);
+    stream_traffic(40, 0);
+
+    // Start the two writes early in a frame, so both are released before it ends
+    while (!model_streaming || (bc_now() - frame_first_bc > 2)) wait_bcs(1);
+    send_write(RegStreamCtrlAddr, 0);
+    send_write(RegLatencyAddr, 19);
+    stream_drain();
+    if (!model_streaming) fail("the stream ended before the LATENCY write of its last frame");
+    stream_leave();
+    send_write(RegStreamCtrlAddr, 1);
+    stream_traffic(60, 2);
+    stream_leave();
+    send_write(RegLatencyAddr, 16);
+    stream_traffic(20, 0);
+    for (int unsigned tag = 0; tag < NumTags; tag++) send_read(tag);
+    drain("held LATENCY and FRAME_LENGTH writes");
+    stream_report("held writes");
+    tag_timeout = 0;
+  endtask
+
+  // Enable writes released in the BC whose window starts a frame: the entry waits for the next
+  // frame, the exit happens in that BC. A latency that is a multiple of four and 8-BC frames
+  // put frame starts on the command frame grid, and the attempts cover both halves of it.
+  task automatic test_stream_edges();
+    int unsigned entries_before = edge_entries;
+    int unsigned exits_before = edge_exits;
+    stream_restart("stream edges");
+    send_write(RegLatencyAddr, 32);
+    send_write(RegFrameLengthAddr, 0);
+    for (int unsigned attempt = 0; attempt < 4; attempt++) begin
+      send_bcr();
+      send_noops(attempt % 2);
+      stream_drain();
+      wait_bcs(40);
+      send_noops(attempt / 2);
+      send_write(RegStreamCtrlAddr, 1);
+      send_trigger(4'b1111, 4 * attempt);
+      send_trigger(4'b1111, 4 * attempt + 1);
+      stream_traffic(12, 0);
+      send_noops(attempt / 2);
+      send_write(RegStreamCtrlAddr, 0);
+      send_trigger(4'b1111, 4 * attempt + 2);
+      send_trigger(4'b1111, 4 * attempt + 3);
+      stream_leave();
+    end
+    for (int unsigned tag = 0; tag < NumTags; tag++) send_read(tag);
+    drain("enable writes in a frame's first BC");
+    $display("[tb_jr_trig] stream edges: %0d entry writes and %0d exit writes in a frame's first BC",
+             edge_entries - entries_before, edge_exits - exits_before);
+    if ((edge_entries == entries_before) || (edge_exits == exits_before)) begin
+      fail("no enable write was released in a BC whose window starts a frame");
+    end
+  endtask
+
+  // Random streams with matrix resets, back-pressure, mode changes and BC resets
+  task automatic test_stream_random();
+    stream_restart("stream random");
+    tag_timeout = $urandom_range(0, 1) ? 0 : $urandom_range(1, 6);
+
+    // Keep the descriptor handshake in phase 11, as the event builder gives it for an owner read
+    // after issue_ok. A later handshake would let a second owner read go in the same BC, which
+    // frame reads, one every few BCs, would hit often.
+    ready_percent = 100;
+
+    // An event cannot end before its read went out on the broadcast, two BCs after the handshake
+    free_delay_min = 2 * EdgesPerBc + 1;
+    free_delay_max = 400;
+    liveness_on = 1'b0;
+    stream_enter(16 + $urandom_range(0, 40), $urandom_range(0, 3));
+    for (int unsigned round = 0; round < 24; round++) begin
+      int unsigned pick = $urandom_range(0, 9);
+      stream_traffic(8, 5);
+      if (pick == 0) begin
+        send_write(RegStreamCtrlAddr, $urandom_range(0, 1));
+      end else if (pick == 1) begin
+        send_write(RegLatencyAddr, 16 + $urandom_range(0, 60));
+      end else if (pick == 2) begin
+        send_write(RegFrameLengthAddr, $urandom_range(0, 3));
+      end else if (pick == 3) begin
+        wait_phase($urandom_range(0, 11));
+        matrix_in_reset = 1'b1;
+        wait_bcs($urandom_range(1, 12));
+        wait_phase($urandom_range(0, 11));
+        matrix_in_reset = 1'b0;
+      end else if (pick == 4) begin
+        wait_phase(0);
+        issue_ok = !issue_ok;
+      end else if (pick == 5) begin
+        send_write(RegStreamCtrlAddr, 1);
+      end
+    end
+    issue_ok = 1'b1;
+    ready_percent = 100;
+    stream_leave();
+    for (int unsigned tag = 0; tag < NumTags; tag++) send_read(tag);
+    drain("random streams");
+    stream_report("random streams");
+    liveness_on = 1'b1;
+    free_delay_min = 20;
+    free_delay_max = 200;
+    tag_timeout = 0;
+  endtask
+
+  // A periphery reset in a stream ends it without a read, and triggered mode follows
+  task automatic test_stream_reset();
+    stream_restart("stream reset");
+    stream_enter(24, 1);
+    stream_traffic(20, 0);
+    stream_drain();
+    wait_phase(4);
+    stream_restart("after a periphery reset in a stream");
+    if (streaming) fail("streaming after a periphery reset");
+    send_write(RegLatencyAddr, 30);
+    for (int unsigned base = 0; base < 4; base++) send_trigger(4'b1111, base);
+    for (int unsigned tag = 0; tag < 16; tag++) send_read(tag);
+    drain("triggered mode after a periphery reset in a stream");
+  endtask
+
   // Stop a hung run
   initial begin
     wait_bcs(WatchdogBcs);
@@ -1094,20 +1676,42 @@ module tb_jr_trig;
     free_delay_max = 200;
     cal_fired = 0;
     cal_ignored = 0;
+    legacy_mode = 1'b1;
+    legacy_write = 1'b0;
+    legacy_latency = '0;
+    frames_accepted = 0;
+    frames_refused = 0;
+    frame_reads = 0;
+    stream_entries = 0;
+    stream_exits = 0;
+    edge_entries = 0;
+    edge_exits = 0;
+    straddles = 0;
+    enable_write_bc = 0;
     $display("[tb_jr_trig] start");
-    test_consecutive();
-    test_read_after_trigger();
-    test_bcr();
-    test_unknown_and_duplicate();
-    test_timeout();
-    test_saturation();
-    test_credits();
-    test_matrix_reset();
-    test_calibration();
-    test_periphery_reset();
-    test_periphery_start();
-    test_latency_limits();
-    test_random();
+    if (!$test$plusargs("stream_only")) begin
+      test_consecutive();
+      test_read_after_trigger();
+      test_bcr();
+      test_unknown_and_duplicate();
+      test_timeout();
+      test_saturation();
+      test_credits();
+      test_matrix_reset();
+      test_calibration();
+      test_periphery_reset();
+      test_periphery_start();
+      test_latency_limits();
+      test_random();
+    end
+    test_stream_frames();
+    test_stream_tags();
+    test_stream_writes();
+    test_stream_edges();
+    test_stream_random();
+    test_stream_reset();
+    $display("[tb_jr_trig] trigger frames with ignored and taken positions: %0d", straddles);
+    if (straddles == 0) fail("no trigger frame had positions on both sides of a stream edge");
     if (cal_amp_out != cal_amp) fail("amplitude code not passed on");
     if (errors == 0) begin
       $display("tb_jr_trig: PASS, %0d checks", checks);
