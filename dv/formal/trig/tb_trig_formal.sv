@@ -13,7 +13,11 @@ module tb_trig_formal
     input logic [    TagWidth-1:0] read_tag_i,
     input logic                    bcr_i,
     input logic [     TsWidth-1:0] ts_i,
+    input logic                    stream_enable_i,
+    input logic                    latency_write_i,
+    input logic                    entry_write_i,
     input logic [LatencyWidth-1:0] latency_i,
+    input logic [             1:0] frame_code_i,
     input logic [            15:0] tag_timeout_i,
     input logic [ PhasesPerBc-1:0] inject_i,
     input logic                    matrix_in_reset_i,
@@ -28,38 +32,39 @@ module tb_trig_formal
   localparam int unsigned AddressWidth = $clog2(ReadQueueDepth);
   localparam int unsigned CountWidth = $clog2(ReadQueueDepth + 1);
 
-  logic                             started_q = 1'b0;
-  logic                             rst_ni;
-  logic        [    PhaseWidth-1:0] phase_q;
-  logic        [      TagWidth-1:0] watch_tag_q;
-  cmd_trig_t                        trigger;
-  bcast_t                           bcast;
-  logic                             desc_valid;
-  read_desc_t                       desc;
-  logic        [               2:0] accepted_count;
-  logic        [               2:0] refused_count;
-  logic                             timeout_event;
-  logic                             read_unknown;
-  logic                             read_dropped;
-  logic        [        TagWidth:0] tags_pending;
+  logic                               started_q = 1'b0;
+  logic                               rst_ni;
+  logic          [    PhaseWidth-1:0] phase_q;
+  logic          [      TagWidth-1:0] watch_tag_q;
+  cmd_trig_t                          trigger;
+  bcast_t                             bcast;
+  logic                               desc_valid;
+  read_desc_t                         desc;
+  logic          [               2:0] accepted_count;
+  logic          [               2:0] refused_count;
+  logic                               timeout_event;
+  logic                               read_unknown;
+  logic                               read_dropped;
+  logic          [        TagWidth:0] tags_pending;
+  stream_write_t                      stream_write;
 
-  logic                             desc_owner_taken;
-  logic        [       NumTags-1:0] accept;
-  logic        [       NumTags-1:0] reading;
-  logic        [       NumTags-1:0] busy;
-  logic        [       NumTags-1:0] handed_q;
-  logic        [       NumTags-1:0] held_q;
-  logic        [  AddressWidth-1:0] queue_read;
-  logic        [    CountWidth-1:0] queue_count;
-  logic                             queue_head_valid;
-  read_entry_t                      queue_head;
-  read_entry_t [ReadQueueDepth-1:0] queue_entry;
-  logic        [ReadQueueDepth-1:0] queue_live;
-  logic                             push_valid;
-  read_entry_t                      push_entry;
-  logic                             watch_seen;
-  logic                             watch_twice;
-  logic                             owners_ok;
+  logic                               desc_owner_taken;
+  logic          [       NumTags-1:0] accept;
+  logic          [       NumTags-1:0] reading;
+  logic          [       NumTags-1:0] busy;
+  logic          [       NumTags-1:0] handed_q;
+  logic          [       NumTags-1:0] held_q;
+  logic          [  AddressWidth-1:0] queue_read;
+  logic          [    CountWidth-1:0] queue_count;
+  logic                               queue_head_valid;
+  read_entry_t                        queue_head;
+  read_entry_t   [ReadQueueDepth-1:0] queue_entry;
+  logic          [ReadQueueDepth-1:0] queue_live;
+  logic                               push_valid;
+  read_entry_t                        push_entry;
+  logic                               watch_seen;
+  logic                               watch_twice;
+  logic                               owners_ok;
 
   // Hold reset for the first cycle, then take resets from the input
   always_ff @(posedge clk_480_i) begin
@@ -95,6 +100,14 @@ module tb_trig_formal
 
   assign trigger = '{valid: trig_valid_i, pattern: trig_pattern_i, tag_base: trig_base_i};
 
+  // Register writes as the register unit passes them on, one kind at a time
+  assign stream_write = '{
+          latency_write: latency_write_i,
+          entry_write: entry_write_i && !latency_write_i,
+          latency: latency_i,
+          frame_code: frame_code_i
+      };
+
   // ---------------------------------------------------------------------------
   // Unit under test; the job script cuts the broadcast unit
 
@@ -104,7 +117,8 @@ module tb_trig_formal
       .bx_valid_i               (1'b1),
       .bx_phase_i               (phase_q),
       .bx_ts_i                  (ts_i),
-      .cfg_trig_latency_i       (latency_i),
+      .cfg_trig_stream_enable_i (stream_enable_i),
+      .cfg_trig_stream_write_i  (stream_write),
       .cfg_trig_tag_timeout_i   (tag_timeout_i),
       .matrix_in_reset_i        (matrix_in_reset_i),
       .cmd_trig_trigger_i       (trigger),
@@ -124,7 +138,10 @@ module tb_trig_formal
       .trig_cfg_timeout_o       (timeout_event),
       .trig_cfg_read_unknown_o  (read_unknown),
       .trig_cfg_read_dropped_o  (read_dropped),
-      .trig_cfg_tags_pending_o  (tags_pending)
+      .trig_cfg_tags_pending_o  (tags_pending),
+      .trig_cfg_ignored_o       (),
+      .trig_cfg_streaming_o     (),
+      .trig_cfg_latency_o       ()
   );
 
   // ---------------------------------------------------------------------------

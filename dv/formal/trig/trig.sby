@@ -7,7 +7,8 @@
 # owner: full proof by 2-induction that an owner read stays in one place until its end,
 #   assuming what queue proves under the same environment, so both tasks must pass.
 # bmc: bounded proof of the whole unit over 12 clk_480 cycles (one BC) from reset, with
-#   the broadcast unit cut so that its BC count, BCID and matrix-reset marks are free.
+#   the broadcast unit cut so that its BC count, BCID and matrix-reset marks are free, and
+#   the streaming enable and register writes free.
 
 [tasks]
 table
@@ -40,19 +41,22 @@ queue: chformal -remove tb_trig_queue_formal/owner_once_f
 owner: read_slang --no-implicit-memories --top tb_trig_queue_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_queue.sv tb_trig_queue_formal.sv
 owner: prep -top tb_trig_queue_formal
 owner: chformal -assert -assert2assume tb_trig_queue_formal/push_room_f tb_trig_queue_formal/queue_ok_f tb_trig_queue_formal/groups_ok_f tb_trig_queue_formal/copies_ok_f
-bmc: read_slang --no-implicit-memories --blackboxed-module jr_trig_bcast --top tb_trig_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_table.sv jr_trig_queue.sv jr_trig_bcast.sv jr_trig.sv tb_trig_formal.sv
+bmc: read_slang --no-implicit-memories --blackboxed-module jr_trig_bcast --top tb_trig_formal jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_table.sv jr_trig_queue.sv jr_trig_lookup.sv jr_trig_bcast.sv jr_trig_stream.sv jr_trig.sv tb_trig_formal.sv
 bmc: prep -top tb_trig_formal
 bmc: cutpoint -blackbox
 
 [files]
 ../../../rtl/pkg/jr_pkg.sv
+../../../rtl/pkg/jr_regs_pkg.sv
 ../../../rtl/periph/jr_trig_pkg.sv
 ../../../rtl/lib/jr_tmr_copy.sv
 ../../../rtl/lib/jr_tmr_reg.sv
 ../../../rtl/lib/jr_ram_1r1w.sv
 ../../../rtl/periph/jr_trig_table.sv
 ../../../rtl/periph/jr_trig_queue.sv
+../../../rtl/periph/jr_trig_lookup.sv
 ../../../rtl/periph/jr_trig_bcast.sv
+../../../rtl/periph/jr_trig_stream.sv
 ../../../rtl/periph/jr_trig.sv
 tb_trig_formal.sv
 tb_trig_table_formal.sv
