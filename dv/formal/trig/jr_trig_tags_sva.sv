@@ -17,6 +17,7 @@ module jr_trig_tags_sva
     input logic                                  tag_free_valid_i,
     input logic        [      TagWidth-1:0]      tag_free_tag_i,
     input logic        [       NumTags-1:0]      accept_i,
+    input logic        [       NumTags-1:0]      frame_accept_i,
     input logic        [       NumTags-1:0][1:0] state_i,
     input logic                                  push_valid_i,
     input read_entry_t                           push_i,
@@ -96,6 +97,10 @@ module jr_trig_tags_sva
   accept_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (accept_i & held_q) == '0);
 
+  // A tag is not given to a new frame until the read of its last frame or trigger has ended
+  frame_unique_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (frame_accept_i & held_q) == '0);
+
   // A tag leaves pending or reading only when its owner read ends
   held_state_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy == held_q);
@@ -132,6 +137,7 @@ bind jr_trig jr_trig_tags_sva u_jr_trig_tags_sva (
     .tag_free_valid_i  (evb_trig_tag_free_valid_i),
     .tag_free_tag_i    (evb_trig_tag_free_tag_i),
     .accept_i          (u_table.accept),
+    .frame_accept_i    (u_table.frame_accept),
     .state_i           (u_table.state_flat),
     .push_valid_i      (u_table.push_valid_q),
     .push_i            (u_table.push_q),

@@ -6,12 +6,17 @@
 #   reads in the live places.
 # owner: full proof by 2-induction that an owner read stays in one place until its end,
 #   assuming what queue proves under the same environment, so both tasks must pass.
+# frame: full proof by 3-induction of frame tag uniqueness, with the streaming unit and the tag
+#   table together: a tag is given to a new frame only after the owner read of its last frame
+#   or trigger has ended. The broadcast unit's BCIDs and ignore marks and the register writes
+#   are free, and the tag timeout is off (the table task covers it).
 # bmc: bounded proof of the whole unit over 12 clk_480 cycles (one BC) from reset, with
 #   the broadcast unit cut so that its BC count, BCID and matrix-reset marks are free, and
 #   the streaming enable and register writes free.
 
 [tasks]
 table
+frame
 queue
 owner
 bmc
@@ -19,6 +24,8 @@ bmc
 [options]
 table: mode prove
 table: depth 3
+frame: mode prove
+frame: depth 3
 queue: mode prove
 queue: depth 2
 owner: mode prove
@@ -28,6 +35,7 @@ bmc: depth 12
 
 [engines]
 table: smtbmc yices
+frame: smtbmc yices
 queue: smtbmc bitwuzla
 owner: smtbmc bitwuzla
 bmc: abc bmc3
@@ -35,6 +43,8 @@ bmc: abc bmc3
 [script]
 table: read_slang --top tb_trig_table_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv tb_trig_table_formal.sv
 table: prep -top tb_trig_table_formal
+frame: read_slang --top tb_trig_frame_formal jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv jr_trig_stream.sv tb_trig_frame_formal.sv
+frame: prep -top tb_trig_frame_formal
 queue: read_slang --no-implicit-memories --top tb_trig_queue_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_queue.sv tb_trig_queue_formal.sv
 queue: prep -top tb_trig_queue_formal
 queue: chformal -remove tb_trig_queue_formal/owner_once_f
@@ -60,4 +70,5 @@ bmc: cutpoint -blackbox
 ../../../rtl/periph/jr_trig.sv
 tb_trig_formal.sv
 tb_trig_table_formal.sv
+tb_trig_frame_formal.sv
 tb_trig_queue_formal.sv

@@ -1,0 +1,310 @@
+// Frame tag formal harness
+
+module tb_trig_frame_formal
+  import jr_pkg::*;
+  import jr_trig_pkg::*;
+(
+    input logic                    clk_480_i,
+    input logic                    reset_i,
+    input logic [BcCountWidth-1:0] bc_count_i,
+
+    input logic                      matrix_in_reset_i,
+    input logic                      trig_valid_i,
+    input logic [               3:0] trig_pattern_i,
+    input logic [               3:0] trig_base_i,
+    input logic                      read_valid_i,
+    input logic [      TagWidth-1:0] read_tag_i,
+    input logic                      other_full_i,
+    input logic [FramePositions-1:0] stream_bcs_i,
+    input logic                      bcid_valid_i,
+    input logic                      bcid_write_i,
+    input logic [      TagWidth-1:0] bcid_tag_i,
+    input logic [     BcidWidth-1:0] bcid_i,
+    input logic                      bcid_matrix_reset_i,
+    input logic [      TagWidth-1:0] lookup_tag_i,
+    input logic                      free_valid_i,
+    input logic [      TagWidth-1:0] free_tag_i,
+    input logic                      stream_enable_i,
+    input logic                      latency_write_i,
+    input logic                      entry_write_i,
+    input logic [  LatencyWidth-1:0] latency_i,
+    input logic [FrameCodeWidth-1:0] frame_code_i,
+    input logic [     BcidWidth-1:0] stream_bcid_i
+);
+
+  localparam logic [PhaseWidth-1:0] CommandPhase = PhaseWidth'(10);
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumGroups = NumTags / GroupSize;
+  localparam int unsigned MemberWidth = $clog2(GroupSize);
+
+  logic                                started_q = 1'b0;
+  logic                                rst_ni;
+  logic           [    PhaseWidth-1:0] phase_q;
+  cmd_trig_t                           trigger;
+  stream_write_t                       stream_write;
+  logic                                push_valid;
+  read_entry_t                         push;
+  logic                                positions_valid;
+  trig_position_t [FramePositions-1:0] positions;
+  logic           [  BcCountWidth-1:0] start;
+  logic           [     BcidWidth-1:0] bcid;
+  logic                                matrix_reset;
+  logic                                queue_stream;
+  logic           [FrameCodeWidth-1:0] queue_frame_code;
+  logic           [   BeatTsWidth-1:0] queue_first_ts;
+  logic           [               2:0] accepted_count;
+  logic           [               2:0] refused_count;
+  logic           [               2:0] ignored_count;
+  logic                                timeout_event;
+  logic                                read_unknown;
+  logic                                read_dropped;
+  logic           [        TagWidth:0] tags_pending;
+  logic           [  LatencyWidth-1:0] stream_latency;
+  logic           [FrameCodeWidth-1:0] stream_frame_code;
+  logic                                streaming;
+  stream_trig_t                        stream_trig;
+  frame_take_t                         stream_take;
+  logic                                stream_start_valid;
+  logic                                stream_refresh_valid;
+  logic                                stream_read_valid;
+  logic           [      TagWidth-1:0] stream_tag;
+  logic                                stream_accepted;
+  logic                                stream_refused;
+  logic           [       NumTags-1:0] table_free;
+
+  logic           [       NumTags-1:0] accept;
+  logic           [       NumTags-1:0] frame_accept;
+  logic           [       NumTags-1:0] reading;
+  logic           [       NumTags-1:0] busy;
+  logic           [       NumTags-1:0] held_q;
+  logic           [       NumTags-1:0] owner_out_q;
+  logic           [       NumTags-1:0] owner_pushed;
+  logic                                scan_ok;
+  logic                                search_ok;
+  logic                                frame_ok;
+  logic                                copies_ok;
+
+  // Hold reset for the first cycle, then take resets from the input
+  always_ff @(posedge clk_480_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q && !reset_i;
+
+  // Count phases from an arbitrary start; the BC timer keeps running through a reset
+  always_ff @(posedge clk_480_i) begin
+    phase_q <= (phase_q == LastPhase) ? '0 : phase_q + 1'b1;
+  end
+
+  phase_range_m :
+  assume property (@(posedge clk_480_i) phase_q <= LastPhase);
+
+  // ---------------------------------------------------------------------------
+  // Environment
+
+  // Decoded commands arrive in their release phase, one per BC, and not in reset
+  command_phase_m :
+  assume property (@(posedge clk_480_i) !(trig_valid_i || read_valid_i || latency_write_i
+      || entry_write_i) || ((phase_q == CommandPhase) && rst_ni && !(trig_valid_i && read_valid_i)));
+
+  // The event builder frees a tag only at the end of an owner read that the table pushed; the
+  // queue and the event builder may take any time, or none, to get there
+  free_owner_m :
+  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && owner_out_q[free_tag_i]));
+
+  assign trigger = '{valid: trig_valid_i, pattern: trig_pattern_i, tag_base: trig_base_i};
+
+  // The register unit passes on one kind of write at a time
+  assign stream_write = '{
+          latency_write: latency_write_i,
+          entry_write: entry_write_i && !latency_write_i,
+          latency: latency_i,
+          frame_code: frame_code_i
+      };
+
+  // ---------------------------------------------------------------------------
+  // Streaming mode and tag table under test; the broadcast unit is replaced by free inputs
+
+  jr_trig_stream u_stream (
+      .clk_i                       (clk_480_i),
+      .rst_ni                      (rst_ni),
+      .bx_valid_i                  (1'b1),
+      .bx_phase_i                  (phase_q),
+      .cfg_stream_enable_i         (stream_enable_i),
+      .cfg_stream_write_i          (stream_write),
+      .bcast_stream_bcid_i         (stream_bcid_i),
+      .table_stream_free_i         (table_free),
+      .stream_latency_o            (stream_latency),
+      .stream_frame_code_o         (stream_frame_code),
+      .stream_streaming_o          (streaming),
+      .stream_bcast_trig_o         (stream_trig),
+      .stream_take_o               (stream_take),
+      .stream_table_start_valid_o  (stream_start_valid),
+      .stream_table_refresh_valid_o(stream_refresh_valid),
+      .stream_table_read_valid_o   (stream_read_valid),
+      .stream_table_tag_o          (stream_tag),
+      .stream_cfg_accepted_o       (stream_accepted),
+      .stream_cfg_refused_o        (stream_refused)
+  );
+
+  jr_trig_table u_table (
+      .clk_i                        (clk_480_i),
+      .rst_ni                       (rst_ni),
+      .bx_valid_i                   (1'b1),
+      .bx_phase_i                   (phase_q),
+      .bcast_table_bc_count_i       (bc_count_i),
+      .cfg_table_tag_timeout_i      ('0),
+      .matrix_in_reset_i            (matrix_in_reset_i),
+      .cmd_table_trigger_i          (trigger),
+      .bcast_table_stream_bcs_i     (stream_bcs_i),
+      .stream_table_take_i          (stream_take),
+      .stream_table_start_valid_i   (stream_start_valid),
+      .stream_table_refresh_valid_i (stream_refresh_valid),
+      .stream_table_read_valid_i    (stream_read_valid),
+      .stream_table_tag_i           (stream_tag),
+      .stream_table_frame_code_i    (stream_frame_code),
+      .table_stream_free_o          (table_free),
+      .cmd_table_read_valid_i       (read_valid_i),
+      .cmd_table_read_tag_i         (read_tag_i),
+      .queue_table_other_full_i     (other_full_i),
+      .table_queue_push_valid_o     (push_valid),
+      .table_queue_push_o           (push),
+      .table_bcast_positions_valid_o(positions_valid),
+      .table_bcast_positions_o      (positions),
+      .bcast_table_bcid_valid_i     (bcid_valid_i),
+      .bcast_table_bcid_write_i     (bcid_write_i),
+      .bcast_table_bcid_tag_i       (bcid_tag_i),
+      .bcast_table_bcid_i           (bcid_i),
+      .bcast_table_first_ts_i       ('0),
+      .bcast_table_matrix_reset_i   (bcid_matrix_reset_i),
+      .queue_table_lookup_tag_i     (lookup_tag_i),
+      .table_queue_start_o          (start),
+      .table_queue_bcid_o           (bcid),
+      .table_queue_matrix_reset_o   (matrix_reset),
+      .table_queue_stream_o         (queue_stream),
+      .table_queue_frame_code_o     (queue_frame_code),
+      .table_queue_first_ts_o       (queue_first_ts),
+      .evb_trig_tag_free_valid_i    (free_valid_i),
+      .evb_trig_tag_free_tag_i      (free_tag_i),
+      .table_cfg_accepted_o         (accepted_count),
+      .table_cfg_refused_o          (refused_count),
+      .table_cfg_ignored_o          (ignored_count),
+      .table_cfg_timeout_o          (timeout_event),
+      .table_cfg_read_unknown_o     (read_unknown),
+      .table_cfg_read_dropped_o     (read_dropped),
+      .table_cfg_tags_pending_o     (tags_pending)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shadow of tag ownership from the ports
+
+  assign accept = u_table.accept;
+  assign frame_accept = u_table.frame_accept;
+  assign owner_pushed = (push_valid && push.owner) ? (NumTags'(1) << push.tag) : '0;
+
+  // Tags issued to a trigger or a frame, and owner reads pushed, until the owner read ends
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q      <= '0;
+      owner_out_q <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < NumTags; tag++) begin
+        if (accept[tag]) begin
+          held_q[tag] <= 1'b1;
+        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
+          held_q[tag] <= 1'b0;
+        end
+        if (owner_pushed[tag]) begin
+          owner_out_q[tag] <= 1'b1;
+        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
+          owner_out_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      reading[tag] = (tag_state_e'(u_table.state_flat[tag]) == TAG_READING);
+      busy[tag]    = (tag_state_e'(u_table.state_flat[tag]) != TAG_FREE);
+    end
+  end
+
+  // Timeout scan stages run in their own phases, away from the command phase, and only a read
+  // decoded in that phase pushes a non-owner entry
+  assign scan_ok = (!push_valid || push.owner || (phase_q == LastPhase))
+      && (!u_table.age_valid_q || ((phase_q >= PhaseWidth'(1)) && (phase_q <= PhaseWidth'(8))))
+      && (!u_table.expired_valid_q || ((phase_q >= PhaseWidth'(2)) && (phase_q <= PhaseWidth'(9))));
+
+  // A pending search lives from phase 0 to its apply in phase 1, every tag it found free is still
+  // free, and so is its choice once made
+  always_comb begin
+    search_ok = !u_stream.search_q.pending || (phase_q <= PhaseWidth'(1));
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      search_ok &= !u_stream.search_q.pending || !u_stream.search_q.groups[group].any
+          || !busy[{group[TagWidth-MemberWidth-1:0], u_stream.search_q.groups[group].first}];
+      search_ok &= !u_stream.search_q.pending || !u_stream.search_q.groups[group].any_after
+          || !busy[{group[TagWidth-MemberWidth-1:0], u_stream.search_q.groups[group].first_after}];
+    end
+    search_ok &= !u_stream.search_q.pending || (phase_q != PhaseWidth'(1))
+        || !u_stream.choice_q.found || !busy[u_stream.choice_q.tag];
+  end
+
+  // The running frame of a stream holds its tag pending and marked, once the search has applied it
+  assign frame_ok = !u_stream.mode_q.streaming || !u_stream.frame_q.accepted
+      || u_stream.search_q.pending
+      || ((tag_state_e'(u_table.state_flat[u_stream.frame_q.tag]) == TAG_PENDING)
+          && u_table.info_q[u_stream.frame_q.tag].stream);
+
+  // Triplicated copies agree
+  assign copies_ok = (u_table.u_state.u_copy_a.value_q == u_table.u_state.u_copy_b.value_q)
+      && (u_table.u_state.u_copy_b.value_q == u_table.u_state.u_copy_c.value_q)
+      && (u_stream.u_search.u_copy_a.value_q == u_stream.u_search.u_copy_b.value_q)
+      && (u_stream.u_search.u_copy_b.value_q == u_stream.u_search.u_copy_c.value_q)
+      && (u_stream.u_choice.u_copy_a.value_q == u_stream.u_choice.u_copy_b.value_q)
+      && (u_stream.u_choice.u_copy_b.value_q == u_stream.u_choice.u_copy_c.value_q)
+      && (u_stream.u_frame.u_copy_a.value_q == u_stream.u_frame.u_copy_b.value_q)
+      && (u_stream.u_frame.u_copy_b.value_q == u_stream.u_frame.u_copy_c.value_q)
+      && (u_stream.u_mode.u_copy_a.value_q == u_stream.u_mode.u_copy_b.value_q)
+      && (u_stream.u_mode.u_copy_b.value_q == u_stream.u_mode.u_copy_c.value_q)
+      && (u_table.u_frame_info.u_copy_a.value_q == u_table.u_frame_info.u_copy_b.value_q)
+      && (u_table.u_frame_info.u_copy_b.value_q == u_table.u_frame_info.u_copy_c.value_q);
+
+  // ---------------------------------------------------------------------------
+  // Properties
+
+  // A tag is not given to a new frame until the read of its last frame or trigger has ended
+  frame_unique_f :
+  assert property (@(posedge clk_480_i) !rst_ni || ((frame_accept & held_q) == '0));
+
+  // A tag is never given to a second trigger or frame while pending or reading
+  accept_free_f :
+  assert property (@(posedge clk_480_i) !rst_ni || ((accept & held_q) == '0));
+
+  // A tag leaves pending or reading only when its owner read ends
+  held_state_f :
+  assert property (@(posedge clk_480_i) !rst_ni || (busy == held_q));
+
+  // A tag gets a second owner read only after the first has ended
+  owner_push_once_f :
+  assert property (@(posedge clk_480_i) !rst_ni || ((owner_pushed & owner_out_q) == '0));
+
+  // A tag is in reading exactly while its one owner read is on its way or at the event builder
+  owner_reading_f :
+  assert property (@(posedge clk_480_i) !rst_ni || (reading == (owner_out_q | owner_pushed)));
+
+  // Invariants that make the proof inductive
+  scan_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || scan_ok);
+
+  search_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || search_ok);
+
+  frame_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || frame_ok);
+
+  copies_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || copies_ok);
+
+endmodule
