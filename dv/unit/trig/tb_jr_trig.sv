@@ -1583,7 +1583,59 @@ module tb_jr_trig;
     end
   endtask
 
-  // Random streams with matrix resets, back-pressure, mode changes and BC resets
+  // Flip one copy of a triplicated register of the stream for half a cycle
+  task automatic upset_stream_state();
+    logic [$bits(u_dut.u_stream.u_force.u_copy_a.value_q)-1:0] force_copy;
+    logic [$bits(u_dut.u_stream.u_mode.u_copy_b.value_q)-1:0] mode_copy;
+    logic [$bits(u_dut.u_stream.u_frame.u_copy_c.value_q)-1:0] frame_copy;
+    logic [$bits(u_dut.u_stream.u_search.u_copy_a.value_q)-1:0] search_copy;
+    logic [$bits(u_dut.u_table.u_frame_info.u_copy_b.value_q)-1:0] info_copy;
+    logic [$bits(u_dut.u_table.u_first_ts.u_copy_c.value_q)-1:0] first_ts_copy;
+    @(negedge clk_480);
+    force_copy = u_dut.u_stream.u_force.u_copy_a.value_q;
+    mode_copy = u_dut.u_stream.u_mode.u_copy_b.value_q;
+    frame_copy = u_dut.u_stream.u_frame.u_copy_c.value_q;
+    search_copy = u_dut.u_stream.u_search.u_copy_a.value_q;
+    info_copy = u_dut.u_table.u_frame_info.u_copy_b.value_q;
+    first_ts_copy = u_dut.u_table.u_first_ts.u_copy_c.value_q;
+    case ($urandom_range(0, 5))
+      0: begin
+        force u_dut.u_stream.u_force.u_copy_a.value_q = ~force_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_stream.u_force.u_copy_a.value_q;
+      end
+      1: begin
+        force u_dut.u_stream.u_mode.u_copy_b.value_q = ~mode_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_stream.u_mode.u_copy_b.value_q;
+      end
+      2: begin
+        force u_dut.u_stream.u_frame.u_copy_c.value_q = ~frame_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_stream.u_frame.u_copy_c.value_q;
+      end
+      3: begin
+        force u_dut.u_stream.u_search.u_copy_a.value_q = ~search_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_stream.u_search.u_copy_a.value_q;
+      end
+      4: begin
+        force u_dut.u_table.u_frame_info.u_copy_b.value_q = ~info_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_table.u_frame_info.u_copy_b.value_q;
+      end
+      default: begin
+        force u_dut.u_table.u_first_ts.u_copy_c.value_q = ~first_ts_copy;
+        #(HalfPeriod / 2);
+        release u_dut.u_table.u_first_ts.u_copy_c.value_q;
+      end
+    endcase
+    upsets++;
+    repeat (2) @(negedge clk_480);
+  endtask
+
+  // Random streams with matrix resets, back-pressure, mode changes and BC resets, and upsets of
+  // the stream's triplicated registers
   task automatic test_stream_random();
     stream_restart("stream random");
     tag_timeout = $urandom_range(0, 1) ? 0 : $urandom_range(1, 6);
@@ -1618,13 +1670,18 @@ module tb_jr_trig;
         issue_ok = !issue_ok;
       end else if (pick == 5) begin
         send_write(RegStreamCtrlAddr, 1);
+      end else if (pick == 6) begin
+        repeat (4) begin
+          wait_bcs($urandom_range(0, 3));
+          upset_stream_state();
+        end
       end
     end
     issue_ok = 1'b1;
     ready_percent = 100;
     stream_leave();
     for (int unsigned tag = 0; tag < NumTags; tag++) send_read(tag);
-    drain("random streams");
+    drain($sformatf("random streams, %0d upsets in all", upsets));
     stream_report("random streams");
     liveness_on = 1'b1;
     free_delay_min = 20;
