@@ -311,6 +311,8 @@ module tb_jr_trig;
   int unsigned edge_entries;
   int unsigned edge_exits;
   int unsigned straddles;
+  int unsigned stream_owner_reads;
+  int unsigned frame_tag_reads;
 
   // Issue records
   int unsigned issue_bc_of_tag[NumTags];
@@ -491,6 +493,10 @@ module tb_jr_trig;
     entry.discard = 1'b0;
     entry.decode_bc = bc;
     entry.stream = 1'b0;
+    if (model_streaming && (tags[tag].state == TAG_PENDING) && !tags[tag].stream) begin
+      stream_owner_reads++;
+    end
+    if ((tags[tag].state != TAG_FREE) && tags[tag].stream) frame_tag_reads++;
     if ((tags[tag].state == TAG_PENDING) && !tags[tag].stream) begin
       tags[tag].state = TAG_READING;
       entry.owner = 1'b1;
@@ -1744,6 +1750,8 @@ module tb_jr_trig;
     edge_entries = 0;
     edge_exits = 0;
     straddles = 0;
+    stream_owner_reads = 0;
+    frame_tag_reads = 0;
     enable_write_bc = 0;
     $display("[tb_jr_trig] start");
     if (!$test$plusargs("stream_only")) begin
@@ -1768,6 +1776,11 @@ module tb_jr_trig;
     test_stream_random();
     test_stream_reset();
     $display("[tb_jr_trig] trigger frames with ignored and taken positions: %0d", straddles);
+    $display("[tb_jr_trig] read commands in streams: %0d owner reads of command tags, %0d of frame tags",
+             stream_owner_reads, frame_tag_reads);
+    if ((stream_owner_reads == 0) || (frame_tag_reads == 0)) begin
+      fail("read commands in streams missed command-pending or frame tags");
+    end
     if (straddles == 0) fail("no trigger frame had positions on both sides of a stream edge");
     if (cal_amp_out != cal_amp) fail("amplitude code not passed on");
     if (errors == 0) begin
