@@ -23,7 +23,8 @@ const RegisterField kStoredRegisters[] = {
     {kRegLanes, 0x0003, 2},         {kRegSizeCap, 0x0FFF, 256},      {kRegBusyHigh, 0x00FF, 48},
     {kRegBusyLow, 0x00FF, 16},      {kRegServiceRatio, 0x00FF, 16},  {kRegTagTimeout, 0xFFFF, 4000},
     {kRegEncCtrl, 0x0001, 0},       {kRegMonCtrl, 0x0001, 0},        {kRegAlignPeriod, 0x00FF, 64},
-    {kRegHitOrMask, 0x000F, 0x000F}, {kRegCalDelay, 0x03FF, 0},      {kRegCalPhase, 0x000F, 0},
+    {kRegHitOrMask, 0x000F, 0x000F}, {kRegStreamCtrl, 0x0001, 0},    {kRegFrameLength, 0x0003, 1},
+    {kRegCalDelay, 0x03FF, 0},      {kRegCalPhase, 0x000F, 0},
     {kRegCalWidth, 0x00FF, 4},      {kRegCalAmp, 0x03FF, 0},         {kRegPixcfgCol, 0x803F, 0},
     {kRegPixcfgCtrl, 0x0001, 0},    {kRegMonSel, 0x073F, 0},
 };
@@ -85,6 +86,7 @@ void Model::Impl::reset_registers() {
   regs.fill(0);
   for (const RegisterField& field : kStoredRegisters) regs[field.address] = field.reset;
   mon_data_hi = 0;
+  periph_latency = regs[kRegLatency];
   int64_t bc = std::max<int64_t>(matrix_bc + 1, 0);
   set_matrix_value(matrix_latency, bc, regs[kRegLatency]);
   set_matrix_value(matrix_tot_ctrl, bc, regs[kRegTotCtrl]);
@@ -172,7 +174,20 @@ void Model::Impl::write_register(int address, int value, int64_t edge) {
 
   switch (address) {
     case kRegLatency:
-      set_matrix_value(matrix_latency, matrix_from, stored);
+      // Hold the value while streaming is selected or in effect; the next entry write latches it
+      if (!(regs[kRegStreamCtrl] & 1) && !stream.active) {
+        periph_latency = stored;
+        set_matrix_value(matrix_latency, matrix_from, stored);
+      }
+      break;
+    case kRegStreamCtrl:
+      // Latch LATENCY and FRAME_LENGTH on an entry write
+      if ((stored & 1) && !(previous & 1) && !stream.active) {
+        periph_latency = regs[kRegLatency];
+        stream.frame_code = regs[kRegFrameLength] & 3;
+        stream.latch_bc = edge / timing::kEdgesPerBc;
+        set_matrix_value(matrix_latency, matrix_from, periph_latency);
+      }
       break;
     case kRegTotCtrl:
       set_matrix_value(matrix_tot_ctrl, matrix_from, stored);
@@ -207,7 +222,8 @@ uint32_t Model::Impl::read_register(int address, int64_t edge, bool side_effects
     case kRegPixcfgStatus:
       return config_steps.empty() ? 0 : 1;
     case kRegStatus:
-      return (decoder.locked ? 1u : 0u) | (busy_out ? 2u : 0u) | (periph_sees_matrix_reset(edge) ? 4u : 0u);
+      return (decoder.locked ? 1u : 0u) | (busy_out ? 2u : 0u) | (periph_sees_matrix_reset(edge) ? 4u : 0u) |
+             (stream.active ? 8u : 0u);
     case kRegCmdBadFrames:
       return cmd_bad_frames;
     case kRegCmdLockLoss:
@@ -226,6 +242,8 @@ uint32_t Model::Impl::read_register(int address, int64_t edge, bool side_effects
       return events_sent;
     case kRegRdregDropped:
       return rdreg_dropped;
+    case kRegTrigIgnored:
+      return trig_ignored;
     case kRegTagsPending: {
       uint32_t total = 0;
       for (const TagEntry& entry : tags) total += entry.state != kTagFree ? 1 : 0;
@@ -361,6 +379,8 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   actions.clear();
   tags.fill(TagEntry{});
   bcr_zeros.clear();
+  stream = StreamState{};
+  stream_ranges.clear();
   read_queue.clear();
   evb_reads.clear();
   owner_places = non_owner_places = 0;
@@ -382,7 +402,7 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   injection_busy_until = -1;
   reset_registers();
   cmd_bad_frames = cmd_lock_loss = trig_accepted = trig_refused = 0;
-  tag_timeouts = read_unknown = read_dropped = events_sent = rdreg_dropped = 0;
+  tag_timeouts = read_unknown = read_dropped = events_sent = rdreg_dropped = trig_ignored = 0;
   for (Column& column : columns) {
     column.counters.fill(0);
     column.fifo.clear();
@@ -482,6 +502,7 @@ void Model::Impl::periph_edge(int64_t edge) {
     actions.pop_front();
     run_action(action);
   }
+  if (phase == timing::kStreamPhase) stream_step(edge);
   if (phase == timing::kMonDataSamplePhase) {
     int column = regs[kRegMonSel] & 0x3F;
     int counter = (regs[kRegMonSel] >> 8) & 7;

@@ -55,7 +55,7 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
     int low = s * 2 * timing::kSegmentRegionRows;
     int high = std::min(low + 2 * timing::kSegmentRegionRows, regions_per_column);
 
-    // Grant the lowest own region holding the tag in its latency buffer; the held beat moves down
+    // Grant the lowest own region with the tag when it is ready; the held beat moves down
     if (!segment.forwarding) {
       int q = lowest_pending(column, tag, low, high);
       if (q < 0) {
@@ -64,7 +64,7 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
         continue;
       }
       Region& region = regions[column.index * regions_per_column + q];
-      if (triggered_entry(region, tag) && (!hold_start[s] || repeater_start[s] < timing::kRepeaterBeats)) {
+      if (region_ready(region, tag) && (!hold_start[s] || repeater_start[s] < timing::kRepeaterBeats)) {
         Beat beat = drain(region, tag, bc);
         if (segment.hold_valid) segment.repeater.push_back(segment.hold);
         segment.hold = beat;

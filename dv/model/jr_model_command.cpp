@@ -297,11 +297,31 @@ bool Model::Impl::bcid_of(int64_t window, int& bcid) const {
   return false;
 }
 
+// Keep the triggers in broadcast order: positions before a stream can be released after its entry
+void Model::Impl::add_trigger(const Trigger& trigger) {
+  auto later = [](const Trigger& a, const Trigger& b) { return a.broadcast_bc < b.broadcast_bc; };
+  triggers.insert(std::upper_bound(triggers.begin(), triggers.end(), trigger, later), trigger);
+}
+
+bool Model::Impl::in_stream(int64_t command_bc) const {
+  for (const Interval& range : stream_ranges) {
+    if (command_bc >= range.from && command_bc < range.to) return true;
+  }
+  return false;
+}
+
 void Model::Impl::accept_triggers(int pattern, int base, int64_t frame_bc, int64_t edge) {
-  int latency = regs[kRegLatency];
+  int latency = periph_latency;
   for (int position = 0; position < 4; ++position) {
     if (!(pattern & (8 >> position))) continue;
     int64_t command_bc = frame_bc + position;
+
+    // Ignore positions whose command BC lies in a stream
+    if (in_stream(command_bc)) {
+      if (trig_ignored != 0xFFFF) ++trig_ignored;
+      continue;
+    }
+
     int64_t window = command_bc - latency;
     int tag = base << 2 | position;
     TagEntry& entry = tags[tag];
@@ -314,6 +334,7 @@ void Model::Impl::accept_triggers(int pattern, int base, int64_t frame_bc, int64
       entry.window = window;
       entry.bcid_known = bcid_of(window, entry.bcid);
       entry.matrix_reset = window_in_reset(window, edge);
+      entry.stream = false;
       ++trig_accepted;
       const auto& slot = window_edges[window & (kTimestampSpan - 1)];
       if (slot.first == window) triggered_edge_count += slot.second;
@@ -321,7 +342,7 @@ void Model::Impl::accept_triggers(int pattern, int base, int64_t frame_bc, int64
       ++trig_refused;
     }
 
-    triggers.push_back({command_bc + timing::kTriggerDelay, window, tag, !accepted});
+    add_trigger({command_bc + timing::kTriggerDelay, window, tag, !accepted});
   }
 }
 
@@ -331,8 +352,8 @@ void Model::Impl::read_request(int tag, int64_t edge) {
   read.tag = tag;
   read.decode_edge = edge;
 
-  // Hand the tag to an owner read
-  if (entry.state == kTagPending) {
+  // Hand the tag to an owner read, unless a frame holds it
+  if (entry.state == kTagPending && !entry.stream) {
     entry.state = kTagReading;
     read.kind = kReadOwner;
     read.command_bc = entry.command_bc;
@@ -377,6 +398,110 @@ void Model::Impl::timeouts(int64_t edge) {
 }
 
 void Model::Impl::bc_reset(int64_t frame_bc) { bcr_zeros.push_back(frame_bc + timing::kBcrToZeroBcs); }
+
+// Streaming mode
+
+// Owner read of the frame that ended with the window named in the BC before
+void Model::Impl::queue_frame_read(int64_t edge) {
+  if (!stream.frame_open) return;
+  stream.frame_open = false;
+  if (!stream.frame_accepted) return;
+  TagEntry& entry = tags[stream.frame_tag];
+  if (entry.state != kTagPending) return;
+  entry.state = kTagReading;
+  Read read;
+  read.tag = stream.frame_tag;
+  read.kind = kReadOwner;
+  read.decode_edge = edge;
+  read.command_bc = entry.command_bc;
+  read.bcid_known = entry.bcid_known;
+  read.bcid = entry.bcid;
+  read.matrix_reset_start = entry.matrix_reset;
+  read.stream = true;
+  read.frame_code = entry.frame_code;
+  read.frame_window = entry.window;
+  ++owner_places;
+  read_queue.push_back(read);
+}
+
+// Take the first free tag after the last accepted frame's tag, or refuse the frame
+void Model::Impl::take_frame_tag(int64_t window, int64_t edge) {
+  stream.frame_open = true;
+  stream.frame_accepted = false;
+  for (int step = 0; step < kNumTags; ++step) {
+    int tag = (stream.next_tag + step) % kNumTags;
+    const TagEntry& candidate = tags[tag];
+    if (candidate.state != kTagFree || candidate.free_edge > edge) continue;
+    stream.frame_accepted = true;
+    stream.frame_tag = tag;
+    break;
+  }
+  if (!stream.frame_accepted) {
+    if (trig_refused != 0xFFFF) ++trig_refused;
+    return;
+  }
+
+  stream.next_tag = (stream.frame_tag + 1) % kNumTags;
+  TagEntry& entry = tags[stream.frame_tag];
+  entry.state = kTagPending;
+  entry.window = window;
+  entry.bcid_known = bcid_of(window, entry.bcid);
+  entry.matrix_reset = false;
+  entry.stream = true;
+  entry.frame_code = stream.frame_code;
+  ++trig_accepted;
+}
+
+// Phase 11 of every BC: mode decision, frame tag, frame read, and the internal trigger of the BC.
+// STATUS.streaming changes here, so a read in this cycle already sees the new mode.
+void Model::Impl::stream_step(int64_t edge) {
+  int64_t bc = edge / timing::kEdgesPerBc;
+  if (!stream.active && !(regs[kRegStreamCtrl] & 1)) return;
+
+  // Find whether the window named now starts a frame. Before the first BC reset the BCIDs are
+  // unspecified, and the model takes no window as a frame start, so streaming is not entered.
+  int64_t window = bc - periph_latency;
+  int bcid = 0;
+  bool known = bcid_of(window, bcid);
+  int length = timing::kFrameLengthBase << stream.frame_code;
+  bool boundary = known && bcid % length == 0;
+
+  // Enter or leave at a frame boundary
+  bool enable = regs[kRegStreamCtrl] & 1;
+  if (!stream.active) {
+    if (!boundary || bc < stream.latch_bc + timing::kStreamEntryAfterLatchBcs) return;
+    stream.active = true;
+    stream.frame_open = false;
+    stream_ranges.push_back({bc, kNever});
+  } else if (boundary && !enable) {
+    queue_frame_read(edge);
+    stream.active = false;
+    stream_ranges.back().to = bc;
+    return;
+  }
+
+  // Close the running frame and open the next
+  if (boundary) {
+    queue_frame_read(edge);
+    take_frame_tag(window, edge);
+  }
+
+  // Name the window; every trigger of an accepted frame refreshes its tag's trigger time
+  int tag = stream.frame_accepted ? stream.frame_tag : 0;
+  if (stream.frame_accepted) {
+    TagEntry& entry = tags[tag];
+    entry.command_bc = bc;
+    if (window_in_reset(window, edge)) entry.matrix_reset = true;
+    const auto& slot = window_edges[window & (kTimestampSpan - 1)];
+    if (slot.first == window) triggered_edge_count += slot.second;
+  }
+  add_trigger({bc + timing::kTriggerDelay, window, tag, !stream.frame_accepted});
+
+  // Forget streams that no trigger command can still name
+  while (stream_ranges.size() > 1 && stream_ranges.front().to < bc - 2 * timing::kCmdReleaseBcs) {
+    stream_ranges.erase(stream_ranges.begin());
+  }
+}
 
 // Calibration
 

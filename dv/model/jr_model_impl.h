@@ -45,6 +45,8 @@ enum Address {
   kRegMonCtrl = 0x0B,
   kRegAlignPeriod = 0x0C,
   kRegHitOrMask = 0x0D,
+  kRegStreamCtrl = 0x0E,
+  kRegFrameLength = 0x0F,
   kRegCalDelay = 0x10,
   kRegCalPhase = 0x11,
   kRegCalWidth = 0x12,
@@ -65,6 +67,7 @@ enum Address {
   kRegEventsSent = 0x28,
   kRegTagsPending = 0x29,
   kRegRdregDropped = 0x2A,
+  kRegTrigIgnored = 0x2B,
   kRegMonSel = 0x30,
   kRegMonDataLo = 0x31,
   kRegMonDataHi = 0x32,
@@ -123,6 +126,7 @@ struct Region {
   uint16_t busy = 0;
   std::array<StagingRow, timing::kStagingRows> rows;
   std::vector<Entry> entries;
+  std::array<uint8_t, kNumTags> tag_holds{};
   int used_entries = 0;
   int used_slot_rows = 0;
   int64_t freed_bc = -1;
@@ -134,6 +138,7 @@ struct Region {
 
 struct Record {
   int q = 0;
+  int64_t window = 0;
   uint16_t hitmap = 0;
   std::array<uint8_t, kPixelsPerRegion> tot{};
 };
@@ -209,6 +214,10 @@ struct TagEntry {
   bool bcid_known = false;
   int bcid = 0;
   bool matrix_reset = false;
+
+  // Frame of streaming mode holding the tag: the window is its first, command_bc its last trigger
+  bool stream = false;
+  int frame_code = 0;
 };
 
 enum ReadKind { kReadOwner, kReadNonOwner, kReadDiscard };
@@ -224,6 +233,20 @@ struct Read {
   bool closed_by_reset = false;
   int64_t dispatch_bc = -1;
   int64_t available_edge = 0;
+  bool stream = false;
+  int frame_code = 0;
+  int64_t frame_window = 0;
+};
+
+// Streaming mode: the frame being named, and the latched values that are in force for it
+struct StreamState {
+  bool active = false;
+  int64_t latch_bc = -1;
+  int frame_code = 1;
+  bool frame_open = false;
+  bool frame_accepted = false;
+  int frame_tag = 0;
+  int next_tag = 0;
 };
 
 struct Block {
@@ -412,6 +435,11 @@ struct Model::Impl {
   std::array<TagEntry, kNumTags> tags;
   std::vector<int64_t> bcr_zeros;
 
+  // Streaming mode, the latency in force in the periphery, and the command BC ranges of the streams
+  StreamState stream;
+  int periph_latency = 500;
+  std::vector<Interval> stream_ranges;
+
   // Read queue and event builder
   std::deque<Read> read_queue;
   std::deque<Read> evb_reads;
@@ -475,6 +503,7 @@ struct Model::Impl {
   uint16_t read_dropped = 0;
   uint16_t events_sent = 0;
   uint16_t rdreg_dropped = 0;
+  uint16_t trig_ignored = 0;
 
   // Results
   std::deque<Event> events;
@@ -520,6 +549,11 @@ struct Model::Impl {
   void accept_triggers(int pattern, int base, int64_t frame_bc, int64_t edge);
   void read_request(int tag, int64_t edge);
   void bc_reset(int64_t frame_bc);
+  void add_trigger(const Trigger& trigger);
+  bool in_stream(int64_t command_bc) const;
+  void stream_step(int64_t edge);
+  void queue_frame_read(int64_t edge);
+  void take_frame_tag(int64_t window, int64_t edge);
   void calibrate(int mode, int64_t frame_bc, int64_t edge);
   void queue_config_steps(int value, int64_t edge);
   bool bcid_of(int64_t window, int& bcid) const;
@@ -544,6 +578,7 @@ struct Model::Impl {
   void column_step(Column& column, int64_t bc);
   int lowest_pending(const Column& column, int tag, int low, int high) const;
   Entry* triggered_entry(Region& region, int tag);
+  bool region_ready(Region& region, int tag);
   Beat drain(Region& region, int tag, int64_t bc);
   void dispatch_reads(int64_t edge);
 
@@ -557,6 +592,8 @@ struct Model::Impl {
   void evb_stream(int64_t edge);
   void evb_take(const Beat& beat, int64_t edge);
   void evb_finish(int64_t edge);
+  int region_code_bits(int step) const;
+  int offset_bits() const;
   int64_t record_bits(const Record& record, int column) const;
   void encode_head(const Record& record, int column);
   void encode_tots(const Record& record);

@@ -37,12 +37,6 @@ void put_tree(BitStream& stream, uint16_t hitmap, int low, int size) {
   if (second) put_tree(stream, hitmap, low + half, half);
 }
 
-int region_code_bits(int step) {
-  if (step == 1) return 1;
-  if (step >= 2 && step <= 9) return 5;
-  return 10;
-}
-
 }  // namespace
 
 void BitStream::put(uint64_t value, int width) {
@@ -54,12 +48,22 @@ void BitStream::put(uint64_t value, int width) {
   }
 }
 
-// Hit data coding
+// Hit data coding. A frame event adds the step 0 code and a window offset to every record.
+
+int Model::Impl::region_code_bits(int step) const {
+  if (step == 1) return 1;
+  if (step >= 2 && step <= 9) return 5;
+  if (!evb.read.stream) return 10;
+  return step == 0 ? 3 : 11;
+}
+
+int Model::Impl::offset_bits() const { return evb.read.stream ? timing::kFrameOffsetBaseBits + evb.read.frame_code : 0; }
 
 int64_t Model::Impl::record_bits(const Record& record, int column) const {
   bool new_column = column != evb.last_record_column;
   int step = record.q - (new_column ? -1 : evb.previous_q);
-  int64_t bits = 1 + (new_column ? 6 : 0) + region_code_bits(step) + tree_bits(record.hitmap, 0, kPixelsPerRegion);
+  int64_t bits = 1 + (new_column ? 6 : 0) + region_code_bits(step) + offset_bits() +
+                 tree_bits(record.hitmap, 0, kPixelsPerRegion);
   if (evb.event.tot_present) bits += 4 * popcount16(record.hitmap);
   return bits;
 }
@@ -73,14 +77,25 @@ void Model::Impl::encode_head(const Record& record, int column) {
   // Write the address
   stream.put(new_column ? 1 : 0, 1);
   if (new_column) stream.put(static_cast<uint64_t>(column), 6);
+  bool frame = evb.read.stream;
   if (step == 1) {
     stream.put(1, 1);
   } else if (step >= 2 && step <= 9) {
     stream.put(1, 2);
     stream.put(static_cast<uint64_t>(step - 2), 3);
+  } else if (frame && step == 0) {
+    stream.put(1, 3);
   } else {
-    stream.put(0, 2);
+    stream.put(0, frame ? 3 : 2);
     stream.put(static_cast<uint64_t>(record.q), 8);
+  }
+
+  // Write the window offset, found from the low timestamp bits of the beat and of the frame
+  int offset = 0;
+  if (frame) {
+    int64_t mask = (1 << timing::kBeatTimestampBits) - 1;
+    offset = static_cast<int>(((record.window & mask) - (evb.read.frame_window & mask)) & mask);
+    stream.put(static_cast<uint64_t>(offset), offset_bits());
   }
 
   // Write the hitmap tree
@@ -90,7 +105,7 @@ void Model::Impl::encode_head(const Record& record, int column) {
     int tot = evb.event.tot_present ? record.tot[pixel] : 0;
     int pixel_col = column * 8 + (record.q & 1) * 4 + (pixel & 3);
     int pixel_row = (record.q >> 1) * 4 + (pixel >> 2);
-    evb.event.hits.push_back({pixel_col, pixel_row, tot});
+    evb.event.hits.push_back({pixel_col, pixel_row, tot, offset});
   }
   evb.last_record_column = column;
   evb.previous_q = record.q;
@@ -253,6 +268,8 @@ void Model::Impl::evb_start(const Read& read, int64_t edge) {
   event.read_edge = read.decode_edge;
   event.start_edge = edge;
   event.dispatch_bc = read.dispatch_bc;
+  event.stream = read.stream;
+  event.frame_code = read.stream ? read.frame_code : 0;
   evb.truncate = event.busy;
   evb.cap_bits = static_cast<int64_t>(regs[kRegSizeCap]) * 64;
 

@@ -52,10 +52,13 @@ void Model::Impl::wake_at(int region_id, int64_t bc) {
   wakeups.push({bc, region_id});
 }
 
+// Count the triggered rows and entries of each tag; the region has the tag while its count is not 0
 void Model::Impl::set_pending(Region& region, int tag, bool value) {
+  uint8_t& holds = region.tag_holds[tag];
+  holds = static_cast<uint8_t>(value ? holds + 1 : holds - 1);
   uint64_t& word = columns[region.column].pending[tag][region.q >> 6];
   uint64_t bit = 1ull << (region.q & 63);
-  word = value ? (word | bit) : (word & ~bit);
+  word = holds ? (word | bit) : (word & ~bit);
 }
 
 void Model::Impl::free_entry(Region& region, Entry& entry, int64_t bc) {
@@ -126,13 +129,28 @@ void Model::Impl::reschedule_expiry(int64_t bc) {
   }
 }
 
-// Step 3: one beat of the triggered entry of the read tag
+// Step 3: one beat of the triggered entry of the read tag. A region can hold several in streaming
+// mode: an entry whose first beat has gone is finished first, then the oldest is sent.
 
 Entry* Model::Impl::triggered_entry(Region& region, int tag) {
+  Entry* oldest = nullptr;
   for (Entry& entry : region.entries) {
-    if (entry.used && entry.triggered && entry.tag == tag) return &entry;
+    if (!entry.used || !entry.triggered || entry.tag != tag) continue;
+    if (entry.beats_sent > 0) return &entry;
+    if (!oldest || entry.window < oldest->window) oldest = &entry;
   }
-  return nullptr;
+  return oldest;
+}
+
+// Ready for a grant: an entry of the tag, and no staging row of the tag with an older timestamp
+bool Model::Impl::region_ready(Region& region, int tag) {
+  const Entry* entry = triggered_entry(region, tag);
+  if (!entry) return false;
+  if (entry->beats_sent > 0) return true;
+  for (const StagingRow& row : region.rows) {
+    if (row.valid && row.state == kRowTriggered && row.tag == tag && row.window < entry->window) return false;
+  }
+  return true;
 }
 
 Beat Model::Impl::drain(Region& region, int tag, int64_t bc) {
@@ -142,6 +160,7 @@ Beat Model::Impl::drain(Region& region, int tag, int64_t bc) {
   int beats = entry.slot_rows == 2 ? 2 : 1;
   beat.region_first = entry.beats_sent == 0;
   beat.record.q = region.q;
+  beat.record.window = entry.window;
   beat.record.hitmap = entry.hitmap;
   beat.record.tot = entry.tot;
   if (++entry.beats_sent < beats) return beat;
@@ -532,6 +551,7 @@ void Model::Impl::clear_matrix() {
     region.busy = 0;
     for (StagingRow& row : region.rows) row.valid = false;
     for (Entry& entry : region.entries) entry.used = false;
+    region.tag_holds.fill(0);
     region.used_entries = 0;
     region.used_slot_rows = 0;
     region.freed_bc = -1;

@@ -105,6 +105,19 @@ constexpr int kPeriphResetMatrixRunBcs = 13;
 constexpr int kRegisterToMatrixBcs = 1;
 constexpr int kWindowPhaseFirstWindow = -1;
 
+// Streaming mode: the mode decision, the frame tag, the frame read and the internal trigger of a BC
+// are made in phase 11, and frames are 8 x 2^code BCs long
+constexpr int kStreamPhase = 11;
+constexpr int kFrameLengthBase = 8;
+constexpr int kFrameOffsetBaseBits = 3;
+
+// An entry write released in BC b latches LATENCY and FRAME_LENGTH in the next cycle, so the entry
+// BC is b + 1 or later
+constexpr int kStreamEntryAfterLatchBcs = 1;
+
+// Every beat carries the low six bits of its entry's timestamp
+constexpr int kBeatTimestampBits = 6;
+
 // Not stated by the specification. Each value below is the model's choice.
 
 // An owner read dispatched in cycle x can be taken by the event builder from cycle x + this;
