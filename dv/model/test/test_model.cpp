@@ -31,6 +31,13 @@ constexpr int kLanes = 0x04;
 constexpr int kServiceRatio = 0x08;
 constexpr int kAlignPeriod = 0x0C;
 constexpr int kMonCtrl = 0x0B;
+constexpr int kSizeCap = 0x05;
+constexpr int kBusyHigh = 0x06;
+constexpr int kStreamCtrl = 0x0E;
+constexpr int kFrameLength = 0x0F;
+constexpr int kStatus = 0x20;
+constexpr int kTrigIgnored = 0x2B;
+constexpr int kStatusStreaming = 8;
 
 ModelConfig slice() { return ModelConfig{2, 8}; }
 
@@ -691,6 +698,433 @@ void test_register_reads_dropped(Checker& check) {
   check.equal(model.reg_value(kRdregDropped), dropped, "RDREG_DROPPED");
 }
 
+
+// Streaming mode
+
+bool streaming(Model& model) { return model.reg_value(kStatus) & kStatusStreaming; }
+
+void expect_hit(Checker& check, const Event& event, size_t index, int col, int row, int tot, int offset,
+                const std::string& name) {
+  if (index >= event.hits.size()) {
+    check.check(false, name + " missing");
+    return;
+  }
+  const Hit& hit = event.hits[index];
+  check.check(hit.col == col && hit.row == row && hit.tot == tot && hit.offset == offset,
+              name + ": expected (" + std::to_string(col) + ", " + std::to_string(row) + ") ToT " +
+                  std::to_string(tot) + " offset " + std::to_string(offset) + ", seen (" + std::to_string(hit.col) +
+                  ", " + std::to_string(hit.row) + ") ToT " + std::to_string(hit.tot) + " offset " +
+                  std::to_string(hit.offset));
+}
+
+void expect_frame(Checker& check, const Event& event, int tag, int bcid, int code, const std::string& name) {
+  check.equal(event.tag, tag, name + " tag");
+  check.check(event.stream, name + " STREAM flag");
+  check.equal(event.frame_code, code, name + " frame length code");
+  check.check(event.bcid_known, name + " BCID known");
+  check.equal(event.bcid, bcid, name + " BCID of the first window");
+  check.check(!event.tag_unknown && !event.matrix_reset_start && !event.matrix_reset_end, name + " no other flags");
+}
+
+// An 8-BC frame with hits in windows 0, 3 and 7 of one region, then an empty frame
+void test_stream_frame(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.send(48, command::bcr());
+  bench.write(52, kFrameLength, 0);
+  bench.write(64, kStreamCtrl, 1);
+  bench.write(80, kStreamCtrl, 0);
+
+  // BCID 0 is BC 52, so with L = 20 frames start in BCs 8 k; entry write in BC 76, entry BC 80, window 60
+  hit(bench, 5, 4, 60, 24);
+  hit(bench, 4, 6, 63, 12);
+  hit(bench, 7, 7, 67, 36);
+
+  Model& model = bench.model;
+  bench.run_to_bc(80);
+  check.check(!streaming(model), "not streaming before the entry BC");
+  bench.run_to_bc(81);
+  check.check(streaming(model), "streaming after phase 11 of BC 80");
+  check.equal(model.reg_value(kStreamCtrl), 1, "STREAM_CTRL");
+  check.equal(model.reg_value(kFrameLength), 0, "FRAME_LENGTH");
+  bench.run_to_bc(96);
+  check.check(streaming(model), "streaming up to the exit BC 96");
+  bench.run_to_bc(97);
+  check.check(!streaming(model), "not streaming after phase 11 of BC 96");
+  bench.run_to_bc(300);
+
+  check.equal(static_cast<int64_t>(model.events().size()), 2, "two frame events");
+  if (model.events().size() < 2) return;
+  const Event& first = model.events()[0];
+  expect_frame(check, first, 0, 8, 0, "first frame");
+  check.equal(first.hit_count, 3, "first frame hit count");
+  expect_hit(check, first, 0, 5, 4, 2, 0, "hit of window offset 0");
+  expect_hit(check, first, 1, 4, 6, 1, 3, "hit of window offset 3");
+  expect_hit(check, first, 2, 7, 7, 3, 7, "hit of window offset 7");
+
+  // Region 3 three times: step 4 from -1, then step 0; 3 offset bits each
+  std::string bits = std::string("1") + "000000" + "01" + "010" + "000" + "00010" + "0010";
+  bits += std::string("0") + "001" + "011" + "10000" + "0001";
+  bits += std::string("0") + "001" + "111" + "10101010" + "0011";
+  check.equal(first.data_blocks, 1, "first frame data blocks");
+  check.equal(first.last_valid_bits, static_cast<int>(bits.size()), "first frame valid bits");
+  check.check(first.payload == payload_from_bits(bits), "first frame payload bit stream");
+
+  // The read is queued in BC 88 and held until the last window's trigger time 87 + K + 2
+  check.equal(first.dispatch_bc, 87 + 14 + 2, "first frame read on the broadcast");
+
+  const Event& second = model.events()[1];
+  expect_frame(check, second, 1, 16, 0, "heartbeat frame");
+  check.check(second.hits.empty() && second.data_blocks == 0 && second.last_valid_bits == 0, "heartbeat without data");
+  check.equal(second.dispatch_bc, 95 + 14 + 2, "heartbeat read on the broadcast");
+
+  check.equal(model.reg_value(kTrigAccepted), 2, "TRIG_ACCEPTED counts frames");
+  check.equal(model.reg_value(kEventsSent), 2, "EVENTS_SENT");
+  check.equal(model.reg_value(kTagsPending), 0, "TAGS_PENDING");
+  check.equal(model.triggered_leading_edges(), 3, "triggered leading edges");
+  expect_counters(check, model, 0, {3, 0, 0, 0, 0, 0});
+}
+
+// A BC reset ends a 16-BC frame after 12 windows, and the window of BCID 0 starts the next
+void test_stream_bcr_cut(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.send(48, command::bcr());
+  bench.write(52, kStreamCtrl, 1);
+  bench.send(92, command::bcr());
+  bench.write(116, kStreamCtrl, 0);
+
+  // Entry BC 72 (window 52, BCID 0); frames 52, 68, then 84 to 95 cut by BCID 0 at BC 96; exit BC 132
+  hit(bench, 0, 0, 90, 12);
+  hit(bench, 0, 0, 95, 12);
+  hit(bench, 9, 0, 96, 12);
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 4, "four frame events");
+  if (model.events().size() < 4) return;
+  expect_frame(check, model.events()[0], 0, 0, 1, "frame of window 52");
+  expect_frame(check, model.events()[1], 1, 16, 1, "frame of window 68");
+  const Event& cut = model.events()[2];
+  const Event& after = model.events()[3];
+  expect_frame(check, cut, 2, 32, 1, "cut frame");
+  expect_frame(check, after, 3, 0, 1, "frame of BCID 0");
+  check.check(model.events()[0].hits.empty() && model.events()[1].hits.empty(), "first two frames empty");
+
+  expect_hit(check, cut, 0, 0, 0, 1, 6, "cut frame hit of offset 6");
+  expect_hit(check, cut, 1, 0, 0, 1, 11, "cut frame hit of offset 11");
+  std::string bits = std::string("1") + "000000" + "1" + "0110" + "0000" + "0001";
+  bits += std::string("0") + "001" + "1011" + "0000" + "0001";
+  check.check(cut.payload == payload_from_bits(bits) && cut.last_valid_bits == static_cast<int>(bits.size()),
+              "cut frame payload with 4 offset bits");
+  check.equal(cut.dispatch_bc, 115 + 14 + 2, "cut frame read held by its last window 95");
+
+  expect_hit(check, after, 0, 9, 0, 1, 0, "hit of BCID 0");
+  std::string after_bits = std::string("1") + "000001" + "1" + "0000" + "00010" + "0001";
+  check.check(after.payload == payload_from_bits(after_bits), "payload of the frame of BCID 0");
+  check.equal(model.reg_value(kTrigAccepted), 4, "TRIG_ACCEPTED");
+}
+
+// Every tag pending from trigger commands: a frame is refused, a freed tag is taken, and the next refused
+void test_stream_refused(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.send(bc, command::bcr());
+  bench.write(40, kLatency, 20);
+  for (int base = 0; base < 16; ++base) bench.send(56 + 4 * base, command::trigger(0xF, base));
+  bench.write(124, kStreamCtrl, 1);
+  bench.send(144, command::read(5));
+  bench.write(188, kStreamCtrl, 0);
+
+  // BCID 0 is BC 40: entry BC 140 (window 120); frames 120 and 136 refused while tag 5 is read, 152 on
+  // tag 5, 168 refused; exit BC 204
+  hit(bench, 0, 0, 140, 12);
+  hit(bench, 1, 0, 154, 12);
+  hit(bench, 2, 0, 170, 12);
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  check.equal(model.reg_value(kTrigAccepted), 65, "TRIG_ACCEPTED: 64 triggers and one frame");
+  check.equal(model.reg_value(kTrigRefused), 3, "TRIG_REFUSED: three frames");
+  check.equal(static_cast<int64_t>(model.events().size()), 2, "command read and one frame event");
+  if (model.events().size() < 2) return;
+  const Event& command_event = model.events()[0];
+  check.check(command_event.tag == 5 && !command_event.stream && !command_event.tag_unknown, "owner read of tag 5");
+  check.check(command_event.end_edge > 12 * 157 && command_event.end_edge < 12 * 171,
+              "tag 5 freed between the frame starts of BCs 156 and 172");
+  const Event& frame = model.events()[1];
+  expect_frame(check, frame, 5, 112, 1, "frame on the freed tag");
+  check.equal(static_cast<int64_t>(frame.hits.size()), 1, "one hit in the accepted frame");
+  expect_hit(check, frame, 0, 1, 0, 1, 2, "hit of offset 2");
+  expect_counters(check, model, 0, {3, 0, 0, 2, 0, 0});
+  check.equal(model.tags_pending(), 63, "63 command tags still pending");
+}
+
+// Trigger positions in the stream are ignored, read commands never own a frame's tag
+void test_stream_commands(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 21);
+  bench.send(48, command::bcr());
+  bench.write(52, kFrameLength, 0);
+  bench.write(64, kStreamCtrl, 1);
+
+  // Entry BC 81 (window 60, BCID 8), frames start in BCs 8 k + 1
+  bench.send(80, command::trigger(0xF, 4));
+  bench.send(84, command::read(0));
+  bench.send(88, command::read(16));
+  std::vector<uint16_t> stop = command::write_register(kStreamCtrl, 0);
+  bench.send(92, stop[0]);
+  bench.send(96, command::trigger(0xF, 6));
+  bench.send(100, stop[1]);
+  bench.send(104, stop[2]);
+
+  // The stop write is released in BC 108, so the exit BC is 113
+  bench.send(112, command::trigger(0xF, 8));
+  bench.send(116, command::read(33));
+  bench.send(120, command::read(34));
+  bench.send(124, command::read(35));
+  hit(bench, 0, 0, 59, 12);
+  hit(bench, 8, 0, 60, 12);
+  hit(bench, 1, 0, 92, 12);
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  check.equal(model.reg_value(kTrigIgnored), 3 + 4 + 1, "TRIG_IGNORED");
+  check.equal(model.reg_value(kTrigAccepted), 1 + 4 + 3, "TRIG_ACCEPTED: four triggers and four frames");
+  check.equal(model.reg_value(kTrigRefused), 0, "TRIG_REFUSED");
+  check.equal(model.reg_value(kReadUnknown), 1, "READ_UNKNOWN");
+  check.equal(static_cast<int64_t>(model.events().size()), 9, "nine events");
+  if (model.events().size() < 9) return;
+  const auto& events = model.events();
+
+  check.check(events[0].tag == 0 && events[0].tag_unknown && !events[0].stream, "read of a frame's tag is not its owner");
+  expect_frame(check, events[1], 0, 8, 0, "first frame");
+  expect_hit(check, events[1], 0, 8, 0, 1, 0, "first frame hit");
+  check.check(events[2].tag == 16 && !events[2].stream && !events[2].tag_unknown, "owner read of tag 16 in the stream");
+  check.equal(events[2].bcid, 7, "tag 16 BCID of window 59");
+  expect_hit(check, events[2], 0, 0, 0, 1, 0, "hit of window 59");
+  for (int frame = 1; frame < 4; ++frame) {
+    expect_frame(check, events[2 + frame], frame, 8 + 8 * frame, 0, "frame " + std::to_string(frame));
+  }
+  check.check(events[6].tag == 33 && !events[6].stream && events[6].bcid == 40, "tag 33 names window 92");
+  expect_hit(check, events[6], 0, 1, 0, 1, 0, "hit of window 92");
+  check.check(events[7].tag == 34 && events[8].tag == 35 && events[7].hits.empty(), "tags 34 and 35");
+  check.equal(model.tags_pending(), 0, "TAGS_PENDING");
+}
+
+// A command trigger released in phase 10 of the entry BC takes its tag first; entry BC is after the
+// write's BC; the rotation wraps to a freed tag
+void test_stream_rotation(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.send(48, command::bcr());
+  bench.write(52, kFrameLength, 0);
+
+  // The entry write is released in BC 80, which names a frame start, so the entry BC is 88
+  bench.write(68, kStreamCtrl, 1);
+  bench.send(84, command::trigger(0x8, 0));
+  bench.send(92, command::read(0));
+  bench.write(640, kStreamCtrl, 0);
+  Model& model = bench.model;
+  bench.run_to_bc(88);
+  check.check(!streaming(model), "no entry in the BC of the entry write");
+  bench.run_to_bc(1000);
+
+  check.equal(static_cast<int64_t>(model.events().size()), 72, "one command event and 71 frames");
+  if (model.events().size() < 72) return;
+  check.check(model.events()[0].tag == 0 && !model.events()[0].stream, "command trigger kept tag 0");
+  int wrong = 0;
+  for (int frame = 0; frame < 71; ++frame) {
+    const Event& event = model.events()[1 + frame];
+    if (event.tag != (frame + 1) % 64 || !event.stream || event.bcid != 16 + 8 * frame || !event.hits.empty()) {
+      if (++wrong <= 3) expect_frame(check, event, (frame + 1) % 64, 16 + 8 * frame, 0, "frame " + std::to_string(frame));
+    }
+  }
+  check.equal(wrong, 0, "frames with an unexpected tag or BCID");
+  check.equal(model.reg_value(kTrigAccepted), 72, "TRIG_ACCEPTED");
+  check.equal(model.tags_pending(), 0, "TAGS_PENDING");
+}
+
+// A LATENCY write while streaming is held: reads return it, windows are named with the latched value,
+// and the next entry latches it
+void test_stream_held_latency(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.send(48, command::bcr());
+  bench.write(52, kFrameLength, 0);
+  bench.write(64, kStreamCtrl, 1);
+  bench.write(84, kLatency, 30);
+  bench.write(96, kStreamCtrl, 0);
+  bench.read_register(108, kLatency);
+
+  // Exit BC 112; a trigger at 120 still names window 100 with latency 20
+  bench.send(120, command::trigger(0x8, 10));
+  bench.send(124, command::read(40));
+
+  // The entry write released in BC 140 latches 30: entry BC 146 names window 116 (BCID 64)
+  bench.write(128, kStreamCtrl, 1);
+  bench.write(144, kStreamCtrl, 0);
+  hit(bench, 0, 0, 90, 12);
+  hit(bench, 1, 0, 100, 12);
+  hit(bench, 2, 0, 117, 12);
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  check.equal(model.reg_value(kLatency), 30, "LATENCY reads the held value");
+  check.check(model.register_reads().size() == 1 && model.register_reads()[0].value == 30, "register read of LATENCY");
+  check.equal(static_cast<int64_t>(model.events().size()), 7, "four frames, one trigger, two frames");
+  if (model.events().size() < 7) return;
+  const auto& events = model.events();
+  for (int frame = 0; frame < 4; ++frame) {
+    expect_frame(check, events[frame], frame, 8 + 8 * frame, 0, "first stream frame " + std::to_string(frame));
+  }
+  expect_hit(check, events[3], 0, 0, 0, 1, 6, "hit of window 90");
+  check.check(events[4].tag == 40 && !events[4].stream && events[4].bcid == 48, "trigger names window 100");
+  expect_hit(check, events[4], 0, 1, 0, 1, 0, "hit of window 100");
+  expect_frame(check, events[5], 4, 64, 0, "second stream first frame");
+  expect_hit(check, events[5], 0, 2, 0, 1, 1, "hit of window 117");
+  expect_frame(check, events[6], 5, 72, 0, "second stream last frame");
+  check.equal(static_cast<int64_t>(events[3].hits.size() + events[4].hits.size() + events[5].hits.size()), 3,
+              "each hit once");
+}
+
+// The older staging row of a tag holds the region's grant until it is an entry (dual-slope, 57 windows)
+void test_stream_region_order(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 16);
+  bench.send(48, command::bcr());
+  bench.write(52, kTotCtrl, 0x11);
+  bench.write(64, kFrameLength, 0);
+  bench.write(76, kStreamCtrl, 1);
+  bench.write(92, kStreamCtrl, 0);
+
+  // Entry BC 92 (window 76); the read reaches the segment in BC 123; the row of window 76 is written in
+  // BC 136, while the entry of window 77 waits
+  hit(bench, 0, 0, 76, 12 * 57);
+  hit(bench, 1, 0, 77, 12);
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 2, "two frame events");
+  if (model.events().empty()) return;
+  const Event& event = model.events()[0];
+  expect_frame(check, event, 0, 24, 0, "frame of window 76");
+  check.equal(event.dispatch_bc, 99 + 14 + 2, "read on the broadcast");
+  check.equal(static_cast<int64_t>(event.hits.size()), 2, "both hits");
+  expect_hit(check, event, 0, 0, 0, 15, 0, "saturated hit of window 76 first");
+  expect_hit(check, event, 1, 1, 0, 1, 1, "hit of window 77 second");
+  std::string bits = std::string("1") + "000000" + "1" + "000" + "0000" + "1111";
+  bits += std::string("0") + "001" + "001" + "00010" + "0001";
+  check.check(event.payload == payload_from_bits(bits), "payload in window order");
+  expect_counters(check, model, 0, {2, 0, 0, 0, 0, 0});
+}
+
+// A BUSY frame event truncated at one data block, where the offset bits push a record past the cap
+void test_stream_truncation(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.write(48, kFrameLength, 0);
+  bench.write(60, kSizeCap, 1);
+  bench.write(72, kBusyHigh, 0);
+  bench.send(84, command::bcr());
+  bench.write(88, kStreamCtrl, 1);
+  bench.write(100, kStreamCtrl, 0);
+
+  // BCID 0 is BC 88: entry BC 108 (window 88), exit BC 116
+  hit(bench, 5, 4, 88, 24);
+  hit(bench, 4, 6, 91, 12);
+  hit(bench, 4, 4, 93, 12);
+  hit(bench, 7, 7, 95, 36);
+  bench.run_to_bc(400);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 1, "one frame event");
+  if (model.events().empty()) return;
+  const Event& event = model.events()[0];
+  expect_frame(check, event, 0, 0, 0, "busy frame");
+  check.check(event.busy && event.truncated, "BUSY and TRUNCATED");
+  check.equal(event.hit_count, 3, "three hits sent");
+  std::string bits = std::string("1") + "000000" + "01" + "010" + "000" + "00010" + "0010";
+  bits += std::string("0") + "001" + "011" + "10000" + "0001";
+  bits += std::string("0") + "001" + "101" + "0000" + "0001";
+  check.equal(event.data_blocks, 1, "one data block");
+  check.equal(event.last_valid_bits, static_cast<int>(bits.size()), "valid bits of the three records");
+  check.check(event.payload == payload_from_bits(bits), "payload of the three records");
+  expect_counters(check, model, 0, {4, 0, 0, 0, 0, 1});
+}
+
+// A matrix reset in mid-stream flags the frames it can have cut, and the stream goes on
+void test_stream_matrix_reset(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.send(48, command::bcr());
+  bench.write(52, kFrameLength, 0);
+  bench.write(64, kStreamCtrl, 1);
+  bench.write(120, kStreamCtrl, 0);
+
+  // Frames of windows 60 to 115 on tags 0 to 6; the matrix runs again from BC 92 + 2, exit BC 136
+  bench.model.matrix_reset(12 * 90 + 3, 12 * 92);
+  hit(bench, 0, 0, 70, 12);
+  hit(bench, 1, 0, 100, 12);
+  Model& model = bench.model;
+  bench.run_to_bc(96);
+  check.check(streaming(model), "still streaming after the matrix reset");
+  bench.run_to_bc(400);
+
+  check.equal(static_cast<int64_t>(model.events().size()), 7, "seven frame events");
+  if (model.events().size() < 7) return;
+  for (int frame = 0; frame < 5; ++frame) {
+    const Event& event = model.events()[frame];
+    std::string name = "frame " + std::to_string(frame);
+    check.check(event.stream && event.tag == frame && event.bcid == 8 + 8 * frame, name + " tag and BCID");
+    check.check(event.matrix_reset_start && event.matrix_reset_end && event.hits.empty(), name + " flagged, no hits");
+  }
+  expect_frame(check, model.events()[5], 5, 48, 0, "frame after the reset");
+  expect_hit(check, model.events()[5], 0, 1, 0, 1, 0, "hit of window 100");
+  expect_frame(check, model.events()[6], 6, 56, 0, "last frame");
+}
+
+// A periphery reset ends the stream at once, sends no event of the frames in flight, and leaves
+// triggered mode
+void test_stream_periph_reset(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.send(48, command::bcr());
+  bench.write(52, kFrameLength, 0);
+  bench.write(64, kStreamCtrl, 1);
+  hit(bench, 0, 0, 70, 12);
+  bench.model.periph_reset(12 * 100 + 5, 12 * 103 + 5);
+  for (int frame = 0; frame < 8; ++frame) bench.send(104 + 4 * frame, command::sync());
+  bench.write(136, kLatency, 20);
+  bench.send(160, command::trigger(0x8, 0));
+  bench.send(164, command::read(0));
+  hit(bench, 1, 0, 140, 12);
+  Model& model = bench.model;
+  bench.run_to_bc(96);
+  check.check(streaming(model), "streaming before the reset");
+  bench.run_to_bc(400);
+
+  check.check(!streaming(model), "triggered mode after the reset");
+  check.equal(model.reg_value(kStreamCtrl), 0, "STREAM_CTRL cleared");
+  check.equal(model.reg_value(kFrameLength), 1, "FRAME_LENGTH back to 1");
+  check.equal(static_cast<int64_t>(model.events().size()), 1, "only the triggered event after the reset");
+  if (model.events().empty()) return;
+  const Event& event = model.events()[0];
+  check.check(event.tag == 0 && !event.stream && event.hits.size() == 1, "trigger after the reset");
+  expect_hit(check, event, 0, 1, 0, 1, 0, "hit of window 140");
+  check.equal(model.reg_value(kTrigIgnored), 0, "TRIG_IGNORED");
+  check.equal(model.tags_pending(), 0, "TAGS_PENDING");
+}
+
 }  // namespace
 
 }  // namespace test
@@ -723,6 +1157,16 @@ int main() {
       {"register reads dropped", jr::test::test_register_reads_dropped},
       {"periphery reset windows", jr::test::test_periph_reset_windows},
       {"monitor words", jr::test::test_monitor_words},
+      {"stream: 8-BC frame", jr::test::test_stream_frame},
+      {"stream: BC reset cuts a frame", jr::test::test_stream_bcr_cut},
+      {"stream: refused frames", jr::test::test_stream_refused},
+      {"stream: trigger and read commands", jr::test::test_stream_commands},
+      {"stream: tag rotation", jr::test::test_stream_rotation},
+      {"stream: held LATENCY", jr::test::test_stream_held_latency},
+      {"stream: region order", jr::test::test_stream_region_order},
+      {"stream: truncation", jr::test::test_stream_truncation},
+      {"stream: matrix reset", jr::test::test_stream_matrix_reset},
+      {"stream: periphery reset", jr::test::test_stream_periph_reset},
   };
 
   int failed_cases = 0;
