@@ -1,11 +1,16 @@
 // Reference model random run on the statistical slice
 
+#include <array>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <random>
+#include <set>
 #include <string>
+#include <tuple>
+#include <vector>
 
 #include "../jr_model.h"
 #include "model_bench.h"
@@ -201,6 +206,211 @@ void run(const RunConfig& run_config, Checker& check) {
   check.equal(model.tags_pending(), 0, "no tag left pending");
 }
 
+
+struct StreamConfig {
+  int64_t bcs;
+  double pixel_rate_khz;
+  int latency;
+  int frame_code;
+  uint32_t seed;
+  int lanes = 2;
+  int size_cap = 256;
+  int busy_high = 48;
+  int busy_low = 16;
+  int tag_timeout = 0;
+  double command_probability = 0.0;
+};
+
+// Streaming run: pulses only in windows that the stream names, trigger commands (all ignored) and read
+// commands (never owners) while it runs
+void run_stream(const StreamConfig& run_config, Checker& check) {
+  ModelConfig config{2, 96};
+  Bench bench(config);
+  int64_t bc = bench.start();
+  bc = bench.write(bc, 0x01, run_config.latency);
+  bc = bench.write(bc, 0x04, run_config.lanes);
+  bc = bench.write(bc, 0x05, run_config.size_cap);
+  bc = bench.write(bc, 0x06, run_config.busy_high);
+  bc = bench.write(bc, 0x07, run_config.busy_low);
+  bc = bench.write(bc, 0x09, run_config.tag_timeout);
+  bc = bench.write(bc, 0x0F, run_config.frame_code);
+  int64_t zero_bc = bc + 4;
+  bench.send(bc, jr::command::bcr());
+
+  // Enable once the window named at entry lies after the BC reset, so that its BCID is known
+  bc = (zero_bc + run_config.latency + 3) / 4 * 4;
+  bc = bench.write(bc, 0x0E, 1);
+
+  // The entry write is released in BC bc, so the stream names every window from bc + F - L on
+  const int frame_length = 8 << run_config.frame_code;
+  const int latency = run_config.latency;
+  int64_t start_bc = bc + frame_length + 2;
+  int64_t end_bc = start_bc + run_config.bcs;
+  int64_t stop_bc = (end_bc + latency + 16 + 3) / 4 * 4;
+
+  std::mt19937_64 random(run_config.seed);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  const int pixel_cols = 16;
+  const int pixel_rows = 384;
+  std::geometric_distribution<int64_t> gap(run_config.pixel_rate_khz * 1e3 / 40e6);
+  std::map<std::pair<int, int>, std::set<int64_t>> rises;
+  std::vector<int64_t> next_free(pixel_cols * pixel_rows, 0);
+  int64_t pulses = 0;
+  int64_t pixel_bcs = (end_bc - start_bc) * pixel_cols * pixel_rows;
+  for (int64_t position = gap(random); position < pixel_bcs; position += 1 + gap(random)) {
+    int64_t hit_bc = start_bc + position / (pixel_cols * pixel_rows);
+    int pixel = static_cast<int>(position % (pixel_cols * pixel_rows));
+    int col = pixel % pixel_cols;
+    int row = pixel / pixel_cols;
+    int64_t rise = kEdgesPerBc * hit_bc + static_cast<int64_t>(uniform(random) * 12);
+    if (rise < next_free[pixel]) continue;
+    int64_t length = 4 + static_cast<int64_t>(uniform(random) * 12 * 8);
+    bench.pulse(col, row, rise, length);
+    rises[{col, row}].insert(rise);
+    next_free[pixel] = rise + length + 2;
+    ++pulses;
+  }
+
+  // Commands inside the stream, then the stop write
+  int64_t trigger_positions = 0;
+  int64_t read_commands = 0;
+  for (int64_t frame_bc = bc + 2 * frame_length; frame_bc < stop_bc - 8; frame_bc += 4) {
+    if (uniform(random) >= run_config.command_probability) continue;
+    if (uniform(random) < 0.5) {
+      int pattern = 1 + static_cast<int>(random() % 15);
+      bench.send(frame_bc, jr::command::trigger(pattern, static_cast<int>(random() % 16)));
+      trigger_positions += __builtin_popcount(pattern);
+    } else {
+      bench.send(frame_bc, jr::command::read(static_cast<int>(random() % 64)));
+      ++read_commands;
+    }
+  }
+  bench.write(stop_bc, 0x0E, 0);
+
+  auto begin = std::chrono::steady_clock::now();
+  jr::Model& model = bench.model;
+  bench.run_to_bc(stop_bc);
+  bool streaming_seen = model.reg_value(0x20) & 8;
+
+  // Drain every frame; an overloaded stream takes a while
+  int64_t drained_bc = stop_bc + 1000;
+  bench.run_to_bc(drained_bc);
+  while (model.tags_pending() > 0 && drained_bc < stop_bc + 5 * run_config.bcs) {
+    drained_bc += 1000;
+    bench.run_to_bc(drained_bc);
+  }
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+
+  // Check every frame event against the stimulus
+  int64_t delivered = 0;
+  int64_t frames = 0;
+  int64_t unknown = 0;
+  bool ordered = true;
+  bool known_hits = true;
+  bool capped = true;
+  bool held = true;
+  bool rotation = true;
+  bool grid = true;
+  bool no_refusal_gap = true;
+  std::set<std::tuple<int, int, int64_t>> seen;
+  int64_t duplicates = 0;
+  std::map<int, int64_t> tag_end;
+  const jr::Event* previous = nullptr;
+  for (const jr::Event& event : model.events()) {
+    if (!event.stream) {
+      unknown += event.tag_unknown && event.hits.empty() ? 1 : 0;
+      continue;
+    }
+    ++frames;
+    delivered += static_cast<int64_t>(event.hits.size());
+    if (event.truncated && !event.busy) capped = false;
+    if (event.busy && event.data_blocks > run_config.size_cap) capped = false;
+
+    // Queued in the BC after its last window was named, held by that window's trigger time
+    int64_t read_bc = event.read_edge / kEdgesPerBc;
+    if (event.read_edge % kEdgesPerBc != 11 || event.dispatch_bc < read_bc - 1 + 14 + 2 || event.dispatch_bc < read_bc + 2) {
+      held = false;
+    }
+
+    // A tag is not given to a new frame until the event of its last frame has ended
+    int64_t first_bc = read_bc - frame_length;
+    auto last = tag_end.find(event.tag);
+    if (last != tag_end.end() && kEdgesPerBc * first_bc + 11 <= last->second) rotation = false;
+    tag_end[event.tag] = event.end_edge;
+
+    // Frames on the BCID grid, one frame length apart unless frames were refused between
+    if (event.bcid % frame_length != 0 || event.frame_code != run_config.frame_code) grid = false;
+    if (previous) {
+      int step = (event.bcid - previous->bcid) & 0xFFF;
+      if (step == 0 || step % frame_length != 0) grid = false;
+      if (step != frame_length) no_refusal_gap = false;
+    }
+    previous = &event;
+
+    // Hits in column, region and window order, each at a pulse that rises in its window
+    int64_t last_window = read_bc - 1 - latency;
+    for (size_t k = 0; k < event.hits.size(); ++k) {
+      const jr::Hit& hit = event.hits[k];
+      if (k > 0) {
+        const jr::Hit& before = event.hits[k - 1];
+        auto key = [](const jr::Hit& h) { return std::make_tuple(h.col / 8, (h.row / 4) * 2 + (h.col % 8) / 4, h.offset); };
+        if (key(before) > key(hit)) ordered = false;
+      }
+      int64_t coded = zero_bc + event.bcid + hit.offset;
+      int64_t window = last_window - (((last_window - coded) % 4096) + 4096) % 4096;
+      auto pixel = rises.find({hit.col, hit.row});
+      bool found = false;
+      if (pixel != rises.end()) {
+        auto rise = pixel->second.lower_bound(kEdgesPerBc * window);
+        found = rise != pixel->second.end() && *rise < kEdgesPerBc * (window + 1);
+      }
+      if (!found) known_hits = false;
+      if (!seen.insert({hit.col, hit.row, window}).second) ++duplicates;
+    }
+  }
+
+  int64_t losses = 0;
+  std::array<int64_t, jr::kNumColumnCounters> totals{};
+  for (int col = 0; col < 2; ++col) {
+    for (int counter = 0; counter < jr::kNumColumnCounters; ++counter) {
+      totals[counter] += static_cast<int64_t>(model.column_counter(col, counter));
+    }
+  }
+  for (int counter = jr::kCounterStagingFull; counter < jr::kNumColumnCounters; ++counter) losses += totals[counter];
+  uint32_t accepted = model.reg_value(0x23);
+  uint32_t refused = model.reg_value(0x24);
+
+  std::printf("[model]   %lld BCs in %.2f s, drained %lld BCs after the stop, %lld pulses, %lld leading edges, "
+              "%lld frames, %u refused\n",
+              static_cast<long long>(run_config.bcs), seconds, static_cast<long long>(drained_bc - stop_bc),
+              static_cast<long long>(pulses), static_cast<long long>(model.leading_edges()),
+              static_cast<long long>(frames), refused);
+  std::printf("[model]   %lld hits delivered, %lld staging full, %lld buffer full, %lld refused, %lld truncated, "
+              "%u trigger positions ignored, %u unknown reads\n",
+              static_cast<long long>(delivered), static_cast<long long>(totals[jr::kCounterStagingFull]),
+              static_cast<long long>(totals[jr::kCounterBufferFull]), static_cast<long long>(totals[jr::kCounterTagRefused]),
+              static_cast<long long>(totals[jr::kCounterTruncated]), model.reg_value(0x2B), model.reg_value(0x26));
+  check.check(streaming_seen, "streaming in effect before the exit");
+  check.check(!(model.reg_value(0x20) & 8), "streaming ended");
+  check.equal(frames, accepted, "one event per accepted frame");
+  check.check(frames > run_config.bcs / frame_length / 2, "frames sent");
+  check.equal(unknown, read_commands - model.reg_value(0x27), "one TAG_UNKNOWN event per read command kept");
+  check.equal(model.reg_value(0x2B), trigger_positions, "every trigger position ignored");
+  check.equal(model.reg_value(0x25), 0, "no frame timed out");
+  check.equal(totals[jr::kCounterTagTimeout], 0, "no TAG_TIMEOUT hits");
+  check.equal(delivered + losses, model.leading_edges(), "every hit delivered once or counted once");
+  check.equal(duplicates, 0, "no hit delivered twice");
+  check.check(known_hits, "every delivered hit at a pulse rising in its window");
+  check.check(ordered, "hits in column, region and window order");
+  check.check(capped, "only BUSY events truncated, and none above SIZE_CAP");
+  check.check(held, "frame reads queued in phase 11 and held by the last window");
+  check.check(rotation, "no tag given to a frame before its last event ended");
+  check.check(grid, "frames on the BCID grid");
+  if (refused == 0) check.check(no_refusal_gap, "consecutive frames without refusals");
+  if (refused == 0) check.equal(totals[jr::kCounterTagRefused], 0, "no TAG_REFUSED hits without refused frames");
+  check.equal(model.tags_pending(), 0, "no tag left pending");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -228,7 +438,26 @@ int main(int argc, char** argv) {
     failed_checks += check.failed();
     if (check.failed()) ++failed_runs;
   }
-  std::printf("[model] %s: %zu runs, %d failed; %d checks, %d failed\n", failed_runs ? "FAIL" : "PASS",
-              sizeof(runs) / sizeof(runs[0]), failed_runs, checks, failed_checks);
+
+  const StreamConfig stream_runs[] = {
+      {bcs, 4.0, 16, 1, 11, 2, 256, 48, 16, 20, 0.05},
+      {bcs, 10.0, 100, 0, 12, 1, 256, 48, 16, 0, 0.2},
+      {bcs / 2, 4.0, 1023, 2, 14, 2, 256, 48, 16, 1, 0.1},
+      // Beyond the column bandwidth on one lane: refused frames, BUSY and truncation
+      {bcs / 4, 40.0, 500, 3, 13, 0, 2, 1, 0, 4000, 0.02},
+  };
+  for (const StreamConfig& run_config : stream_runs) {
+    std::printf("[model] streaming run: %.0f kHz per pixel, latency %d, %d-BC frames, %d lanes setting, seed %u\n",
+                run_config.pixel_rate_khz, run_config.latency, 8 << run_config.frame_code, run_config.lanes,
+                run_config.seed);
+    Checker check;
+    run_stream(run_config, check);
+    checks += check.passed() + check.failed();
+    failed_checks += check.failed();
+    if (check.failed()) ++failed_runs;
+  }
+  size_t total_runs = sizeof(runs) / sizeof(runs[0]) + sizeof(stream_runs) / sizeof(stream_runs[0]);
+  std::printf("[model] %s: %zu runs, %d failed; %d checks, %d failed\n", failed_runs ? "FAIL" : "PASS", total_runs,
+              failed_runs, checks, failed_checks);
   return failed_runs ? 1 : 0;
 }
