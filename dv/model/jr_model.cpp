@@ -645,6 +645,8 @@ int Model::tags_pending() const {
   return static_cast<int>(impl_->read_register(kRegTagsPending, impl_->now, false));
 }
 
+int Model::latency_in_force() const { return impl_->periph_latency; }
+
 int64_t Model::leading_edges() const { return impl_->leading_edge_count; }
 int64_t Model::triggered_leading_edges() const { return impl_->triggered_edge_count; }
 

@@ -110,6 +110,9 @@ class Model {
   bool cal_strobe(int64_t edge) const;
   bool locked() const;
   int tags_pending() const;
+
+  // Latency in force in the periphery, which differs from register LATENCY while a write is held
+  int latency_in_force() const;
   int64_t leading_edges() const;
   int64_t triggered_leading_edges() const;
 

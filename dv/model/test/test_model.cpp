@@ -972,10 +972,14 @@ void test_stream_held_latency(Checker& check) {
   hit(bench, 0, 0, 90, 12);
   hit(bench, 1, 0, 100, 12);
   hit(bench, 2, 0, 117, 12);
+  Model& model = bench.model;
+  bench.run_to_bc(130);
+  check.equal(model.reg_value(kLatency), 30, "LATENCY reads the held value after the exit");
+  check.equal(model.latency_in_force(), 20, "latency 20 still in force after the exit");
   bench.run_to_bc(400);
 
-  Model& model = bench.model;
   check.equal(model.reg_value(kLatency), 30, "LATENCY reads the held value");
+  check.equal(model.latency_in_force(), 30, "latency in force latched by the second entry");
   check.check(model.register_reads().size() == 1 && model.register_reads()[0].value == 30, "register read of LATENCY");
   check.equal(static_cast<int64_t>(model.events().size()), 7, "four frames, one trigger, two frames");
   if (model.events().size() < 7) return;
