@@ -915,6 +915,32 @@ void test_stream_commands(Checker& check) {
   check.equal(model.tags_pending(), 0, "TAGS_PENDING");
 }
 
+// A read command released in phase 10 of the BC that queues a frame read is queued first
+void test_stream_read_order(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bench.write(bc, kLatency, 20);
+  bench.send(48, command::bcr());
+  bench.write(52, kFrameLength, 0);
+  bench.write(64, kStreamCtrl, 1);
+
+  // Entry BC 80; the read of tag 63 and the first frame read are both queued in BC 88; exit BC 104
+  bench.send(84, command::read(63));
+  bench.write(92, kStreamCtrl, 0);
+  bench.run_to_bc(300);
+
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.events().size()), 4, "unknown read and three frames");
+  if (model.events().size() < 4) return;
+  const Event& unknown = model.events()[0];
+  check.check(unknown.tag == 63 && unknown.tag_unknown && !unknown.stream, "TAG_UNKNOWN event of tag 63 first");
+  check.check(unknown.start_edge < 12 * 90, "non-owner read not held behind the frame read");
+  for (int frame = 0; frame < 3; ++frame) {
+    expect_frame(check, model.events()[1 + frame], frame, 8 + 8 * frame, 0, "frame " + std::to_string(frame));
+  }
+  check.equal(model.reg_value(kReadUnknown), 1, "READ_UNKNOWN");
+}
+
 // A command trigger released in phase 10 of the entry BC takes its tag first; entry BC is after the
 // write's BC; the rotation wraps to a freed tag
 void test_stream_rotation(Checker& check) {
@@ -1166,6 +1192,7 @@ int main() {
       {"stream: refused frames", jr::test::test_stream_refused},
       {"stream: trigger and read commands", jr::test::test_stream_commands},
       {"stream: tag rotation", jr::test::test_stream_rotation},
+      {"stream: read command and frame read in one BC", jr::test::test_stream_read_order},
       {"stream: held LATENCY", jr::test::test_stream_held_latency},
       {"stream: region order", jr::test::test_stream_region_order},
       {"stream: truncation", jr::test::test_stream_truncation},
