@@ -219,7 +219,27 @@ struct StreamConfig {
   int busy_low = 16;
   int tag_timeout = 0;
   double command_probability = 0.0;
+
+  // A second stream with another latency and frame length, both written while the first one runs
+  int next_latency = 0;
+  int next_frame_code = 0;
 };
+
+struct StreamSpan {
+  int latency;
+  int frame_code;
+  int64_t latch_bc;
+  int64_t entry_bc;
+  int64_t exit_bc;
+  int64_t exit_release_bc;
+};
+
+// First BC from this one whose window c - L starts a frame, when BCID 0 is BC zero_bc
+int64_t frame_boundary(int64_t from, int latency, int frame_code, int64_t zero_bc) {
+  int64_t bc = from;
+  while ((bc - latency - zero_bc) % (8 << frame_code) != 0) ++bc;
+  return bc;
+}
 
 // Streaming run: pulses only in windows that the stream names, trigger commands (all ignored) and read
 // commands (never owners) while it runs
@@ -237,16 +257,38 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
   int64_t zero_bc = bc + 4;
   bench.send(bc, jr::command::bcr());
 
-  // Enable once the window named at entry lies after the BC reset, so that its BCID is known
-  bc = (zero_bc + run_config.latency + 3) / 4 * 4;
-  bc = bench.write(bc, 0x0E, 1);
+  // Plan the streams: entry at the first frame start after the entry write's BC, exit at the first
+  // frame start from the stop write's BC, which is kept off the frame starts
+  std::set<int64_t> write_bcs;
+  auto write = [&](int64_t at, int address, int value) {
+    for (int frame = 0; frame < 3; ++frame) write_bcs.insert(at + 4 * frame);
+    return bench.write(at, address, value);
+  };
+  auto align = [](int64_t at) { return (at + 3) / 4 * 4; };
+  std::vector<StreamSpan> spans;
+  int longest = std::max(run_config.latency, run_config.next_latency);
+  int64_t enable_bc = align(zero_bc + longest + 4);
+  int stream_count = run_config.next_latency ? 2 : 1;
+  for (int index = 0; index < stream_count; ++index) {
+    StreamSpan span;
+    span.latency = index ? run_config.next_latency : run_config.latency;
+    span.frame_code = index ? run_config.next_frame_code : run_config.frame_code;
+    span.latch_bc = write(enable_bc, 0x0E, 1);
+    span.entry_bc = frame_boundary(span.latch_bc + 1, span.latency, span.frame_code, zero_bc);
 
-  // The entry write is released in BC bc, so the stream names every window from bc + F - L on
-  const int frame_length = 8 << run_config.frame_code;
-  const int latency = run_config.latency;
-  int64_t start_bc = bc + frame_length + 2;
-  int64_t end_bc = start_bc + run_config.bcs;
-  int64_t stop_bc = (end_bc + latency + 16 + 3) / 4 * 4;
+    // Held writes for the next stream
+    if (index + 1 < stream_count) {
+      int64_t held_bc = write(align(span.entry_bc + 40), 0x01, run_config.next_latency);
+      write(held_bc, 0x0F, run_config.next_frame_code);
+    }
+
+    int64_t stop_bc = align(span.entry_bc + run_config.bcs / stream_count);
+    if (frame_boundary(stop_bc + 12, span.latency, span.frame_code, zero_bc) == stop_bc + 12) stop_bc += 4;
+    span.exit_release_bc = write(stop_bc, 0x0E, 0);
+    span.exit_bc = frame_boundary(span.exit_release_bc, span.latency, span.frame_code, zero_bc);
+    spans.push_back(span);
+    enable_bc = align(span.exit_bc + 20);
+  }
 
   std::mt19937_64 random(run_config.seed);
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
@@ -256,41 +298,63 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
   std::map<std::pair<int, int>, std::set<int64_t>> rises;
   std::vector<int64_t> next_free(pixel_cols * pixel_rows, 0);
   int64_t pulses = 0;
-  int64_t pixel_bcs = (end_bc - start_bc) * pixel_cols * pixel_rows;
-  for (int64_t position = gap(random); position < pixel_bcs; position += 1 + gap(random)) {
-    int64_t hit_bc = start_bc + position / (pixel_cols * pixel_rows);
-    int pixel = static_cast<int>(position % (pixel_cols * pixel_rows));
-    int col = pixel % pixel_cols;
-    int row = pixel / pixel_cols;
-    int64_t rise = kEdgesPerBc * hit_bc + static_cast<int64_t>(uniform(random) * 12);
-    if (rise < next_free[pixel]) continue;
-    int64_t length = 4 + static_cast<int64_t>(uniform(random) * 12 * 8);
-    bench.pulse(col, row, rise, length);
-    rises[{col, row}].insert(rise);
-    next_free[pixel] = rise + length + 2;
-    ++pulses;
-  }
-
-  // Commands inside the stream, then the stop write
   int64_t trigger_positions = 0;
   int64_t read_commands = 0;
-  for (int64_t frame_bc = bc + 2 * frame_length; frame_bc < stop_bc - 8; frame_bc += 4) {
-    if (uniform(random) >= run_config.command_probability) continue;
-    if (uniform(random) < 0.5) {
-      int pattern = 1 + static_cast<int>(random() % 15);
-      bench.send(frame_bc, jr::command::trigger(pattern, static_cast<int>(random() % 16)));
-      trigger_positions += __builtin_popcount(pattern);
-    } else {
-      bench.send(frame_bc, jr::command::read(static_cast<int>(random() % 64)));
-      ++read_commands;
+  for (const StreamSpan& span : spans) {
+    // Pulses rising in the named windows. After a longer latency is latched, the windows before the
+    // latch may already have expired under the old one, uncounted like any latency write in traffic.
+    int64_t first_window = span.entry_bc - span.latency;
+    if (&span != &spans.front()) first_window = std::max(first_window, span.latch_bc + 1);
+    int64_t end_window = span.exit_bc - span.latency;
+    int64_t pixel_bcs = (end_window - first_window) * pixel_cols * pixel_rows;
+    for (int64_t position = gap(random); position < pixel_bcs; position += 1 + gap(random)) {
+      int64_t hit_bc = first_window + position / (pixel_cols * pixel_rows);
+      int pixel = static_cast<int>(position % (pixel_cols * pixel_rows));
+      int col = pixel % pixel_cols;
+      int row = pixel / pixel_cols;
+      int64_t rise = kEdgesPerBc * hit_bc + static_cast<int64_t>(uniform(random) * 12);
+      if (rise < next_free[pixel]) continue;
+      int64_t length = 4 + static_cast<int64_t>(uniform(random) * 12 * 8);
+      bench.pulse(col, row, rise, length);
+      rises[{col, row}].insert(rise);
+      next_free[pixel] = rise + length + 2;
+      ++pulses;
+    }
+
+    // Commands in the frames the writes leave free
+    for (int64_t frame_bc = align(span.entry_bc + 1); frame_bc < span.exit_release_bc - 16; frame_bc += 4) {
+      if (write_bcs.count(frame_bc) || uniform(random) >= run_config.command_probability) continue;
+      if (uniform(random) < 0.5) {
+        int pattern = 1 + static_cast<int>(random() % 15);
+        bench.send(frame_bc, jr::command::trigger(pattern, static_cast<int>(random() % 16)));
+        trigger_positions += __builtin_popcount(pattern);
+      } else {
+        bench.send(frame_bc, jr::command::read(static_cast<int>(random() % 64)));
+        ++read_commands;
+      }
     }
   }
-  bench.write(stop_bc, 0x0E, 0);
+  int64_t stop_bc = spans.back().exit_bc;
+  auto span_of = [&spans](int64_t read_bc) -> const StreamSpan* {
+    for (const StreamSpan& span : spans) {
+      if (read_bc > span.entry_bc && read_bc <= span.exit_bc) return &span;
+    }
+    return nullptr;
+  };
 
   auto begin = std::chrono::steady_clock::now();
   jr::Model& model = bench.model;
-  bench.run_to_bc(stop_bc);
-  bool streaming_seen = model.reg_value(0x20) & 8;
+  bool streaming_seen = true;
+  for (const StreamSpan& span : spans) {
+    bench.run_to_bc(span.entry_bc);
+    streaming_seen = streaming_seen && !(model.reg_value(0x20) & 8);
+    bench.run_to_bc(span.entry_bc + 1);
+    streaming_seen = streaming_seen && (model.reg_value(0x20) & 8);
+    bench.run_to_bc(span.exit_bc);
+    streaming_seen = streaming_seen && (model.reg_value(0x20) & 8);
+    bench.run_to_bc(span.exit_bc + 1);
+    streaming_seen = streaming_seen && !(model.reg_value(0x20) & 8);
+  }
 
   // Drain every frame; an overloaded stream takes a while
   int64_t drained_bc = stop_bc + 1000;
@@ -315,19 +379,31 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
   std::set<std::tuple<int, int, int64_t>> seen;
   int64_t duplicates = 0;
   std::map<int, int64_t> tag_end;
+  bool in_span = true;
   const jr::Event* previous = nullptr;
+  const StreamSpan* previous_span = nullptr;
   for (const jr::Event& event : model.events()) {
     if (!event.stream) {
       unknown += event.tag_unknown && event.hits.empty() ? 1 : 0;
       continue;
     }
     ++frames;
+
+    // Find the stream that queued the read, and its latched latency and frame length
+    int64_t read_bc = event.read_edge / kEdgesPerBc;
+    const StreamSpan* span = span_of(read_bc);
+    if (!span) {
+      in_span = false;
+      continue;
+    }
+    const int frame_length = 8 << span->frame_code;
+    if (span != previous_span) previous = nullptr;
+    previous_span = span;
     delivered += static_cast<int64_t>(event.hits.size());
     if (event.truncated && !event.busy) capped = false;
     if (event.busy && event.data_blocks > run_config.size_cap) capped = false;
 
     // Queued in the BC after its last window was named, held by that window's trigger time
-    int64_t read_bc = event.read_edge / kEdgesPerBc;
     if (event.read_edge % kEdgesPerBc != 11 || event.dispatch_bc < read_bc - 1 + 14 + 2 || event.dispatch_bc < read_bc + 2) {
       held = false;
     }
@@ -339,7 +415,7 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
     tag_end[event.tag] = event.end_edge;
 
     // Frames on the BCID grid, one frame length apart unless frames were refused between
-    if (event.bcid % frame_length != 0 || event.frame_code != run_config.frame_code) grid = false;
+    if (event.bcid % frame_length != 0 || event.frame_code != span->frame_code) grid = false;
     if (previous) {
       int step = (event.bcid - previous->bcid) & 0xFFF;
       if (step == 0 || step % frame_length != 0) grid = false;
@@ -348,7 +424,7 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
     previous = &event;
 
     // Hits in column, region and window order, each at a pulse that rises in its window
-    int64_t last_window = read_bc - 1 - latency;
+    int64_t last_window = read_bc - 1 - span->latency;
     for (size_t k = 0; k < event.hits.size(); ++k) {
       const jr::Hit& hit = event.hits[k];
       if (k > 0) {
@@ -393,7 +469,10 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
   check.check(streaming_seen, "streaming in effect before the exit");
   check.check(!(model.reg_value(0x20) & 8), "streaming ended");
   check.equal(frames, accepted, "one event per accepted frame");
-  check.check(frames > run_config.bcs / frame_length / 2, "frames sent");
+  check.check(in_span, "every frame read queued inside a stream");
+  int64_t expected_frames = 0;
+  for (const StreamSpan& span : spans) expected_frames += (span.exit_bc - span.entry_bc) >> (3 + span.frame_code);
+  check.equal(frames + refused, expected_frames, "accepted and refused frames of the planned streams");
   check.equal(unknown, read_commands - model.reg_value(0x27), "one TAG_UNKNOWN event per read command kept");
   check.equal(model.reg_value(0x2B), trigger_positions, "every trigger position ignored");
   check.equal(model.reg_value(0x25), 0, "no frame timed out");
@@ -443,6 +522,9 @@ int main(int argc, char** argv) {
       {bcs, 4.0, 16, 1, 11, 2, 256, 48, 16, 20, 0.05},
       {bcs, 10.0, 100, 0, 12, 1, 256, 48, 16, 0, 0.2},
       {bcs / 2, 4.0, 1023, 2, 14, 2, 256, 48, 16, 1, 0.1},
+      // Held LATENCY and FRAME_LENGTH writes, exit, and entry with the held values
+      {bcs, 4.0, 100, 1, 15, 2, 256, 48, 16, 40, 0.05, 20, 3},
+      {bcs, 4.0, 16, 3, 16, 2, 256, 48, 16, 40, 0.05, 300, 0},
       // Beyond the column bandwidth on one lane: refused frames, BUSY and truncation
       {bcs / 4, 40.0, 500, 3, 13, 0, 2, 1, 0, 4000, 0.02},
   };
@@ -450,6 +532,10 @@ int main(int argc, char** argv) {
     std::printf("[model] streaming run: %.0f kHz per pixel, latency %d, %d-BC frames, %d lanes setting, seed %u\n",
                 run_config.pixel_rate_khz, run_config.latency, 8 << run_config.frame_code, run_config.lanes,
                 run_config.seed);
+    if (run_config.next_latency) {
+      std::printf("[model]   then latency %d, %d-BC frames written while streaming\n", run_config.next_latency,
+                  8 << run_config.next_frame_code);
+    }
     Checker check;
     run_stream(run_config, check);
     checks += check.passed() + check.failed();
