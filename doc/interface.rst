@@ -1100,7 +1100,8 @@ The matrix, the core columns, the event builder and the output path work as in t
 You select the mode with STREAM_CTRL.enable and the frame length with FRAME_LENGTH.
 Like LATENCY, the mode is meant to be changed on a stopped chip, and `Mode changes`_ states what a change during traffic does.
 
-Send a BC reset before you enable streaming mode, because frames are placed on the BCID timeline, and BCIDs are unspecified until the first BC reset after a periphery reset.
+Send a BC reset at least LATENCY + 4 BCs before the write that enables streaming mode, because frames are placed on the BCID timeline of the windows, and BCIDs are unspecified until the first BC reset after a periphery reset.
+Until the first window named by the stream has a specified BCID, the frame boundaries are unspecified too.
 
 Frames
 ~~~~~~
@@ -1194,7 +1195,7 @@ The mode is decided in phase 11 of every BC *c*, after the commands released in 
 
 So a mode write takes effect at the next frame boundary, after the read of the running frame is queued.
 A write that sets STREAM_CTRL.enable while it is 0 and streaming is not in effect latches the values of LATENCY and FRAME_LENGTH in the cycle after the write, including the value of a LATENCY write that was held.
-The latched latency is in force in the matrix from the start of the BC after the write, like a LATENCY write released in the same BC (`Writes during traffic`_).
+The latched latency is in force in the matrix from the start of the BC after the write, like a LATENCY write released in the same BC, and hits lost by the change are lost as by such a write (`Writes during traffic`_).
 A LATENCY write released while STREAM_CTRL.enable is 1 or streaming is in effect is *held*: the register takes the value and a register read returns it, but the latency in force in the periphery and in the matrix does not change until the next entry write latches it.
 FRAME_LENGTH only ever acts through the latch of an entry write.
 A LATENCY write released while STREAM_CTRL.enable is 0 and streaming is not in effect acts at once, as in triggered mode.
