@@ -26,7 +26,11 @@ module jr_enc_code
   localparam int unsigned StepShortMax = 9;
   localparam int unsigned StepShortWidth = 3;
   localparam int unsigned RegionCodeShortLen = 2 + StepShortWidth;
+  localparam int unsigned RegionCodeLongLen = 2 + RegionIndexWidth;
+  localparam int unsigned RegionCodeRepeatLen = 3;
+  localparam int unsigned RegionCodeFrameLongLen = 3 + RegionIndexWidth;
   localparam int unsigned NewColumnHeaderLen = 1 + CoreColWidth;
+  localparam int unsigned OffsetBitsMin = $clog2(FrameLengthMin);
 
   // Code of one split, in stream order
   typedef struct packed {
@@ -34,93 +38,97 @@ module jr_enc_code
     logic [1:0] length;
   } split_code_t;
 
-  logic                                                          advance;
-  logic                                                          in_start;
-  logic                                                          in_record;
-  evb_record_t                                                   in_record_data;
-  logic                                                          first_q;
-  logic                                                          first_d;
-  logic                                                          first_enable;
-  logic           [      CoreColWidth-1:0]                       prev_column_q;
-  logic           [  RegionIndexWidth-1:0]                       prev_region_q;
-  logic                                                          tot_present_q;
-  logic                                                          new_column;
-  logic           [         StepWidth-1:0]                       step;
-  logic           [         StepWidth-1:0]                       step_short;
-  logic           [ RegionCodeBitsMax-1:0]                       region_code;
-  logic           [RegionCodeLenWidth-1:0]                       region_length;
-  logic           [           NumRows-1:0]                       row_any;
-  logic           [           NumRows-1:0][  RowCodeBitsMax-1:0] row_code;
-  logic           [           NumRows-1:0][ RowCodeLenWidth-1:0] row_length;
-  logic           [     HitCountWidth-1:0]                       hits;
+  logic                                                           advance;
+  logic                                                           in_start;
+  logic                                                           in_record;
+  evb_record_t                                                    in_record_data;
+  logic                                                           first_q;
+  logic                                                           first_d;
+  logic                                                           first_enable;
+  logic           [       CoreColWidth-1:0]                       prev_column_q;
+  logic           [   RegionIndexWidth-1:0]                       prev_region_q;
+  logic                                                           tot_present_q;
+  logic                                                           stream_q;
+  logic           [     FrameCodeWidth-1:0]                       frame_code_q;
+  logic           [      OffsetBitsMax-1:0]                       offset_code;
+  logic           [RegionFieldLenWidth-1:0]                       offset_length;
+  logic                                                           new_column;
+  logic           [          StepWidth-1:0]                       step;
+  logic           [          StepWidth-1:0]                       step_short;
+  logic           [ RegionFieldBitsMax-1:0]                       region_code;
+  logic           [RegionFieldLenWidth-1:0]                       region_length;
+  logic           [            NumRows-1:0]                       row_any;
+  logic           [            NumRows-1:0][  RowCodeBitsMax-1:0] row_code;
+  logic           [            NumRows-1:0][ RowCodeLenWidth-1:0] row_length;
+  logic           [      HitCountWidth-1:0]                       hits;
 
   // Stage 1: split codes of the pixel rows and the region step
-  logic                                                          valid_s1;
-  evb_item_kind_e                                                kind_s1;
-  evb_event_t                                                    info_s1;
-  logic           [      SizeCapWidth-1:0]                       size_cap_s1;
-  logic           [      CoreColWidth-1:0]                       column_s1;
-  logic                                                          new_column_s1;
-  logic           [ RegionCodeBitsMax-1:0]                       region_code_s1;
-  logic           [RegionCodeLenWidth-1:0]                       region_length_s1;
-  logic           [           NumRows-1:0]                       row_any_s1;
-  logic           [           NumRows-1:0][  RowCodeBitsMax-1:0] row_code_s1;
-  logic           [           NumRows-1:0][ RowCodeLenWidth-1:0] row_length_s1;
-  logic           [     HitCountWidth-1:0]                       hits_s1;
-  logic           [      RegionPixels-1:0][        TotWidth-1:0] tot_s1;
-  logic                                                          tot_present_s1;
+  logic                                                           valid_s1;
+  evb_item_kind_e                                                 kind_s1;
+  evb_event_t                                                     info_s1;
+  logic           [       SizeCapWidth-1:0]                       size_cap_s1;
+  logic           [       CoreColWidth-1:0]                       column_s1;
+  logic                                                           new_column_s1;
+  logic           [ RegionFieldBitsMax-1:0]                       region_code_s1;
+  logic           [RegionFieldLenWidth-1:0]                       region_length_s1;
+  logic           [            NumRows-1:0]                       row_any_s1;
+  logic           [            NumRows-1:0][  RowCodeBitsMax-1:0] row_code_s1;
+  logic           [            NumRows-1:0][ RowCodeLenWidth-1:0] row_length_s1;
+  logic           [      HitCountWidth-1:0]                       hits_s1;
+  logic           [       RegionPixels-1:0][        TotWidth-1:0] tot_s1;
+  logic                                                           tot_present_s1;
 
   // Stage 2: half codes, record header and ToT field
-  logic           [         NumHalves-1:0]                       half_any;
-  logic           [         NumHalves-1:0][ HalfCodeBitsMax-1:0] half_code;
-  logic           [         NumHalves-1:0][HalfCodeLenWidth-1:0] half_length;
-  logic           [     HeaderBitsMax-1:0]                       header;
-  logic           [    HeaderLenWidth-1:0]                       header_length;
-  logic           [        TotBitsMax-1:0]                       tot_bits;
-  logic           [       TotLenWidth-1:0]                       tot_length;
-  logic                                                          valid_s2;
-  evb_item_kind_e                                                kind_s2;
-  evb_event_t                                                    info_s2;
-  logic           [      SizeCapWidth-1:0]                       size_cap_s2;
-  logic           [      CoreColWidth-1:0]                       column_s2;
-  logic           [         NumHalves-1:0]                       half_any_s2;
-  logic           [         NumHalves-1:0][ HalfCodeBitsMax-1:0] half_code_s2;
-  logic           [         NumHalves-1:0][HalfCodeLenWidth-1:0] half_length_s2;
-  logic           [     HeaderBitsMax-1:0]                       header_s2;
-  logic           [    HeaderLenWidth-1:0]                       header_length_s2;
-  logic           [        TotBitsMax-1:0]                       tot_bits_s2;
-  logic           [       TotLenWidth-1:0]                       tot_length_s2;
-  logic           [     HitCountWidth-1:0]                       hits_s2;
+  logic           [          NumHalves-1:0]                       half_any;
+  logic           [          NumHalves-1:0][ HalfCodeBitsMax-1:0] half_code;
+  logic           [          NumHalves-1:0][HalfCodeLenWidth-1:0] half_length;
+  logic           [      HeaderBitsMax-1:0]                       header;
+  logic           [     HeaderLenWidth-1:0]                       header_length;
+  logic           [         TotBitsMax-1:0]                       tot_bits;
+  logic           [        TotLenWidth-1:0]                       tot_length;
+  logic                                                           valid_s2;
+  evb_item_kind_e                                                 kind_s2;
+  evb_event_t                                                     info_s2;
+  logic           [       SizeCapWidth-1:0]                       size_cap_s2;
+  logic           [       CoreColWidth-1:0]                       column_s2;
+  logic           [          NumHalves-1:0]                       half_any_s2;
+  logic           [          NumHalves-1:0][ HalfCodeBitsMax-1:0] half_code_s2;
+  logic           [          NumHalves-1:0][HalfCodeLenWidth-1:0] half_length_s2;
+  logic           [      HeaderBitsMax-1:0]                       header_s2;
+  logic           [     HeaderLenWidth-1:0]                       header_length_s2;
+  logic           [         TotBitsMax-1:0]                       tot_bits_s2;
+  logic           [        TotLenWidth-1:0]                       tot_length_s2;
+  logic           [      HitCountWidth-1:0]                       hits_s2;
 
   // Stage 3: hitmap tree
-  split_code_t                                                   root_code;
-  logic           [       TreeBitsMax-1:0]                       tree;
-  logic           [      TreeLenWidth-1:0]                       tree_length;
-  logic                                                          valid_s3;
-  evb_item_kind_e                                                kind_s3;
-  evb_event_t                                                    info_s3;
-  logic           [      SizeCapWidth-1:0]                       size_cap_s3;
-  logic           [      CoreColWidth-1:0]                       column_s3;
-  logic           [     HeaderBitsMax-1:0]                       header_s3;
-  logic           [    HeaderLenWidth-1:0]                       header_length_s3;
-  logic           [       TreeBitsMax-1:0]                       tree_s3;
-  logic           [      TreeLenWidth-1:0]                       tree_length_s3;
-  logic           [        TotBitsMax-1:0]                       tot_bits_s3;
-  logic           [       TotLenWidth-1:0]                       tot_length_s3;
-  logic           [     HitCountWidth-1:0]                       hits_s3;
+  split_code_t                                                    root_code;
+  logic           [        TreeBitsMax-1:0]                       tree;
+  logic           [       TreeLenWidth-1:0]                       tree_length;
+  logic                                                           valid_s3;
+  evb_item_kind_e                                                 kind_s3;
+  evb_event_t                                                     info_s3;
+  logic           [       SizeCapWidth-1:0]                       size_cap_s3;
+  logic           [       CoreColWidth-1:0]                       column_s3;
+  logic           [      HeaderBitsMax-1:0]                       header_s3;
+  logic           [     HeaderLenWidth-1:0]                       header_length_s3;
+  logic           [        TreeBitsMax-1:0]                       tree_s3;
+  logic           [       TreeLenWidth-1:0]                       tree_length_s3;
+  logic           [         TotBitsMax-1:0]                       tot_bits_s3;
+  logic           [        TotLenWidth-1:0]                       tot_length_s3;
+  logic           [      HitCountWidth-1:0]                       hits_s3;
 
   // Stage 4: whole record and its length
-  logic           [     RecordBitsMax-1:0]                       record;
-  logic           [    RecordLenWidth-1:0]                       record_length;
-  logic           [    RecordLenWidth-1:0]                       tot_offset;
-  logic                                                          valid_s4;
-  evb_item_kind_e                                                kind_s4;
-  evb_event_t                                                    info_s4;
-  logic           [      SizeCapWidth-1:0]                       size_cap_s4;
-  logic           [      CoreColWidth-1:0]                       column_s4;
-  logic           [     RecordBitsMax-1:0]                       record_s4;
-  logic           [    RecordLenWidth-1:0]                       record_length_s4;
-  logic           [     HitCountWidth-1:0]                       hits_s4;
+  logic           [      RecordBitsMax-1:0]                       record;
+  logic           [     RecordLenWidth-1:0]                       record_length;
+  logic           [     RecordLenWidth-1:0]                       tot_offset;
+  logic                                                           valid_s4;
+  evb_item_kind_e                                                 kind_s4;
+  evb_event_t                                                     info_s4;
+  logic           [       SizeCapWidth-1:0]                       size_cap_s4;
+  logic           [       CoreColWidth-1:0]                       column_s4;
+  logic           [      RecordBitsMax-1:0]                       record_s4;
+  logic           [     RecordLenWidth-1:0]                       record_length_s4;
+  logic           [      HitCountWidth-1:0]                       hits_s4;
 
   assign advance = pack_code_advance_i;
 
@@ -156,8 +164,12 @@ module jr_enc_code
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tot_present_q <= 1'b1;
+      stream_q      <= 1'b0;
+      frame_code_q  <= '0;
     end else if (advance && in_start) begin
       tot_present_q <= in_code_item_i.info.tot_present;
+      stream_q      <= in_code_item_i.info.stream;
+      frame_code_q  <= in_code_item_i.info.frame_code;
     end
   end
 
@@ -174,23 +186,52 @@ module jr_enc_code
 
   assign step_short = step - StepWidth'(StepShortMin);
 
-  // Pick the region code
+  // Write the window offset of a frame event, log2 of the frame length bits
+  always_comb begin
+    offset_code   = '0;
+    offset_length = '0;
+    if (stream_q) begin
+      offset_length = RegionFieldLenWidth'(OffsetBitsMin) + RegionFieldLenWidth'(frame_code_q);
+      for (int unsigned code = 0; code < (1 << FrameCodeWidth); code++) begin
+        if (frame_code_q == FrameCodeWidth'(code)) begin
+          for (int unsigned bit_index = 0; bit_index < OffsetBitsMin + code; bit_index++) begin
+            offset_code[bit_index] = in_record_data.offset[OffsetBitsMin+code-1-bit_index];
+          end
+        end
+      end
+    end
+  end
+
+  // Pick the region code and append the offset. The offset sits at a fixed place in each
+  // code, so it adds no shifter behind the step compare.
   always_comb begin
     region_code = '0;
     if (step == StepWidth'(1)) begin
       region_code[0] = 1'b1;
-      region_length  = RegionCodeLenWidth'(1);
+      region_code = region_code | (RegionFieldBitsMax'(offset_code) << 1);
+      region_length = RegionFieldLenWidth'(1) + offset_length;
     end else if ((step >= StepWidth'(StepShortMin)) && (step <= StepWidth'(StepShortMax))) begin
       region_code[1] = 1'b1;
       for (int unsigned bit_index = 0; bit_index < StepShortWidth; bit_index++) begin
         region_code[2+bit_index] = step_short[StepShortWidth-1-bit_index];
       end
-      region_length = RegionCodeLenWidth'(RegionCodeShortLen);
+      region_code   = region_code | (RegionFieldBitsMax'(offset_code) << RegionCodeShortLen);
+      region_length = RegionFieldLenWidth'(RegionCodeShortLen) + offset_length;
+    end else if (stream_q && (step == '0)) begin
+      region_code[2] = 1'b1;
+      region_code = region_code | (RegionFieldBitsMax'(offset_code) << RegionCodeRepeatLen);
+      region_length = RegionFieldLenWidth'(RegionCodeRepeatLen) + offset_length;
+    end else if (stream_q) begin
+      for (int unsigned bit_index = 0; bit_index < RegionIndexWidth; bit_index++) begin
+        region_code[3+bit_index] = in_record_data.region[RegionIndexWidth-1-bit_index];
+      end
+      region_code   = region_code | (RegionFieldBitsMax'(offset_code) << RegionCodeFrameLongLen);
+      region_length = RegionFieldLenWidth'(RegionCodeFrameLongLen) + offset_length;
     end else begin
       for (int unsigned bit_index = 0; bit_index < RegionIndexWidth; bit_index++) begin
         region_code[2+bit_index] = in_record_data.region[RegionIndexWidth-1-bit_index];
       end
-      region_length = RegionCodeLenWidth'(RegionCodeBitsMax);
+      region_length = RegionFieldLenWidth'(RegionCodeLongLen);
     end
   end
 
@@ -266,7 +307,7 @@ module jr_enc_code
     end
   end
 
-  // Write new-column flag, column index and region code
+  // Write new-column flag, column index, region code and window offset
   always_comb begin
     header = '0;
     header[0] = new_column_s1;
@@ -275,10 +316,10 @@ module jr_enc_code
         header[1+bit_index] = column_s1[CoreColWidth-1-bit_index];
       end
       header = header | (HeaderBitsMax'(region_code_s1) << NewColumnHeaderLen);
-      header_length = HeaderLenWidth'(NewColumnHeaderLen) + HeaderLenWidth'(region_length_s1);
+      header_length = HeaderLenWidth'(NewColumnHeaderLen) + region_length_s1;
     end else begin
       header = header | (HeaderBitsMax'(region_code_s1) << 1);
-      header_length = HeaderLenWidth'(1) + HeaderLenWidth'(region_length_s1);
+      header_length = HeaderLenWidth'(1) + region_length_s1;
     end
   end
 
