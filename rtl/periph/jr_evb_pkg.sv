@@ -14,7 +14,6 @@ package jr_evb_pkg;
   // Coded record sizes in bits; a frame event codes any step but 0 and 1 to 9
   // as 000 and the region index, and adds the window offset
   localparam int unsigned RegionCodeBitsMax = 3 + RegionIndexWidth;
-  localparam int unsigned RegionCodeLenWidth = $clog2(RegionCodeBitsMax + 1);
   localparam int unsigned OffsetBitsMax = BeatTsWidth;
   localparam int unsigned RegionFieldBitsMax = RegionCodeBitsMax + OffsetBitsMax;
   localparam int unsigned RegionFieldLenWidth = $clog2(RegionFieldBitsMax + 1);
