@@ -185,6 +185,7 @@ module jr_evb
       col_push_beat[column].empty = col_evb_beat_i[column].empty;
       col_push_beat[column].second = col_evb_beat_i[column].second;
       col_push_beat[column].binary = col_evb_beat_i[column].binary;
+      col_push_beat[column].ts = col_evb_beat_i[column].ts;
       col_push_beat[column].region = col_evb_beat_i[column].region;
       col_push_beat[column].hitmap = col_evb_beat_i[column].hitmap;
       col_push_beat[column].tot = col_evb_beat_i[column].tot;

@@ -70,6 +70,8 @@ module jr_evb_drain
   evb_item_t                                         stage_item_q;
   logic                                              stage_second_q;
   logic                                              stage_binary_q;
+  logic         [     BeatTsWidth-1:0]               stage_ts_q;
+  logic         [     BeatTsWidth-1:0]               record_ts;
   logic                                              stage_is_beat;
   logic         [   HitCountWidth-1:0]               stage_hits;
   logic                                              stage_first_half;
@@ -79,6 +81,9 @@ module jr_evb_drain
   logic         [RegionIndexWidth-1:0]               half_region_q;
   logic         [    RegionPixels-1:0]               half_hitmap_q;
   logic         [     SlotsPerRow-1:0][TotWidth-1:0] half_tot_q;
+  logic         [     BeatTsWidth-1:0]               half_ts_q;
+  logic                                              start_stream;
+  logic                                              end_stream;
   evb_record_t                                       stage_record;
 
   // Flag the columns whose lower neighbours are all set, in a log-depth prefix
@@ -223,7 +228,10 @@ module jr_evb_drain
   // Take no record while a matrix reset flushes the FIFOs
   assign pop_any = (|pop_data) && !matrix_in_reset_i;
 
-  // Build event start and end fields
+  // Build event start and end fields; only the owner read of a frame is a frame event
+  assign start_stream = desc_drain_desc_i.owner && desc_drain_desc_i.stream;
+  assign end_stream = desc_q.owner && desc_q.stream;
+
   always_comb begin
     start_info = '0;
     start_info.tag = desc_drain_desc_i.tag;
@@ -232,6 +240,8 @@ module jr_evb_drain
     start_info.tag_unknown = !desc_drain_desc_i.owner;
     start_info.matrix_reset = desc_drain_desc_i.matrix_reset;
     start_info.tot_present = !cfg_drain_tot_suppress_i;
+    start_info.stream = start_stream;
+    start_info.frame_code = start_stream ? desc_drain_desc_i.frame_code : '0;
     start_info.silent = desc_drain_desc_i.owner && desc_drain_desc_i.discard;
     start_info.free_tag = desc_drain_desc_i.owner;
   end
@@ -242,6 +252,8 @@ module jr_evb_drain
     end_info.bcid = desc_q.bcid;
     end_info.tag_unknown = !desc_q.owner;
     end_info.matrix_reset = desc_q.matrix_reset || (desc_q.owner && closed_q);
+    end_info.stream = end_stream;
+    end_info.frame_code = end_stream ? desc_q.frame_code : '0;
     end_info.silent = desc_q.owner && desc_q.discard;
     end_info.free_tag = desc_q.owner;
   end
@@ -282,6 +294,7 @@ module jr_evb_drain
       stage_item_q   <= stage_item_d;
       stage_second_q <= pop_beat.second;
       stage_binary_q <= pop_beat.binary;
+      stage_ts_q     <= pop_beat.ts;
     end
   end
 
@@ -323,13 +336,16 @@ module jr_evb_drain
       half_region_q <= stage_item_q.record.region;
       half_hitmap_q <= stage_item_q.record.hitmap;
       half_tot_q <= stage_item_q.record.tot[SlotsPerRow-1:0];
+      half_ts_q <= stage_ts_q;
     end
   end
 
   // Merge beats into one record, ToT zero in binary mode
   always_comb begin
     stage_record = stage_item_q.record;
+    record_ts = stage_ts_q;
     if (stage_second_q && half_valid_q) begin
+      record_ts = half_ts_q;
       stage_record.region = half_region_q;
       stage_record.hitmap = half_hitmap_q;
       stage_record.tot[SlotsPerRow-1:0] = half_tot_q;
@@ -337,6 +353,10 @@ module jr_evb_drain
     end else if (stage_binary_q) begin
       stage_record.tot = '0;
     end
+
+    // Take the window offset after the stage register, so the column mux in front of it
+    // gains no subtract
+    stage_record.offset = end_stream ? record_ts - desc_q.first_ts : '0;
   end
 
   assign drain_enc_item_valid_o = stage_valid_q && !stage_first_half;
