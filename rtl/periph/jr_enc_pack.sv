@@ -247,6 +247,8 @@ module jr_enc_pack
     start_payload.tag_unknown = pack_info_q.tag_unknown;
     start_payload.matrix_reset = pack_info_q.matrix_reset;
     start_payload.tot_present = pack_info_q.tot_present;
+    start_payload.stream = pack_info_q.stream;
+    start_payload.frame_code = pack_info_q.frame_code;
   end
 
   always_comb begin
