@@ -30,15 +30,108 @@ module jr_enc_chk
 );
 
   localparam int unsigned RecordBitsMin = 1 + 1 + 4;
+  localparam int unsigned FlightDepth = 8;
+  localparam int unsigned FlightIndexWidth = $clog2(FlightDepth);
+  localparam int unsigned FlightCountWidth = $clog2(FlightDepth + 1);
+  localparam int unsigned OffsetBitsMin = $clog2(FrameLengthMin);
 
-  logic                in_take;
-  logic                out_take;
-  logic                in_event_q;
-  logic                out_event_q;
-  logic                out_is_start;
-  logic                out_is_end;
-  logic                out_is_data;
-  logic [PackBits-1:0] acc_above_fill;
+  // Record as it entered the encoder, with what its header must say
+  typedef struct packed {
+    logic                        new_column;
+    logic [CoreColWidth-1:0]     column;
+    logic [RegionIndexWidth-1:0] region;
+    logic [RegionIndexWidth-1:0] previous;
+    logic [BeatTsWidth-1:0]      offset;
+    logic                        stream;
+    logic [FrameCodeWidth-1:0]   frame_code;
+  } flight_t;
+
+  // Header fields read back from a coded record
+  typedef struct packed {
+    logic                        new_column;
+    logic [CoreColWidth-1:0]     column;
+    logic [1:0]                  step_kind;
+    logic [RegionIndexWidth-1:0] region;
+    logic [BeatTsWidth-1:0]      offset;
+  } header_t;
+
+  localparam logic [1:0] StepOne = 2'd0;
+  localparam logic [1:0] StepShort = 2'd1;
+  localparam logic [1:0] StepRepeat = 2'd2;
+  localparam logic [1:0] StepLong = 2'd3;
+
+  logic                               in_take;
+  logic                               out_take;
+  logic                               in_event_q;
+  logic                               out_event_q;
+  logic                               out_is_start;
+  logic                               out_is_end;
+  logic                               out_is_data;
+  logic        [        PackBits-1:0] acc_above_fill;
+  logic                               in_stream_q;
+  logic        [  FrameCodeWidth-1:0] in_frame_code_q;
+  logic                               in_first_q;
+  logic        [    CoreColWidth-1:0] in_column_q;
+  logic        [RegionIndexWidth-1:0] in_region_q;
+  flight_t                            in_flight;
+  logic                               in_push;
+  logic                               code_pop;
+  flight_t     [     FlightDepth-1:0] flight_q;
+  logic        [FlightIndexWidth-1:0] flight_head_q;
+  logic        [FlightCountWidth-1:0] flight_count_q;
+  flight_t                            code_expect;
+  header_t                            code_header;
+  int unsigned                        code_step;
+  logic        [                 1:0] code_step_kind;
+
+  // Read the header of a coded record as a receiver would, from its first bit
+  function automatic header_t read_header(
+      input logic [RecordBitsMax-1:0] record, input logic new_column,
+      input logic [RegionIndexWidth-1:0] previous_region, input logic stream,
+      input logic [FrameCodeWidth-1:0] frame_code);
+    int unsigned position;
+    int unsigned previous;
+    int unsigned offset_bits;
+    read_header = '0;
+    read_header.new_column = record[0];
+    position = 1;
+    previous = new_column ? 32'hFFFF_FFFF : 32'(previous_region);
+    if (read_header.new_column) begin
+      for (int unsigned bit_index = 0; bit_index < CoreColWidth; bit_index++) begin
+        read_header.column = {read_header.column[CoreColWidth-2:0], record[position]};
+        position++;
+      end
+    end
+    if (record[position]) begin
+      read_header.step_kind = StepOne;
+      read_header.region = RegionIndexWidth'(previous + 1);
+      position += 1;
+    end else if (record[position+1]) begin
+      read_header.step_kind = StepShort;
+      read_header.region = RegionIndexWidth'(previous + 2 + 32'({
+        record[position+2], record[position+3], record[position+4]
+      }));
+      position += 5;
+    end else if (stream && record[position+2]) begin
+      read_header.step_kind = StepRepeat;
+      read_header.region = RegionIndexWidth'(previous);
+      position += 3;
+    end else begin
+      read_header.step_kind = StepLong;
+      position += stream ? 3 : 2;
+      for (int unsigned bit_index = 0; bit_index < RegionIndexWidth; bit_index++) begin
+        read_header.region = {read_header.region[RegionIndexWidth-2:0], record[position]};
+        position++;
+      end
+    end
+    if (stream) begin
+      offset_bits = OffsetBitsMin + 32'(frame_code);
+      for (int unsigned bit_index = 0; bit_index < offset_bits; bit_index++) begin
+        read_header.offset = {read_header.offset[BeatTsWidth-2:0], record[position]};
+        position++;
+      end
+    end
+  endfunction
 
   assign in_take = evb_enc_item_valid_i && enc_evb_item_ready_o;
   assign out_take = enc_out_valid_o && out_enc_ready_i;
@@ -135,6 +228,123 @@ module jr_enc_chk
   // Nothing leaves in reset
   reset_quiet_a :
   assert property (@(posedge clk_i) rst_ni || (!enc_out_valid_o && !enc_evb_item_ready_o));
+
+  // ---------------------------------------------------------------------------
+  // Record headers
+
+  // Follow the frame fields and the previous record of the event at the input
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_stream_q     <= 1'b0;
+      in_frame_code_q <= '0;
+      in_first_q      <= 1'b1;
+      in_column_q     <= '0;
+      in_region_q     <= '0;
+    end else if (in_take && (evb_enc_item_i.kind == ITEM_START)) begin
+      in_stream_q     <= evb_enc_item_i.info.stream;
+      in_frame_code_q <= evb_enc_item_i.info.frame_code;
+      in_first_q      <= 1'b1;
+    end else if (in_push) begin
+      in_first_q  <= 1'b0;
+      in_column_q <= evb_enc_item_i.record.column;
+      in_region_q <= evb_enc_item_i.record.region;
+    end
+  end
+
+  always_comb begin
+    in_flight.new_column = in_first_q || (evb_enc_item_i.record.column != in_column_q);
+    in_flight.column = evb_enc_item_i.record.column;
+    in_flight.region = evb_enc_item_i.record.region;
+    in_flight.previous = in_region_q;
+    in_flight.offset = evb_enc_item_i.record.offset;
+    in_flight.stream = in_stream_q;
+    in_flight.frame_code = in_frame_code_q;
+  end
+
+  // Queue records until their code leaves the last code stage
+  assign in_push  = in_take && (evb_enc_item_i.kind == ITEM_RECORD);
+  assign code_pop = code_pack_valid && pack_code_advance && (code_pack_kind == ITEM_RECORD);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q       <= '0;
+      flight_head_q  <= '0;
+      flight_count_q <= '0;
+    end else begin
+      if (in_push) begin
+        flight_q[flight_head_q+FlightIndexWidth'(flight_count_q)] <= in_flight;
+      end
+      if (code_pop) begin
+        flight_head_q <= flight_head_q + 1'b1;
+      end
+      flight_count_q <= flight_count_q + FlightCountWidth'(in_push) - FlightCountWidth'(code_pop);
+    end
+  end
+
+  assign code_expect = flight_q[flight_head_q];
+  assign code_header = read_header(
+      code_pack_record,
+      code_expect.new_column,
+      code_expect.previous,
+      code_expect.stream,
+      code_expect.frame_code
+  );
+  assign code_step = code_expect.new_column ? 32'(code_expect.region) + 1 :
+      32'(code_expect.region) - 32'(code_expect.previous);
+
+  always_comb begin
+    if (code_step == 1) begin
+      code_step_kind = StepOne;
+    end else if ((code_step >= 2) && (code_step <= 9)) begin
+      code_step_kind = StepShort;
+    end else if (code_expect.stream && (code_step == 0)) begin
+      code_step_kind = StepRepeat;
+    end else begin
+      code_step_kind = StepLong;
+    end
+  end
+
+  flight_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(flight_count_q) < FlightDepth) && !(code_pop && (flight_count_q == '0)));
+
+  // Each header reads back as its record, with the code its step calls for
+  record_header_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      code_pop |->
+      (code_header.new_column == code_expect.new_column) &&
+      (!code_expect.new_column || (code_header.column == code_expect.column)) &&
+      (code_header.region == code_expect.region) && (code_header.step_kind == code_step_kind));
+
+  // A repeated region only follows a record of the same region and column in a frame event
+  record_repeat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      code_pop && (code_header.step_kind == StepRepeat) |->
+      code_expect.stream && !code_expect.new_column &&
+      (code_expect.region == code_expect.previous));
+
+  // The window offset is written in full and lies in the frame
+  record_offset_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      code_pop && code_expect.stream |->
+      (code_header.offset == code_expect.offset) &&
+      ((32'(code_expect.offset) >> (OffsetBitsMin + 32'(code_expect.frame_code))) == 0));
+
+  record_repeat_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      code_pop && (code_header.step_kind == StepRepeat));
+
+  // Frame fields hold through an event and show in its start block
+  frame_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_take && (evb_enc_item_i.kind == ITEM_END) |->
+      (evb_enc_item_i.info.stream == in_stream_q) &&
+      (evb_enc_item_i.info.frame_code == in_frame_code_q));
+
+  frame_code_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_take && out_is_start && !enc_out_block_o.payload[32] |->
+      enc_out_block_o.payload[34:33] == '0);
 
   // Pipeline advances whenever the packer is empty
   stall_reason_c :

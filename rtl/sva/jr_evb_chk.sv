@@ -8,32 +8,39 @@ module jr_evb_chk
     localparam int unsigned OutstandingWidth = $clog2(SegTagQueueDepth + 1),
     localparam int unsigned QueueIndexWidth  = $clog2(SegTagQueueDepth)
 ) (
-    input logic                                                 clk_480_i,
-    input logic                                                 rst_ni,
-    input logic       [   PhaseWidth-1:0]                       bx_phase_i,
-    input logic                                                 matrix_in_reset_i,
-    input col_beat_t  [NUM_CORE_COLS-1:0]                       col_evb_beat_i,
-    input logic       [NUM_CORE_COLS-1:0][  ColCreditWidth-1:0] evb_col_credit_o,
-    input logic                                                 trig_evb_desc_valid_i,
-    input read_desc_t                                           trig_evb_desc_i,
-    input logic                                                 evb_trig_desc_ready_o,
-    input logic                                                 evb_trig_issue_ok_o,
-    input logic                                                 evb_trig_tag_free_valid_o,
-    input logic       [     TagWidth-1:0]                       evb_trig_tag_free_tag_o,
-    input logic       [NUM_CORE_COLS-1:0]                       col_push_valid,
-    input logic       [NUM_CORE_COLS-1:0]                       col_push_ready,
-    input logic       [NUM_CORE_COLS-1:0]                       col_push,
-    input logic       [NUM_CORE_COLS-1:0]                       col_last_push,
-    input logic       [NUM_CORE_COLS-1:0]                       col_head_valid,
-    input evb_beat_t  [NUM_CORE_COLS-1:0]                       col_head,
-    input logic       [NUM_CORE_COLS-1:0]                       drain_col_pop,
-    input logic                                                 drain_desc_pop,
-    input logic                                                 desc_pop_valid,
-    input logic       [NUM_CORE_COLS-1:0][OutstandingWidth-1:0] col_outstanding_q,
-    input logic                                                 desc_issue,
-    input logic                                                 drain_enc_item_valid,
-    input evb_item_t                                            drain_enc_item,
-    input logic                                                 enc_drain_item_ready
+    input logic                                                    clk_480_i,
+    input logic                                                    rst_ni,
+    input logic       [      PhaseWidth-1:0]                       bx_phase_i,
+    input logic                                                    matrix_in_reset_i,
+    input col_beat_t  [   NUM_CORE_COLS-1:0]                       col_evb_beat_i,
+    input logic       [   NUM_CORE_COLS-1:0][  ColCreditWidth-1:0] evb_col_credit_o,
+    input logic                                                    trig_evb_desc_valid_i,
+    input read_desc_t                                              trig_evb_desc_i,
+    input logic                                                    evb_trig_desc_ready_o,
+    input logic                                                    evb_trig_issue_ok_o,
+    input logic                                                    evb_trig_tag_free_valid_o,
+    input logic       [        TagWidth-1:0]                       evb_trig_tag_free_tag_o,
+    input logic       [   NUM_CORE_COLS-1:0]                       col_push_valid,
+    input logic       [   NUM_CORE_COLS-1:0]                       col_push_ready,
+    input logic       [   NUM_CORE_COLS-1:0]                       col_push,
+    input logic       [   NUM_CORE_COLS-1:0]                       col_last_push,
+    input logic       [   NUM_CORE_COLS-1:0]                       col_head_valid,
+    input evb_beat_t  [   NUM_CORE_COLS-1:0]                       col_head,
+    input logic       [   NUM_CORE_COLS-1:0]                       drain_col_pop,
+    input logic                                                    drain_desc_pop,
+    input logic                                                    desc_pop_valid,
+    input logic       [   NUM_CORE_COLS-1:0][OutstandingWidth-1:0] col_outstanding_q,
+    input logic                                                    desc_issue,
+    input logic                                                    drain_enc_item_valid,
+    input evb_item_t                                               drain_enc_item,
+    input logic                                                    enc_drain_item_ready,
+    input logic                                                    drain_stage_is_beat,
+    input logic                                                    drain_stage_second,
+    input logic       [RegionIndexWidth-1:0]                       drain_stage_region,
+    input logic       [     BeatTsWidth-1:0]                       drain_stage_ts,
+    input logic                                                    drain_half_valid,
+    input logic       [RegionIndexWidth-1:0]                       drain_half_region,
+    input logic       [     BeatTsWidth-1:0]                       drain_half_ts
 );
 
   logic [NUM_CORE_COLS-1:0][SegTagQueueDepth-1:0][TagWidth-1:0] expect_tag_q;
@@ -50,6 +57,16 @@ module jr_evb_chk
   logic [NUM_CORE_COLS-1:0] finished_q;
   logic [NUM_CORE_COLS-1:0] finished_now;
   logic [NUM_CORE_COLS-1:0] finished_below;
+  logic item_stream_q;
+  logic [FrameCodeWidth-1:0] item_frame_code_q;
+  logic item_record_seen_q;
+  logic [CoreColWidth-1:0] item_column_q;
+  logic [RegionIndexWidth-1:0] item_region_q;
+  logic [BeatTsWidth-1:0] item_offset_q;
+  logic item_record;
+  logic item_same_column;
+  logic item_same_region;
+  logic [BeatTsWidth:0] item_frame_length;
 
   // ---------------------------------------------------------------------------
   // Column flow
@@ -260,6 +277,84 @@ module jr_evb_chk
       drain_enc_item
   ));
 
+  // ---------------------------------------------------------------------------
+  // Frame events
+
+  assign item_record = item_take && (drain_enc_item.kind == ITEM_RECORD);
+  assign item_same_column = item_record_seen_q && (drain_enc_item.record.column == item_column_q);
+  assign item_same_region = item_same_column && (drain_enc_item.record.region == item_region_q);
+  assign item_frame_length = (BeatTsWidth + 1)'(FrameLengthMin) << item_frame_code_q;
+
+  // Keep the frame fields of the open event and its last record
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_stream_q      <= 1'b0;
+      item_frame_code_q  <= '0;
+      item_record_seen_q <= 1'b0;
+      item_column_q      <= '0;
+      item_region_q      <= '0;
+      item_offset_q      <= '0;
+    end else if (item_take && (drain_enc_item.kind == ITEM_START)) begin
+      item_stream_q      <= drain_enc_item.info.stream;
+      item_frame_code_q  <= drain_enc_item.info.frame_code;
+      item_record_seen_q <= 1'b0;
+    end else if (item_record) begin
+      item_record_seen_q <= 1'b1;
+      item_column_q      <= drain_enc_item.record.column;
+      item_region_q      <= drain_enc_item.record.region;
+      item_offset_q      <= drain_enc_item.record.offset;
+    end
+  end
+
+  // Only a frame event has a frame length code, and the end repeats the start
+  item_frame_code_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_take && (drain_enc_item.kind != ITEM_RECORD) && !drain_enc_item.info.stream |->
+      drain_enc_item.info.frame_code == '0);
+
+  item_frame_end_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_take && (drain_enc_item.kind == ITEM_END) |->
+      (drain_enc_item.info.stream == item_stream_q) &&
+      (drain_enc_item.info.frame_code == item_frame_code_q));
+
+  item_frame_owner_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_take && (drain_enc_item.kind != ITEM_RECORD) && drain_enc_item.info.stream |->
+      !drain_enc_item.info.tag_unknown);
+
+  // Offsets lie in the frame, and triggered records carry none
+  record_offset_range_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_record |->
+      (item_stream_q ? ((BeatTsWidth + 1)'(drain_enc_item.record.offset) < item_frame_length) :
+      (drain_enc_item.record.offset == '0)));
+
+  // Records ascend by column and region. A region repeats only in a frame event, for a later
+  // window.
+  record_column_order_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_record && item_record_seen_q |-> drain_enc_item.record.column >= item_column_q);
+
+  record_region_order_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_record && item_same_column |-> drain_enc_item.record.region >= item_region_q);
+
+  record_region_repeat_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_record && item_same_region |->
+      item_stream_q && (drain_enc_item.record.offset > item_offset_q));
+
+  record_region_repeat_c :
+  cover property (@(posedge clk_480_i) disable iff (!rst_ni) item_record && item_same_region);
+
+  // A second beat joins the held first beat of its own entry
+  beat_second_held_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni || matrix_in_reset_i)
+      drain_stage_is_beat && drain_stage_second |->
+      drain_half_valid && (drain_half_region == drain_stage_region) &&
+      (drain_half_ts == drain_stage_ts));
+
   // Nothing is accepted in reset
   reset_quiet_a :
   assert property (@(posedge clk_480_i) rst_ni || (!evb_trig_desc_ready_o && !evb_trig_issue_ok_o));
@@ -294,5 +389,12 @@ bind jr_evb jr_evb_chk #(
     .desc_issue               (desc_issue),
     .drain_enc_item_valid     (drain_enc_item_valid),
     .drain_enc_item           (drain_enc_item),
-    .enc_drain_item_ready     (enc_drain_item_ready)
+    .enc_drain_item_ready     (enc_drain_item_ready),
+    .drain_stage_is_beat      (u_drain.stage_is_beat),
+    .drain_stage_second       (u_drain.stage_second_q),
+    .drain_stage_region       (u_drain.stage_item_q.record.region),
+    .drain_stage_ts           (u_drain.stage_ts_q),
+    .drain_half_valid         (u_drain.half_valid_q),
+    .drain_half_region        (u_drain.half_region_q),
+    .drain_half_ts            (u_drain.half_ts_q)
 );
