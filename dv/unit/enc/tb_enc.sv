@@ -11,6 +11,8 @@ module tb_enc;
   localparam int unsigned MessagesMax = 12;
   localparam int unsigned RandomEvents = 4000;
   localparam int unsigned MaxRegion = 2 * FullRegionRows - 1;
+  localparam int unsigned NumFrameCodes = 1 << FrameCodeWidth;
+  localparam int unsigned TriggeredRecordBitsMax = RecordBitsMax - OffsetBitsMax - 1;
 
   // ---------------------------------------------------------------------------
   // Test stimulus
@@ -20,6 +22,7 @@ module tb_enc;
     int unsigned region;
     bit [RegionPixels-1:0] hitmap;
     int unsigned tot[RegionPixels];
+    int unsigned offset;
 
     function int unsigned hits();
       hits = 0;
@@ -38,8 +41,14 @@ module tb_enc;
     bit start_reset;
     bit end_reset;
     bit tot_present;
+    bit stream;
+    int unsigned frame_code;
     int unsigned size_cap;
     test_record records[$];
+
+    function int unsigned frame_length();
+      return FrameLengthMin << frame_code;
+    endfunction
   endclass
 
   // Expected side reports
@@ -108,8 +117,11 @@ module tb_enc;
       end
     endfunction
 
-    // Code one record; returns the step class (0 one, 1 short, 2 long)
-    function int code_record(test_record record, bit new_column, int previous, bit tot_present);
+    // Code one record; returns the step class (0 one, 1 short, 2 long, 3 repeated region).
+    // A frame event codes a step of 0 as 001, any other long step as 000 and the region, and
+    // writes the window offset with log2 of the frame length bits.
+    function int code_record(test_record record, bit new_column, int previous, bit tot_present,
+                             bit stream = 0, int unsigned frame_code = 0);
       int step;
       put(new_column, 1);
       if (new_column) begin
@@ -123,10 +135,16 @@ module tb_enc;
         put(1, 2);
         put(step - 2, 3);
         code_record = 1;
+      end else if (stream && step == 0) begin
+        put(1, 3);
+        code_record = 3;
       end else begin
-        put(0, 2);
+        put(0, stream ? 3 : 2);
         put(record.region, RegionIndexWidth);
         code_record = 2;
+      end
+      if (stream) begin
+        put(record.offset, 3 + frame_code);
       end
       put_tree(record.hitmap);
       if (tot_present) begin
@@ -179,7 +197,16 @@ module tb_enc;
   // Corner coverage
   int unsigned cover_pixel[RegionPixels];
   int unsigned cover_all_pixels;
-  int unsigned cover_step[3];
+  int unsigned cover_step[4];
+  int unsigned cover_frame_code[NumFrameCodes];
+  int unsigned cover_frame_empty;
+  int unsigned cover_frame_truncated;
+  int unsigned cover_frame_last_offset;
+  int unsigned cover_repeat_two_beats;
+  int unsigned cover_new_column_same_region;
+  int unsigned cover_mixed;
+  int unsigned cover_triggered_longest;
+  bit last_event_stream;
   int unsigned cover_new_column;
   int unsigned cover_tot_on;
   int unsigned cover_tot_off;
@@ -254,6 +281,8 @@ module tb_enc;
       payload[29] = !event_item.owner;
       payload[30] = event_item.start_reset;
       payload[31] = event_item.tot_present;
+      payload[32] = event_item.stream;
+      payload[34:33] = event_item.stream ? 2'(event_item.frame_code) : 2'd0;
       expect_blocks.push_back(control_block(payload));
       if (!event_item.owner) begin
         cover_unknown++;
@@ -279,7 +308,13 @@ module tb_enc;
       new_column = (index == 0) || (record.column != previous_column);
       record_model = new();
       step_class = record_model.code_record(
-          record, new_column, new_column ? -1 : int'(previous_region), event_item.tot_present);
+          record,
+          new_column,
+          new_column ? -1 : int'(previous_region),
+          event_item.tot_present,
+          event_item.stream,
+          event_item.frame_code
+      );
       length = record_model.stream.size();
       previous_column = record.column;
       previous_region = record.region;
@@ -321,8 +356,35 @@ module tb_enc;
         if (length == RecordBitsMax) begin
           cover_saturated_record++;
         end
+        if (!event_item.stream && (length == TriggeredRecordBitsMax)) begin
+          cover_triggered_longest++;
+        end
+        if (event_item.stream && (record.offset == event_item.frame_length() - 1)) begin
+          cover_frame_last_offset++;
+        end
+        if ((step_class == 3) && (record.hits() > SlotsPerRow)) begin
+          cover_repeat_two_beats++;
+        end
+        if (new_column && (index != 0) &&
+            (record.region == event_item.records[index-1].region)) begin
+          cover_new_column_same_region++;
+        end
       end
     end
+    if (event_item.stream) begin
+      cover_frame_code[event_item.frame_code]++;
+      if (event_item.records.size() == 0) begin
+        cover_frame_empty++;
+      end
+      if (truncated) begin
+        cover_frame_truncated++;
+      end
+    end
+    if (!event_item.silent && (events_queued != 0) &&
+        (event_item.stream != last_event_stream)) begin
+      cover_mixed++;
+    end
+    last_event_stream = event_item.stream;
     if (truncated) begin
       cover_truncated++;
       if (event_item.size_cap == 0) begin
@@ -383,6 +445,8 @@ module tb_enc;
     start_item.info.tag_unknown = !event_item.owner;
     start_item.info.matrix_reset = event_item.start_reset;
     start_item.info.tot_present = event_item.tot_present;
+    start_item.info.stream = event_item.stream;
+    start_item.info.frame_code = event_item.stream ? FrameCodeWidth'(event_item.frame_code) : '0;
     start_item.info.silent = event_item.silent;
     start_item.info.free_tag = event_item.owner;
     start_item.size_cap = SizeCapWidth'(event_item.size_cap);
@@ -396,6 +460,7 @@ module tb_enc;
       record_item.record.column = CoreColWidth'(event_item.records[index].column);
       record_item.record.region = RegionIndexWidth'(event_item.records[index].region);
       record_item.record.hitmap = event_item.records[index].hitmap;
+      record_item.record.offset = BeatTsWidth'(event_item.records[index].offset);
       slot = 0;
       for (int pixel = 0; pixel < RegionPixels; pixel++) begin
         if (event_item.records[index].hitmap[pixel]) begin
@@ -432,8 +497,27 @@ module tb_enc;
     event_item.start_reset = ($urandom_range(0, 9) == 0);
     event_item.end_reset = event_item.start_reset || ($urandom_range(0, 9) == 0);
     event_item.tot_present = 1'b1;
+    event_item.stream = 1'b0;
+    event_item.frame_code = 0;
     event_item.size_cap = 256;
     return event_item;
+  endfunction
+
+  // Frame event of an owner read
+  function automatic test_event new_frame(int unsigned frame_code);
+    test_event event_item;
+    event_item = new_event(1, 0);
+    event_item.stream = 1'b1;
+    event_item.frame_code = frame_code;
+    return event_item;
+  endfunction
+
+  function automatic test_record new_frame_record(
+      int unsigned column, int unsigned region, bit [RegionPixels-1:0] hitmap, int unsigned offset);
+    test_record record;
+    record = new_record(column, region, hitmap);
+    record.offset = offset;
+    return record;
   endfunction
 
   function automatic test_record new_record(int unsigned column, int unsigned region,
@@ -490,11 +574,51 @@ module tb_enc;
     end
   endfunction
 
+  // Regions ascending as in fill_records, each with one or more windows in ascending offset
+  function automatic void fill_frame_records(test_event event_item, int unsigned count);
+    int unsigned column;
+    int unsigned region;
+    int unsigned length;
+    length = event_item.frame_length();
+    column = $urandom_range(0, 3);
+    region = $urandom_range(0, 12);
+    while (event_item.records.size() < count) begin
+      int unsigned offset;
+      offset = $urandom_range(0, length - 1);
+      while (offset < length) begin
+        event_item.records.push_back(new_frame_record(column, region, random_hitmap(), offset));
+        offset += ($urandom_range(0, 2) == 0) ? 1 : $urandom_range(1, length / 2);
+        if ($urandom_range(0, 2) == 0) begin
+          break;
+        end
+      end
+      case ($urandom_range(
+          0, 9
+      ))
+        0, 1, 2, 3: region += 1;
+        4, 5, 6: region += $urandom_range(2, 9);
+        7, 8: region += $urandom_range(10, 60);
+        default: region = MaxRegion + 1;
+      endcase
+      if (region > MaxRegion) begin
+        column += $urandom_range(1, 4);
+        region = $urandom_range(0, 20);
+        if (column >= FullCoreCols) begin
+          break;
+        end
+      end
+    end
+  endfunction
+
   function automatic test_event random_event();
     test_event   event_item;
     int unsigned kind;
     kind = $urandom_range(0, 19);
     event_item = new_event(kind != 0, kind == 1);
+    if ((kind >= 10) && (kind < 16)) begin
+      event_item.stream = 1'b1;
+      event_item.frame_code = $urandom_range(0, NumFrameCodes - 1);
+    end
     event_item.busy = ($urandom_range(0, 3) == 0);
     event_item.tot_present = ($urandom_range(0, 3) != 0);
     case ($urandom_range(
@@ -504,7 +628,10 @@ module tb_enc;
       1: event_item.size_cap = $urandom_range(0, 20);
       default: event_item.size_cap = $urandom_range(0, (1 << SizeCapWidth) - 1);
     endcase
-    if (event_item.owner) begin
+    if (event_item.stream) begin
+      fill_frame_records(event_item, $urandom_range(0, 3) == 0 ? $urandom_range(0, 3
+                         ) : $urandom_range(1, 40));
+    end else if (event_item.owner) begin
       fill_records(event_item, $urandom_range(0, 3) == 0 ? $urandom_range(0, 3) : $urandom_range(
                    1, 40));
     end
@@ -576,6 +703,72 @@ module tb_enc;
     for (int index = 0; index < 12; index++) begin
       event_item.records.push_back(new_record(index, MaxRegion, '1));
     end
+    queue_event(event_item);
+
+    queue_directed_frames();
+  endtask
+
+  // Frame events of every length, each between triggered events
+  task automatic queue_directed_frames();
+    test_event event_item;
+    bit [RegionPixels-1:0] hitmap;
+    int unsigned last;
+
+    hitmap = 16'h8421;
+    for (int code = 0; code < int'(NumFrameCodes); code++) begin
+      last = (FrameLengthMin << code) - 1;
+
+      // Every region code, first and last offset, repeats of one- and two-beat records, and a
+      // new column that starts at the region the column before ended with
+      event_item = new_frame(code);
+      event_item.records.push_back(new_frame_record(0, 0, hitmap, 0));
+      event_item.records.push_back(new_frame_record(0, 0, '1, 1));
+      event_item.records.push_back(new_frame_record(0, 0, hitmap, last));
+      event_item.records.push_back(new_frame_record(0, 1, 16'h00ff, 2));
+      event_item.records.push_back(new_frame_record(0, 3, hitmap, last));
+      event_item.records.push_back(new_frame_record(0, 12, 16'h0f0f, 0));
+      event_item.records.push_back(new_frame_record(0, 12, 16'hffff, last / 2));
+      event_item.records.push_back(new_frame_record(0, 12, 16'h1000, last));
+      event_item.records.push_back(new_frame_record(0, 23, hitmap, 3));
+      event_item.records.push_back(new_frame_record(0, 191, hitmap, last));
+      event_item.records.push_back(new_frame_record(1, 191, hitmap, 1));
+      event_item.records.push_back(new_frame_record(2, 8, hitmap, 0));
+      event_item.records.push_back(new_frame_record(2, 8, hitmap, last));
+      event_item.records.push_back(new_frame_record(3, 9, '1, last));
+      event_item.records.push_back(new_frame_record(FullCoreCols - 1, 0, hitmap, 4));
+      queue_event(event_item);
+
+      // Frame without hits, and a triggered event after it
+      event_item = new_frame(code);
+      event_item.tot_present = bit'(code % 2);
+      queue_event(event_item);
+      event_item = new_event(1, 0);
+      event_item.tot_present = bit'(code % 2);
+      fill_records(event_item, 6);
+      queue_event(event_item);
+
+      // Size caps of zero to two words while busy
+      for (int cap = 0; cap < 3; cap++) begin
+        event_item = new_frame(code);
+        event_item.busy = 1'b1;
+        event_item.size_cap = cap;
+        fill_frame_records(event_item, 30);
+        queue_event(event_item);
+      end
+    end
+
+    // Longest frame records: new column, long step, offset of six bits, sixteen hits with ToT
+    event_item = new_frame(NumFrameCodes - 1);
+    for (int index = 0; index < 4; index++) begin
+      event_item.records.push_back(new_frame_record(2 * index, MaxRegion, '1, 63 - index));
+      event_item.records.push_back(new_frame_record(2 * index + 1, 30, '1, index));
+    end
+    queue_event(event_item);
+
+    // Discarded frame
+    event_item = new_frame(2);
+    event_item.silent = 1'b1;
+    fill_frame_records(event_item, 10);
     queue_event(event_item);
   endtask
 
@@ -770,6 +963,18 @@ module tb_enc;
     check_cover("step of one", cover_step[0]);
     check_cover("step of two to nine", cover_step[1]);
     check_cover("long step", cover_step[2]);
+    check_cover("repeated region", cover_step[3]);
+    check_cover("repeated region with two slot rows", cover_repeat_two_beats);
+    check_cover("new column at the region the last column ended with",
+                cover_new_column_same_region);
+    foreach (cover_frame_code[code]) begin
+      check_cover($sformatf("frame length code %0d", code), cover_frame_code[code]);
+    end
+    check_cover("last window offset of a frame", cover_frame_last_offset);
+    check_cover("frame without hits", cover_frame_empty);
+    check_cover("truncated frame", cover_frame_truncated);
+    check_cover("frame and triggered events back to back", cover_mixed);
+    check_cover("longest triggered record", cover_triggered_longest);
     check_cover("new column", cover_new_column);
     check_cover("ToT present", cover_tot_on);
     check_cover("ToT suppressed", cover_tot_off);
@@ -789,6 +994,9 @@ module tb_enc;
              blocks_checked, losses_checked, frees_checked);
     $display("[tb_enc] cover: full words %0d, spans %0d, two-word records %0d, truncated %0d",
              cover_word_full, cover_span, cover_two_words, cover_truncated);
+    $display("[tb_enc] cover: repeated regions %0d, frames per code %0d %0d %0d %0d, truncated %0d",
+             cover_step[3], cover_frame_code[0], cover_frame_code[1], cover_frame_code[2],
+             cover_frame_code[3], cover_frame_truncated);
     if (errors == 0) begin
       $display("PASS events=%0d blocks=%0d errors=0", events_queued, blocks_checked);
       $finish;

@@ -14,6 +14,8 @@ module tb_evb #(
   localparam int unsigned CycleLimit = 6_000_000;
   localparam int unsigned MessagesMax = 12;
   localparam int unsigned MaxRegion = 2 * FullRegionRows - 1;
+  localparam int unsigned NumFrameCodes = 1 << FrameCodeWidth;
+  localparam int unsigned OffsetBitsMin = $clog2(FrameLengthMin);
 
   // ---------------------------------------------------------------------------
   // Stimulus and expected data
@@ -24,6 +26,7 @@ module tb_evb #(
     bit [RegionPixels-1:0] hitmap;
     int unsigned tot[RegionPixels];
     bit binary;
+    int unsigned offset;
 
     function int unsigned hits();
       hits = 0;
@@ -44,9 +47,21 @@ module tb_evb #(
     bit matrix_reset;
     bit [TagWidth-1:0] tag;
     bit [BcidWidth-1:0] bcid;
+    bit stream;
+    int unsigned frame_code;
+    bit [BeatTsWidth-1:0] first_ts;
     region_data regions[$];
     int unsigned push_cycle;
     int unsigned matrix_epoch;
+
+    // Only the owner read of a frame gives a frame event
+    function bit frame();
+      return owner && stream;
+    endfunction
+
+    function int unsigned frame_length();
+      return FrameLengthMin << frame_code;
+    endfunction
   endclass
 
   // One column's queued part of a read
@@ -140,6 +155,15 @@ module tb_evb #(
   int unsigned credit_expected[NUM_CORE_COLS];
   bit credit_known;
   int unsigned credit_checked;
+  int unsigned frame_events[NumFrameCodes];
+  int unsigned frame_empty_events;
+  int unsigned frame_truncated_events;
+  int unsigned frame_repeats;
+  int unsigned frame_repeats_two_beats;
+  int unsigned frame_ts_wraps;
+  int unsigned frame_last_offsets;
+  int unsigned frame_after_triggered;
+  bit previous_event_frame;
 
   // Knobs
   int unsigned stall_percent;
@@ -147,6 +171,7 @@ module tb_evb #(
   int unsigned unknown_percent;
   int unsigned discard_percent;
   int unsigned fill_percent;
+  int unsigned frame_percent;
   bit busy_random;
 
   // ---------------------------------------------------------------------------
@@ -246,6 +271,11 @@ module tb_evb #(
         first.region = RegionIndexWidth'(region.region);
         first.hitmap = region.hitmap;
         first.binary = region.binary;
+        if (read.stream) begin
+          first.ts = BeatTsWidth'(read.first_ts + BeatTsWidth'(region.offset));
+        end else if (frame_percent != 0) begin
+          first.ts = BeatTsWidth'($urandom);
+        end
         second = first;
         second.second = 1'b1;
         slot = 0;
@@ -319,6 +349,9 @@ module tb_evb #(
     make_desc.matrix_reset = read.matrix_reset;
     make_desc.tag = read.tag;
     make_desc.bcid = read.bcid;
+    make_desc.stream = read.stream;
+    make_desc.frame_code = FrameCodeWidth'(read.frame_code);
+    make_desc.first_ts = read.first_ts;
   endfunction
 
   // Busy toggles slowly, and every change is kept for the header check
@@ -376,12 +409,22 @@ module tb_evb #(
     end
   endfunction
 
+  // A frame event codes a step of 0 in 3 bits and other long steps in 11, and adds the offset
   function automatic int unsigned record_bits(region_data region, bit new_column, int previous,
-                                              bit tot_present);
+                                              bit tot_present, bit frame, int unsigned frame_code);
     int step;
     step = int'(region.region) - previous;
     record_bits = 1 + (new_column ? CoreColWidth : 0);
-    record_bits += (step == 1) ? 1 : ((step >= 2 && step <= 9) ? 5 : 10);
+    if (step == 1) begin
+      record_bits += 1;
+    end else if (step >= 2 && step <= 9) begin
+      record_bits += 5;
+    end else if (frame && (step == 0)) begin
+      record_bits += 3;
+    end else begin
+      record_bits += frame ? 11 : 10;
+    end
+    record_bits += frame ? OffsetBitsMin + frame_code : 0;
     record_bits += tree_bits(region.hitmap);
     record_bits += tot_present ? TotWidth * region.hits() : 0;
   endfunction
@@ -464,6 +507,8 @@ module tb_evb #(
     bit tot_present;
     bit busy_flag;
     bit closed;
+    bit frame;
+    int unsigned frame_code;
     region_data decoded_regions[$];
 
     if (expect_events.size() == 0) begin
@@ -474,18 +519,23 @@ module tb_evb #(
     events_checked++;
 
     // Event start fields
-    busy_flag   = decoded.start[28];
+    busy_flag = decoded.start[28];
     tot_present = decoded.start[31];
+    frame = expected.frame();
+    frame_code = frame ? expected.frame_code : 0;
     if ((decoded.start[13:8] != expected.tag) || (decoded.start[27:16] != expected.bcid) ||
         (decoded.start[29] != !expected.owner) ||
-        (decoded.start[30] != expected.matrix_reset)) begin
+        (decoded.start[30] != expected.matrix_reset) || (decoded.start[32] != frame) ||
+        (decoded.start[34:33] != frame_code) || (decoded.start[63:35] != '0)) begin
       fail($sformatf(
-           "event start %h, expected tag %0d bcid %0d owner %0d reset %0d",
+           "event start %h, expected tag %0d bcid %0d owner %0d reset %0d stream %0d code %0d",
            decoded.start,
            expected.tag,
            expected.bcid,
            expected.owner,
-           expected.matrix_reset
+           expected.matrix_reset,
+           frame,
+           frame_code
            ));
     end
     if (!busy_seen(busy_flag, expected.push_cycle, decoded.start_cycle)) begin
@@ -541,8 +591,16 @@ module tb_evb #(
       end else if (take(decoded.stream, position, 1) == 1) begin
         code = take(decoded.stream, position, 3);
         region.region = previous + 2 + int'(code);
+      end else if (frame && (take(decoded.stream, position, 1) == 1)) begin
+        region.region = previous;
+        if (previous < 0) begin
+          fail($sformatf("tag %0d: repeated region at the start of a column", expected.tag));
+        end
       end else begin
         region.region = take(decoded.stream, position, RegionIndexWidth);
+      end
+      if (frame) begin
+        region.offset = take(decoded.stream, position, OffsetBitsMin + frame_code);
       end
       previous = region.region;
       region.hitmap = take_tree(decoded.stream, position);
@@ -576,7 +634,9 @@ module tb_evb #(
             expected.regions[index],
             new_column,
             new_column ? -1 : int'(expected.regions[index-1].region),
-            tot_present
+            tot_present,
+            frame,
+            frame_code
         );
         if (used > cfg.size_cap * PayloadBits) begin
           kept = index;
@@ -599,6 +659,13 @@ module tb_evb #(
     if (trailer[40]) begin
       truncated_events++;
     end
+    if (frame) begin
+      frame_events[frame_code]++;
+      frame_empty_events += (expected.regions.size() == 0);
+      frame_truncated_events += trailer[40];
+      frame_after_triggered += !previous_event_frame;
+    end
+    previous_event_frame = frame;
     if (decoded_regions.size() != kept) begin
       fail($sformatf(
            "tag %0d: %0d records, expected %0d", expected.tag, decoded_regions.size(), kept));
@@ -612,18 +679,31 @@ module tb_evb #(
       want = expected.regions[index];
       got  = decoded_regions[index];
       if ((got.column != want.column) || (got.region != want.region) ||
-          (got.hitmap != want.hitmap)) begin
+          (got.hitmap != want.hitmap) || (frame && (got.offset != want.offset))) begin
         fail($sformatf(
-             "tag %0d record %0d: column %0d region %0d hitmap %h, expected %0d %0d %h",
+             "tag %0d record %0d: column %0d region %0d map %h offset %0d, want %0d %0d %h %0d",
              expected.tag,
              index,
              got.column,
              got.region,
              got.hitmap,
+             got.offset,
              want.column,
              want.region,
-             want.hitmap
+             want.hitmap,
+             want.offset
              ));
+      end
+      if (frame && (index > 0) && (want.column == expected.regions[index-1].column) &&
+          (want.region == expected.regions[index-1].region)) begin
+        frame_repeats++;
+        frame_repeats_two_beats += !want.binary && (want.hits() > SlotsPerRow);
+      end
+      if (frame && (want.offset == expected.frame_length() - 1)) begin
+        frame_last_offsets++;
+      end
+      if (frame && (int'(expected.first_ts) + want.offset >= FrameLengthMax)) begin
+        frame_ts_wraps++;
       end
       for (int pixel = 0; pixel < RegionPixels; pixel++) begin
         if (tot_present && want.hitmap[pixel] && (got.tot[pixel] != want.sent_tot(pixel))) begin
@@ -1004,6 +1084,33 @@ module tb_evb #(
     end
   endfunction
 
+  // Regions ascending as in fill_column, each with one or more windows in ascending offset
+  function automatic void fill_frame_column(read_item read, int unsigned column,
+                                            int unsigned count);
+    int unsigned region;
+    int unsigned length;
+    length = read.frame_length();
+    region = $urandom_range(0, 8);
+    for (int index = 0; index < int'(count); index++) begin
+      int unsigned offset;
+      offset = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, length - 1);
+      while (offset < length) begin
+        region_data data;
+        data = new_region(column, region);
+        data.offset = offset;
+        read.regions.push_back(data);
+        if ($urandom_range(0, 1) == 0) begin
+          break;
+        end
+        offset += ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(1, length);
+      end
+      region += ($urandom_range(0, 2) == 0) ? $urandom_range(2, 40) : 1;
+      if (region > MaxRegion) begin
+        break;
+      end
+    end
+  endfunction
+
   function automatic read_item new_read(bit owner, bit discard);
     read_item read;
     read = new();
@@ -1012,6 +1119,19 @@ module tb_evb #(
     read.matrix_reset = ($urandom_range(0, 15) == 0);
     read.tag = owner ? take_tag() : TagWidth'($urandom);
     read.bcid = BcidWidth'($urandom);
+    read.stream = 1'b0;
+    read.frame_code = 0;
+    read.first_ts = '0;
+    return read;
+  endfunction
+
+  // Owner read of a frame; a BC reset may have ended the frame early, so the BCID is any
+  function automatic read_item new_frame_read(int unsigned frame_code);
+    read_item read;
+    read = new_read(1, 0);
+    read.stream = 1'b1;
+    read.frame_code = frame_code;
+    read.first_ts = BeatTsWidth'($urandom);
     return read;
   endfunction
 
@@ -1020,9 +1140,29 @@ module tb_evb #(
     int unsigned kind;
     kind = $urandom_range(1, 100);
     if ((kind <= unknown_percent) || (free_tags() == 0)) begin
-      return new_read(0, 0);
+      read = new_read(0, 0);
+      // A non-owner read is never a frame event, whatever its descriptor says
+      if (frame_percent != 0) begin
+        read.stream = $urandom_range(0, 1);
+        read.frame_code = $urandom_range(0, NumFrameCodes - 1);
+        read.first_ts = BeatTsWidth'($urandom);
+      end
+      return read;
+    end
+    if ($urandom_range(1, 100) <= frame_percent) begin
+      read = new_frame_read($urandom_range(0, NumFrameCodes - 1));
+      for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+        if ($urandom_range(1, 100) <= fill_percent) begin
+          fill_frame_column(read, column, $urandom_range(1, 6));
+        end
+      end
+      return read;
     end
     read = new_read(1, kind <= unknown_percent + discard_percent);
+    if (frame_percent != 0) begin
+      read.frame_code = $urandom_range(0, NumFrameCodes - 1);
+      read.first_ts   = BeatTsWidth'($urandom);
+    end
     for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
       if ($urandom_range(1, 100) <= fill_percent) begin
         fill_column(read, column, $urandom_range(1, 6));
@@ -1030,6 +1170,23 @@ module tb_evb #(
     end
     return read;
   endfunction
+
+  // Directed frame records: column, region, hitmap, binary, offset (-1 for the last window)
+  localparam int DirectedFrameRecords = 12;
+  localparam int DirectedFrame[DirectedFrameRecords][5] = '{
+      '{0, 0, 'h0001, 0, 0},
+      '{0, 0, 'hffff, 0, 1},
+      '{0, 0, 'h0f0f, 0, 2},
+      '{0, 0, 'h8001, 0, -1},
+      '{0, 1, 'hffff, 0, 0},
+      '{0, 1, 'hfff0, 1, 3},
+      '{0, 7, 'h0ff0, 0, 4},
+      '{0, 40, 'h0300, 0, 5},
+      '{1, 40, 'hffff, 0, 6},
+      '{1, 40, 'h7fff, 0, -1},
+      '{2, 191, 'h00ff, 0, 0},
+      '{2, 191, 'h01ff, 0, -1}
+  };
 
   // ---------------------------------------------------------------------------
   // Test steps
@@ -1158,6 +1315,83 @@ module tb_evb #(
     wait_drained();
   endtask
 
+  // Frames of every length, alone and mixed with triggered reads, then truncated while busy
+  task automatic run_frames();
+    read_item read;
+
+    $display("[tb_evb] frame reads of every length between triggered reads");
+    clear_losses();
+    frame_percent = 100;
+    out_percent   = 100;
+    stall_percent = 0;
+    for (int code = 0; code < int'(NumFrameCodes); code++) begin
+      // Repeated regions of one and two beats, first and last window, ts wrapping past 63
+      read = new_frame_read(code);
+      read.first_ts = BeatTsWidth'(FrameLengthMax - 2);
+      read.matrix_reset = 1'b0;
+      for (int index = 0; index < DirectedFrameRecords; index++) begin
+        region_data data;
+        data = new_region(DirectedFrame[index][0], DirectedFrame[index][1]);
+        data.hitmap = RegionPixels'(DirectedFrame[index][2]);
+        data.binary = DirectedFrame[index][3] != 0;
+        data.offset = (DirectedFrame[index][4] < 0) ? read.frame_length() - 1 :
+            DirectedFrame[index][4];
+        read.regions.push_back(data);
+      end
+      read_queue.push_back(read);
+
+      // A frame without hits, then a triggered read and a frame back to back
+      read = new_frame_read(code);
+      read.matrix_reset = 1'b0;
+      read_queue.push_back(read);
+      read = new_read(1, 0);
+      fill_column(read, 1, 3);
+      read_queue.push_back(read);
+      read = new_frame_read(code);
+      fill_frame_column(read, 0, 4);
+      fill_frame_column(read, NUM_CORE_COLS - 1, 4);
+      read_queue.push_back(read);
+      wait_drained();
+    end
+
+    $display("[tb_evb] random frame and triggered reads, column stalls and output backpressure");
+    frame_percent = 50;
+    stall_percent = 30;
+    out_percent   = 70;
+    run_random(300);
+    check_losses("frames");
+
+    $display("[tb_evb] frames truncated while busy");
+    cfg.size_cap = 12'd1;
+    busy_random  = 1'b1;
+    out_percent  = 40;
+    fill_percent = 60;
+    run_random(300);
+    busy_random = 1'b0;
+    wait (!busy);
+    cfg.size_cap  = 12'd256;
+    fill_percent  = 40;
+    frame_percent = 0;
+    check_losses("frame truncation");
+
+    $display("[tb_evb] frames: %0d %0d %0d %0d per length code, %0d without hits, %0d truncated",
+             frame_events[0], frame_events[1], frame_events[2], frame_events[3],
+             frame_empty_events, frame_truncated_events);
+    $display(
+        "[tb_evb] frames: %0d repeated regions, %0d of two beats, %0d last windows, %0d ts wraps",
+        frame_repeats, frame_repeats_two_beats, frame_last_offsets, frame_ts_wraps);
+    foreach (frame_events[code]) begin
+      if (frame_events[code] == 0) begin
+        fail($sformatf("no frame event of length code %0d", code));
+      end
+    end
+    if ((frame_empty_events == 0) || (frame_truncated_events == 0) || (frame_repeats == 0) ||
+        (frame_repeats_two_beats == 0) || (frame_last_offsets == 0) || (frame_ts_wraps == 0) ||
+        (frame_after_triggered == 0)) begin
+      fail("a frame case was not reached");
+    end
+  endtask
+
   initial begin
     cfg = '0;
     cfg.size_cap = 12'd256;
@@ -1168,6 +1402,8 @@ module tb_evb #(
     unknown_percent = 10;
     discard_percent = 10;
     fill_percent = 40;
+    frame_percent = 0;
+    previous_event_frame = 1'b0;
     busy_random = 1'b0;
     timing_open = 1'b0;
     timing_take_cycle = -1;
@@ -1305,6 +1541,8 @@ module tb_evb #(
       run_random(20);
       check_losses("after periphery reset");
     end
+
+    run_frames();
 
     if (sent_seen < events_checked) begin
       fail($sformatf("%0d event ends sent, %0d checked", sent_seen, events_checked));
