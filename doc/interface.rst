@@ -775,7 +775,7 @@ Multi-bit fields are written most significant bit first.
 The last data block is padded with zeros, and the event end gives the number of valid bits in it.
 
 The stream is a sequence of region records, one per region with hits, in the order of the event: core columns in ascending order, and within a core column regions in ascending *q*.
-A region with two beats gives one record.
+An entry with two beats (two slot rows) gives one record.
 In a frame event a region gives one record per window with hits, in ascending window offset, and the step of 0 codes every record of the region after its first.
 
 .. list-table::
@@ -1291,7 +1291,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - column grants
      - Stated in `Column flow control`_.
    * - column beats
-     - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat region takes two cycles.
+     - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat entry takes two cycles.
    * - event end
      - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs the packer one cycle before the event end block, not the builder. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* sends its end in cycle *r* + 1.
    * - encoder
@@ -1299,7 +1299,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - packer
      - In each cycle the packer does the first of these that applies: it emits the second block completed by the record it took before; it emits a partial last data block when its input holds an event end, and keeps the end; it takes the item at its input and emits the block that the item completes, if any. A dropped record and the start of a discard read emit nothing, and the end of a discard read emits a marker, which leaves the output buffer in the next cycle without entering the block queue. The packer emits only in a cycle that starts with a free place in the output buffer, and does nothing in a cycle in which it would have to emit and cannot. A block leaves the output buffer while the block queue holds fewer than 128 blocks.
    * - encoder stalls
-     - The code stages and the packer's input register move one place together in every cycle in which the packer takes its item or its input is empty, and all of them hold otherwise, empty stages included. When they move, the oldest item of the input buffer enters the first code stage. The builder's output register passes its item to the input buffer, and the builder takes its next step, only in a cycle that starts with that register empty or with fewer than two items in the input buffer. The held first beat of a two-beat region occupies the register but does not enter the buffer. Every cycle in which the builder cannot step delays all its later steps by one cycle.
+     - The code stages and the packer's input register move one place together in every cycle in which the packer takes its item or its input is empty, and all of them hold otherwise, empty stages included. When they move, the oldest item of the input buffer enters the first code stage. The builder's output register passes its item to the input buffer, and the builder takes its next step, only in a cycle that starts with that register empty or with fewer than two items in the input buffer. The held first beat of a two-beat entry occupies the register but does not enter the buffer. Every cycle in which the builder cannot step delays all its later steps by one cycle.
    * - tag free
      - In the cycle the event end block enters the block queue, or the marker of a discard read leaves the output buffer; triggers released in later cycles find the tag free.
    * - busy

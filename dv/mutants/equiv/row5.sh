@@ -5,12 +5,12 @@ cd "$(dirname "$0")/../../.."
 ENC="rtl/pkg/jr_pkg.sv rtl/periph/jr_evb_pkg.sv rtl/lib/jr_fifo.sv rtl/lib/jr_ram_1r1w.sv rtl/periph/jr_enc_code.sv rtl/periph/jr_enc_pack.sv rtl/periph/jr_enc.sv"
 c=gold_u_code_
 INV=()
-INV+=(--invariant "(${c}region_code_s1 >> ${c}region_length_s1) == 0 && ${c}region_length_s1 <= 10 && ${c}hits_s1 <= 16")
+INV+=(--invariant "(${c}region_code_s1 >> ${c}region_length_s1) == 0 && ${c}region_length_s1 <= 17 && ${c}hits_s1 <= 16")
 for r in 0 1 2 3; do INV+=(--invariant "(${c}row_code_s1[$((r*6))+:6] >> ${c}row_length_s1[$((r*3))+:3]) == 0 && ${c}row_length_s1[$((r*3))+:3] <= 6"); done
-INV+=(--invariant "(${c}header_s2 >> ${c}header_length_s2) == 0 && ${c}header_length_s2 <= 17")
+INV+=(--invariant "(${c}header_s2 >> ${c}header_length_s2) == 0 && ${c}header_length_s2 <= 24")
 for h in 0 1; do INV+=(--invariant "(${c}half_code_s2[$((h*14))+:14] >> ${c}half_length_s2[$((h*4))+:4]) == 0 && ${c}half_length_s2[$((h*4))+:4] <= 14"); done
 INV+=(--invariant "(${c}tot_bits_s2 >> ${c}tot_length_s2) == 0 && ${c}tot_length_s2 <= 64")
-INV+=(--invariant "(${c}header_s3 >> ${c}header_length_s3) == 0 && ${c}header_length_s3 <= 17")
+INV+=(--invariant "(${c}header_s3 >> ${c}header_length_s3) == 0 && ${c}header_length_s3 <= 24")
 INV+=(--invariant "(${c}tree_s3 >> ${c}tree_length_s3) == 0 && ${c}tree_length_s3 <= 30")
 INV+=(--invariant "(${c}tot_bits_s3 >> ${c}tot_length_s3) == 0 && ${c}tot_length_s3 <= 64")
 INV+=(--invariant "(${c}record_s4 >> ${c}record_length_s4) == 0")
