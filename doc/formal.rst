@@ -94,6 +94,13 @@ The whole run took 5 minutes 19 seconds, and the longest job took just over half
      - full (2-induction)
      - pass
      - 30 s
+   * - trig frame
+     - ``jr_trig_stream``, ``jr_trig_table``
+     - 64 tags, every frame length
+     - smtbmc
+     - full (3-induction)
+     - pass
+     - 16 s (run alone, outside the timed run above)
    * - trig bmc
      - ``jr_trig``
      - 64 tags, 80 queue places
@@ -199,6 +206,9 @@ The owner task proves ``owner_once_f`` with those four as assumptions, which is 
 A queue fault that keeps an owner read at the head after its hand-over shows why: it passes the owner task, whose assumptions it breaks, and fails the queue task.
 The harness marks a place as live by comparing it with the read and write pointers.
 While it found each place by subtracting the read pointer, the induction did not close in 15 minutes.
+
+The frame harness ``tb_trig_frame_formal`` joins the streaming mode control ``jr_trig_stream`` to the tag table, with the BC count, the BCID and the trigger and read commands free, and proves that a tag is given to a new frame only after the owner read of its last frame or trigger has ended (``frame_unique_f``), with the table properties above restated over frames and command triggers together.
+The helpers ``scan_ok_f``, ``search_ok_f``, ``frame_ok_f`` and ``copies_ok_f`` relate the timeout scan, the pipelined tag search, the running frame and the triplicated copies to the tag states, and make the induction close.
 
 The unit harness ``tb_trig_formal`` drives ``jr_trig`` with the broadcast unit replaced by a cut point, so the BC count, the BCID and the matrix-reset marks it returns are free in every cycle.
 It checks the table properties end to end, that no tag has two owner reads anywhere between the table and the event builder (``owner_once_f``), that every tag in reading has one (``owner_reading_f``), and that every queued or handed owner read belongs to a tag in reading (``owners_reading_f``).

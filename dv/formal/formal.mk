@@ -17,6 +17,7 @@ FORMAL_JOBS := \
   core_col/core_col:bounds \
   trig/trig:bmc \
   trig/trig:owner \
+  trig/trig:frame \
   core_col/core_col:safety \
   core_col/core_col:cover \
   trig/trig:table

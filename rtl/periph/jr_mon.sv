@@ -285,7 +285,9 @@ module jr_mon
     cfg_i.cal_delay,
     cfg_i.cal_phase,
     cfg_i.cal_width,
-    cfg_i.cal_amp
+    cfg_i.cal_amp,
+    cfg_i.stream_enable,
+    cfg_i.frame_code
   };
 
 endmodule
