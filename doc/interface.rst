@@ -1205,7 +1205,7 @@ Mode changes
 
 The mode is decided in phase 11 of every BC *c*, after the commands released in phase 10 of that BC.
 
-* Entry. When streaming is not in effect, STREAM_CTRL.enable is 1 and window *c* - *L* starts a frame, BC *c* is the entry BC *c*\ :sub:`s`.
+* Entry. After a write that sets STREAM_CTRL.enable, released in BC *b* while streaming is not in effect, the entry BC *c*\ :sub:`s` is the first BC *c* >= *b* + 1 in which window *c* - *L* starts a frame, provided STREAM_CTRL.enable is still 1 in that BC.
 * Exit. When streaming is in effect, STREAM_CTRL.enable is 0 and window *c* - *L* starts a frame, BC *c* is the exit BC *c*\ :sub:`e`. The frame that ended with window *c* - *L* - 1 queues its read in that BC, and every frame still pending or reading is read out as usual.
 
 So a mode write takes effect at the next frame boundary, after the read of the running frame is queued.
@@ -1218,7 +1218,7 @@ So the window naming never skips or repeats a window within a stream.
 
 Entering streaming mode discards nothing: tags pending from trigger commands keep their owner reads and their timeouts.
 Leaving it stops the internal triggers at the exit BC, and trigger commands are taken again for command BCs from the exit BC on.
-STATUS.streaming is 1 while streaming is in effect, from phase 11 of the entry BC to phase 11 of the exit BC.
+A STATUS read released in BC *c* returns streaming = 1 when *c*\ :sub:`s` <= *c* < *c*\ :sub:`e`.
 
 Resets during a stream
 ~~~~~~~~~~~~~~~~~~~~~~

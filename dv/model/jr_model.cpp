@@ -223,7 +223,7 @@ uint32_t Model::Impl::read_register(int address, int64_t edge, bool side_effects
       return config_steps.empty() ? 0 : 1;
     case kRegStatus:
       return (decoder.locked ? 1u : 0u) | (busy_out ? 2u : 0u) | (periph_sees_matrix_reset(edge) ? 4u : 0u) |
-             (stream.active ? 8u : 0u);
+             (stream_in_effect(edge / timing::kEdgesPerBc) ? 8u : 0u);
     case kRegCmdBadFrames:
       return cmd_bad_frames;
     case kRegCmdLockLoss:

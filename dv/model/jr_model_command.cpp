@@ -452,8 +452,20 @@ void Model::Impl::take_frame_tag(int64_t window, int64_t edge) {
   ++trig_accepted;
 }
 
-// Phase 11 of every BC: mode decision, frame tag, frame read, and the internal trigger of the BC.
-// STATUS.streaming changes here, so a read in this cycle already sees the new mode.
+// Whether BC bc belongs to the stream, as phase 11 of that BC will decide it. A register read
+// released in phase 10 of BC bc reports this, because no other command is released with it.
+bool Model::Impl::stream_in_effect(int64_t bc) const {
+  bool enable = regs[kRegStreamCtrl] & 1;
+  if (!stream.active && !enable) return false;
+  int bcid = 0;
+  bool known = bcid_of(bc - periph_latency, bcid);
+  int length = timing::kFrameLengthBase << stream.frame_code;
+  bool boundary = known && bcid % length == 0;
+  if (!stream.active) return boundary && bc >= stream.latch_bc + timing::kStreamEntryAfterLatchBcs;
+  return !(boundary && !enable);
+}
+
+// Phase 11 of every BC: mode decision, frame tag, frame read, and the internal trigger of the BC
 void Model::Impl::stream_step(int64_t edge) {
   int64_t bc = edge / timing::kEdgesPerBc;
   if (!stream.active && !(regs[kRegStreamCtrl] & 1)) return;

@@ -552,6 +552,7 @@ struct Model::Impl {
   void add_trigger(const Trigger& trigger);
   bool in_stream(int64_t command_bc) const;
   void stream_step(int64_t edge);
+  bool stream_in_effect(int64_t bc) const;
   void queue_frame_read(int64_t edge);
   void take_frame_tag(int64_t window, int64_t edge);
   void calibrate(int mode, int64_t frame_bc, int64_t edge);

@@ -742,16 +742,16 @@ void test_stream_frame(Checker& check) {
   hit(bench, 7, 7, 67, 36);
 
   Model& model = bench.model;
+  bench.run_to_bc(79);
+  check.check(!streaming(model), "not streaming before the entry BC 80");
   bench.run_to_bc(80);
-  check.check(!streaming(model), "not streaming before the entry BC");
-  bench.run_to_bc(81);
-  check.check(streaming(model), "streaming after phase 11 of BC 80");
+  check.check(streaming(model), "streaming in the entry BC 80");
   check.equal(model.reg_value(kStreamCtrl), 1, "STREAM_CTRL");
   check.equal(model.reg_value(kFrameLength), 0, "FRAME_LENGTH");
+  bench.run_to_bc(95);
+  check.check(streaming(model), "streaming up to the BC before the exit BC 96");
   bench.run_to_bc(96);
-  check.check(streaming(model), "streaming up to the exit BC 96");
-  bench.run_to_bc(97);
-  check.check(!streaming(model), "not streaming after phase 11 of BC 96");
+  check.check(!streaming(model), "not streaming in the exit BC 96");
   bench.run_to_bc(300);
 
   check.equal(static_cast<int64_t>(model.events().size()), 2, "two frame events");
@@ -956,8 +956,10 @@ void test_stream_rotation(Checker& check) {
   bench.send(92, command::read(0));
   bench.write(640, kStreamCtrl, 0);
   Model& model = bench.model;
+  bench.run_to_bc(87);
+  check.check(!streaming(model), "no entry before the frame start after the entry write");
   bench.run_to_bc(88);
-  check.check(!streaming(model), "no entry in the BC of the entry write");
+  check.check(streaming(model), "entry in BC 88, not in the BC 80 of the entry write");
   bench.run_to_bc(1000);
 
   check.equal(static_cast<int64_t>(model.events().size()), 72, "one command event and 71 frames");

@@ -346,13 +346,14 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
   jr::Model& model = bench.model;
   bool streaming_seen = true;
   for (const StreamSpan& span : spans) {
-    bench.run_to_bc(span.entry_bc);
+    // A STATUS read released in BC c reports whether c lies in the stream
+    bench.run_to_bc(span.entry_bc - 1);
     streaming_seen = streaming_seen && !(model.reg_value(0x20) & 8);
-    bench.run_to_bc(span.entry_bc + 1);
+    bench.run_to_bc(span.entry_bc);
+    streaming_seen = streaming_seen && (model.reg_value(0x20) & 8);
+    bench.run_to_bc(span.exit_bc - 1);
     streaming_seen = streaming_seen && (model.reg_value(0x20) & 8);
     bench.run_to_bc(span.exit_bc);
-    streaming_seen = streaming_seen && (model.reg_value(0x20) & 8);
-    bench.run_to_bc(span.exit_bc + 1);
     streaming_seen = streaming_seen && !(model.reg_value(0x20) & 8);
   }
 
