@@ -32,6 +32,9 @@ module jr_enc_pack
   localparam logic [EventCountWidth-1:0] EventCountMax = '1;
   localparam logic [ValidBitsWidth-1:0] FullWordBits = ValidBitsWidth'(PayloadBits);
   localparam logic [PackFillWidth-1:0] WordBits = PackFillWidth'(PayloadBits);
+  localparam int unsigned ShiftSteps = 8;
+  localparam int unsigned ShiftStepWidth = $clog2(ShiftSteps);
+  localparam int unsigned FineBits = RecordBitsMax + ShiftSteps - 1;
 
   logic                                     advance;
 
@@ -59,6 +62,8 @@ module jr_enc_pack
   evb_event_t                               pack_info_q;
   logic               [  RecordBitsMax-1:0] pack_record_q;
   logic               [ RecordLenWidth-1:0] pack_length_q;
+  logic               [    PayloadBits-1:0] pack_completes_q;
+  logic               [    PayloadBits-1:0] pack_completes_d;
   logic                                     pack_keep_q;
   logic               [EventCountWidth-1:0] pack_hits_q;
   logic                                     pack_truncated_q;
@@ -69,6 +74,16 @@ module jr_enc_pack
   logic               [  PackFillWidth-1:0] fill_q;
   logic               [  PackFillWidth-1:0] fill_d;
   logic                                     acc_enable;
+  logic               [    PayloadBits-1:0] fill_onehot_q;
+  logic               [    PayloadBits-1:0] fill_onehot_d;
+  logic               [     ShiftSteps-1:0] shift_fine_q;
+  logic               [     ShiftSteps-1:0] shift_fine_d;
+  logic               [     ShiftSteps-1:0] shift_coarse_q;
+  logic               [     ShiftSteps-1:0] shift_coarse_d;
+  logic               [WordOffsetWidth-1:0] offset_d;
+  logic               [       FineBits-1:0] record_fine;
+  logic               [   CombinedBits-1:0] record_shifted;
+  logic                                     word_complete;
   logic               [EventCountWidth-1:0] blocks_q;
   logic               [EventCountWidth-1:0] blocks_d;
   logic               [ ValidBitsWidth-1:0] last_valid_q;
@@ -206,6 +221,13 @@ module jr_enc_pack
   assign enc_mon_loss_cause_o  = loss_cause_q;
   assign enc_mon_loss_count_o  = loss_count_q;
 
+  // Mark each word fill from which the incoming record completes the word
+  always_comb begin
+    for (int start = 0; start < PayloadBits; start++) begin
+      pack_completes_d[start] = code_pack_length_i >= RecordLenWidth'(PayloadBits - start);
+    end
+  end
+
   // Load the packer input register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,6 +243,7 @@ module jr_enc_pack
       pack_info_q <= code_pack_info_i;
       pack_record_q <= code_pack_record_i;
       pack_length_q <= code_pack_length_i;
+      pack_completes_q <= pack_completes_d;
       pack_keep_q <= cap_keep;
       pack_hits_q <= cap_hits_q;
       pack_truncated_q <= cap_truncated_q;
@@ -232,10 +255,30 @@ module jr_enc_pack
 
   // A partial word holds fewer than 64 bits whenever a record is packed
   assign word_pending = (fill_q >= WordBits);
-  assign combined = CombinedBits'(acc_q[PayloadBits-1:0]) |
-      (CombinedBits'(pack_record_q) << fill_q[WordOffsetWidth-1:0]);
   assign total = TotalWidth'(fill_q[WordOffsetWidth-1:0]) + TotalWidth'(pack_length_q);
   assign flush_word = !word_pending && pack_valid_q && (pack_kind_q == ITEM_END) && (fill_q != '0);
+
+  // Decide word completion and the shift from registered decodes of the fill. The path
+  // from the count through the fill adder and the shift decode was too slow for clk_480.
+  assign word_complete = |(fill_onehot_q & pack_completes_q);
+
+  // Shift the record by the fill in two one-hot steps, by bits and then by bytes
+  always_comb begin
+    record_fine = '0;
+    for (int step = 0; step < ShiftSteps; step++) begin
+      record_fine |= (FineBits'(pack_record_q) << step) & {FineBits{shift_fine_q[step]}};
+    end
+  end
+
+  always_comb begin
+    record_shifted = '0;
+    for (int step = 0; step < ShiftSteps; step++) begin
+      record_shifted |= (CombinedBits'(record_fine) << (ShiftSteps * step)) &
+          {CombinedBits{shift_coarse_q[step]}};
+    end
+  end
+
+  assign combined = CombinedBits'(acc_q[PayloadBits-1:0]) | record_shifted;
 
   // Build control block payloads
   always_comb begin
@@ -283,7 +326,7 @@ module jr_enc_pack
       unique case (pack_kind_q)
         ITEM_RECORD: begin
           if (pack_keep_q) begin
-            if (total >= TotalWidth'(PayloadBits)) begin
+            if (word_complete) begin
               push = 1'b1;
               push_entry.block.payload = combined[PayloadBits-1:0];
               acc_d = combined[PayloadBits+:PackBits];
@@ -324,6 +367,30 @@ module jr_enc_pack
     end else if (acc_enable) begin
       acc_q  <= acc_d;
       fill_q <= fill_d;
+    end
+  end
+
+  // Decode the next fill a cycle ahead
+  assign offset_d = fill_d[WordOffsetWidth-1:0];
+
+  always_comb begin
+    fill_onehot_d = '0;
+    fill_onehot_d[offset_d] = 1'b1;
+    shift_fine_d = '0;
+    shift_fine_d[offset_d[ShiftStepWidth-1:0]] = 1'b1;
+    shift_coarse_d = '0;
+    shift_coarse_d[offset_d[WordOffsetWidth-1:ShiftStepWidth]] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_onehot_q  <= PayloadBits'(1);
+      shift_fine_q   <= ShiftSteps'(1);
+      shift_coarse_q <= ShiftSteps'(1);
+    end else if (acc_enable) begin
+      fill_onehot_q  <= fill_onehot_d;
+      shift_fine_q   <= shift_fine_d;
+      shift_coarse_q <= shift_coarse_d;
     end
   end
 
