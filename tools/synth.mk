@@ -41,6 +41,8 @@ jr_cfg.params := NUM_CORE_COLS=$(CHIP_COLS)
 jr_evb.params := NUM_CORE_COLS=$(CHIP_COLS)
 jr_mon.params := NUM_CORE_COLS=$(CHIP_COLS)
 jr_out.macros := $(QUEUE_RAM_LIB)
+# The encoder names its clock clk_i, and equivalence must name the same port
+jr_enc.clocks := clk_i
 
 region.top := jr_pix_region
 region.sdc := syn/jr_matrix.sdc
@@ -238,7 +240,7 @@ PNR_TMR_BLOCKS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_top
 
 $(foreach unit,$(PERIPH_UNITS),$(eval pnr-$(unit).top := $(unit))$(eval pnr-$(unit).sdc := syn/jr_periph.sdc) \
   $(eval pnr-$(unit).boxes := $($(unit).boxes))$(eval pnr-$(unit).macros := $($(unit).macros)) \
-  $(eval pnr-$(unit).golden_x := $($(unit).golden_x)))
+  $(eval pnr-$(unit).golden_x := $($(unit).golden_x))$(eval pnr-$(unit).clocks := $($(unit).clocks)))
 pnr-jr_cfg.params := NUM_CORE_COLS=2
 pnr-jr_evb.params := NUM_CORE_COLS=2
 pnr-jr_mon.params := NUM_CORE_COLS=2
