@@ -73,19 +73,24 @@ run             module            size                  cells   registers area  
 ``jr_cfg``      ``jr_cfg``        50 columns            4,912   932       725        635     -      635   pass   1
 ``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   1
 ``jr_evb``      ``jr_evb``        50 columns            108,017 27,171    15,528     8       -      8     none   23
-``jr_enc``      ``jr_enc``        unit                  7,630   1,648     1,074      103     -      614   none   2
+``jr_enc``      ``jr_enc``        unit                  8,223   1,806     1,219      420     -      620   none   1
 ``jr_out``      ``jr_out``        unit                  7,491   1,906     1,436      103     -      103   none   2
 ``jr_mon``      ``jr_mon``        50 columns            69,596  18,119    10,357     113     -      113   none   10
-``region``      ``jr_pix_region`` block                 18,947  3,259     2,694      1397    1887   1397  none   11
+``region``      ``jr_pix_region`` block                 18,966  3,259     2,695      1397    1887   1397  none   11
 ``col8``        ``jr_core_col``   8 region rows         3,455   944       43,658     1396    1015   1015  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,552   977       86,919     1396    1004   1004  none   4
-``col96``       ``jr_core_col``   96 region rows        22,263  3,698     520,637    1396    1007   1007  none   20
-``slice``       ``jr_top``        2 x 8, flat           746,671 131,366   106,405    32      1495   1266  pass   507
-``chip``        ``jr_top``        50 x 96, on abstracts 293,504 65,412    26,075,110 -74     1396   1256  pass   382
+``col96``       ``jr_core_col``   96 region rows        23,261  3,812     521,080    1396    1006   1006  none   22
+``slice``       ``jr_top``        2 x 8, flat           753,022 131,929   107,207    149     1505   1230  pass   376
+``chip``        ``jr_top``        50 x 96, on abstracts 296,937 65,975    26,097,787 -171    1396   1223  pass   775
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
 The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal synth-jr_mon`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
-The ``slice`` and ``chip`` rows come from runs after the trigger unit was triplicated and before the command, timer and calibration state was.
+The rows of ``jr_enc``, ``region``, ``col96``, ``slice`` and ``chip`` come from ``make synth-jr_enc``, ``make synth-slice`` and ``make synth-chip`` with ``SYNTH_THREADS=4``, one run at a time (``synth-chip`` synthesizes ``region`` and ``col96`` first), after the packer of ``jr_enc`` was made to hold its fill decoded.
+That RTL holds the triplicated command, timer and calibration state, and records of up to 118 bits (the window offset and the longer region code of streaming mode in the shared package), but not yet the streaming changes of the encoder, the event builder and the configuration registers.
+Each time is that of the synthesis step alone.
+``make synth-slice`` took 381 s in all and ``make synth-chip`` 833 s, after ``make abstract-col96`` had written the column abstract again in 602 s, because the column netlist had changed.
+On the same RTL before the packer change, ``make synth-jr_enc`` gave 7,511 cells, 1,662 registers, 1,083 um2 and 6 ps on clk_480.
+The other rows were not run again on this RTL.
 
 The full chip cannot be synthesized flat in 24 GiB, so it is built in three levels.
 ``jr_pix_region`` is synthesized alone, and its timing abstract (a Liberty model written by the layout tool) stands for each region in ``jr_core_col`` at 96 region rows.
@@ -95,10 +100,10 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         293,454     65,412
-``jr_core_col`` logic         50        22,071      3,698
-``jr_pix_region``             9,600     18,947      3,259
-full chip                     1         183,288,204 31,536,712
+``jr_top`` with the periphery 1         296,887     65,975
+``jr_core_col`` logic         50        23,069      3,812
+``jr_pix_region``             9,600     18,966      3,259
+full chip                     1         183,523,937 31,542,975
 ============================= ========= =========== ==============
 
 Failing paths
@@ -106,18 +111,20 @@ Failing paths
 
 One run of the second table misses setup, so ``make synth`` fails.
 
-=========== =================================== ================================== ======= =====
-run         start                               end                                clocks  slack
-=========== =================================== ================================== ======= =====
-``chip``    ``u_evb.u_enc.u_pack.fill_q[1]``    ``u_evb.u_enc.u_pack.acc_q[64]``   clk_480 -74
-=========== =================================== ================================== ======= =====
+=========== =================================== ======================================= ======= =====
+run         start                               end                                     clocks  slack
+=========== =================================== ======================================= ======= =====
+``chip``    ``u_out.u_sched.cursor_q[0]``       ``u_mon.u_words.refresh_value_q[23]``   clk_480 -171
+=========== =================================== ======================================= ======= =====
 
-The path runs from the fill count of the payload packer of ``jr_enc`` through its shift select into the accumulator.
-The packer has not changed since the earlier ``chip`` run, which met with 88 ps, and the ``jr_enc`` unit run meets with 103 ps, so the miss comes from the larger periphery around it in the chip run.
-No path of ``jr_trig`` is among the 20 worst paths of the chip run.
+The path runs from the lane cursor of the output scheduler of ``jr_out``, through the service word handshake, to the counter read of the monitor word sequencer of ``jr_mon``.
+All 20 worst paths of the chip run take it, from -171 to -43 ps, so no path of ``jr_enc`` or ``jr_trig`` is among them.
+The same path missed by 76 ps in a synthesis of the chip with the settings of ``make synth-chip`` on the RTL just before the packer change, in which the packer paths met, so the miss does not come from the packer, and its depth varies from one chip netlist to the next.
+The slice meets with 149 ps, and the ``jr_out`` and ``jr_mon`` rows were not run again on this RTL.
 
 The earlier misses are closed:
 
+* The ``chip`` run missed by 74 ps from the fill count of the payload packer of ``jr_enc`` through its shift select into the accumulator. Once records grew to 118 bits the unit met with 6 ps only, from the same count through the fill adder, the word compare and the encoder stall into the size cap. The packer now also holds the word offset of its fill one-hot, with one-hot bit and byte selects for a two-step record shift, all loaded with the count, and its input register holds for each word offset whether the record completes the word from there. The unit meets with 420 ps at the cost of 712 cells, 144 registers and 136 um2. A first attempt, which took the size compare a stage earlier, made the unit worse and was not kept.
 * ``jr_trig`` missed by 41 ps from ``bx_phase_i`` through the scan-group select to the tag age subtraction of ``jr_trig_table``, with the pin budget of 600 ps on the phase. The group is now decoded a cycle ahead into a register from the phase of the cycle before, and the phase reaches only the one-bit valid flag of the scan. An earlier attempt took the same kind of path out of the BC counter of ``jr_trig_bcast``, which keeps its next count in a register of its own (it missed by 47 ps).
 * With the group decoded a cycle ahead but still held as a binary number, the unit met with 195 ps, and the slice missed by 11 ps from that register through the group decoder and the select gates to an age subtraction, which synthesis of the flat slice built as a ripple adder. The group is now also held one-hot, so the select gates take a register output directly.
 
@@ -139,8 +146,8 @@ run                    target         instances copy bits flip-flops found resul
 ``jr_trig``            ``make synth`` 18        16,431    16,431           pass
 ``jr_cfg``             ``make synth`` 2         471       471              pass
 ``jr_cal``             ``make synth`` 4         189       189              pass
-``slice``              ``make synth`` 22        16,935    16,935           pass
-``chip``               ``make synth`` 22        16,935    16,935           pass
+``slice``              ``make synth`` 34        17,529    17,529           pass
+``chip``               ``make synth`` 34        17,529    17,529           pass
 ``jr_bx_timer`` routed ``make pnr``   2         48        48               pass
 ``jr_cmd`` routed      ``make pnr``   8         363       363              pass
 ``jr_trig`` routed     ``make pnr``   18        16,431    16,431           pass
@@ -151,7 +158,9 @@ run                    target         instances copy bits flip-flops found resul
 Copy bits count each bit once in each of its three copies.
 The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr-jr_trig`` after its counters, BCR history, per-tag trigger data and read queue were triplicated.
 The ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal`` rows come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal`` and ``make pnr`` after the command, timer and calibration state was triplicated.
-The ``slice`` and ``chip`` rows come from ``make synth-slice`` and ``make synth-chip`` after the trigger unit was triplicated and before the command, timer and calibration state was.
+The ``slice`` and ``chip`` rows come from ``make synth-slice`` and ``make synth-chip`` on the RTL of the synthesis table, after the command, timer and calibration state was triplicated.
+Their 34 instances are those of the five units above, and the trigger unit copies hold 27 bits more than in the ``jr_trig`` row, which was not run again, because the frame fields that the shared package added to reads widened its read queue.
+For ``jr_top`` the required list still names the 18 registers of the trigger unit only.
 The check fails when a copy flip-flop is missing.
 A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named.
 A copy of a one-bit register has a flip-flop named ``value_q`` with no index, which the check takes as bit 0.
@@ -181,6 +190,7 @@ block             cells   flops  area   WC setup WC hold BC setup BC hold faults
 ``jr_cfg``        4,911   836    678    847      46      1155     16      0      pass   proved      148
 ``jr_cal``        1,479   211    197    751      44      1111     19      0      pass   proved      69
 ``jr_evb``        13,633  2,982  1,911  577      29      709      10      0      -      proved      209
+``jr_enc``        9,045   1,806  1,280  608      25      724      10      0      -      proved      62
 ``jr_out``        8,656   1,906  1,536  138      35      498      14      0      -      proved      139
 ``jr_mon``        9,925   2,448  1,437  491      48      1027     13      0      -      proved      89
 ================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
@@ -189,6 +199,9 @@ Every block routed with no faults, met setup and hold at both corners and was pr
 The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_bx_timer jr_cmd jr_cal jr_mon"`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
 The rows of ``jr_cfg`` and ``jr_evb`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"``, and ``jr_out`` has not changed since its layout.
 The rows of ``jr_pix_region`` and ``jr_core_col`` come from ``make pnr PNR_BLOCKS="jr_pix_region jr_core_col"``.
+The ``jr_enc`` row comes from ``make pnr PNR_BLOCKS=jr_enc SYNTH_THREADS=4`` on the RTL of the synthesis table, in 66 s in all.
+The encoder is also part of the ``jr_evb`` layout, whose row predates the packer change and the wider records and was not run again.
+Its routed netlist was proved equal to its RTL in about 3 s, and a copy with one ``AND2x2`` cell changed to ``OR2x2`` ended with a difference after 4 s.
 The ``jr_trig`` row comes from ``make pnr-jr_trig`` after its state was triplicated, which took the block from 29,393 to 112,567 cells and from 4,234 to 15,089 um2.
 It is laid out whole, although it is past 40,000 cells, because it has no smaller size and the flow finished it in about seven minutes.
 The times are those of the flow alone, with two blocks at a time on a loaded machine, where an earlier run of ``jr_evb`` took 3,290 s.
@@ -277,7 +290,6 @@ What was not run
 item                                                 reason
 ==================================================== ==================================================================================================================
 Layout of the whole slice                            It holds 676,515 cells, far beyond what a block laid out whole can hold here.
-Layout of ``jr_enc`` alone                           It is laid out inside ``jr_evb``.
 Flat synthesis of the full chip                      Some 180 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
