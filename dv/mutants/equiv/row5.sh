@@ -16,4 +16,8 @@ INV+=(--invariant "(${c}tot_bits_s3 >> ${c}tot_length_s3) == 0 && ${c}tot_length
 INV+=(--invariant "(${c}record_s4 >> ${c}record_length_s4) == 0")
 INV+=(--invariant "(gold_u_pack_pack_record_q >> gold_u_pack_pack_length_q) == 0")
 INV+=(--invariant "(gold_u_pack_acc_q >> gold_u_pack_fill_q) == 0")
+p=gold_u_pack_
+INV+=(--invariant "${p}fill_onehot_q == (64'd1 << ${p}fill_q[5:0])")
+INV+=(--invariant "${p}shift_fine_q == (8'd1 << ${p}fill_q[2:0]) && ${p}shift_coarse_q == (8'd1 << ${p}fill_q[5:3])")
+INV+=(--invariant "!${p}pack_valid_q || ${p}pack_completes_q == ((${p}pack_length_q >= 7'd64) ? {64{1'b1}} : ~((64'd1 << (7'd64 - ${p}pack_length_q)) - 64'd1))")
 python3 dv/mutants/equiv/equiv.py 5 jr_enc $ENC --depth 3 "${INV[@]}"

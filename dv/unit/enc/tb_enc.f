@@ -8,4 +8,5 @@ rtl/periph/jr_enc.sv
 rtl/sva/jr_fifo_chk.sv
 rtl/sva/jr_ram_1r1w_chk.sv
 rtl/sva/jr_enc_chk.sv
+rtl/sva/jr_enc_pack_chk.sv
 dv/unit/enc/tb_enc.sv
