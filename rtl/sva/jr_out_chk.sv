@@ -3,38 +3,43 @@
 module jr_out_chk
   import jr_pkg::*;
 #(
-    parameter  int unsigned LevelWidth = 8,
-    parameter  int unsigned HoldWidth  = 7,
+    parameter int unsigned LevelWidth = 8,
+    parameter int unsigned HoldWidth = 7,
     localparam int unsigned WindowBits = BlockBits + LaneWidth - 1,
-    localparam int unsigned HoldBits   = WindowBits - LaneWidth
+    localparam int unsigned HoldBits = WindowBits - LaneWidth,
+    localparam int unsigned QueueAddressWidth = $clog2(128)
 ) (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input logic      [              7:0]                busy_high,
-    input logic      [              7:0]                busy_low,
-    input logic                                         enc_out_valid_i,
-    input block_t                                       enc_out_block_i,
-    input logic                                         out_enc_ready_o,
-    input logic                                         busy_o,
-    input logic                                         cfg_out_svc_valid_i,
-    input svc_word_t                                    cfg_out_svc_i,
-    input logic                                         out_cfg_svc_ready_o,
-    input logic                                         mon_out_svc_valid_i,
-    input svc_kind_e                                    mon_out_svc_kind,
-    input logic      [MonIndexWidth-1:0]                mon_out_svc_index,
-    input logic                                         out_mon_svc_ready_o,
-    input logic      [     NumLanes-1:0][LaneWidth-1:0] lane_data_o,
-    input logic      [   LevelWidth-1:0]                queue_level,
-    input logic                                         queue_pop,
-    input logic      [     NumLanes-1:0]                scram_valid,
-    input logic      [     NumLanes-1:0]                fifo_push_valid,
-    input logic      [     NumLanes-1:0]                fifo_push_ready,
-    input logic      [     NumLanes-1:0]                fifo_pop_valid,
-    input logic                                         gear_started,
-    input logic                                         gear_take,
-    input logic      [    HoldWidth-1:0]                gear_held,
-    input logic      [     NumLanes-1:0][ HoldBits-1:0] gear_hold_bits,
-    input logic      [              1:0]                stripe_credits
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input logic      [                  7:0]                busy_high,
+    input logic      [                  7:0]                busy_low,
+    input logic                                             enc_out_valid_i,
+    input block_t                                           enc_out_block_i,
+    input logic                                             out_enc_ready_o,
+    input logic                                             busy_o,
+    input logic                                             cfg_out_svc_valid_i,
+    input svc_word_t                                        cfg_out_svc_i,
+    input logic                                             out_cfg_svc_ready_o,
+    input logic                                             mon_out_svc_valid_i,
+    input svc_kind_e                                        mon_out_svc_kind,
+    input logic      [    MonIndexWidth-1:0]                mon_out_svc_index,
+    input logic                                             out_mon_svc_ready_o,
+    input logic      [         NumLanes-1:0][LaneWidth-1:0] lane_data_o,
+    input logic      [       LevelWidth-1:0]                queue_level,
+    input logic                                             queue_pop,
+    input logic      [         NumLanes-1:0]                scram_valid,
+    input logic      [         NumLanes-1:0]                fifo_push_valid,
+    input logic      [         NumLanes-1:0]                fifo_push_ready,
+    input logic      [         NumLanes-1:0]                fifo_pop_valid,
+    input logic                                             gear_started,
+    input logic                                             gear_take,
+    input logic      [        HoldWidth-1:0]                gear_held,
+    input logic      [         NumLanes-1:0][ HoldBits-1:0] gear_hold_bits,
+    input logic      [                  1:0]                stripe_credits,
+    input logic                                             ram_write_enable,
+    input logic      [QueueAddressWidth-1:0]                ram_write_address,
+    input logic                                             ram_read_enable,
+    input logic      [QueueAddressWidth-1:0]                ram_read_address
 );
 
   localparam logic [LevelWidth-1:0] QueueDepth = LevelWidth'(128);
@@ -98,6 +103,12 @@ module jr_out_chk
   )) - LevelWidth'($past(
       queue_pop
   )));
+
+  // The register-file tiles of the payload RAM leave a read of the word being
+  // written in the same cycle undefined, so the queue must never ask for one
+  ram_read_write_apart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(ram_write_enable && ram_read_enable && ram_write_address == ram_read_address));
 
   // Busy watermarks
   busy_set_a :
@@ -184,5 +195,9 @@ bind jr_out jr_out_chk #(
       g_lane[1].u_gearbox.hold_q,
       g_lane[0].u_gearbox.hold_q
     }),
-    .stripe_credits(u_sched.credit_q)
+    .stripe_credits(u_sched.credit_q),
+    .ram_write_enable(u_queue.u_payload_ram.write_enable_i),
+    .ram_write_address(u_queue.u_payload_ram.write_address_i),
+    .ram_read_enable(u_queue.u_payload_ram.read_enable_i),
+    .ram_read_address(u_queue.u_payload_ram.read_address_i)
 );
