@@ -9,6 +9,8 @@
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random)
 # make -f dv/top/top.mk top-full-scenario     every pixel of the full 50 x 96 matrix hit in one triggered BC
 #                                             (FULL_SCENARIO=bottom_band_bc_full_chip: the two lowest region rows)
+# make -f dv/top/top.mk top-wide-scenario     every pixel of a 50 x 8 matrix hit in one BC under 1 MHz random triggers
+# make -f dv/top/top.mk top-tall-scenario     the same on the 2 x 96 slice
 # make -f dv/top/top.mk top-selftest          lane receiver against a reference transmitter
 #
 # SIM=verilator or the team simulator (the default, see tools/). The 2 x 96
@@ -53,7 +55,7 @@ TOP_BUILD = mkdir -p $(TOP_DIR)/$(SIM)/$(2) && ulimit -v $(or $(3),$(MEMORY_LIMI
 TOP_RUN = ulimit -v $(MEMORY_LIMIT_KB) && $(call $(SIM)_run_cpp,$(1),jr_top,$(TOP_DIR)/$(SIM)/$(2),$(SEED))
 
 .PHONY: top-efficiency top-efficiency-table top-full top-full-latency top-full-latency-report model-stats \
-  compare-events top-suite top-selftest top-full-scenario
+  compare-events top-suite top-selftest top-full-scenario top-wide-scenario top-tall-scenario
 
 top-efficiency:
 	$(call TOP_BUILD,dv/top/jr_top_efficiency.f,jr_top_efficiency)
@@ -128,6 +130,20 @@ top-full-scenario:
 	$(call TOP_BUILD,dv/top/jr_top_full_scenarios.f,jr_top_full_scenarios,$(FULL_MEMORY_LIMIT_KB))
 	$(call TOP_RUN,dv/top/jr_top_full_scenarios.f,jr_top_full_scenarios) +test=$(FULL_SCENARIO) 2>&1 | \
 	  tee $(TOP_DIR)/$(SIM)/jr_top_full_scenarios/run-$(FULL_SCENARIO)-$(SEED).log
+
+# The whole-matrix event under random triggers on the 50-column merge with
+# every column full, and on the full-height slice with every segment full
+WIDE_SCENARIO ?= whole_matrix_bc_random_triggers
+top-wide-scenario:
+	$(call TOP_BUILD,dv/top/jr_top_wide_scenarios.f,jr_top_wide_scenarios,$(FULL_MEMORY_LIMIT_KB))
+	$(call TOP_RUN,dv/top/jr_top_wide_scenarios.f,jr_top_wide_scenarios) +test=$(WIDE_SCENARIO) 2>&1 | \
+	  tee $(TOP_DIR)/$(SIM)/jr_top_wide_scenarios/run-$(WIDE_SCENARIO)-$(SEED).log
+
+TALL_SCENARIO ?= whole_matrix_bc_random_triggers
+top-tall-scenario:
+	$(call TOP_BUILD,dv/top/jr_top_tall_scenarios.f,jr_top_tall_scenarios)
+	$(call TOP_RUN,dv/top/jr_top_tall_scenarios.f,jr_top_tall_scenarios) +test=$(TALL_SCENARIO) 2>&1 | \
+	  tee $(TOP_DIR)/$(SIM)/jr_top_tall_scenarios/run-$(TALL_SCENARIO)-$(SEED).log
 
 top-selftest:
 	@mkdir -p $(TOP_DIR)/selftest
