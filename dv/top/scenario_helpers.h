@@ -5,7 +5,9 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <initializer_list>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "harness.h"
@@ -26,6 +28,12 @@ inline void setup(Harness& h, int latency, int lanes_code) {
   h.wait_commands();
 }
 
+// Write registers in order, then wait until the chip has taken them
+inline void write_registers(Harness& h, std::initializer_list<std::pair<const char*, uint16_t>> values) {
+  for (const auto& [name, value] : values) h.write(name, value);
+  h.wait_commands();
+}
+
 inline void run_traffic(Harness& h, int64_t bcs) {
   int64_t end = h.bc() + bcs;
   while (h.bc() < end && !h.scoreboard().hung()) {
@@ -41,11 +49,28 @@ inline void run_to_bc(Harness& h, int64_t bc) {
   if (h.bc() < bc) h.run_bcs(bc - h.bc());
 }
 
+inline void start_traffic(Harness& h, double rate_khz, double trigger_mhz, int read_delay_bcs,
+                          ClusterConfig clusters = ClusterConfig()) {
+  clusters.pixel_rate_hz = rate_khz * 1e3;
+  clusters.threshold_electrons = h.front_end().config().threshold_electrons;
+  if (rate_khz > 0) h.use_clusters(clusters);
+  h.commands().set_trigger_rate(trigger_mhz / 40.0);
+  h.commands().set_read_delay(read_delay_bcs);
+}
+
 inline void conclude(Harness& h) {
   h.drain();
   h.check_counters();
   h.check_pixel_config();
   h.print_metrics(h.metrics());
+}
+
+inline bool expect_register(Harness& h, const std::string& name, int64_t expected) {
+  int64_t value = h.read(name);
+  char text[128];
+  std::snprintf(text, sizeof(text), "%s reads %" PRId64 ", expected %" PRId64, name.c_str(), value,
+                expected);
+  return h.check(value == expected, text);
 }
 
 inline std::vector<const ReceivedEvent*> events_of_tag(Harness& h, int tag) {
@@ -69,6 +94,27 @@ inline void hit_every_pixel(Harness& h, int64_t window, int tot_bcs) {
     for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, tot_bcs);
   }
 }
+
+// Every pixel pulses once every period BCs, in windows that are multiples of it
+inline void storm(Harness& h, int period, int tot_bcs) {
+  h.set_bc_hook([&h, period, tot_bcs](int64_t bc) {
+    int64_t window = bc + 6;
+    if (window % period == 0) hit_every_pixel(h, window, tot_bcs);
+  });
+}
+
+// Send sync frames until a periphery reset ends and then the number that
+// lock needs, so that the first command after them is taken
+inline void relock_after_reset(Harness& h, int64_t to) {
+  int64_t frames_before = (to + kEdgesPerBc - h.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
+  h.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
+}
+
+// Reset sequences shared by the stress suite and the reset sweeps
+// (scenarios_resets.cpp)
+void matrix_reset_at(Harness& h, int offset, int phase);
+void periphery_reset_traffic(Harness& h);
+void periphery_reset_and_resume(Harness& h, int64_t from, const std::string& what);
 
 // Events, truncated events and busy events received so far
 struct EventTally {

@@ -8,56 +8,21 @@
 #include <set>
 
 #include "../model/jr_model.h"
+#include "scenario_helpers.h"
 #include "spec_constants.h"
 
 namespace harness {
 
 namespace {
 
-constexpr int kLanesOne = 0;
-constexpr int kLanesTwo = 1;
-constexpr int kLanesFour = 2;
-constexpr int kShortLatency = 100;
+using namespace helpers;
+
 constexpr int kDesignLatency = 500;
 constexpr double kDesignRateKhz = 95.0;
 constexpr double kDesignTriggerMhz = 1.0;
-constexpr int64_t kProgressBcs = 1000;
 
 // ---------------------------------------------------------------------------
 // Helpers
-
-void setup(Harness& h, int latency, int lanes_code) {
-  h.start(lanes_code);
-  h.write("LATENCY", static_cast<uint16_t>(latency));
-  h.wait_commands();
-}
-
-void run_traffic(Harness& h, int64_t bcs) {
-  int64_t end = h.bc() + bcs;
-  while (h.bc() < end && !h.scoreboard().hung()) {
-    h.run_bcs(std::min(kProgressBcs, end - h.bc()));
-    char text[160];
-    std::snprintf(text, sizeof(text), "traffic: %zu triggers, %" PRId64 " events, %d errors",
-                  h.commands().trigger_log().size(), h.scoreboard().events_compared(), h.errors());
-    h.progress(text);
-  }
-}
-
-void start_traffic(Harness& h, double rate_khz, double trigger_mhz, int read_delay_bcs,
-                   ClusterConfig clusters = ClusterConfig()) {
-  clusters.pixel_rate_hz = rate_khz * 1e3;
-  clusters.threshold_electrons = h.front_end().config().threshold_electrons;
-  if (rate_khz > 0) h.use_clusters(clusters);
-  h.commands().set_trigger_rate(trigger_mhz / 40.0);
-  h.commands().set_read_delay(read_delay_bcs);
-}
-
-void conclude(Harness& h) {
-  h.drain();
-  h.check_counters();
-  h.check_pixel_config();
-  h.print_metrics(h.metrics());
-}
 
 // Frames in consecutive slots from the first free slot at or after a BC
 int64_t place_frames(Harness& h, const std::vector<uint16_t>& frames, int64_t earliest_bc = 0) {
@@ -77,51 +42,12 @@ int frame_base(Harness& h, int64_t command_bc) {
   return static_cast<int>(((frames % 16) + 16) % 16);
 }
 
-void run_to_bc(Harness& h, int64_t bc) {
-  if (h.bc() < bc) h.run_bcs(bc - h.bc());
-}
-
 // Value a register holds after a write, from the register table
 uint16_t stored_value(const Register& reg, uint16_t written) {
   uint16_t value = written & reg.mask();
   if (reg.name == "LATENCY" && value < kLatencyMin) value = kLatencyMin;
   if ((reg.name == "WINDOW_PHASE" || reg.name == "CAL_PHASE") && value > 11) value = 11;
   return value;
-}
-
-bool expect_register(Harness& h, const std::string& name, int64_t expected) {
-  int64_t value = h.read(name);
-  char text[128];
-  std::snprintf(text, sizeof(text), "%s reads %" PRId64 ", expected %" PRId64, name.c_str(), value,
-                expected);
-  return h.check(value == expected, text);
-}
-
-std::vector<const ReceivedEvent*> events_of_tag(Harness& h, int tag) {
-  std::vector<const ReceivedEvent*> found;
-  for (const auto& event : h.scoreboard().received()) {
-    if (event.tag == tag) found.push_back(&event);
-  }
-  return found;
-}
-
-// Pixel (col, row) of region pixel i of region q in a core column
-int region_pixel_col(int core_col, int region, int pixel) {
-  return core_col * kPixelColsPerCoreCol + (region % 2) * kPixelColsPerRegion + pixel % kPixelColsPerRegion;
-}
-int region_pixel_row(int region, int pixel) {
-  return (region / 2) * kPixelRowsPerRegion + pixel / kPixelColsPerRegion;
-}
-
-// Every pixel pulses once every period BCs, in windows that are multiples of it
-void storm(Harness& h, int period, int tot_bcs) {
-  h.set_bc_hook([&h, period, tot_bcs](int64_t bc) {
-    int64_t window = bc + 6;
-    if (window % period != 0) return;
-    for (int col = 0; col < h.pixel_cols(); col++) {
-      for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, tot_bcs);
-    }
-  });
 }
 
 // ---------------------------------------------------------------------------
@@ -817,43 +743,35 @@ void readout_stuck(Harness& h) {
 // ---------------------------------------------------------------------------
 // Saturation and resets
 
+// Every pixel hit every period BCs, and every such BC triggered, for a number
+// of BCs, then the events that carried BUSY and that were truncated
+EventTally triggered_storm(Harness& h, int period, int64_t bcs) {
+  h.set_bc_hook([&h, period](int64_t bc) {
+    int64_t window = bc + 6;
+    if (window % period == 0) hit_every_pixel(h, window, 2);
+    int64_t trigger_bc = bc + 24;
+    if ((trigger_bc - kLatencyMin) % period == 0) h.commands().trigger_at(trigger_bc, -1);
+  });
+  h.commands().set_read_delay(4);
+  run_traffic(h, bcs);
+  h.set_bc_hook(nullptr);
+
+  EventTally tally = tally_events(h);
+  h.progress("busy events " + std::to_string(tally.busy) + ", truncated events " + std::to_string(tally.truncated));
+  return tally;
+}
+
 void single_lane_saturation(Harness& h) {
   // One lane with half its slots reserved for monitor words, because a 2-column
   // slice drains at most two beats per BC, which a whole lane carries
   setup(h, kLatencyMin, kLanesOne);
-  h.write("SIZE_CAP", 4);
-  h.write("BUSY_HIGH", 24);
-  h.write("BUSY_LOW", 8);
-  h.write("SERVICE_RATIO", 2);
-  h.write("MON_CTRL", 1);
-  h.wait_commands();
+  write_registers(h, {{"SIZE_CAP", 4}, {"BUSY_HIGH", 24}, {"BUSY_LOW", 8}, {"SERVICE_RATIO", 2}, {"MON_CTRL", 1}});
 
-  // Every pixel hit every fourth BC, and every such BC triggered
-  h.set_bc_hook([&h](int64_t bc) {
-    int64_t window = bc + 6;
-    if (window % 4 == 0) {
-      for (int col = 0; col < h.pixel_cols(); col++) {
-        for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, 2);
-      }
-    }
-    int64_t trigger_bc = bc + 24;
-    if ((trigger_bc - kLatencyMin) % 4 == 0) h.commands().trigger_at(trigger_bc, -1);
-  });
-  h.commands().set_read_delay(4);
-  run_traffic(h, 1500);
-  h.set_bc_hook(nullptr);
-
-  int truncated = 0;
-  int busy = 0;
-  for (const auto& event : h.scoreboard().received()) {
-    truncated += event.truncated;
-    busy += event.busy;
-  }
-  h.progress("busy events " + std::to_string(busy) + ", truncated events " + std::to_string(truncated));
+  EventTally tally = triggered_storm(h, 4, 1500);
   h.write("MON_CTRL", 0);
   h.wait_commands();
-  h.check(busy > 0, "the lane never became busy");
-  h.check(truncated > 0, "no event was truncated");
+  h.check(tally.busy > 0, "the lane never became busy");
+  h.check(tally.truncated > 0, "no event was truncated");
   conclude(h);
 }
 
@@ -861,44 +779,18 @@ void busy_without_service(Harness& h) {
   // Low watermarks make busy and truncation without a saturated lane, so no
   // service word takes a slot
   setup(h, kLatencyMin, kLanesOne);
-  h.write("SIZE_CAP", 2);
-  h.write("BUSY_HIGH", 3);
-  h.write("BUSY_LOW", 1);
-  h.wait_commands();
+  write_registers(h, {{"SIZE_CAP", 2}, {"BUSY_HIGH", 3}, {"BUSY_LOW", 1}});
 
-  // Every pixel hit every eighth BC, and every such BC triggered
-  h.set_bc_hook([&h](int64_t bc) {
-    int64_t window = bc + 6;
-    if (window % 8 == 0) {
-      for (int col = 0; col < h.pixel_cols(); col++) {
-        for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, 2);
-      }
-    }
-    int64_t trigger_bc = bc + 24;
-    if ((trigger_bc - kLatencyMin) % 8 == 0) h.commands().trigger_at(trigger_bc, -1);
-  });
-  h.commands().set_read_delay(4);
-  run_traffic(h, 1200);
-  h.set_bc_hook(nullptr);
-
-  int truncated = 0;
-  int busy = 0;
-  for (const auto& event : h.scoreboard().received()) {
-    truncated += event.truncated;
-    busy += event.busy;
-  }
-  h.progress("busy events " + std::to_string(busy) + ", truncated events " + std::to_string(truncated));
-  h.check(busy > 0, "no event start carried BUSY");
-  h.check(truncated > 0, "no event was truncated");
+  EventTally tally = triggered_storm(h, 8, 1200);
+  h.check(tally.busy > 0, "no event start carried BUSY");
+  h.check(tally.truncated > 0, "no event was truncated");
   conclude(h);
 }
 
 void reads_into_saturated_lane(Harness& h) {
   // One lane with every other slot reserved for monitor words
   setup(h, kLatencyMin, kLanesOne);
-  h.write("SERVICE_RATIO", 2);
-  h.write("MON_CTRL", 1);
-  h.wait_commands();
+  write_registers(h, {{"SERVICE_RATIO", 2}, {"MON_CTRL", 1}});
 
   // Every pixel hit every other BC, and a read of each trigger at 1 MHz
   auto storm_hook = [&h](int64_t bc) {
@@ -920,44 +812,8 @@ void reads_into_saturated_lane(Harness& h) {
 }
 
 void periphery_reset_under_backpressure(Harness& h) {
-  setup(h, kLatencyMin, kLanesOne);
-  storm(h, 4, 2);
-  h.commands().set_trigger_rate(0.1);
-  h.commands().set_read_delay(4);
-  run_traffic(h, 800);
-
-  // Reset the periphery alone
-  int64_t from = h.edge() + 200;
-  int64_t to = from + 12 * 30 + 7;
-  h.periphery_reset(from, to);
-  h.commands().set_trigger_rate(0.0);
-  h.progress("periphery reset");
-
-  // Hits in the first cycles after the reset ends, triggered at the reset latency
-  int64_t window = (to - h.window_phase()) / kEdgesPerBc;
-  h.pulse(4, 4, to, to + 30);
-  h.pulse(5, 5, to + 1, to + 30);
-  h.pulse(6, 6, to + 11, to + 30);
-  h.set_bc_hook(nullptr);
-
-  // Enter the reset first, as it forgets the register reads the host expects
-  h.run_edges(from + 1 - h.edge());
-
-  // Sync frames up to eight whole frames after the reset, then the first access
-  // in the very next frame
-  int64_t frames_before = (to + kEdgesPerBc - h.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
-  h.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
-  expect_register(h, "CHIP_ID", h.registers().by_name("CHIP_ID").reset_value());
-  int latency = h.registers().by_name("LATENCY").reset_value();
-  h.commands().set_read_delay(10);
-  h.commands().trigger_at(window + latency, -1);
-  h.commands().trigger_at(window + 1 + latency, -1);
-
-  // Then traffic on one lane
-  h.commands().queue({{kFrameBcr}, "bcr"});
-  h.write("LANES", kLanesOne);
-  h.wait_commands();
-  start_traffic(h, 95.0, kDesignTriggerMhz, 40);
+  periphery_reset_traffic(h);
+  periphery_reset_and_resume(h, h.edge() + 200, "periphery reset");
   run_traffic(h, 800);
   conclude(h);
 }
@@ -987,57 +843,8 @@ void matrix_reset_in_flight(Harness& h) {
 }
 
 void matrix_reset_stages(Harness& h) {
-  setup(h, kShortLatency, kLanesTwo);
-  h.commands().set_auto_reads(false);
+  matrix_reset_at(h, 0, 3);
   int regions = 2 * h.region_rows();
-  auto grid = [&h](int64_t bc) { return h.commands().frame_start_bc_at_or_after(bc); };
-  auto every_pixel = [&h](int64_t window) {
-    for (int col = 0; col < h.pixel_cols(); col++) {
-      for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, 2);
-    }
-  };
-
-  // Tag 4 drains every pixel through the columns when the reset starts, tag 8 is
-  // read but held by the read hold margin, and tag 12 is pending and unread
-  int64_t base = grid(h.bc() + kShortLatency + 40);
-  int64_t reset_bc = base + 40;
-  int64_t reset_end_bc = base + 60;
-  every_pixel(base - kShortLatency);
-  h.commands().trigger_at(base, 1);
-  h.hit(1, 1, base + 4 - kShortLatency, 2);
-  h.commands().trigger_at(base + 4, 3);
-  h.commands().place_frame(base + 16, read_frame(4));
-  h.hit(2, 2, base + 28 - kShortLatency, 2);
-  h.commands().trigger_at(base + 28, 2);
-  h.commands().place_frame(base + 32, read_frame(8));
-
-  // Tag 20 is triggered during the reset, tag 24 just after it, both naming
-  // BCs before its end, and tag 28 names the first BCs after the end
-  h.commands().trigger_at(reset_bc + 4, 5);
-  h.commands().trigger_at(reset_end_bc + 4, 6);
-  int64_t window = reset_end_bc + 4;
-  h.hit(3, 5, window, 2);
-  for (int region = 0; region < regions; region++) {
-    int pixel = region % kPixelsPerRegion;
-    h.hit(region_pixel_col(1, region, pixel), region_pixel_row(region, pixel), window, 1);
-  }
-  h.commands().trigger_at(window + kShortLatency, 7);
-
-  // Reset, with a register read released in the first cycles after its end and
-  // the read of the pending tag in the frame after that
-  h.matrix_reset(kEdgesPerBc * reset_bc + 3, kEdgesPerBc * reset_end_bc + 5);
-  int64_t access = reset_end_bc - 2 * kBcsPerFrame;
-  auto rdreg = read_register_frames(h.registers().address("TRIG_ACCEPTED"));
-  h.scoreboard().expect_register_read(h.registers().address("TRIG_ACCEPTED"));
-  h.commands().place_frame(access, rdreg[0]);
-  h.commands().place_frame(access + kBcsPerFrame, rdreg[1]);
-  h.commands().place_frame(access + 2 * kBcsPerFrame, read_frame(12));
-  h.commands().place_frame(access + 4 * kBcsPerFrame, read_frame(20));
-  h.commands().place_frame(access + 6 * kBcsPerFrame, read_frame(24));
-  h.progress("matrix reset from BC " + std::to_string(reset_bc) + " to " + std::to_string(reset_end_bc));
-  run_to_bc(h, window + kShortLatency + 8);
-  h.commands().read_tag(28);
-  h.drain();
 
   // Flags as the matrix reset rule gives them
   auto flags = [&h](int tag, bool start, bool end, const std::string& what) {
@@ -1084,8 +891,7 @@ void release_windows(Harness& h, bool periphery) {
   // Enter the reset, and after a periphery reset lock again and set the latency
   h.run_edges(kEdgesPerBc * from_bc + 4 - h.edge());
   if (periphery) {
-    int64_t frames_before = (to + kEdgesPerBc - h.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
-    h.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
+    relock_after_reset(h, to);
     h.wait_commands();
     h.write("LATENCY", kShortLatency);
   }

@@ -207,9 +207,7 @@ class Stress {
         h_.run_edges(from + 1 - h_.edge());
 
         // Lock again, and restore the latency of the run
-        int64_t frames_before =
-            (to + kEdgesPerBc - h_.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
-        h_.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
+        relock_after_reset(h_, to);
         h_.commands().queue({{kFrameBcr}, "bcr"});
         h_.write("LATENCY", static_cast<uint16_t>(latency_));
         h_.wait_commands();

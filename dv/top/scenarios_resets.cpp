@@ -7,24 +7,22 @@
 
 namespace harness {
 
-namespace {
+namespace helpers {
 
-using namespace helpers;
-
-constexpr int kLastOffset = 12;
-constexpr int kMatrixPhases[] = {3, 9};
-constexpr int kPeripheryPhases[] = {8, 2};
-
-// The tags of matrix_reset_stages, with the reset started offset BCs after the
-// reference start and at the given clk_480 phase. Everything timed from the
-// reset moves with it, so each tag meets the reset at the same stage.
-void matrix_reset_offset(Harness& h, int offset, int phase) {
+// Tag 4 drains every pixel through the columns when the matrix reset starts,
+// tag 8 is read but held by the read hold margin, and tag 12 is pending and
+// unread. Tag 20 is triggered during the reset and tag 24 just after it, both
+// for BCs before its end, and tag 28 names a BC just after the end. The reset
+// starts offset BCs after BC 40 of the sequence, at a clk_480 phase, and
+// everything timed from it moves with it, so each tag meets the reset at the
+// same stage.
+void matrix_reset_at(Harness& h, int offset, int phase) {
   setup(h, kShortLatency, kLanesTwo);
   h.commands().set_auto_reads(false);
   int regions = 2 * h.region_rows();
   auto grid = [&h](int64_t bc) { return h.commands().frame_start_bc_at_or_after(bc); };
 
-  // Tag 4 drains every pixel, tag 8 is read behind it, and tag 12 stays unread
+  // Tags before the reset
   int64_t base = grid(h.bc() + kShortLatency + 40);
   int64_t reset_bc = base + 40 + offset;
   int64_t reset_end_bc = reset_bc + 20;
@@ -37,8 +35,7 @@ void matrix_reset_offset(Harness& h, int offset, int phase) {
   h.commands().trigger_at(base + 28, 2);
   h.commands().place_frame(base + 32, read_frame(8));
 
-  // Tag 20 is triggered during the reset and tag 24 just after it, both for BCs
-  // before its end, and tag 28 names a BC just after the end
+  // Tags during and after the reset
   h.commands().trigger_at(grid(reset_bc + 4), 5);
   h.commands().trigger_at(grid(reset_end_bc + 4), 6);
   int64_t window = grid(reset_end_bc + 4 + kShortLatency) - kShortLatency;
@@ -49,7 +46,8 @@ void matrix_reset_offset(Harness& h, int offset, int phase) {
   }
   h.commands().trigger_at(window + kShortLatency, 7);
 
-  // Reset, then a register read and the reads of tags 12, 20 and 24
+  // Reset, then a register read released in the first cycles after its end and
+  // the reads of tags 12, 20 and 24
   h.matrix_reset(kEdgesPerBc * reset_bc + phase, kEdgesPerBc * reset_end_bc + 5);
   int64_t access = grid(reset_end_bc) - 2 * kBcsPerFrame;
   auto register_read = read_register_frames(h.registers().address("TRIG_ACCEPTED"));
@@ -64,6 +62,66 @@ void matrix_reset_offset(Harness& h, int offset, int phase) {
   run_to_bc(h, window + kShortLatency + 8);
   h.commands().read_tag(28);
   h.drain();
+}
+
+// Every pixel hit every fourth BC into one lane, with a tenth of the BCs triggered
+void periphery_reset_traffic(Harness& h) {
+  setup(h, kLatencyMin, kLanesOne);
+  storm(h, 4, 2);
+  h.commands().set_trigger_rate(0.1);
+  h.commands().set_read_delay(4);
+  run_traffic(h, 800);
+}
+
+// Reset the periphery alone from an edge for 30 BCs, with hits in the first
+// cycles after it, then lock again, read a register in the very next frame,
+// trigger the hits at the reset latency and resume design-point traffic on one lane
+void periphery_reset_and_resume(Harness& h, int64_t from, const std::string& what) {
+  int64_t to = from + kEdgesPerBc * 30 + 7;
+  h.periphery_reset(from, to);
+  h.commands().set_trigger_rate(0.0);
+  h.progress(what);
+
+  // Hits in the first cycles after the reset ends
+  int64_t window = (to - h.window_phase()) / kEdgesPerBc;
+  h.pulse(4, 4, to, to + 30);
+  h.pulse(5, 5, to + 1, to + 30);
+  h.pulse(6, 6, to + 11, to + 30);
+  h.set_bc_hook(nullptr);
+
+  // Enter the reset first, as it forgets the register reads the host expects
+  h.run_edges(from + 1 - h.edge());
+
+  // Lock again, then the first access and the triggers of the hits
+  relock_after_reset(h, to);
+  expect_register(h, "CHIP_ID", h.registers().by_name("CHIP_ID").reset_value());
+  int latency = h.registers().by_name("LATENCY").reset_value();
+  h.commands().set_read_delay(10);
+  h.commands().trigger_at(window + latency, -1);
+  h.commands().trigger_at(window + 1 + latency, -1);
+
+  // Then traffic on one lane
+  h.commands().queue({{kFrameBcr}, "bcr"});
+  h.write("LANES", kLanesOne);
+  h.wait_commands();
+  start_traffic(h, 95.0, 1.0, 40);
+}
+
+}  // namespace helpers
+
+namespace {
+
+using namespace helpers;
+
+constexpr int kLastOffset = 12;
+constexpr int kMatrixPhases[] = {3, 9};
+constexpr int kPeripheryPhases[] = {8, 2};
+
+// The tags of matrix_reset_stages, with the reset started offset BCs after the
+// reference start and at the given clk_480 phase
+void matrix_reset_offset(Harness& h, int offset, int phase) {
+  matrix_reset_at(h, offset, phase);
+  int regions = 2 * h.region_rows();
 
   // One event per tag, flagged as the matrix reset rule gives it
   for (int tag : {4, 8, 12, 20, 24, 28}) {
@@ -91,52 +149,10 @@ void matrix_reset_offset(Harness& h, int offset, int phase) {
 // periphery_reset_under_backpressure with the reset started offset BCs after
 // its reference start and at the given clk_480 phase
 void periphery_reset_offset(Harness& h, int offset, int phase) {
-  setup(h, kLatencyMin, kLanesOne);
-  h.set_bc_hook([&h](int64_t bc) {
-    int64_t window = bc + 6;
-    if (window % 4 == 0) hit_every_pixel(h, window, 2);
-  });
-  h.commands().set_trigger_rate(0.1);
-  h.commands().set_read_delay(4);
-  run_traffic(h, 800);
-
-  // Reset the periphery alone, 16 BCs after the traffic plus the offset
+  periphery_reset_traffic(h);
   int64_t from = kEdgesPerBc * (h.bc() + 16 + offset) + phase;
-  int64_t to = from + kEdgesPerBc * 30 + 7;
-  h.periphery_reset(from, to);
-  h.commands().set_trigger_rate(0.0);
-  h.progress("periphery reset from edge " + std::to_string(from) + ", " + std::to_string(offset) +
-             " BCs after the reference start");
-
-  // Hits in the first cycles after the reset ends, triggered at the reset latency
-  int64_t window = (to - h.window_phase()) / kEdgesPerBc;
-  h.pulse(4, 4, to, to + 30);
-  h.pulse(5, 5, to + 1, to + 30);
-  h.pulse(6, 6, to + 11, to + 30);
-  h.set_bc_hook(nullptr);
-  h.run_edges(from + 1 - h.edge());
-
-  // Lock again, then the first access in the very next frame
-  int64_t frames_before = (to + kEdgesPerBc - h.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
-  h.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
-  int64_t chip_id = h.read("CHIP_ID");
-  h.check(chip_id == h.registers().by_name("CHIP_ID").reset_value(), "CHIP_ID reads " + std::to_string(chip_id) +
-                                                                         " after the periphery reset");
-  int latency = h.registers().by_name("LATENCY").reset_value();
-  h.commands().set_read_delay(10);
-  h.commands().trigger_at(window + latency, -1);
-  h.commands().trigger_at(window + 1 + latency, -1);
-
-  // Then traffic on one lane
-  h.commands().queue({{kFrameBcr}, "bcr"});
-  h.write("LANES", kLanesOne);
-  h.wait_commands();
-  ClusterConfig clusters;
-  clusters.pixel_rate_hz = 95e3;
-  clusters.threshold_electrons = h.front_end().config().threshold_electrons;
-  h.use_clusters(clusters);
-  h.commands().set_trigger_rate(1.0 / 40.0);
-  h.commands().set_read_delay(40);
+  periphery_reset_and_resume(h, from, "periphery reset from edge " + std::to_string(from) + ", " +
+                                          std::to_string(offset) + " BCs after the reference start");
   run_traffic(h, 400);
   conclude(h);
 }

@@ -4,27 +4,16 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <initializer_list>
 #include <iterator>
 #include <map>
 #include <string>
 #include <vector>
 
+#include "build_options.h"
 #include "harness.h"
 #include "spec_constants.h"
 #include "verilated_vpi.h"
-
-#ifndef JR_CORE_COLS
-#define JR_CORE_COLS 2
-#endif
-#ifndef JR_REGION_ROWS
-#define JR_REGION_ROWS 8
-#endif
-#ifndef JR_NUM_ENTRIES
-#define JR_NUM_ENTRIES 24
-#endif
-#ifndef JR_NUM_SLOT_ROWS
-#define JR_NUM_SLOT_ROWS 24
-#endif
 
 namespace {
 
@@ -51,14 +40,6 @@ constexpr int kQueueReadLsb = 21;
 constexpr int kQueueReadBits = 7;
 constexpr int kSweepBcs = 40;
 constexpr double kBurstTriggerRate = 0.1;
-
-std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
-  std::string prefix = std::string("+") + name + "=";
-  for (int i = 1; i < argc; i++) {
-    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
-  }
-  return fallback;
-}
 
 // Split a hierarchical name into its scopes. Netlist instance names hold the
 // source hierarchy as dots or slashes inside one escaped name, so both count.
@@ -290,28 +271,57 @@ class TmrBit {
   bool found_ = true;
 };
 
-// Upset one bit, then check that the flip took and what the next edge made of it
-void upset(harness::Harness& h, TmrBit& target, const std::string& what, int bit, int copies,
-           int& faults) {
-  std::vector<int> flipped = copies == 1 ? std::vector<int>{0} : std::vector<int>{0, 1};
-  int before = target.value(2, bit);
+// True when every register is in the design, else one more fault
+bool all_found(std::initializer_list<const TmrBit*> targets, int& faults) {
+  for (const TmrBit* target : targets) {
+    if (!target->found()) {
+      faults++;
+      return false;
+    }
+  }
+  return true;
+}
+
+// True when a tag waits for its read in all three copies of the tag states
+bool waits_for_read(const TmrBit& tag_state, int tag) {
+  int bit = tag * kTagStateBits;
+  return tag_state.values(bit) == "111" && tag_state.values(bit + 1) == "000";
+}
+
+// Copies that an upset flips: the first, or the first two
+std::vector<int> flipped_copies(int copies) { return copies == 1 ? std::vector<int>{0} : std::vector<int>{0, 1}; }
+
+// Report an upset and flip its copies, counting a fault when the flip fails
+bool flip_copies(harness::Harness& h, TmrBit& target, const std::string& what, int bit, int copies, int& faults) {
   h.progress("upset " + what + " (bit " + std::to_string(bit) + ") in " + std::to_string(copies) +
              (copies == 1 ? " copy" : " copies") + ", copies read " + target.values(bit));
-  if (!target.flip(flipped, bit)) {
-    faults++;
-    return;
-  }
+  if (target.flip(flipped_copies(copies), bit)) return true;
+  faults++;
+  return false;
+}
 
-  // The flipped copies differ from the copy left alone
+// Report the copies right after a flip, counting a fault when it did not take
+void check_taken(harness::Harness& h, const TmrBit& target, const std::string& what, int bit, bool took,
+                 int& faults) {
   std::string taken = target.values(bit);
-  bool took = true;
-  for (int copy : flipped) took = took && target.value(copy, bit) == (before ^ 1);
-  took = took && target.value(2, bit) == before;
   h.progress("after the upset the copies read " + taken);
   if (!took) {
     h.error(what + ": the upset did not take, copies read " + taken);
     faults++;
   }
+}
+
+// Upset one bit, then check that the flip took and what the next edge made of it
+void upset(harness::Harness& h, TmrBit& target, const std::string& what, int bit, int copies,
+           int& faults) {
+  int before = target.value(2, bit);
+  if (!flip_copies(h, target, what, bit, copies, faults)) return;
+
+  // The flipped copies differ from the copy left alone
+  bool took = true;
+  for (int copy : flipped_copies(copies)) took = took && target.value(copy, bit) == (before ^ 1);
+  took = took && target.value(2, bit) == before;
+  check_taken(h, target, what, bit, took, faults);
 
   // One copy is repaired from the vote; two copies outvote the third
   h.run_edges(1);
@@ -354,23 +364,11 @@ constexpr int kCommandSpacingBcs = 40;
 // three must agree: on the voted value with one copy, on the flipped value with two.
 void upset_moving(harness::Harness& h, TmrBit& target, const std::string& what, int bit, int copies,
                   int& faults) {
-  std::vector<int> flipped = copies == 1 ? std::vector<int>{0} : std::vector<int>{0, 1};
-  h.progress("upset " + what + " (bit " + std::to_string(bit) + ") in " + std::to_string(copies) +
-             (copies == 1 ? " copy" : " copies") + ", copies read " + target.values(bit));
-  if (!target.flip(flipped, bit)) {
-    faults++;
-    return;
-  }
-
-  std::string taken = target.values(bit);
+  if (!flip_copies(h, target, what, bit, copies, faults)) return;
   bool took = true;
-  for (int copy : flipped) took = took && target.value(copy, bit) != target.value(2, bit);
+  for (int copy : flipped_copies(copies)) took = took && target.value(copy, bit) != target.value(2, bit);
   if (copies == 1) took = took && target.value(1, bit) == target.value(2, bit);
-  h.progress("after the upset the copies read " + taken);
-  if (!took) {
-    h.error(what + ": the upset did not take, copies read " + taken);
-    faults++;
-  }
+  check_taken(h, target, what, bit, took, faults);
 
   h.run_edges(1);
   bool agree = true;
@@ -399,17 +397,9 @@ int field_of(const TmrBit& target, int copy, int lsb, int width) {
 // Upset one copy of a register that may change at any edge, and check that the
 // flipped copy stands alone and is repaired at the next edge
 void upset_one_copy(harness::Harness& h, TmrBit& target, const std::string& what, int bit, int& faults) {
-  h.progress("upset " + what + " (bit " + std::to_string(bit) + ") in 1 copy, copies read " + target.values(bit));
-  if (!target.flip({0}, bit)) {
-    faults++;
-    return;
-  }
-  std::string taken = target.values(bit);
-  h.progress("after the upset the copies read " + taken);
-  if (target.value(1, bit) != target.value(2, bit) || target.value(0, bit) == target.value(1, bit)) {
-    h.error(what + ": the upset did not take, copies read " + taken);
-    faults++;
-  }
+  if (!flip_copies(h, target, what, bit, 1, faults)) return;
+  check_taken(h, target, what, bit,
+              target.value(1, bit) == target.value(2, bit) && target.value(0, bit) != target.value(1, bit), faults);
   h.run_edges(1);
   std::string next = target.values(bit);
   h.progress("repaired at the next edge, copies read " + next);
@@ -422,10 +412,7 @@ void upset_one_copy(harness::Harness& h, TmrBit& target, const std::string& what
 // Upset a bit of the BCID counter, which every later event header shows
 void upset_bcid_site(harness::Harness& h, const CopyIndex& index, int copies, int& faults) {
   TmrBit bcid(h, index, "u_trig.u_bcast.u_bcid_now");
-  if (!bcid.found()) {
-    faults++;
-    return;
-  }
+  if (!all_found({&bcid}, faults)) return;
   upset(h, bcid, "BCID counter", kBcidBit, copies, faults);
   h.run_bcs(kTrafficBcs);
 }
@@ -436,10 +423,7 @@ void upset_bcid_site(harness::Harness& h, const CopyIndex& index, int copies, in
 void upset_queue_entry(harness::Harness& h, const CopyIndex& index, int copies, int& faults) {
   TmrBit entries(h, index, "u_trig.u_queue.u_entries");
   TmrBit state(h, index, "u_trig.u_queue.u_state");
-  if (!entries.found() || !state.found()) {
-    faults++;
-    return;
-  }
+  if (!all_found({&entries, &state}, faults)) return;
   if (!h.check(state.width() == kQueueStateBits,
                "read queue state holds " + std::to_string(state.width()) + " bits, not " +
                    std::to_string(kQueueStateBits))) {
@@ -471,10 +455,7 @@ void upset_queue_entry(harness::Harness& h, const CopyIndex& index, int copies, 
 void upset_tag_start(harness::Harness& h, const CopyIndex& index, int copies, int& faults) {
   TmrBit start(h, index, "u_trig.u_table.u_start");
   TmrBit tag_state(h, index, "u_trig.u_table.u_state");
-  if (!start.found() || !tag_state.found()) {
-    faults++;
-    return;
-  }
+  if (!all_found({&start, &tag_state}, faults)) return;
   int start_bits = start.width() / harness::kNumTags;
   if (h.bc() < kStartSearchFromBc) h.run_bcs(kStartSearchFromBc - h.bc());
   int chosen = -1;
@@ -482,8 +463,7 @@ void upset_tag_start(harness::Harness& h, const CopyIndex& index, int copies, in
   for (int bc = 0; bc < kSearchBcs && chosen < 0; bc++) {
     int newest = -1;
     for (int tag = 0; tag < harness::kNumTags; tag++) {
-      int bit = tag * kTagStateBits;
-      if (tag_state.values(bit) != "111" || tag_state.values(bit + 1) != "000") continue;
+      if (!waits_for_read(tag_state, tag)) continue;
       int value = field_of(start, 2, tag * start_bits, start_bits);
       if (value > newest) {
         newest = value;
@@ -520,10 +500,7 @@ void sweep_trig(harness::Harness& h, const CopyIndex& index, uint32_t seed, int&
   uint32_t random = seed * 2654435761u + 1;
   for (const char* name : kRegisters) {
     TmrBit target(h, index, name);
-    if (!target.found()) {
-      faults++;
-      continue;
-    }
+    if (!all_found({&target}, faults)) continue;
     random = random * 1664525u + 1013904223u;
     int bit = static_cast<int>((random >> 8) % static_cast<uint32_t>(target.width()));
     upset_one_copy(h, target, name, bit, faults);
@@ -534,6 +511,7 @@ void sweep_trig(harness::Harness& h, const CopyIndex& index, uint32_t seed, int&
 }  // namespace
 
 int main(int argc, char** argv) {
+  using harness::plusarg;
   harness::save_command_line(argc, argv);
   uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed", "1")));
   int copies = std::stoi(plusarg(argc, argv, "upset_copies", "1"));
@@ -561,14 +539,7 @@ int main(int argc, char** argv) {
     return 1;
   }
 
-  harness::HarnessOptions options;
-  options.name = copies == 1 ? "register_upset" : "register_double_upset";
-  options.seed = seed;
-  options.core_cols = JR_CORE_COLS;
-  options.region_rows = JR_REGION_ROWS;
-  options.num_entries = JR_NUM_ENTRIES;
-  options.num_slot_rows = JR_NUM_SLOT_ROWS;
-  harness::Harness h(options);
+  harness::Harness h(harness::build_options(copies == 1 ? "register_upset" : "register_double_upset", seed));
 
   // Find the copy flip-flops of both registers
   CopyIndex index;
@@ -626,8 +597,7 @@ int main(int argc, char** argv) {
     int pending = -1;
     for (int bc = 0; bc < kSearchBcs && pending < 0; bc++) {
       for (int tag = 0; tag < harness::kNumTags && pending < 0; tag++) {
-        int bit = tag * kTagStateBits;
-        if (tag_state.values(bit) == "111" && tag_state.values(bit + 1) == "000") pending = tag;
+        if (waits_for_read(tag_state, tag)) pending = tag;
       }
       if (pending < 0) h.run_bcs(1);
     }
