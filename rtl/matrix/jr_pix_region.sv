@@ -56,6 +56,8 @@ module jr_pix_region
   row_retire_t                                          staging_lbuf_retire;
   logic           [  RegionPixels-1:0][   TotWidth-1:0] staging_compress_tot;
   logic                                                 staging_region_pend;
+  logic           [NumStagingRows-1:0]                  staging_lbuf_read_rows;
+  logic           [NumStagingRows-1:0][    TsWidth-1:0] staging_lbuf_row_ages;
   logic                                                 staging_region_busy;
   logic           [ HitCountWidth-1:0]                  staging_region_lost;
   slot_pair_t                                           compress_lbuf_slots;
@@ -158,26 +160,28 @@ module jr_pix_region
 
   // Staging rows
   jr_region_staging u_staging (
-      .clk_i                  (clk_buffer),
-      .rst_ni                 (rst_bx_ni),
-      .periph_rst_i           (periph_rst_i),
-      .bcast_ts_i             (bcast_i.ts),
-      .bcast_trig_i           (region_trig),
-      .cfg_tot_mode_i         (cfg_i.tot_mode),
-      .cfg_tot_knee_i         (cfg_i.tot_knee),
-      .region_staging_window_i(region_trigger_window),
-      .seg_region_read_valid_i(seg_region_read_valid_i),
-      .seg_region_read_tag_i  (seg_region_read_tag_i),
-      .tot_staging_edge_i     (tot_staging_edge),
-      .tot_staging_measuring_i(tot_staging_measuring),
-      .tot_staging_value_i    (tot_staging_value),
-      .staging_tot_mode_o     (staging_tot_mode),
-      .staging_tot_knee_o     (staging_tot_knee),
-      .staging_lbuf_retire_o  (staging_lbuf_retire),
-      .staging_compress_tot_o (staging_compress_tot),
-      .staging_region_pend_o  (staging_region_pend),
-      .staging_region_busy_o  (staging_region_busy),
-      .staging_region_lost_o  (staging_region_lost)
+      .clk_i                   (clk_buffer),
+      .rst_ni                  (rst_bx_ni),
+      .periph_rst_i            (periph_rst_i),
+      .bcast_ts_i              (bcast_i.ts),
+      .bcast_trig_i            (region_trig),
+      .cfg_tot_mode_i          (cfg_i.tot_mode),
+      .cfg_tot_knee_i          (cfg_i.tot_knee),
+      .region_staging_window_i (region_trigger_window),
+      .seg_region_read_valid_i (seg_region_read_valid_i),
+      .seg_region_read_tag_i   (seg_region_read_tag_i),
+      .tot_staging_edge_i      (tot_staging_edge),
+      .tot_staging_measuring_i (tot_staging_measuring),
+      .tot_staging_value_i     (tot_staging_value),
+      .staging_tot_mode_o      (staging_tot_mode),
+      .staging_tot_knee_o      (staging_tot_knee),
+      .staging_lbuf_retire_o   (staging_lbuf_retire),
+      .staging_compress_tot_o  (staging_compress_tot),
+      .staging_region_pend_o   (staging_region_pend),
+      .staging_lbuf_read_rows_o(staging_lbuf_read_rows),
+      .staging_lbuf_row_ages_o (staging_lbuf_row_ages),
+      .staging_region_busy_o   (staging_region_busy),
+      .staging_region_lost_o   (staging_region_lost)
   );
 
   // Compressor
@@ -204,6 +208,8 @@ module jr_pix_region
       .compress_lbuf_slots_i     (compress_lbuf_slots),
       .compress_lbuf_hits_i      (compress_lbuf_hits),
       .compress_lbuf_two_rows_i  (compress_lbuf_two_rows),
+      .staging_lbuf_read_rows_i  (staging_lbuf_read_rows),
+      .staging_lbuf_row_ages_i   (staging_lbuf_row_ages),
       .seg_region_read_valid_i   (seg_region_read_valid_i),
       .seg_region_read_tag_i     (seg_region_read_tag_i),
       .seg_region_grant_i        (seg_region_grant_i),
@@ -216,7 +222,8 @@ module jr_pix_region
       .lbuf_region_lost_refused_o(lbuf_region_lost_refused)
   );
 
-  // Read side. The broadcast read tag is the segment's, which passes its head tag.
+  // Read side. The broadcast read tag is the segment's, which passes its head tag. The region
+  // pends while a row or entry holds the tag, and is ready when its oldest one is an entry.
   assign unused_bcast_read  = ^{bcast_i.read_valid, bcast_i.read_tag};
   assign region_seg_pend_o  = !periph_rst_i && (staging_region_pend || lbuf_region_ready);
   assign region_seg_ready_o = lbuf_region_ready;

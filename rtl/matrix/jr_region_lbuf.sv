@@ -8,31 +8,35 @@ module jr_region_lbuf
     parameter  int unsigned NUM_SLOT_ROWS  = DefaultNumSlotRows,
     localparam int unsigned OccupancyWidth = $clog2(NUM_ENTRIES + 1)
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              periph_rst_i,
-    input  logic         [       TsWidth-1:0] bcast_ts_i,
-    input  region_trig_t                      bcast_trig_i,
-    input  logic         [       TsWidth-1:0] region_lbuf_window_i,
-    input  row_retire_t                       staging_lbuf_retire_i,
-    input  slot_pair_t                        compress_lbuf_slots_i,
-    input  logic         [ HitCountWidth-1:0] compress_lbuf_hits_i,
-    input  logic                              compress_lbuf_two_rows_i,
-    input  logic                              seg_region_read_valid_i,
-    input  logic         [      TagWidth-1:0] seg_region_read_tag_i,
-    input  logic                              seg_region_grant_i,
-    output logic                              lbuf_region_ready_o,
-    output col_beat_t                         lbuf_region_beat_o,
-    output logic                              lbuf_region_busy_o,
-    output logic         [OccupancyWidth-1:0] lbuf_region_occupancy_o,
-    output logic         [ HitCountWidth-1:0] lbuf_region_written_o,
-    output logic         [ HitCountWidth-1:0] lbuf_region_lost_buffer_o,
-    output logic         [ HitCountWidth-1:0] lbuf_region_lost_refused_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           periph_rst_i,
+    input  logic         [       TsWidth-1:0]              bcast_ts_i,
+    input  region_trig_t                                   bcast_trig_i,
+    input  logic         [       TsWidth-1:0]              region_lbuf_window_i,
+    input  row_retire_t                                    staging_lbuf_retire_i,
+    input  slot_pair_t                                     compress_lbuf_slots_i,
+    input  logic         [ HitCountWidth-1:0]              compress_lbuf_hits_i,
+    input  logic                                           compress_lbuf_two_rows_i,
+    input  logic         [NumStagingRows-1:0]              staging_lbuf_read_rows_i,
+    input  logic         [NumStagingRows-1:0][TsWidth-1:0] staging_lbuf_row_ages_i,
+    input  logic                                           seg_region_read_valid_i,
+    input  logic         [      TagWidth-1:0]              seg_region_read_tag_i,
+    input  logic                                           seg_region_grant_i,
+    output logic                                           lbuf_region_ready_o,
+    output col_beat_t                                      lbuf_region_beat_o,
+    output logic                                           lbuf_region_busy_o,
+    output logic         [OccupancyWidth-1:0]              lbuf_region_occupancy_o,
+    output logic         [ HitCountWidth-1:0]              lbuf_region_written_o,
+    output logic         [ HitCountWidth-1:0]              lbuf_region_lost_buffer_o,
+    output logic         [ HitCountWidth-1:0]              lbuf_region_lost_refused_o
 );
 
   localparam int unsigned SlotIndexWidth = (NUM_SLOT_ROWS > 1) ? $clog2(NUM_SLOT_ROWS) : 1;
   localparam int unsigned EntryIndexWidth = (NUM_ENTRIES > 1) ? $clog2(NUM_ENTRIES) : 1;
   localparam int unsigned RefusedSumWidth = HitCountWidth + 1;
+  localparam int unsigned NumCandidates = NUM_ENTRIES + NumStagingRows;
+  localparam int unsigned ReadKeyWidth = TsWidth + 1;
 
   typedef enum logic [1:0] {
     ENTRY_FREE,
@@ -52,39 +56,48 @@ module jr_region_lbuf
 
   typedef logic [SlotsPerRow-1:0][TotWidth-1:0] slot_row_t;
 
-  entry_t    [    NUM_ENTRIES-1:0]              entry_q;
-  entry_t    [    NUM_ENTRIES-1:0]              entry_d;
-  logic      [    NUM_ENTRIES-1:0]              entry_enable;
-  logic      [    NUM_ENTRIES-1:0]              entry_match;
-  logic      [    NUM_ENTRIES-1:0]              entry_refused;
-  logic      [    NUM_ENTRIES-1:0]              entry_expired;
-  logic      [    NUM_ENTRIES-1:0]              entry_read;
-  logic      [    NUM_ENTRIES-1:0]              entry_drained;
-  logic      [    NUM_ENTRIES-1:0]              entry_freed;
-  logic      [    NUM_ENTRIES-1:0]              entry_allocate;
-  logic      [    NUM_ENTRIES-1:0][TsWidth-1:0] entry_age;
-  logic      [   RegionPixels-1:0]              refused_hitmap;
-  logic                                         entry_available;
-  logic      [EntryIndexWidth-1:0]              entry_index;
+  entry_t    [    NUM_ENTRIES-1:0]                   entry_q;
+  entry_t    [    NUM_ENTRIES-1:0]                   entry_d;
+  logic      [    NUM_ENTRIES-1:0]                   entry_enable;
+  logic      [    NUM_ENTRIES-1:0]                   entry_match;
+  logic      [    NUM_ENTRIES-1:0]                   entry_refused;
+  logic      [    NUM_ENTRIES-1:0]                   entry_expired;
+  logic      [    NUM_ENTRIES-1:0]                   entry_read;
+  logic      [    NUM_ENTRIES-1:0]                   entry_drained;
+  logic      [    NUM_ENTRIES-1:0]                   entry_freed;
+  logic      [    NUM_ENTRIES-1:0]                   entry_allocate;
+  logic      [    NUM_ENTRIES-1:0][     TsWidth-1:0] entry_age;
+  logic      [    NUM_ENTRIES-1:0]                   entry_triggered;
+  logic      [    NUM_ENTRIES-1:0][    TagWidth-1:0] entry_tag;
+  logic      [    NUM_ENTRIES-1:0]                   entry_second;
+  logic      [    NUM_ENTRIES-1:0]                   entry_select;
+  logic      [  NumCandidates-1:0]                   candidate_valid;
+  logic      [  NumCandidates-1:0][ReadKeyWidth-1:0] candidate_key;
+  logic      [  NumCandidates-1:0]                   candidate_oldest;
+  logic      [   ReadKeyWidth-1:0]                   key_bit_any;
+  logic      [    NUM_ENTRIES-1:0]                   entry_oldest;
+  logic      [   RegionPixels-1:0]                   refused_hitmap;
+  logic                                              entry_available;
+  logic      [EntryIndexWidth-1:0]                   entry_index;
 
-  logic      [  NUM_SLOT_ROWS-1:0]              slot_used_q;
-  logic      [  NUM_SLOT_ROWS-1:0]              slot_used_d;
-  logic                                         slot_used_enable;
-  logic      [  NUM_SLOT_ROWS-1:0]              slot_released;
-  slot_row_t [  NUM_SLOT_ROWS-1:0]              slot_data_q;
-  logic      [  NUM_SLOT_ROWS-1:0]              slot_write;
-  logic      [  NUM_SLOT_ROWS-1:0]              slot_write_second;
-  logic                                         slot_first_available;
-  logic                                         slot_second_available;
-  logic      [ SlotIndexWidth-1:0]              slot_first_index;
-  logic      [ SlotIndexWidth-1:0]              slot_second_index;
+  logic      [  NUM_SLOT_ROWS-1:0]                   slot_used_q;
+  logic      [  NUM_SLOT_ROWS-1:0]                   slot_used_d;
+  logic                                              slot_used_enable;
+  logic      [  NUM_SLOT_ROWS-1:0]                   slot_released;
+  slot_row_t [  NUM_SLOT_ROWS-1:0]                   slot_data_q;
+  logic      [  NUM_SLOT_ROWS-1:0]                   slot_write;
+  logic      [  NUM_SLOT_ROWS-1:0]                   slot_write_second;
+  logic                                              slot_first_available;
+  logic                                              slot_second_available;
+  logic      [ SlotIndexWidth-1:0]                   slot_first_index;
+  logic      [ SlotIndexWidth-1:0]                   slot_second_index;
 
-  logic                                         retire_write;
-  logic                                         retire_stored;
-  logic                                         retire_room;
-  entry_t                                       read_entry;
-  logic      [ SlotIndexWidth-1:0]              read_slot;
-  logic      [RefusedSumWidth-1:0]              refused_sum;
+  logic                                              retire_write;
+  logic                                              retire_stored;
+  logic                                              retire_room;
+  entry_t                                            read_entry;
+  logic      [ SlotIndexWidth-1:0]                   read_slot;
+  logic      [RefusedSumWidth-1:0]                   refused_sum;
 
   // Match the trigger, then expire what stays waiting
   always_comb begin
@@ -102,18 +115,58 @@ module jr_region_lbuf
     end
   end
 
-  // Select the entry of the read tag
+  // Find the triggered entries of the read tag
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      entry_triggered[entry] = (entry_q[entry].state == ENTRY_TRIGGERED);
+      entry_tag[entry] = entry_q[entry].tag;
+      entry_second[entry] = entry_q[entry].second;
+      entry_read[entry] = seg_region_read_valid_i && !periph_rst_i && entry_triggered[entry]
+          && (entry_tag[entry] == seg_region_read_tag_i);
+    end
+  end
+
+  // Rank the entries and staging rows of the read tag by age. An entry whose first beat
+  // is out ranks above every age, so that its second beat follows before any other entry.
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      candidate_valid[entry] = entry_read[entry];
+      candidate_key[entry]   = {entry_second[entry], entry_age[entry]};
+    end
+    for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      candidate_valid[NUM_ENTRIES+row] = staging_lbuf_read_rows_i[row];
+      candidate_key[NUM_ENTRIES+row]   = {1'b0, staging_lbuf_row_ages_i[row]};
+    end
+  end
+
+  // Keep the candidates of largest key, one key bit at a time from the top
+  always_comb begin
+    candidate_oldest = candidate_valid;
+    for (int key_bit = ReadKeyWidth - 1; key_bit >= 0; key_bit--) begin
+      key_bit_any[key_bit] = 1'b0;
+      for (int unsigned candidate = 0; candidate < NumCandidates; candidate++) begin
+        key_bit_any[key_bit] |= candidate_oldest[candidate] && candidate_key[candidate][key_bit];
+      end
+      for (int unsigned candidate = 0; candidate < NumCandidates; candidate++) begin
+        if (key_bit_any[key_bit] && !candidate_key[candidate][key_bit]) begin
+          candidate_oldest[candidate] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Serve the oldest entry unless a staging row of the tag is older; the lowest index breaks a tie
+  assign entry_oldest = candidate_oldest[NUM_ENTRIES-1:0];
+  assign entry_select = entry_oldest & (~entry_oldest + 1'b1);
+
   always_comb begin
     read_entry = '0;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      entry_read[entry] = seg_region_read_valid_i && !periph_rst_i
-          && (entry_q[entry].state == ENTRY_TRIGGERED)
-          && (entry_q[entry].tag == seg_region_read_tag_i);
-      if (entry_read[entry]) begin
+      if (entry_select[entry]) begin
         read_entry |= entry_q[entry];
       end
-      entry_drained[entry] = entry_read[entry] && seg_region_grant_i
-          && !(entry_q[entry].slot_valid[1] && !entry_q[entry].second);
+      entry_drained[entry] = entry_select[entry] && seg_region_grant_i
+          && !(entry_q[entry].slot_valid[1] && !entry_second[entry]);
       entry_freed[entry] = entry_refused[entry] || entry_expired[entry] || entry_drained[entry];
     end
   end
@@ -126,6 +179,7 @@ module jr_region_lbuf
     lbuf_region_beat_o.second = read_entry.second;
     lbuf_region_beat_o.binary = !read_entry.slot_valid[0];
     lbuf_region_beat_o.tag = read_entry.tag;
+    lbuf_region_beat_o.ts = read_entry.label[BeatTsWidth-1:0];
     lbuf_region_beat_o.hitmap = read_entry.hitmap;
     for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
       if (read_entry.slot_valid[0] && (read_slot == SlotIndexWidth'(slot))) begin
@@ -134,7 +188,7 @@ module jr_region_lbuf
     end
   end
 
-  assign lbuf_region_ready_o = |entry_read;
+  assign lbuf_region_ready_o = |entry_select;
 
   // Find the lowest free entry and the two lowest free slot rows
   always_comb begin
@@ -213,7 +267,7 @@ module jr_region_lbuf
       end else if (entry_match[entry]) begin
         entry_d[entry].state = ENTRY_TRIGGERED;
         entry_d[entry].tag   = bcast_trig_i.tag;
-      end else if (entry_read[entry] && seg_region_grant_i) begin
+      end else if (entry_select[entry] && seg_region_grant_i) begin
         entry_d[entry].second = 1'b1;
       end
     end

@@ -4,26 +4,28 @@ module jr_region_staging
   import jr_pkg::*;
   import jr_pix_region_pkg::*;
 (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           periph_rst_i,
-    input  logic         [      TsWidth-1:0]               bcast_ts_i,
-    input  region_trig_t                                   bcast_trig_i,
-    input  tot_mode_e                                      cfg_tot_mode_i,
-    input  logic         [     TotWidth-1:0]               cfg_tot_knee_i,
-    input  logic         [      TsWidth-1:0]               region_staging_window_i,
-    input  logic                                           seg_region_read_valid_i,
-    input  logic         [     TagWidth-1:0]               seg_region_read_tag_i,
-    input  logic         [ RegionPixels-1:0]               tot_staging_edge_i,
-    input  logic         [ RegionPixels-1:0]               tot_staging_measuring_i,
-    input  logic         [ RegionPixels-1:0][TotWidth-1:0] tot_staging_value_i,
-    output tot_mode_e    [ RegionPixels-1:0]               staging_tot_mode_o,
-    output logic         [ RegionPixels-1:0][TotWidth-1:0] staging_tot_knee_o,
-    output row_retire_t                                    staging_lbuf_retire_o,
-    output logic         [ RegionPixels-1:0][TotWidth-1:0] staging_compress_tot_o,
-    output logic                                           staging_region_pend_o,
-    output logic                                           staging_region_busy_o,
-    output logic         [HitCountWidth-1:0]               staging_region_lost_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            periph_rst_i,
+    input  logic         [       TsWidth-1:0]               bcast_ts_i,
+    input  region_trig_t                                    bcast_trig_i,
+    input  tot_mode_e                                       cfg_tot_mode_i,
+    input  logic         [      TotWidth-1:0]               cfg_tot_knee_i,
+    input  logic         [       TsWidth-1:0]               region_staging_window_i,
+    input  logic                                            seg_region_read_valid_i,
+    input  logic         [      TagWidth-1:0]               seg_region_read_tag_i,
+    input  logic         [  RegionPixels-1:0]               tot_staging_edge_i,
+    input  logic         [  RegionPixels-1:0]               tot_staging_measuring_i,
+    input  logic         [  RegionPixels-1:0][TotWidth-1:0] tot_staging_value_i,
+    output tot_mode_e    [  RegionPixels-1:0]               staging_tot_mode_o,
+    output logic         [  RegionPixels-1:0][TotWidth-1:0] staging_tot_knee_o,
+    output row_retire_t                                     staging_lbuf_retire_o,
+    output logic         [  RegionPixels-1:0][TotWidth-1:0] staging_compress_tot_o,
+    output logic                                            staging_region_pend_o,
+    output logic         [NumStagingRows-1:0]               staging_lbuf_read_rows_o,
+    output logic         [NumStagingRows-1:0][ TsWidth-1:0] staging_lbuf_row_ages_o,
+    output logic                                            staging_region_busy_o,
+    output logic         [ HitCountWidth-1:0]               staging_region_lost_o
 );
 
   typedef struct packed {
@@ -48,6 +50,8 @@ module jr_region_staging
   row_trig_e [NumStagingRows-1:0]                     row_trig;
   logic      [NumStagingRows-1:0][      TagWidth-1:0] row_tag;
   logic      [NumStagingRows-1:0][       TsWidth-1:0] row_age;
+  logic      [NumStagingRows-1:0]                     row_triggered;
+  logic      [NumStagingRows-1:0]                     row_read;
   logic      [NumStagingRows-1:0]                     row_ready;
   logic      [NumStagingRows-1:0]                     row_leave;
   logic      [NumStagingRows-1:0]                     row_free;
@@ -222,16 +226,18 @@ module jr_region_staging
     end
   end
 
-  // Report rows that hold the read tag
+  // Report rows that hold the read tag, with their ages for the read order
   always_comb begin
-    staging_region_pend_o = 1'b0;
     for (int unsigned row = 0; row < NumStagingRows; row++) begin
-      if (row_q[row].valid && (row_q[row].trig == ROW_TRIGGERED)
-          && (row_q[row].tag == seg_region_read_tag_i)) begin
-        staging_region_pend_o = seg_region_read_valid_i;
-      end
+      row_triggered[row] = row_q[row].valid && (row_q[row].trig == ROW_TRIGGERED);
+      row_read[row] = seg_region_read_valid_i && !periph_rst_i && row_triggered[row]
+          && (row_q[row].tag == seg_region_read_tag_i);
     end
   end
+
+  assign staging_region_pend_o = |row_read;
+  assign staging_lbuf_read_rows_o = row_read;
+  assign staging_lbuf_row_ages_o = row_age;
 
   always_comb begin
     staging_region_busy_o = 1'b0;

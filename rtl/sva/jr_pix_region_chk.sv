@@ -8,60 +8,94 @@ module jr_pix_region_chk
     parameter  int unsigned NUM_SLOT_ROWS  = DefaultNumSlotRows,
     localparam int unsigned OccupancyWidth = $clog2(NUM_ENTRIES + 1)
 ) (
-    input logic                                 clk_bx_i,
-    input logic                                 rst_bx_ni,
-    input logic                                 periph_rst_i,
-    input logic           [        TsWidth-1:0] bcast_ts_i,
-    input logic           [     PhaseWidth-1:0] cfg_window_phase_i,
-    input logic                                 seg_region_read_valid_i,
-    input logic           [       TagWidth-1:0] seg_region_read_tag_i,
-    input logic                                 region_seg_pend_o,
-    input logic                                 region_seg_ready_o,
-    input logic                                 seg_region_grant_i,
-    input region_report_t                       region_col_report_o,
-    input logic           [ OccupancyWidth-1:0] region_col_occupancy_o,
-    input logic                                 col_region_cfg_shift_i,
-    input logic           [RegionPixelCols-1:0] region_col_cfg_chain_o,
-    input logic                                 region_gate_enable,
-    input logic           [        TsWidth-1:0] region_trigger_window,
-    input logic           [   RegionPixels-1:0] tot_staging_edge,
-    input logic                                 retire_valid,
-    input row_trig_e                            retire_trig,
-    input logic           [       TagWidth-1:0] retire_tag,
-    input logic           [        TsWidth-1:0] retire_label,
-    input logic           [ NumStagingRows-1:0] row_match,
-    input logic           [ NumStagingRows-1:0] row_leave,
-    input logic           [ NumStagingRows-1:0] row_free,
-    input logic           [ NumStagingRows-1:0] row_allocate,
-    input logic           [ NumStagingRows-1:0] row_enable,
-    input logic                                 row_older_enable,
-    input logic           [    NUM_ENTRIES-1:0] entry_match,
-    input logic           [    NUM_ENTRIES-1:0] entry_refused,
-    input logic           [    NUM_ENTRIES-1:0] entry_read,
-    input logic           [    NUM_ENTRIES-1:0] entry_drained,
-    input logic           [    NUM_ENTRIES-1:0] entry_freed,
-    input logic           [    NUM_ENTRIES-1:0] entry_allocate,
-    input logic           [    NUM_ENTRIES-1:0] entry_enable,
-    input logic           [  NUM_SLOT_ROWS-1:0] slot_used_q,
-    input logic           [  NUM_SLOT_ROWS-1:0] slot_released,
-    input logic           [  NUM_SLOT_ROWS-1:0] slot_write,
-    input logic           [  NUM_SLOT_ROWS-1:0] slot_write_second,
-    input logic                                 retire_stored,
-    input logic           [    HitCountWidth:0] refused_sum
+    input logic                                               clk_bx_i,
+    input logic                                               rst_bx_ni,
+    input logic                                               periph_rst_i,
+    input logic           [        TsWidth-1:0]               bcast_ts_i,
+    input logic           [     PhaseWidth-1:0]               cfg_window_phase_i,
+    input logic                                               seg_region_read_valid_i,
+    input logic           [       TagWidth-1:0]               seg_region_read_tag_i,
+    input logic                                               region_seg_pend_o,
+    input logic                                               region_seg_ready_o,
+    // Only the timestamp bits, tag and second flag of a beat are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input col_beat_t                                          region_seg_beat_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                               seg_region_grant_i,
+    input region_report_t                                     region_col_report_o,
+    input logic           [ OccupancyWidth-1:0]               region_col_occupancy_o,
+    input logic                                               col_region_cfg_shift_i,
+    input logic           [RegionPixelCols-1:0]               region_col_cfg_chain_o,
+    input logic                                               region_gate_enable,
+    input logic           [        TsWidth-1:0]               region_trigger_window,
+    input logic           [   RegionPixels-1:0]               tot_staging_edge,
+    input logic                                               retire_valid,
+    input row_trig_e                                          retire_trig,
+    input logic           [       TagWidth-1:0]               retire_tag,
+    input logic           [        TsWidth-1:0]               retire_label,
+    input logic           [ NumStagingRows-1:0]               row_match,
+    input logic           [ NumStagingRows-1:0]               row_leave,
+    input logic           [ NumStagingRows-1:0]               row_free,
+    input logic           [ NumStagingRows-1:0]               row_allocate,
+    input logic           [ NumStagingRows-1:0]               row_enable,
+    input logic           [ NumStagingRows-1:0]               row_triggered,
+    input logic           [ NumStagingRows-1:0][TagWidth-1:0] row_tag,
+    input logic           [ NumStagingRows-1:0][ TsWidth-1:0] row_age,
+    input logic                                               row_older_enable,
+    input logic           [    NUM_ENTRIES-1:0]               entry_match,
+    input logic           [    NUM_ENTRIES-1:0]               entry_refused,
+    input logic           [    NUM_ENTRIES-1:0]               entry_read,
+    input logic           [    NUM_ENTRIES-1:0]               entry_select,
+    input logic           [    NUM_ENTRIES-1:0]               entry_triggered,
+    input logic           [    NUM_ENTRIES-1:0][TagWidth-1:0] entry_tag,
+    input logic           [    NUM_ENTRIES-1:0]               entry_second,
+    input logic           [    NUM_ENTRIES-1:0]               entry_drained,
+    input logic           [    NUM_ENTRIES-1:0]               entry_freed,
+    input logic           [    NUM_ENTRIES-1:0]               entry_allocate,
+    input logic           [    NUM_ENTRIES-1:0]               entry_enable,
+    input logic           [  NUM_SLOT_ROWS-1:0]               slot_used_q,
+    input logic           [  NUM_SLOT_ROWS-1:0]               slot_released,
+    input logic           [  NUM_SLOT_ROWS-1:0]               slot_write,
+    input logic           [  NUM_SLOT_ROWS-1:0]               slot_write_second,
+    input logic                                               retire_stored,
+    input logic           [    HitCountWidth:0]               refused_sum
 );
 
-  logic [NUM_ENTRIES-1:0]              shadow_valid_q;
-  logic [NUM_ENTRIES-1:0]              shadow_triggered_q;
-  logic [NUM_ENTRIES-1:0][TsWidth-1:0] shadow_label_q;
-  logic [NUM_ENTRIES-1:0][TsWidth-1:0] shadow_age;
-  logic [NUM_ENTRIES-1:0]              shadow_early_free;
-  logic                                retired_triggered_q;
-  logic [   TagWidth-1:0]              retired_tag_q;
-  logic [    TsWidth-1:0]              ts_q;
-  logic                                ts_known_q;
-  logic                                trigger_matches_once;
-  logic                                waiting_kept;
-  logic                                gate_covers_state;
+  logic [   NUM_ENTRIES-1:0]              shadow_valid_q;
+  logic [   NUM_ENTRIES-1:0]              shadow_triggered_q;
+  logic [   NUM_ENTRIES-1:0][TsWidth-1:0] shadow_label_q;
+  logic [   NUM_ENTRIES-1:0][TsWidth-1:0] shadow_age;
+  logic [   NUM_ENTRIES-1:0]              shadow_early_free;
+  logic                                   retired_triggered_q;
+  logic [      TagWidth-1:0]              retired_tag_q;
+  logic [       TsWidth-1:0]              ts_q;
+  logic                                   ts_known_q;
+  logic                                   trigger_matches_once;
+  logic                                   waiting_kept;
+  logic                                   gate_covers_state;
+  logic [   NUM_ENTRIES-1:0]              read_entry_older;
+  logic [NumStagingRows-1:0]              read_row;
+  logic [NumStagingRows-1:0]              read_row_older;
+  logic                                   read_half_sent;
+  logic [   NUM_ENTRIES-1:0]              entry_row_before;
+  logic                                   read_continues;
+  logic                                   ready_expected;
+  logic                                   select_oldest;
+  logic [       TsWidth-1:0]              select_label;
+  logic [       TsWidth-1:0]              select_age;
+  logic                                   select_second;
+  logic                                   read_active;
+  logic                                   read_active_q;
+  logic [      TagWidth-1:0]              read_tag_q;
+  logic                                   granted_valid_q;
+  logic [       TsWidth-1:0]              granted_label_q;
+  logic [       TsWidth-1:0]              granted_age;
+  logic                                   read_ended;
+  logic                                   ended_tag_held;
+
+  // Entries in the triggered state and rows holding a trigger tag, read by the top-level
+  // testbench at the end of a stream to check that the region is empty of them
+  logic [               7:0]              chk_triggered_count  /* verilator public_flat_rd */;
 
   // Shadow of each entry, built from the retire port and the trigger broadcast
   always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
@@ -125,8 +159,122 @@ module jr_pix_region_chk
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       region_seg_ready_o |-> region_seg_pend_o && seg_region_read_valid_i);
 
-  one_entry_per_tag_a :
-  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) $onehot0(entry_read));
+  // Read order: the oldest entry of the tag goes first, after any older row of the tag has
+  // left staging, and the second beat of an entry comes before the next entry
+  always_comb begin
+    select_label   = '0;
+    select_second  = 1'b0;
+    read_half_sent = 1'b0;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if (entry_select[entry]) begin
+        select_label |= shadow_label_q[entry];
+        select_second |= entry_second[entry];
+      end
+      read_half_sent |= entry_read[entry] && entry_second[entry];
+    end
+    select_age = bcast_ts_i - select_label;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      read_entry_older[entry] = entry_read[entry] && (shadow_age[entry] > select_age);
+    end
+    for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      read_row[row] = seg_region_read_valid_i && !periph_rst_i && row_triggered[row]
+          && (row_tag[row] == seg_region_read_tag_i);
+      read_row_older[row] = read_row[row] && (row_age[row] > select_age);
+    end
+  end
+
+  // Expected ready: an entry of the tag that no row of the tag predates, or a half-sent entry
+  always_comb begin
+    ready_expected = read_half_sent;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      entry_row_before[entry] = 1'b0;
+      for (int unsigned row = 0; row < NumStagingRows; row++) begin
+        if (read_row[row] && (row_age[row] > shadow_age[entry])) begin
+          entry_row_before[entry] = 1'b1;
+        end
+      end
+      if (entry_read[entry] && !entry_row_before[entry]) begin
+        ready_expected = 1'b1;
+      end
+    end
+  end
+
+  assign select_oldest = select_second ? 1'b1 :
+      ((read_entry_older == '0) && (read_row_older == '0));
+
+  select_one_entry_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) $onehot0(
+      entry_select
+  ) && ((entry_select & ~entry_read) == '0) && (region_seg_ready_o == (entry_select != '0)));
+
+  ready_rule_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      region_seg_ready_o == ready_expected);
+
+  select_oldest_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      region_seg_ready_o |-> select_oldest);
+
+  half_sent_first_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) read_half_sent |-> select_second);
+
+  beat_fields_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      region_seg_ready_o |-> (region_seg_beat_o.ts == select_label[BeatTsWidth-1:0])
+      && (region_seg_beat_o.tag == seg_region_read_tag_i)
+      && (region_seg_beat_o.second == select_second));
+
+  // Beats of one read leave in ascending timestamp order
+  assign read_active = seg_region_read_valid_i && !periph_rst_i;
+  assign read_continues = read_active && read_active_q && (seg_region_read_tag_i == read_tag_q);
+  assign granted_age = bcast_ts_i - granted_label_q;
+
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      read_active_q <= 1'b0;
+      read_tag_q <= '0;
+      granted_valid_q <= 1'b0;
+      granted_label_q <= '0;
+    end else begin
+      read_active_q <= read_active;
+      read_tag_q <= seg_region_read_tag_i;
+      if (seg_region_grant_i) begin
+        granted_valid_q <= 1'b1;
+      end else if (!read_continues || !region_seg_pend_o) begin
+        granted_valid_q <= 1'b0;
+      end
+      if (seg_region_grant_i) begin
+        granted_label_q <= select_label;
+      end
+    end
+  end
+
+  ascending_beats_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      seg_region_grant_i && granted_valid_q && read_continues |->
+      (select_second ? (select_label == granted_label_q) : (select_age < granted_age)));
+
+  // No row or entry of a tag is left once the segment has ended its read of the tag
+  assign read_ended = read_active_q && !periph_rst_i
+      && (!seg_region_read_valid_i || (seg_region_read_tag_i != read_tag_q));
+
+  always_comb begin
+    ended_tag_held = 1'b0;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      ended_tag_held |= entry_triggered[entry] && (entry_tag[entry] == read_tag_q);
+    end
+    for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      ended_tag_held |= row_triggered[row] && (row_tag[row] == read_tag_q);
+    end
+  end
+
+  nothing_left_after_read_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) read_ended |-> !ended_tag_held);
+
+  // Count triggered entries and rows
+  always_comb begin
+    chk_triggered_count = 8'($countones(entry_triggered)) + 8'($countones(row_triggered));
+  end
 
   drain_only_triggered_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
@@ -136,7 +284,7 @@ module jr_pix_region_chk
   pend_across_retire_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       retired_triggered_q && seg_region_read_valid_i && !periph_rst_i
-      && (seg_region_read_tag_i == retired_tag_q) |-> region_seg_ready_o);
+      && (seg_region_read_tag_i == retired_tag_q) |-> region_seg_pend_o);
 
   // Nothing moves while the periphery is in reset
   reset_blocks_read_a :
@@ -256,6 +404,14 @@ module jr_pix_region_chk
   cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       (entry_drained != '0) && retire_valid && !retire_stored);
 
+  further_entry_c :
+  cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      seg_region_grant_i && granted_valid_q && read_continues && !select_second);
+
+  older_row_wait_c :
+  cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      (entry_read != '0) && !region_seg_ready_o);
+
   gate_closed_c :
   cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) !region_gate_enable);
 
@@ -274,6 +430,7 @@ bind jr_pix_region jr_pix_region_chk #(
     .seg_region_read_tag_i  (seg_region_read_tag_i),
     .region_seg_pend_o      (region_seg_pend_o),
     .region_seg_ready_o     (region_seg_ready_o),
+    .region_seg_beat_o      (region_seg_beat_o),
     .seg_region_grant_i     (seg_region_grant_i),
     .region_col_report_o    (region_col_report_o),
     .region_col_occupancy_o (region_col_occupancy_o),
@@ -291,10 +448,17 @@ bind jr_pix_region jr_pix_region_chk #(
     .row_free               (u_staging.row_free),
     .row_allocate           (u_staging.row_allocate),
     .row_enable             (u_staging.row_enable),
+    .row_triggered          (u_staging.row_triggered),
+    .row_tag                (u_staging.row_tag),
+    .row_age                (u_staging.row_age),
     .row_older_enable       (u_staging.row_older_enable),
     .entry_match            (u_lbuf.entry_match),
     .entry_refused          (u_lbuf.entry_refused),
     .entry_read             (u_lbuf.entry_read),
+    .entry_select           (u_lbuf.entry_select),
+    .entry_triggered        (u_lbuf.entry_triggered),
+    .entry_tag              (u_lbuf.entry_tag),
+    .entry_second           (u_lbuf.entry_second),
     .entry_drained          (u_lbuf.entry_drained),
     .entry_freed            (u_lbuf.entry_freed),
     .entry_allocate         (u_lbuf.entry_allocate),

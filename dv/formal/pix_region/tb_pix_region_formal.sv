@@ -50,6 +50,8 @@ module tb_pix_region_formal
   row_retire_t                                       staging_lbuf_retire;
   logic         [  RegionPixels-1:0][  TotWidth-1:0] staging_compress_tot;
   logic                                              staging_pend;
+  logic         [NumStagingRows-1:0]                 staging_read_rows;
+  logic         [NumStagingRows-1:0][   TsWidth-1:0] staging_row_ages;
   logic                                              staging_busy;
   logic         [ HitCountWidth-1:0]                 staging_lost;
   slot_pair_t                                        compress_slots;
@@ -94,6 +96,8 @@ module tb_pix_region_formal
   logic                                              labels_distinct;
   logic                                              rows_known;
   logic                                              entries_known;
+  logic                                              oldest_served;
+  logic                                              half_sent_known;
 
   // Start in reset for one BC, then count BCs from an arbitrary timestamp
   always_ff @(posedge clk_i) begin
@@ -134,26 +138,28 @@ module tb_pix_region_formal
 
   // Buffers under test
   jr_region_staging u_staging (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .periph_rst_i           (periph_rst_i),
-      .bcast_ts_i             (ts_q),
-      .bcast_trig_i           (trig_used),
-      .cfg_tot_mode_i         (tot_mode_i),
-      .cfg_tot_knee_i         (tot_knee_i),
-      .region_staging_window_i(window),
-      .seg_region_read_valid_i(read_valid_i),
-      .seg_region_read_tag_i  (read_tag_used),
-      .tot_staging_edge_i     (edge_used),
-      .tot_staging_measuring_i(measuring_i),
-      .tot_staging_value_i    (value),
-      .staging_tot_mode_o     (staging_tot_mode),
-      .staging_tot_knee_o     (staging_tot_knee),
-      .staging_lbuf_retire_o  (staging_lbuf_retire),
-      .staging_compress_tot_o (staging_compress_tot),
-      .staging_region_pend_o  (staging_pend),
-      .staging_region_busy_o  (staging_busy),
-      .staging_region_lost_o  (staging_lost)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .periph_rst_i            (periph_rst_i),
+      .bcast_ts_i              (ts_q),
+      .bcast_trig_i            (trig_used),
+      .cfg_tot_mode_i          (tot_mode_i),
+      .cfg_tot_knee_i          (tot_knee_i),
+      .region_staging_window_i (window),
+      .seg_region_read_valid_i (read_valid_i),
+      .seg_region_read_tag_i   (read_tag_used),
+      .tot_staging_edge_i      (edge_used),
+      .tot_staging_measuring_i (measuring_i),
+      .tot_staging_value_i     (value),
+      .staging_tot_mode_o      (staging_tot_mode),
+      .staging_tot_knee_o      (staging_tot_knee),
+      .staging_lbuf_retire_o   (staging_lbuf_retire),
+      .staging_compress_tot_o  (staging_compress_tot),
+      .staging_region_pend_o   (staging_pend),
+      .staging_lbuf_read_rows_o(staging_read_rows),
+      .staging_lbuf_row_ages_o (staging_row_ages),
+      .staging_region_busy_o   (staging_busy),
+      .staging_region_lost_o   (staging_lost)
   );
 
   jr_region_compress u_compress (
@@ -178,6 +184,8 @@ module tb_pix_region_formal
       .compress_lbuf_slots_i     (compress_slots),
       .compress_lbuf_hits_i      (compress_hits),
       .compress_lbuf_two_rows_i  (compress_two_rows),
+      .staging_lbuf_read_rows_i  (staging_read_rows),
+      .staging_lbuf_row_ages_i   (staging_row_ages),
       .seg_region_read_valid_i   (read_valid_i),
       .seg_region_read_tag_i     (read_tag_used),
       .seg_region_grant_i        (grant_i),
@@ -401,6 +409,50 @@ module tb_pix_region_formal
     end
   end
 
+  // Serve the oldest entry of the read tag, never before an older row of the tag, and finish
+  // a half-sent entry first
+  always_comb begin
+    oldest_served   = (lbuf_ready == (u_lbuf.entry_select != '0));
+    half_sent_known = 1'b1;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if (u_lbuf.entry_read[entry] && u_lbuf.entry_q[entry].second
+          && !u_lbuf.entry_select[entry]) begin
+        oldest_served = 1'b0;
+      end
+      if (u_lbuf.entry_select[entry] && !u_lbuf.entry_q[entry].second) begin
+        for (int unsigned other = 0; other < NUM_ENTRIES; other++) begin
+          if (u_lbuf.entry_read[other] && (TsWidth'(ts_q - u_lbuf.entry_q[other].label)
+              > TsWidth'(ts_q - u_lbuf.entry_q[entry].label))) begin
+            oldest_served = 1'b0;
+          end
+        end
+        for (int unsigned row = 0; row < NumStagingRows; row++) begin
+          if (staging_read_rows[row] && (TsWidth'(ts_q - u_staging.row_q[row].label)
+              > TsWidth'(ts_q - u_lbuf.entry_q[entry].label))) begin
+            oldest_served = 1'b0;
+          end
+        end
+      end
+      if (u_lbuf.entry_read[entry] && (u_lbuf.entry_select == '0)) begin
+        oldest_served = oldest_served && (staging_read_rows != '0);
+      end
+
+      // A half-sent entry is triggered, has two slot rows, and is the only one of its tag
+      if (u_lbuf.entry_q[entry].second) begin
+        if ((u_lbuf.entry_q[entry].state != EntryTriggered)
+            || !u_lbuf.entry_q[entry].slot_valid[1]) begin
+          half_sent_known = 1'b0;
+        end
+        for (int unsigned other = 0; other < NUM_ENTRIES; other++) begin
+          if ((other != entry) && u_lbuf.entry_q[other].second
+              && (u_lbuf.entry_q[other].tag == u_lbuf.entry_q[entry].tag)) begin
+            half_sent_known = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   assign match_vector   = {u_staging.row_match, u_lbuf.entry_match};
   assign matched_once   = (match_vector & (match_vector - 1'b1)) == '0;
   assign expiry_in_time = (shadow_early_free == '0);
@@ -433,9 +485,16 @@ module tb_pix_region_formal
   occupancy_known_f :
   assert property (@(posedge clk_i) !rst_ni || occupancy_known);
 
+  // A beat comes from the oldest entry of the read tag
+  oldest_served_f :
+  assert property (@(posedge clk_i) !rst_ni || oldest_served);
+
   // Invariants that make the proof inductive
   labels_distinct_f :
   assert property (@(posedge clk_i) !rst_ni || labels_distinct);
+
+  half_sent_known_f :
+  assert property (@(posedge clk_i) !rst_ni || half_sent_known);
 
   rows_known_f :
   assert property (@(posedge clk_i) !rst_ni || rows_known);

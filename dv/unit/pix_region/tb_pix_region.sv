@@ -162,6 +162,9 @@ module tb_pix_region;
   int                                random_long_percent;
   int                                random_inject_percent;
 
+  // Hits the region reported refused
+  int                                seen_refused;
+
   // Results
   int                                errors;
   int                                checks;
@@ -339,33 +342,48 @@ module tb_pix_region;
     end
   endfunction
 
-  // Expected pend, ready and beat in this BC, before its steps
-  function automatic void ref_read(int bc, output bit exp_pend, output bit exp_ready,
-                                   output col_beat_t exp_beat);
-    exp_pend  = 1'b0;
-    exp_ready = 1'b0;
-    exp_beat  = '0;
-    if (periph_rst_at.exists(bc) || !read_valid_applied[bc]) return;
+  // Entry a grant of this BC would take: a half-sent entry, else the oldest triggered entry of
+  // the read tag, and none while a triggered row of the tag in staging is older still
+  function automatic int ref_select(int bc, output bit exp_pend);
+    int selected = -1;
+    exp_pend = 1'b0;
+    if (periph_rst_at.exists(bc) || !read_valid_applied[bc]) return -1;
     foreach (ref_entry[index]) begin
       if (ref_entry[index].triggered && ref_entry[index].tag == read_tag_applied[bc]) begin
         exp_pend = 1'b1;
-        exp_ready = 1'b1;
-        exp_beat.second = ref_entry[index].second_sent;
-        exp_beat.binary = ref_entry[index].binary;
-        exp_beat.tag = ref_entry[index].tag;
-        exp_beat.hitmap = ref_entry[index].hitmap;
-        if (!ref_entry[index].binary) begin
-          for (int slot = 0; slot < SlotsPerRow; slot++) begin
-            exp_beat.tot[slot] =
-                ref_entry[index].tot[slot+(ref_entry[index].second_sent ? SlotsPerRow : 0)];
-          end
-        end
+        if (selected < 0 || (!ref_entry[selected].second_sent
+            && (ref_entry[index].second_sent || ref_entry[index].window < ref_entry[selected].window)))
+          selected = index;
       end
     end
     for (int row = 0; row < NumStagingRows; row++) begin
       if (ref_row[row].valid && ref_row[row].trig == TrigTriggered
           && ref_row[row].tag == read_tag_applied[bc]) begin
         exp_pend = 1'b1;
+        if (selected >= 0 && !ref_entry[selected].second_sent
+            && ref_row[row].window < ref_entry[selected].window)
+          selected = -1;
+      end
+    end
+    return selected;
+  endfunction
+
+  // Expected pend, ready and beat in this BC, before its steps
+  function automatic void ref_read(int bc, output bit exp_pend, output bit exp_ready,
+                                   output col_beat_t exp_beat);
+    int index = ref_select(bc, exp_pend);
+    exp_ready = (index >= 0);
+    exp_beat  = '0;
+    if (index < 0) return;
+    exp_beat.second = ref_entry[index].second_sent;
+    exp_beat.binary = ref_entry[index].binary;
+    exp_beat.tag = ref_entry[index].tag;
+    exp_beat.ts = ref_entry[index].label[BeatTsWidth-1:0];
+    exp_beat.hitmap = ref_entry[index].hitmap;
+    if (!ref_entry[index].binary) begin
+      for (int slot = 0; slot < SlotsPerRow; slot++) begin
+        exp_beat.tot[slot] =
+            ref_entry[index].tot[slot+(ref_entry[index].second_sent ? SlotsPerRow : 0)];
       end
     end
   endfunction
@@ -390,7 +408,11 @@ module tb_pix_region;
     int slots_freed = 0;
     int matched_row = -1;
     int left_row = -1;
+    int drain_window = -1;
+    bit drain_pend;
+    int drain_index = ref_select(bc, drain_pend);
 
+    if (drain_index >= 0) drain_window = ref_entry[drain_index].window;
     ref_window(bc, rise, last);
 
     if (!reset_now) begin
@@ -450,7 +472,7 @@ module tb_pix_region;
       // Drain
       if (grant_applied[bc]) begin
         for (int index = ref_entry.size() - 1; index >= 0; index--) begin
-          if (ref_entry[index].triggered && ref_entry[index].tag == read_tag_applied[bc]) begin
+          if (ref_entry[index].triggered && ref_entry[index].window == drain_window) begin
             if (ref_entry[index].slots == 2 && !ref_entry[index].second_sent) begin
               ref_entry[index].second_sent = 1'b1;
             end else begin
@@ -736,6 +758,7 @@ module tb_pix_region;
             "lost_buffer %0d, expected %0d", report.lost_buffer, ref_out_buffer));
       check(int'(report.lost_refused) == ref_out_refused, $sformatf(
             "lost_refused %0d, expected %0d", report.lost_refused, ref_out_refused));
+      seen_refused += int'(report.lost_refused);
       check(int'(occupancy) == ref_out_occupancy, $sformatf(
             "occupancy %0d, expected %0d", occupancy, ref_out_occupancy));
       check(hit_or == ref_out_hit_or, $sformatf("hit_or %b, expected %b", hit_or, ref_out_hit_or));
@@ -1774,6 +1797,322 @@ module tb_pix_region;
     end_test();
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Streaming: one trigger in every BC, one tag for every window of a frame
+
+  typedef struct {
+    int                      window;
+    logic [RegionPixels-1:0] hitmap;
+    int                      offset;
+    int                      length;
+    int                      tots[RegionPixels];
+  } stream_hit_t;
+
+  stream_hit_t stream_hits      [           $];
+  int          stream_pixel_free[RegionPixels];
+
+  // Pick pixels whose last pulse ended low before the window, so that each makes a new edge
+  function automatic logic [RegionPixels-1:0] random_hitmap(int window, int pixels);
+    logic [RegionPixels-1:0] hitmap = '0;
+    logic [RegionPixels-1:0] free = '0;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      free[pixel] = (stream_pixel_free[pixel] < window_sample(window) - 1);
+    end
+    if (pixels > popcount(free)) pixels = popcount(free);
+    while (popcount(
+        hitmap
+    ) < pixels) begin
+      int pixel = $urandom_range(0, RegionPixels - 1);
+      if (free[pixel]) hitmap[pixel] = 1'b1;
+    end
+    return hitmap;
+  endfunction
+
+  // Plan the pulses of one window; each pixel gets the same pulse
+  function automatic void stream_hit(int window, logic [RegionPixels-1:0] hitmap, int offset,
+                                     int length);
+    stream_hit_t hit;
+    int start = window_sample(window) + offset;
+    int count = pulse_count(window, start, length);
+    if (hitmap == '0) return;
+    hit.window = window;
+    hit.hitmap = hitmap;
+    hit.offset = offset;
+    hit.length = length;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      hit.tots[pixel] = 0;
+      if (hitmap[pixel]) begin
+        add_pulse(pixel, start, length);
+        stream_pixel_free[pixel] = start + length;
+        hit.tots[pixel] = tot_of(count, norm_mode(cfg_now.tot_mode), norm_knee(cfg_now.tot_knee));
+      end
+    end
+    stream_hits.push_back(hit);
+  endfunction
+
+  // Trigger every window of a frame with its tag, and read the tag after the last window
+  function automatic void stream_frame(int first, int frame_length, int tag, bit discard);
+    for (int window = first; window < first + frame_length; window++) begin
+      trigger_window(window, tag, discard);
+    end
+    if (!discard) begin
+      request_read(tag,
+                   first + frame_length - 1 + int'(cfg_now.latency) + TrigDelayK + ReadHoldMargin);
+    end
+  endfunction
+
+  // Hits planned for the windows of one frame, in window order
+  function automatic void frame_hits(int first, int frame_length, output stream_hit_t hits[$]);
+    hits.delete();
+    foreach (stream_hits[index]) begin
+      if (stream_hits[index].window >= first && stream_hits[index].window < first + frame_length)
+        hits.push_back(stream_hits[index]);
+    end
+    hits.sort() with (item.window);
+  endfunction
+
+  // Every window with hits comes out once, oldest first, with its own timestamp bits
+  function automatic void expect_frame(int tag, int from, int first, int frame_length, string what);
+    col_beat_t beats[$];
+    stream_hit_t hits[$];
+    int beat_index = 0;
+    bit binary = (norm_mode(cfg_now.tot_mode) == ModeBinary);
+    beats_of(tag, from, beats);
+    frame_hits(first, frame_length, hits);
+    foreach (hits[index]) begin
+      int hit_total = popcount(hits[index].hitmap);
+      int beat_count = (binary || hit_total <= SlotsPerRow) ? 1 : 2;
+      logic [BeatTsWidth-1:0] ts_bits = ts_of(hits[index].window + RegionWindowDelay);
+      int slot = 0;
+      for (int part = 0; part < beat_count; part++) begin
+        if (beat_index + part >= beats.size()) begin
+          fail($sformatf(
+               "%s: window %0d missing, %0d beats for tag %0d",
+               what,
+               hits[index].window,
+               beats.size(),
+               tag
+               ));
+          return;
+        end
+        check(beats[beat_index+part].ts == ts_bits, $sformatf(
+              "%s: beat %0d timestamp bits %0d, expected %0d (window %0d)",
+              what,
+              beat_index + part,
+              beats[beat_index+part].ts,
+              ts_bits,
+              hits[index].window
+              ));
+        check(beats[beat_index+part].hitmap == hits[index].hitmap, $sformatf(
+              "%s: beat %0d hitmap %h, expected %h (window %0d)",
+              what,
+              beat_index + part,
+              beats[beat_index+part].hitmap,
+              hits[index].hitmap,
+              hits[index].window
+              ));
+        check(beats[beat_index+part].second == (part == 1), $sformatf(
+              "%s: beat %0d second flag %b", what, beat_index + part, beats[beat_index+part].second
+              ));
+        check(beats[beat_index+part].binary == binary, $sformatf(
+              "%s: beat %0d binary flag %b", what, beat_index + part, beats[beat_index+part].binary
+              ));
+      end
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        if (hits[index].hitmap[pixel] && !binary) begin
+          col_beat_t seen = beats[beat_index+slot/SlotsPerRow];
+          check(int'(seen.tot[slot%SlotsPerRow]) == hits[index].tots[pixel], $sformatf(
+                "%s: window %0d pixel %0d ToT %0d, expected %0d",
+                what,
+                hits[index].window,
+                pixel,
+                seen.tot[slot%SlotsPerRow],
+                hits[index].tots[pixel]
+                ));
+          slot++;
+        end
+      end
+      beat_index += beat_count;
+    end
+    check(beat_index == beats.size(), $sformatf(
+          "%s: %0d beats for tag %0d, expected %0d", what, beats.size(), tag, beat_index));
+  endfunction
+
+  // Triggered rows and entries as the bound checker counts them
+  function automatic int triggered_count();
+    return int'(dut.u_jr_pix_region_chk.chk_triggered_count);
+  endfunction
+
+  // Frames of 8 to 64 BCs with hits in some windows, read after their last window
+  task automatic test_stream_frames();
+    int lengths[4] = '{8, 16, 32, 64};
+    begin_test("streaming frames of 8 to 64 windows, drained oldest first");
+    set_cfg(bc_now + 2, 16, ModeLinear, 8, 5);
+    wait_bcs(4);
+    for (int index = 0; index < 8; index++) begin
+      int frame_length = lengths[index%4];
+      int first = bc_now + 6;
+      int tag = 20 + index;
+      int mark;
+      int hit_windows = 0;
+      stream_hits.delete();
+      grant_percent = (index < 4) ? 100 : 40;
+      // Short pulses in about one window in three, some over two or three windows
+      for (int window = first; window < first + frame_length; window++) begin
+        if ((window == first) || (window == first + frame_length - 1) || ($urandom_range(
+                0, 2
+            ) == 0 && hit_windows < 18)) begin
+          int planned = stream_hits.size();
+          stream_hit(window, random_hitmap(window, $urandom_range(1, 4)), $urandom_range(0, 4),
+                     $urandom_range(1, 3 * PhasesPerBc - 6));
+          hit_windows += stream_hits.size() - planned;
+        end
+      end
+      stream_frame(first, frame_length, tag, 1'b0);
+      mark = beat_log.size();
+      // Every hit window is triggered once the frame has been named, before the read
+      wait_bc(first + frame_length - 1 + int'(cfg_now.latency) + TrigDelayK + 1);
+      check(triggered_count() == hit_windows, $sformatf(
+            "frame of %0d: %0d triggered rows and entries, expected %0d",
+            frame_length,
+            triggered_count(),
+            hit_windows
+            ));
+      wait_idle();
+      expect_frame(tag, mark, first, frame_length, $sformatf("frame of %0d", frame_length));
+      check(triggered_count() == 0, $sformatf(
+            "frame of %0d: %0d triggered left after the read", frame_length, triggered_count()));
+    end
+    grant_percent = 100;
+    end_test();
+  endtask
+
+  // Two frames back to back, the second named while the first is read
+  task automatic test_stream_back_to_back();
+    int first;
+    int mark;
+    begin_test("streaming frames back to back");
+    set_cfg(bc_now + 2, 16, ModeLinear, 8, 2);
+    wait_bcs(4);
+    first = bc_now + 6;
+    stream_hits.delete();
+    grant_percent = 60;
+    for (int window = first; window < first + 48; window += 3) begin
+      stream_hit(window, random_hitmap(window, $urandom_range(1, 3)), 1, PhasesPerBc + 4);
+    end
+    stream_frame(first, 16, 30, 1'b0);
+    stream_frame(first + 16, 16, 31, 1'b0);
+    stream_frame(first + 32, 16, 32, 1'b0);
+    mark = beat_log.size();
+    wait_idle();
+    expect_frame(30, mark, first, 16, "first frame");
+    expect_frame(31, mark, first + 16, 16, "second frame");
+    expect_frame(32, mark, first + 32, 16, "third frame");
+    check(triggered_count() == 0, "triggered rows or entries left after three frames");
+    grant_percent = 100;
+    end_test();
+  endtask
+
+  // A long pulse keeps the oldest row in staging while younger entries wait in the buffer
+  task automatic test_stream_staging_wait();
+    int first;
+    int mark;
+    int read_bc;
+    int wait_bcs_seen = 0;
+    int first_grant = -1;
+    begin_test("streaming read waits for an older row in staging");
+    set_cfg(bc_now + 2, 16, ModeDual, 1, 7);
+    wait_bcs(4);
+    first = bc_now + 6;
+    stream_hits.delete();
+    stream_hit(first, 16'h0001, 2, 55 * PhasesPerBc);
+    for (int window = first + 1; window < first + 8; window++) begin
+      stream_hit(window, RegionPixels'(1) << (window - first), 2, 5);
+    end
+    stream_frame(first, 8, 40, 1'b0);
+    read_bc = first + 7 + int'(cfg_now.latency) + TrigDelayK + ReadHoldMargin;
+    mark = beat_log.size();
+    wait_idle();
+    for (int bc = read_bc; bc < bc_now; bc++) begin
+      if (read_valid_applied[bc] && int'(read_tag_applied[bc]) == 40) begin
+        if (pend_applied[bc] && !ready_applied[bc] && first_grant < 0) wait_bcs_seen++;
+        if (grant_applied[bc] && first_grant < 0) first_grant = bc;
+      end
+    end
+    check(wait_bcs_seen > 5, $sformatf("read waited on the older row only %0d BCs", wait_bcs_seen));
+    check(first_grant > first + 54 + RegionWindowDelay, $sformatf(
+          "first grant in BC %0d, before the long row could leave staging", first_grant));
+    expect_frame(40, mark, first, 8, "older row in staging");
+    check(triggered_count() == 0, "triggered rows or entries left after the wait");
+    end_test();
+  endtask
+
+  // Entries of two beats and of one beat in one frame, in every ToT mode
+  task automatic test_stream_two_beats();
+    int modes[3] = '{ModeLinear, ModeDual, ModeBinary};
+    begin_test("streaming entries of one and two beats in one frame");
+    for (int index = 0; index < 3; index++) begin
+      int first;
+      int mark;
+      int tag = 44 + index;
+      set_cfg(bc_now + 2, 16 + 37 * index, modes[index], 3, 9);
+      wait_bcs(4);
+      first = bc_now + 6;
+      stream_hits.delete();
+      grant_percent = 50 + 25 * index;
+      // Two-beat windows hold 9 to 16 hits, one-beat windows 1 to 8; the buffer's 24 slot
+      // rows hold them all
+      for (int window = first; window < first + 32; window += 2) begin
+        int pixels = ((window - first) % 4 == 0) ? $urandom_range(9, 16) : $urandom_range(1, 8);
+        stream_hit(window, random_hitmap(window, pixels), 3, $urandom_range(2, 2 * PhasesPerBc));
+      end
+      stream_frame(first, 32, tag, 1'b0);
+      mark = beat_log.size();
+      wait_idle();
+      expect_frame(tag, mark, first, 32, $sformatf("mixed beats, mode %0d", modes[index]));
+      check(triggered_count() == 0, "triggered rows or entries left after mixed beats");
+    end
+    grant_percent = 100;
+    end_test();
+  endtask
+
+  // A refused frame: every window triggered with discard, every hit counted TAG_REFUSED
+  task automatic test_stream_refused();
+    int lengths[2] = '{64, 8};
+    begin_test("streaming frame refused, discard triggers over the whole frame");
+    set_cfg(bc_now + 2, 16, ModeLinear, 8, 3);
+    wait_bcs(4);
+    for (int index = 0; index < 2; index++) begin
+      int first = bc_now + 6;
+      int frame_length = lengths[index];
+      int refused_before = seen_refused;
+      int expected = 0;
+      int mark = beat_log.size();
+      stream_hits.delete();
+      for (int window = first; window < first + frame_length; window++) begin
+        if ((window - first) % 3 == 0) begin
+          logic [RegionPixels-1:0] hitmap = random_hitmap(window, $urandom_range(1, 12));
+          // A long pulse leaves its row in staging when the discard trigger arrives
+          stream_hit(window, hitmap, 2, ((window - first) % 9 == 0) ? 20 * PhasesPerBc : 7);
+          expected += popcount(hitmap);
+        end
+      end
+      stream_frame(first, frame_length, 50 + index, 1'b1);
+      wait_idle();
+      check(seen_refused - refused_before == expected, $sformatf(
+            "frame of %0d refused: %0d hits counted TAG_REFUSED, expected %0d",
+            frame_length,
+            seen_refused - refused_before,
+            expected
+            ));
+      expect_no_beats(50 + index, mark, "refused frame");
+      check(triggered_count() == 0, "triggered rows or entries left after a refused frame");
+      check(occupancy == 0, $sformatf("occupancy %0d after a refused frame", occupancy));
+    end
+    end_test();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
 
@@ -1792,6 +2131,8 @@ module tb_pix_region;
     pend_applied = new[MaxBcs];
     ready_applied = new[MaxBcs];
     errors = 0;
+    seen_refused = 0;
+    stream_pixel_free = '{default: 0};
     checks = 0;
     beats_checked = 0;
     tests_run = 0;
@@ -1844,6 +2185,11 @@ module tb_pix_region;
     if (only == "" || only == "matrix") test_matrix_reset();
     if (only == "" || only == "inject") test_inject_mask();
     if (only == "" || only == "shift") test_shift_masking();
+    if (only == "" || only == "stream") test_stream_frames();
+    if (only == "" || only == "stream_back") test_stream_back_to_back();
+    if (only == "" || only == "stream_wait") test_stream_staging_wait();
+    if (only == "" || only == "stream_beats") test_stream_two_beats();
+    if (only == "" || only == "stream_refused") test_stream_refused();
     if (only == "" || only == "random") test_random(seed);
 
     $display("[tb_pix_region] %0d scenarios, %0d checks, %0d beats, %0d errors", tests_run, checks,
