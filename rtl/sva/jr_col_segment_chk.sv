@@ -26,7 +26,8 @@ module jr_col_segment_chk
     input logic                            forward_active,
     input logic                            hold_valid_q,
     input logic                            tag_done,
-    // The top segment has no segment above, and only the flags and the tag of a beat are checked
+    // The top segment has no segment above, and only the flags, tag, region and timestamp bits
+    // of a beat are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                            up_seg_beat_valid_i,
     input col_beat_t                       up_seg_beat_i,
@@ -46,6 +47,10 @@ module jr_col_segment_chk
   logic                                        blocked;
   logic                                        last_valid_q;
   logic [RegionIndexWidth-1:0]                 last_region_q;
+  logic [     BeatTsWidth-1:0]                 last_ts_q;
+  logic                                        last_second_q;
+  logic                                        same_entry;
+  logic                                        next_entry;
   logic [     NUM_REGIONS-1:0][CountWidth-1:0] wait_count_q;
   logic [     NUM_REGIONS-1:0][CountWidth-1:0] ahead_count_q;
   logic [     NUM_REGIONS-1:0]                 drain_in_bound;
@@ -117,25 +122,41 @@ module jr_col_segment_chk
   tag_done_needs_head_a :
   assert property (@(posedge clk_bx_i) !rst_bx_ni || !tag_done || head_valid);
 
-  // Beats of one tag leave in ascending region order, and markers only alone
+  // Beats of one tag leave in ascending region order, and markers only alone. A region sends
+  // its entries one after the other, each with its own timestamp bits, and the second beat of
+  // an entry right after the first.
   always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
     if (!rst_bx_ni) begin
       last_valid_q  <= 1'b0;
       last_region_q <= '0;
+      last_ts_q     <= '0;
+      last_second_q <= 1'b0;
     end else if (periph_rst_i || tag_done) begin
       last_valid_q  <= 1'b0;
       last_region_q <= '0;
+      last_ts_q     <= '0;
+      last_second_q <= 1'b0;
     end else if (down_push_valid) begin
       last_valid_q  <= 1'b1;
       last_region_q <= down_push_beat.region;
+      last_ts_q     <= down_push_beat.ts;
+      last_second_q <= down_push_beat.second;
     end
   end
+
+  assign same_entry = (down_push_beat.region == last_region_q) && (down_push_beat.ts == last_ts_q)
+      && !last_second_q;
+  assign next_entry = (down_push_beat.region > last_region_q) ||
+      ((down_push_beat.region == last_region_q) && (down_push_beat.ts != last_ts_q));
 
   ascending_regions_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       down_push_valid && last_valid_q |->
-      !down_push_beat.empty && ((down_push_beat.region > last_region_q) ||
-      ((down_push_beat.region == last_region_q) && down_push_beat.second)));
+      !down_push_beat.empty && (down_push_beat.second ? same_entry : next_entry));
+
+  first_beat_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      down_push_valid && !last_valid_q |-> !down_push_beat.second);
 
   empty_marker_alone_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)

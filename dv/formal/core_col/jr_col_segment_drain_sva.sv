@@ -21,14 +21,18 @@ module jr_col_segment_drain_sva
 
   localparam int unsigned CountWidth = 16;
 
-  // Two beats for each lower region are the most a region can wait for
-  localparam int unsigned DrainBound = 2 * (NUM_REGIONS - 1);
+  // Two beats for each lower region are the most a region can wait for in triggered mode. In
+  // streaming mode a lower region that sends more beats for the tag adds the beats beyond two.
+  localparam int unsigned BeatsPerRegion = 2;
+  localparam int unsigned DrainBound = BeatsPerRegion * (NUM_REGIONS - 1);
 
   logic                                   pend_any;
   logic [NUM_REGIONS-1:0]                 pend_lowest;
   logic                                   staging_wait;
   logic                                   path_wait;
   logic [NUM_REGIONS-1:0][CountWidth-1:0] wait_q;
+  logic [NUM_REGIONS-1:0][CountWidth-1:0] grants_q;
+  logic [NUM_REGIONS-1:0][  CountWidth:0] drain_bound;
 
   assign pend_any = |region_seg_pend_i;
   assign pend_lowest = region_seg_pend_i & (~region_seg_pend_i + 1'b1);
@@ -49,6 +53,30 @@ module jr_col_segment_drain_sva
   closed_drained_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) tag_done |-> !pend_any);
 
+  // Count the grants of each region for the head tag
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_grants
+    always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+      if (!rst_bx_ni) begin
+        grants_q[region] <= '0;
+      end else if (periph_rst_i || tag_done) begin
+        grants_q[region] <= '0;
+      end else if (seg_region_grant_o[region] && (grants_q[region] != '1)) begin
+        grants_q[region] <= grants_q[region] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      drain_bound[region] = (CountWidth + 1)'(DrainBound);
+      for (int unsigned lower = 0; lower < region; lower++) begin
+        if (32'(grants_q[lower]) > BeatsPerRegion) begin
+          drain_bound[region] += (CountWidth + 1)'(grants_q[lower] - BeatsPerRegion);
+        end
+      end
+    end
+  end
+
   // A pending region waits only for lower regions, a row in staging, or a full output path
   for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_drain
     always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
@@ -64,7 +92,7 @@ module jr_col_segment_drain_sva
     drain_bound_a :
     assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni || periph_rst_i)
         region_seg_pend_i[region] && !seg_region_grant_o[region]
-        |-> 32'(wait_q[region]) < DrainBound + 1);
+        |-> 32'(wait_q[region]) <= 32'(drain_bound[region]));
   end
 
 endmodule

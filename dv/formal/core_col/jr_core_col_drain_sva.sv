@@ -15,7 +15,7 @@ module jr_core_col_drain_sva
     input logic      [    NumRegions-1:0] region_seg_pend,
     input logic      [    NumRegions-1:0] region_seg_ready,
     input logic                           col_evb_beat_valid_o,
-    // Only the flags and the tag of a beat are checked here
+    // Only the flags, the tag and the region of a beat are checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input col_beat_t                      col_evb_beat_o,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,18 +28,23 @@ module jr_core_col_drain_sva
   localparam int unsigned CountWidth = 16;
   localparam int unsigned SumWidth = ColCreditWidth + 2;
 
-  // The oldest tag needs two beats per region, and the beat pipeline refills once per segment
-  localparam int unsigned CloseBound = 2 * NumRegions + 3 * NumSegments + 4;
+  // The oldest tag needs two beats per region in triggered mode, and the beat pipeline refills
+  // once per segment. In streaming mode a region that sends more beats for the tag adds the
+  // beats beyond two.
+  localparam int unsigned BeatsPerRegion = 2;
+  localparam int unsigned CloseBound = BeatsPerRegion * NumRegions + 3 * NumSegments + 4;
 
-  logic                                      read_push;
-  logic                                      tag_closed;
-  logic [SegTagQueueDepth-1:0][TagWidth-1:0] order_q;
-  logic [      OrderWidth-1:0]               order_read_q;
-  logic [      OrderWidth-1:0]               order_write_q;
-  logic [ OrderCountWidth-1:0]               order_count_q;
-  logic [        SumWidth-1:0]               credit_away_q;
-  logic                                      stall;
-  logic [      CountWidth-1:0]               close_wait_q;
+  logic                                        read_push;
+  logic                                        tag_closed;
+  logic [SegTagQueueDepth-1:0][  TagWidth-1:0] order_q;
+  logic [      OrderWidth-1:0]                 order_read_q;
+  logic [      OrderWidth-1:0]                 order_write_q;
+  logic [ OrderCountWidth-1:0]                 order_count_q;
+  logic [        SumWidth-1:0]                 credit_away_q;
+  logic                                        stall;
+  logic [      CountWidth-1:0]                 close_wait_q;
+  logic [      NumRegions-1:0][CountWidth-1:0] sent_q;
+  logic [        CountWidth:0]                 close_bound;
 
   assign read_push  = seg_bcast[0].read_valid && !periph_rst_i;
   assign tag_closed = col_evb_beat_valid_o && col_evb_beat_o.last;
@@ -95,6 +100,30 @@ module jr_core_col_drain_sva
     end
   end
 
+  // Count the beats each region sent for the oldest tag
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      sent_q <= '0;
+    end else if (periph_rst_i || tag_closed) begin
+      sent_q <= '0;
+    end else if (col_evb_beat_valid_o && !col_evb_beat_o.empty) begin
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        if ((32'(col_evb_beat_o.region) == region) && (sent_q[region] != '1)) begin
+          sent_q[region] <= sent_q[region] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    close_bound = (CountWidth + 1)'(CloseBound);
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      if (32'(sent_q[region]) > BeatsPerRegion) begin
+        close_bound += (CountWidth + 1)'(sent_q[region] - BeatsPerRegion);
+      end
+    end
+  end
+
   // Credits, the beat in the output register, beats in the FIFO and credits on their way back
   // add up to the FIFO depth
   credit_sum_a :
@@ -115,7 +144,7 @@ module jr_core_col_drain_sva
   // The oldest tag is closed within the bound
   close_bound_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni || periph_rst_i)
-      (order_count_q != '0) |-> 32'(close_wait_q) <= CloseBound);
+      (order_count_q != '0) |-> 32'(close_wait_q) <= 32'(close_bound));
 
 endmodule
 

@@ -130,6 +130,7 @@ module tb_core_col;
   read_request_t                                      read_queue              [      $];
   expected_beat_t                                     expected                [      $];
   int                                                 tag_window              [NumTags];
+  int                                                 tag_last_window         [NumTags];
   bit                                                 tag_in_use              [NumTags];
   int                                                 next_tag;
   int unsigned                                        outstanding;
@@ -175,14 +176,14 @@ module tb_core_col;
     longint arrived;
   } flow_tag_t;
 
-  flow_tag_t                                          flow_queue              [NumSegments][$];
-  flow_beat_t                                         flow_repeater           [NumSegments][$];
-  flow_beat_t                                         flow_hold               [NumSegments];
-  bit                                                 flow_hold_valid         [NumSegments];
-  bit                                                 flow_forward            [NumSegments];
-  longint                                             flow_ended              [NumSegments];
-  int                                                 flow_credits;
-  longint                                             flow_checked;
+  flow_tag_t  flow_queue     [NumSegments] [$];
+  flow_beat_t flow_repeater  [NumSegments] [$];
+  flow_beat_t flow_hold      [NumSegments];
+  bit         flow_hold_valid[NumSegments];
+  bit         flow_forward   [NumSegments];
+  longint     flow_ended     [NumSegments];
+  int         flow_credits;
+  longint     flow_checked;
 
   // Count one check
   function automatic void check(bit condition, string what);
@@ -223,43 +224,61 @@ module tb_core_col;
     endcase
   endfunction
 
-  // Expected column part of one tag, from the pulses of its window
+  // Timestamp bits of window w: the region handles it RegionWindowDelay BCs later, and sees the
+  // broadcast timestamp of ColBcastStages BCs before
+  function automatic logic [BeatTsWidth-1:0] window_ts(longint window);
+    logic [TsWidth-1:0] label = TsWidth'(window + RegionWindowDelay - ColBcastStages);
+    return label[BeatTsWidth-1:0];
+  endfunction
+
+  // Expected column part of one tag, from the pulses of its windows: regions in ascending q,
+  // and the windows of one region oldest first
   function automatic void expect_tag(int tag);
-    logic [RegionPixels-1:0] hitmap[NumRegions];
-    int tot[NumRegions][RegionPixels];
+    int first_window = tag_window[tag];
+    int windows = tag_last_window[tag] - tag_window[tag] + 1;
+    logic [RegionPixels-1:0] hitmap[NumRegions][];
+    int tot[NumRegions][][RegionPixels];
     int first_beat = expected.size();
     bit binary = !(cfg.tot_mode inside {TOT_LINEAR, TOT_DUAL});
     if (expected.size() == 0) progress_bc = bc_now;
-    for (int q = 0; q < NumRegions; q++) hitmap[q] = '0;
+    for (int q = 0; q < NumRegions; q++) begin
+      hitmap[q] = new[windows];
+      tot[q] = new[windows];
+      foreach (hitmap[q][w]) hitmap[q][w] = '0;
+    end
     foreach (pulses[p]) begin
-      if (pulse_window(pulses[p]) == tag_window[tag]) begin
+      longint window = pulse_window(pulses[p]);
+      if (window >= first_window && window < first_window + windows) begin
         int q = 2 * (pulses[p].row / 4) + pulses[p].col / 4;
         int pixel = 4 * (pulses[p].row % 4) + pulses[p].col % 4;
-        hitmap[q][pixel] = 1'b1;
-        tot[q][pixel] = pulse_tot(pulses[p]);
+        hitmap[q][window-first_window][pixel] = 1'b1;
+        tot[q][window-first_window][pixel] = pulse_tot(pulses[p]);
       end
     end
     for (int q = 0; q < NumRegions; q++) begin
-      if (hitmap[q] != '0) begin
-        int order[$];
-        for (int pixel = 0; pixel < RegionPixels; pixel++)
-        if (hitmap[q][pixel]) order.push_back(pixel);
-        for (int part = 0; part < (binary ? 1 : (order.size() + 7) / 8); part++) begin
-          expected_beat_t item;
-          item.beat = '0;
-          item.beat.tag = TagWidth'(tag);
-          item.beat.region = RegionIndexWidth'(q);
-          item.beat.hitmap = hitmap[q];
-          item.beat.second = (part == 1);
-          item.beat.binary = binary;
-          item.slots = 0;
-          if (!binary) begin
-            for (int slot = 0; slot < SlotsPerRow && 8 * part + slot < order.size(); slot++) begin
-              item.beat.tot[slot] = TotWidth'(tot[q][order[8*part+slot]]);
-              item.slots++;
+      for (int w = 0; w < windows; w++) begin
+        if (hitmap[q][w] != '0) begin
+          int order[$];
+          for (int pixel = 0; pixel < RegionPixels; pixel++)
+          if (hitmap[q][w][pixel]) order.push_back(pixel);
+          for (int part = 0; part < (binary ? 1 : (order.size() + 7) / 8); part++) begin
+            expected_beat_t item;
+            item.beat = '0;
+            item.beat.tag = TagWidth'(tag);
+            item.beat.region = RegionIndexWidth'(q);
+            item.beat.ts = window_ts(first_window + w);
+            item.beat.hitmap = hitmap[q][w];
+            item.beat.second = (part == 1);
+            item.beat.binary = binary;
+            item.slots = 0;
+            if (!binary) begin
+              for (int slot = 0; slot < SlotsPerRow && 8 * part + slot < order.size(); slot++) begin
+                item.beat.tot[slot] = TotWidth'(tot[q][w][order[8*part+slot]]);
+                item.slots++;
+              end
             end
+            expected.push_back(item);
           end
-          expected.push_back(item);
         end
       end
     end
@@ -287,16 +306,17 @@ module tb_core_col;
         (seen.empty == want.beat.empty) && (seen.hitmap == want.beat.hitmap);
     if (!want.beat.empty) begin
       same &= (seen.region == want.beat.region) && (seen.second == want.beat.second) &&
-          (seen.binary == want.beat.binary);
+          (seen.binary == want.beat.binary) && (seen.ts == want.beat.ts);
       for (int slot = 0; slot < want.slots; slot++) same &= (seen.tot[slot] == want.beat.tot[slot]);
     end
     check(same, $sformatf(
           {
-            "beat tag %0d region %0d hitmap %h last %0d empty %0d second %0d tot %h, ",
-            "expected tag %0d region %0d hitmap %h last %0d empty %0d second %0d tot %h"
+            "beat tag %0d region %0d ts %0d hitmap %h last %0d empty %0d second %0d tot %h, ",
+            "expected tag %0d region %0d ts %0d hitmap %h last %0d empty %0d second %0d tot %h"
           },
           seen.tag,
           seen.region,
+          seen.ts,
           seen.hitmap,
           seen.last,
           seen.empty,
@@ -304,6 +324,7 @@ module tb_core_col;
           seen.tot,
           want.beat.tag,
           want.beat.region,
+          want.beat.ts,
           want.beat.hitmap,
           want.beat.last,
           want.beat.empty,
@@ -391,14 +412,28 @@ module tb_core_col;
     send = dut.seg_down_beat_valid[0] && dut.down_seg_beat_ready[0];
     sent = dut.seg_down_beat[0];
     check(send == (size[0] > 0 && flow_credits > 0), $sformatf(
-          "flow: send %0d, expected %0d (repeater %0d, credits %0d)", send, !send, size[0],
-          flow_credits));
+          "flow: send %0d, expected %0d (repeater %0d, credits %0d)",
+          send,
+          !send,
+          size[0],
+          flow_credits
+          ));
     if (send && size[0] > 0) begin
       flow_beat_t want = flow_repeater[0].pop_front();
-      check(sent.tag == want.tag && sent.last == want.last && sent.empty == want.empty &&
-                (want.empty || sent.region == want.q), $sformatf(
-            "flow: sent tag %0d region %0d last %0d empty %0d, expected %0d %0d %0d %0d", sent.tag,
-            sent.region, sent.last, sent.empty, want.tag, want.q, want.last, want.empty));
+      check(
+          sent.tag == want.tag && sent.last == want.last && sent.empty == want.empty &&
+                (want.empty || sent.region == want.q),
+          $sformatf(
+          "flow: sent tag %0d region %0d last %0d empty %0d, expected %0d %0d %0d %0d",
+          sent.tag,
+          sent.region,
+          sent.last,
+          sent.empty,
+          want.tag,
+          want.q,
+          want.last,
+          want.empty
+          ));
       flow_credits--;
     end
     flow_credits += int'(credit);
@@ -430,7 +465,9 @@ module tb_core_col;
           bit top = (segment == NumSegments - 1);
           flow_beat_t above;
           flow_beat_t moved;
-          above = top ? '{q: 0, tag: tag, last: 1'b1, empty: 1'b1} : flow_repeater[segment+1][0];
+          above = top ?
+          '{q: 0, tag: tag, last: 1'b1, empty: 1'b1}
+          : flow_repeater[segment+1][0];
           if (flow_hold_valid[segment]) begin
             moved = flow_hold[segment];
             moved.last = above.empty;
@@ -444,15 +481,20 @@ module tb_core_col;
           if (moved.last) begin
             void'(flow_queue[segment].pop_front());
             flow_forward[segment] = 1'b0;
-            flow_ended[segment] = n;
+            flow_ended[segment]   = n;
           end
         end
       end
       if (grant >= 0) granted[grant] = 1'b1;
       for (int q = first; q < first + regions; q++) begin
         if (dut.seg_region_grant[q] != granted[q]) begin
-          check(0, $sformatf("flow: segment %0d grants region %0d: %0d, expected %0d", segment, q,
-                             dut.seg_region_grant[q], granted[q]));
+          check(0, $sformatf(
+                "flow: segment %0d grants region %0d: %0d, expected %0d",
+                segment,
+                q,
+                dut.seg_region_grant[q],
+                granted[q]
+                ));
         end
       end
       if (grant >= 0) flow_checked++;
@@ -634,11 +676,59 @@ module tb_core_col;
     item.discard = 1'b0;
     trig_at[word_bc] = item;
     tag_window[tag] = int'(window);
+    tag_last_window[tag] = int'(window);
     tag_in_use[tag] = 1'b1;
     request.tag = tag;
     request.earliest = word_bc + ReadHoldMargin + read_delay;
     read_queue.push_back(request);
     return word_bc;
+  endfunction
+
+
+  // Trigger every window of a frame with one tag, and queue the frame's read after its last window
+  function automatic longint trigger_frame(longint first, int frame_length, int tag,
+                                           int read_delay);
+    longint word_bc = 0;
+    trigger_t item;
+    read_request_t request;
+    item.tag = tag;
+    item.discard = 1'b0;
+    for (longint window = first; window < first + frame_length; window++) begin
+      word_bc = window + cfg.latency + TrigDelayK - ColBcastStages;
+      trig_at[word_bc] = item;
+    end
+    tag_window[tag] = int'(first);
+    tag_last_window[tag] = int'(first + frame_length - 1);
+    tag_in_use[tag] = 1'b1;
+    request.tag = tag;
+    request.earliest = word_bc + ReadHoldMargin + read_delay;
+    read_queue.push_back(request);
+    return word_bc;
+  endfunction
+
+  // Hits of one region in some windows of a frame, at most one new staging row every three
+  // windows, and each pixel only after its last pulse has ended
+  function automatic void frame_region_hits(int q, longint first, int frame_length, int rows,
+                                            ref longint pixel_free[CorePixelCols][NumPixRows],
+                                            ref longint region_free[NumRegions]);
+    longint window = (region_free[q] > first) ? region_free[q] : first;
+    window += $urandom_range(0, 2);
+    for (int row = 0; row < rows && window < first + frame_length; row++) begin
+      int count = ($urandom_range(0, 4) == 0) ? $urandom_range(9, 16) : $urandom_range(1, 4);
+      int length = $urandom_range(1, 3);
+      int offset = $urandom_range(0, 11);
+      for (int h = 0; h < count; h++) begin
+        int pixel = $urandom_range(0, RegionPixels - 1);
+        int col = 4 * (q % 2) + pixel % 4;
+        int pixel_row = 4 * (q / 2) + pixel / 4;
+        if (pixel_free[col][pixel_row] <= PhasesPerBc * window) begin
+          hit_pixel(q, pixel, window, offset, length);
+          pixel_free[col][pixel_row] = PhasesPerBc * (window + length + 4);
+        end
+      end
+      region_free[q] = window + 3;
+      window += 3 + $urandom_range(0, frame_length / 8);
+    end
   endfunction
 
   function automatic int take_tag();
@@ -975,6 +1065,7 @@ module tb_core_col;
     beats_before = beats_seen;
     tag = take_tag();
     tag_window[tag] = -1000;
+    tag_last_window[tag] = -1000;
     begin
       read_request_t request;
       request.tag = tag;
@@ -1008,6 +1099,7 @@ module tb_core_col;
       read_request_t request;
       tag = take_tag();
       tag_window[tag] = -1000;
+      tag_last_window[tag] = -1000;
       tag_in_use[tag] = 1'b1;
       request.tag = tag;
       read_bc = bc_now + 1;
@@ -1105,6 +1197,86 @@ module tb_core_col;
       pixcfg_shift_next = 1'b1;
       wait_bcs(1);
     end
+    wait_bcs(2);
+    end_test(errors_before);
+  endtask
+
+
+  // Frames of 8 to 64 windows back to back, several entries per region, regions spread over
+  // every segment, with and without FIFO backpressure
+  task automatic t_stream_frames(bit backpressure);
+    int unsigned errors_before = errors;
+    longint pulses_before = pulses.size();
+    longint hits_before = report_hits_total;
+    longint pixel_free[CorePixelCols][NumPixRows];
+    longint region_free[NumRegions];
+    int lengths[5] = '{8, 16, 32, 64, 16};
+    longint first = bc_now + 2;
+    longint grants_before = flow_checked;
+    begin_test(backpressure ? "stream_backpressure" : "stream_frames");
+    foreach (pixel_free[col, row]) pixel_free[col][row] = 0;
+    foreach (region_free[q]) region_free[q] = 0;
+    pop_policy = backpressure ? PopNone : PopAll;
+    for (int index = 0; index < 5; index++) begin
+      int regions = backpressure ? $urandom_range(6, 12) : $urandom_range(2, 6);
+      for (int r = 0; r < regions; r++) begin
+        int q = (r == 0) ? 0 : ((r == 1) ? NumRegions - 1 : $urandom_range(0, NumRegions - 1));
+        frame_region_hits(q, first, lengths[index], $urandom_range(2, 6), pixel_free, region_free);
+      end
+      void'(trigger_frame(first, lengths[index], take_tag(), $urandom_range(0, 3)));
+      first += lengths[index];
+    end
+
+    // Hold the FIFO full, then return credits one at a time after gaps of one to three BCs
+    if (backpressure) begin
+      wait_bcs(lengths.sum() + 60);
+      for (int round = 0; round < 300 && expected.size() + read_queue.size() != 0; round++) begin
+        pop_budget = 1;
+        wait_bcs(1 + round % 3);
+      end
+    end
+    pop_policy = PopAll;
+    drain(1500);
+    check(flow_checked - grants_before > 20, $sformatf(
+          "only %0d grants in the frames", flow_checked - grants_before));
+    check_totals(pulses_before, hits_before);
+    end_test(errors_before);
+  endtask
+
+  // A long pulse keeps the oldest row of a region in staging while its younger entries wait
+  task automatic t_stream_staging();
+    int unsigned errors_before = errors;
+    longint pulses_before = pulses.size();
+    longint hits_before = report_hits_total;
+    longint window;
+    longint word_bc;
+    longint beats_before;
+    int q = (NumRegions > 8) ? 6 : 2;
+    begin_test("stream_staging");
+    cfg.tot_mode = TOT_DUAL;
+    cfg.tot_knee = 4'd1;
+    wait_bcs(2);
+    window = bc_now + 2;
+    beats_before = beats_seen;
+    hit_pixel(q, 0, window, 5, 55);
+    hit_pixel(q, 5, window + 2, 3, 1);
+    hit_pixel(q, 9, window + 4, 3, 2);
+    hit_pixel(q, 5, window + 7, 1, 1);
+    hit_pixel(q - 1, 3, window + 3, 2, 1);
+    hit_pixel(NumRegions - 1, 7, window + 1, 2, 2);
+    hit_pixel(NumRegions - 1, 8, window + 6, 2, 1);
+    word_bc = trigger_frame(window, 8, take_tag(), 0);
+    while (beats_seen - beats_before < 2) wait_bcs(1);
+    check(last_beat_bc > window + 55, $sformatf(
+          "region %0d sent in BC %0d, before its oldest row left staging", q, last_beat_bc));
+    check(word_bc + ReadHoldMargin + ColBcastStages < window + 50,
+          "read did not meet the staging row");
+    drain(400);
+    check(beats_seen - beats_before == 7, $sformatf(
+          "%0d beats for seven entries", beats_seen - beats_before));
+    check_totals(pulses_before, hits_before);
+    cfg.tot_mode = TOT_LINEAR;
+    cfg.tot_knee = 4'd0;
     wait_bcs(2);
     end_test(errors_before);
   endtask
@@ -1282,6 +1454,9 @@ module tb_core_col;
     if (only == "" || only == "matrix_reset") t_matrix_reset();
     if ((only == "" && CHAIN_TESTS) || only == "config_chains") t_config();
     if ((only == "" && CHAIN_TESTS) || only == "hit_or") t_hit_or();
+    if (only == "" || only == "stream_frames") t_stream_frames(1'b0);
+    if (only == "" || only == "stream_backpressure") t_stream_frames(1'b1);
+    if (only == "" || only == "stream_staging") t_stream_staging();
     if (only == "" || only == "random") t_random(random_bcs);
 
     $display("tb_core_col: %0d grants followed by the flow rule", flow_checked);
