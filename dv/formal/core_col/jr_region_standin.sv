@@ -5,6 +5,9 @@ module jr_region_standin
 #(
     parameter  int unsigned NUM_TAGS      = 4,
     parameter  int unsigned STAGING_WAIT  = 2,
+    // Streaming mode: a region can hold up to three beats of a tag and wait on a row in
+    // staging again after any of its grants
+    parameter  bit          STREAM        = 1'b0,
     localparam int unsigned TagIndexWidth = $clog2(NUM_TAGS),
     localparam int unsigned WaitWidth     = $clog2(STAGING_WAIT + 1)
 ) (
@@ -16,6 +19,7 @@ module jr_region_standin
     input  logic      [          1:0] load_beats_i,
     input  logic      [WaitWidth-1:0] load_wait_i,
     input  logic                      drop_i,
+    input  logic      [WaitWidth-1:0] restage_wait_i,
     input  logic                      seg_region_read_valid_i,
     input  logic      [ TagWidth-1:0] seg_region_read_tag_i,
     output logic                      region_seg_pend_o,
@@ -67,6 +71,9 @@ module jr_region_standin
     end
     if (seg_region_grant_i) begin
       hold_d[read_index].beats = read_hold.beats - 1'b1;
+      if (STREAM && (read_hold.beats > 2'd1)) begin
+        hold_d[read_index].wait_count = restage_wait_i;
+      end
     end
     if (load_valid_i) begin
       hold_d[load_index].beats      = load_beats_i;

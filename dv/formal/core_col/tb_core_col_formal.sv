@@ -11,6 +11,7 @@ module tb_core_col_formal
     parameter  int unsigned DRAIN_BOUND  = 16,
     parameter  int unsigned CLOSE_BOUND  = 22,
     parameter  int unsigned LONG_WAIT    = 12,
+    parameter  bit          STREAM       = 1'b0,
     localparam int unsigned NumRegions   = LOW_REGIONS + HIGH_REGIONS,
     localparam int unsigned WaitWidth    = $clog2(STAGING_WAIT + 1)
 ) (
@@ -21,10 +22,12 @@ module tb_core_col_formal
     input logic [    NumRegions-1:0][          1:0] load_beats_i,
     input logic [    NumRegions-1:0][WaitWidth-1:0] load_wait_i,
     input logic [    NumRegions-1:0]                drop_i,
+    input logic [    NumRegions-1:0][WaitWidth-1:0] restage_wait_i,
     input logic [ColCreditWidth-1:0]                fifo_pop_i
 );
 
   localparam int unsigned NumSegments = 2;
+  localparam logic [1:0] MaxBeats = STREAM ? 2'd3 : 2'd2;
   localparam int unsigned PathStages = 5;
   localparam int unsigned TagIndexWidth = $clog2(NUM_TAGS);
   localparam int unsigned OrderWidth = $clog2(SegTagQueueDepth);
@@ -107,13 +110,16 @@ module tb_core_col_formal
       && (32'(read_tag_i) < NUM_TAGS)
       && !outstanding_q[read_tag_i[TagIndexWidth-1:0]]));
 
-  // Hold at most two beats per tag, and leave staging within the wait
+  // Hold at most two beats per tag, three in streaming mode, and leave staging within the wait
   for (genvar region = 0; region < NumRegions; region++) begin : g_load
     load_beats_m :
-    assume property (@(posedge clk_bx_i) load_beats_i[region] <= 2'd2);
+    assume property (@(posedge clk_bx_i) load_beats_i[region] <= MaxBeats);
 
     load_wait_m :
     assume property (@(posedge clk_bx_i) 32'(load_wait_i[region]) <= STAGING_WAIT);
+
+    restage_wait_m :
+    assume property (@(posedge clk_bx_i) 32'(restage_wait_i[region]) <= STAGING_WAIT);
   end
 
   // Pop only what the FIFO holds, and at least one beat every POP_GAP BCs while it holds any
@@ -132,7 +138,8 @@ module tb_core_col_formal
 
     jr_region_standin #(
         .NUM_TAGS    (NUM_TAGS),
-        .STAGING_WAIT(STAGING_WAIT)
+        .STAGING_WAIT(STAGING_WAIT),
+        .STREAM      (STREAM)
     ) u_region (
         .clk_bx_i               (clk_bx_i),
         .rst_bx_ni              (rst_bx_ni),
@@ -142,6 +149,7 @@ module tb_core_col_formal
         .load_beats_i           (load_beats_i[region]),
         .load_wait_i            (load_wait_i[region]),
         .drop_i                 (drop_i[region]),
+        .restage_wait_i         (restage_wait_i[region]),
         .seg_region_read_valid_i(seg_region_read_valid[Segment]),
         .seg_region_read_tag_i  (seg_region_read_tag[Segment]),
         .region_seg_pend_o      (region_seg_pend[region]),
@@ -163,7 +171,7 @@ module tb_core_col_formal
             queued = 1'b1;
           end
         end
-        region_ok[region] &= (u_region.hold_q[tag].beats <= 2'd2)
+        region_ok[region] &= (u_region.hold_q[tag].beats <= MaxBeats)
             && (32'(u_region.hold_q[tag].wait_count) <= STAGING_WAIT)
             && (!region_held[region][tag] || queued)
             && (!region_held[region][tag] || !seg_forward[Segment]
