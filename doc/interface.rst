@@ -775,7 +775,7 @@ Multi-bit fields are written most significant bit first.
 The last data block is padded with zeros, and the event end gives the number of valid bits in it.
 
 The stream is a sequence of region records, one per region with hits, in the order of the event: core columns in ascending order, and within a core column regions in ascending *q*.
-A region with two beats gives one record.
+An entry with two beats (two slot rows) gives one record.
 In a frame event a region gives one record per window with hits, in ascending window offset, and the step of 0 codes every record of the region after its first.
 
 .. list-table::
@@ -947,7 +947,7 @@ The registers that are not triplicated are rewritten within one BC, or are read 
    * - BC counter of the periphery and its next count (``u_trig.u_bcast.u_bc_count``)
      - trigger
      - Triplicated.
-   * - Trigger slots of the four coming BCs, with valid, accepted, tag, trigger timestamp and window (``u_trig.u_bcast.u_slots``)
+   * - Trigger slots of the four coming BCs and the internal trigger of the BC before, with valid, stream and first-window marks, accepted, tag, trigger timestamp and window (``u_trig.u_bcast.u_slots``)
      - trigger
      - Triplicated.
    * - BCR and matrix reset seen in the current BC (``u_trig.u_bcast.u_seen``)
@@ -971,6 +971,21 @@ The registers that are not triplicated are rewritten within one BC, or are read 
    * - Start time, BCID and matrix-reset mark of each tag (``u_trig.u_table.u_start``, ``u_trig.u_table.u_bcid``, ``u_trig.u_table.u_matrix_reset``)
      - trigger
      - Triplicated arrays.
+   * - Frame fields of each tag: low six bits of the first window's timestamp, stream mark and frame length code (``u_trig.u_table.u_first_ts``, ``u_trig.u_table.u_frame_info``)
+     - trigger
+     - Triplicated arrays.
+   * - Latency and frame length in force (``u_trig.u_stream.u_force``)
+     - trigger
+     - Triplicated. A held LATENCY or FRAME_LENGTH write lives only in the register until an entry write copies it here.
+   * - Streaming flag and the enable seen at the end of the BC before (``u_trig.u_stream.u_mode``)
+     - trigger
+     - Triplicated.
+   * - Running frame: its tag, whether it was accepted, and the tag of the last accepted frame (``u_trig.u_stream.u_frame``)
+     - trigger
+     - Triplicated.
+   * - Tag search of a new frame: pending flag, free tags per group of eight, and the chosen tag (``u_trig.u_stream.u_search``, ``u_trig.u_stream.u_choice``)
+     - trigger
+     - Triplicated, because an upset would give the frame a tag that is not free.
    * - Read queue places with tag, owner and discard bits (``u_trig.u_queue.u_entries``)
      - trigger
      - Triplicated array.
@@ -983,7 +998,7 @@ The registers that are not triplicated are rewritten within one BC, or are read 
    * - Timestamp label and window of the next trigger frame
      - trigger
      - Single, rewritten every cycle.
-   * - History read, BCR search and BCID of the next trigger window
+   * - History read, BCR search and BCID of the next trigger window, and the same for the window that the stream names in the current BC
      - trigger
      - Single, rewritten every cycle.
    * - Broadcast word to the columns
@@ -1100,7 +1115,8 @@ The matrix, the core columns, the event builder and the output path work as in t
 You select the mode with STREAM_CTRL.enable and the frame length with FRAME_LENGTH.
 Like LATENCY, the mode is meant to be changed on a stopped chip, and `Mode changes`_ states what a change during traffic does.
 
-Send a BC reset before you enable streaming mode, because frames are placed on the BCID timeline, and BCIDs are unspecified until the first BC reset after a periphery reset.
+Send a BC reset at least LATENCY + 4 BCs before the write that enables streaming mode, because frames are placed on the BCID timeline of the windows, and BCIDs are unspecified until the first BC reset after a periphery reset.
+Until the first window named by the stream has a specified BCID, the frame boundaries are unspecified too.
 
 Frames
 ~~~~~~
@@ -1194,7 +1210,7 @@ The mode is decided in phase 11 of every BC *c*, after the commands released in 
 
 So a mode write takes effect at the next frame boundary, after the read of the running frame is queued.
 A write that sets STREAM_CTRL.enable while it is 0 and streaming is not in effect latches the values of LATENCY and FRAME_LENGTH in the cycle after the write, including the value of a LATENCY write that was held.
-The latched latency is in force in the matrix from the start of the BC after the write, like a LATENCY write released in the same BC (`Writes during traffic`_).
+The latched latency is in force in the matrix from the start of the BC after the write, like a LATENCY write released in the same BC, and hits lost by the change are lost as by such a write (`Writes during traffic`_).
 A LATENCY write released while STREAM_CTRL.enable is 1 or streaming is in effect is *held*: the register takes the value and a register read returns it, but the latency in force in the periphery and in the matrix does not change until the next entry write latches it.
 FRAME_LENGTH only ever acts through the latch of an entry write.
 A LATENCY write released while STREAM_CTRL.enable is 0 and streaming is not in effect acts at once, as in triggered mode.
@@ -1290,7 +1306,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - column grants
      - Stated in `Column flow control`_.
    * - column beats
-     - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat region takes two cycles.
+     - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat entry takes two cycles.
    * - event end
      - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs the packer one cycle before the event end block, not the builder. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* sends its end in cycle *r* + 1.
    * - encoder
@@ -1298,7 +1314,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - packer
      - In each cycle the packer does the first of these that applies: it emits the second block completed by the record it took before; it emits a partial last data block when its input holds an event end, and keeps the end; it takes the item at its input and emits the block that the item completes, if any. A dropped record and the start of a discard read emit nothing, and the end of a discard read emits a marker, which leaves the output buffer in the next cycle without entering the block queue. The packer emits only in a cycle that starts with a free place in the output buffer, and does nothing in a cycle in which it would have to emit and cannot. A block leaves the output buffer while the block queue holds fewer than 128 blocks.
    * - encoder stalls
-     - The code stages and the packer's input register move one place together in every cycle in which the packer takes its item or its input is empty, and all of them hold otherwise, empty stages included. When they move, the oldest item of the input buffer enters the first code stage. The builder's output register passes its item to the input buffer, and the builder takes its next step, only in a cycle that starts with that register empty or with fewer than two items in the input buffer. The held first beat of a two-beat region occupies the register but does not enter the buffer. Every cycle in which the builder cannot step delays all its later steps by one cycle.
+     - The code stages and the packer's input register move one place together in every cycle in which the packer takes its item or its input is empty, and all of them hold otherwise, empty stages included. When they move, the oldest item of the input buffer enters the first code stage. The builder's output register passes its item to the input buffer, and the builder takes its next step, only in a cycle that starts with that register empty or with fewer than two items in the input buffer. The held first beat of a two-beat entry occupies the register but does not enter the buffer. Every cycle in which the builder cannot step delays all its later steps by one cycle.
    * - tag free
      - In the cycle the event end block enters the block queue, or the marker of a discard read leaves the output buffer; triggers released in later cycles find the tag free.
    * - busy
