@@ -191,7 +191,8 @@ All its decisions are made once per BC on clk_bx.
 The rules below are stated for the region's BC *t*, and the region handles the hits of window *w* = *t* - 3 in BC *t*.
 
 In each BC the region takes these steps in order.
-Each step sees the results of the steps before it in the same BC.
+Each step sees the results of the steps before it in the same BC, except that the drain (step 3) and the region's lines to the column (pending and ready) use the rows and entries as they stand at the start of the BC.
+The read hold margin keeps every read at least ten BCs after the match of its trigger, so the exception is never seen at the ports.
 
 1. **Trigger match.** The trigger broadcast of this BC, if any, is compared with every staging row and every waiting entry (`Trigger timing`_).
    A row or entry of the named BC that is not yet triggered takes the tag and becomes triggered.
@@ -1182,8 +1183,9 @@ Region order
 
 In streaming mode a region can hold several triggered entries and staging rows of one tag, up to one per window of the frame.
 It sends them in ascending timestamp order, oldest first.
-In each grant the region sends the oldest of its triggered latency-buffer entries of the read tag (the one of largest age).
-It is *ready* for a grant when it holds such an entry and no staging row of the read tag holds an older timestamp.
+In each grant the region sends the oldest of its triggered latency-buffer entries of the read tag, the one of the earliest window.
+It is *ready* for a grant when it holds such an entry and no staging row of the read tag holds an earlier window.
+The region compares the 11-bit timestamps of two windows of one tag by their difference modulo 2,048, which is exact because the windows of one tag lie within one frame of at most 64 BCs, however long the read waits.
 An entry with two slot rows sends both beats in consecutive grants before the next entry.
 The region has the tag, and the column keeps serving it (`Core column readout`_), until none of its entries and staging rows holds the tag.
 Every beat carries the low six bits of its entry's timestamp, from which the event builder finds the window offset.
