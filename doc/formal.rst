@@ -38,6 +38,7 @@ An induction depth of *k* means that the assertions of *k* steps in a row imply 
 Each clocked assertion is sampled one cycle late, so no induction closes at a depth below 2.
 
 The times below are wall-clock times of one ``make formal FORMAL_PARALLEL=4`` run on the shared eight-core machine, while other work kept its load average between 13 and 18.
+The two streaming column rows and the trigger frame row come from one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=4`` run of all twelve jobs after streaming mode was added, in which every job passed; the other rows keep their earlier times.
 The four trigger rows come from ``make -f dv/formal/formal.mk formal`` with only those jobs, one at a time, after the trigger state was triplicated, at a load average between 14 and 18.
 The whole run took 5 minutes 19 seconds, and the longest job took just over half of the 10-minute limit.
 
@@ -66,6 +67,20 @@ The whole run took 5 minutes 19 seconds, and the longest job took just over half
      - full (26-induction)
      - pass
      - 2.8 min
+   * - core_col stream_safety
+     - ``jr_col_segment``, ``jr_col_output``
+     - as above, up to 3 beats per region and tag
+     - smtbmc yices
+     - full (4-induction)
+     - pass
+     - 6 s
+   * - core_col stream_bounds
+     - ``jr_col_segment``, ``jr_col_output``
+     - as above
+     - smtbmc bitwuzla
+     - full (k-induction, depth 40)
+     - pass
+     - 58 s
    * - core_col cover
      - ``jr_col_segment``, ``jr_col_output``
      - as above
@@ -167,6 +182,9 @@ With a FIFO popped in every BC and a staging wait of one BC, the drain bound dro
 The helper properties ``order_ok_f``, ``low_queue_ok_f``, ``high_queue_ok_f``, ``path_ok_f`` and ``region_ok_f`` state the column state against the outstanding tags (queue contents, beats in flight, held beats), and make both inductions close.
 The bounds task takes every property of the safety task as an assumption, which is sound because the safety task proves them for the same harness and environment.
 Its base case then takes about a sixth of the time, but the bounds hold only when both tasks pass.
+The streaming tasks ``stream_safety`` and ``stream_bounds`` repeat the safety and bounds tasks with stand-ins that take up to three beats per tag and may wait on staging again after any grant, as a region with several entries of one tag does.
+In this harness the drain bound becomes 18 BCs and the close bound 25 BCs; a close bound of 24 BCs was left undecided at depth 40.
+In general a region then waits for at most two beats for every entry of the tag in each lower region of its segment, plus the pipeline and the longest staging wait of a row that holds the tag.
 The cover task runs with a FIFO popped only once in eight BCs and shows that a full tag queue, a beat forwarded from the upper segment, an empty marker, a second beat, a dropped staging row, a credit stall and a wait of four BCs are all reached.
 
 The proof leaves out the broadcast delay stages, the report adders and the configuration chains of ``jr_core_col``, and columns of more than two segments.

@@ -15,10 +15,12 @@ FORMAL_JOBS := \
   pix_region/pix_region:prove \
   trig/trig:queue \
   core_col/core_col:bounds \
+  core_col/core_col:stream_bounds \
   trig/trig:bmc \
   trig/trig:owner \
   trig/trig:frame \
   core_col/core_col:safety \
+  core_col/core_col:stream_safety \
   core_col/core_col:cover \
   trig/trig:table
 
