@@ -115,7 +115,7 @@ The whole run took 5 minutes 19 seconds, and the longest job took just over half
      - smtbmc
      - full (3-induction)
      - pass
-     - 16 s (run alone, outside the timed run above)
+     - 12 s
    * - trig bmc
      - ``jr_trig``
      - 64 tags, 80 queue places
