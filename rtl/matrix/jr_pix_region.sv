@@ -57,7 +57,7 @@ module jr_pix_region
   logic           [  RegionPixels-1:0][   TotWidth-1:0] staging_compress_tot;
   logic                                                 staging_region_pend;
   logic           [NumStagingRows-1:0]                  staging_lbuf_read_rows;
-  logic           [NumStagingRows-1:0][    TsWidth-1:0] staging_lbuf_row_ages;
+  logic           [NumStagingRows-1:0][    TsWidth-1:0] staging_lbuf_row_labels;
   logic                                                 staging_region_busy;
   logic           [ HitCountWidth-1:0]                  staging_region_lost;
   slot_pair_t                                           compress_lbuf_slots;
@@ -160,28 +160,28 @@ module jr_pix_region
 
   // Staging rows
   jr_region_staging u_staging (
-      .clk_i                   (clk_buffer),
-      .rst_ni                  (rst_bx_ni),
-      .periph_rst_i            (periph_rst_i),
-      .bcast_ts_i              (bcast_i.ts),
-      .bcast_trig_i            (region_trig),
-      .cfg_tot_mode_i          (cfg_i.tot_mode),
-      .cfg_tot_knee_i          (cfg_i.tot_knee),
-      .region_staging_window_i (region_trigger_window),
-      .seg_region_read_valid_i (seg_region_read_valid_i),
-      .seg_region_read_tag_i   (seg_region_read_tag_i),
-      .tot_staging_edge_i      (tot_staging_edge),
-      .tot_staging_measuring_i (tot_staging_measuring),
-      .tot_staging_value_i     (tot_staging_value),
-      .staging_tot_mode_o      (staging_tot_mode),
-      .staging_tot_knee_o      (staging_tot_knee),
-      .staging_lbuf_retire_o   (staging_lbuf_retire),
-      .staging_compress_tot_o  (staging_compress_tot),
-      .staging_region_pend_o   (staging_region_pend),
-      .staging_lbuf_read_rows_o(staging_lbuf_read_rows),
-      .staging_lbuf_row_ages_o (staging_lbuf_row_ages),
-      .staging_region_busy_o   (staging_region_busy),
-      .staging_region_lost_o   (staging_region_lost)
+      .clk_i                    (clk_buffer),
+      .rst_ni                   (rst_bx_ni),
+      .periph_rst_i             (periph_rst_i),
+      .bcast_ts_i               (bcast_i.ts),
+      .bcast_trig_i             (region_trig),
+      .cfg_tot_mode_i           (cfg_i.tot_mode),
+      .cfg_tot_knee_i           (cfg_i.tot_knee),
+      .region_staging_window_i  (region_trigger_window),
+      .seg_region_read_valid_i  (seg_region_read_valid_i),
+      .seg_region_read_tag_i    (seg_region_read_tag_i),
+      .tot_staging_edge_i       (tot_staging_edge),
+      .tot_staging_measuring_i  (tot_staging_measuring),
+      .tot_staging_value_i      (tot_staging_value),
+      .staging_tot_mode_o       (staging_tot_mode),
+      .staging_tot_knee_o       (staging_tot_knee),
+      .staging_lbuf_retire_o    (staging_lbuf_retire),
+      .staging_compress_tot_o   (staging_compress_tot),
+      .staging_region_pend_o    (staging_region_pend),
+      .staging_lbuf_read_rows_o (staging_lbuf_read_rows),
+      .staging_lbuf_row_labels_o(staging_lbuf_row_labels),
+      .staging_region_busy_o    (staging_region_busy),
+      .staging_region_lost_o    (staging_region_lost)
   );
 
   // Compressor
@@ -209,7 +209,7 @@ module jr_pix_region
       .compress_lbuf_hits_i      (compress_lbuf_hits),
       .compress_lbuf_two_rows_i  (compress_lbuf_two_rows),
       .staging_lbuf_read_rows_i  (staging_lbuf_read_rows),
-      .staging_lbuf_row_ages_i   (staging_lbuf_row_ages),
+      .staging_lbuf_row_labels_i (staging_lbuf_row_labels),
       .seg_region_read_valid_i   (seg_region_read_valid_i),
       .seg_region_read_tag_i     (seg_region_read_tag_i),
       .seg_region_grant_i        (seg_region_grant_i),
@@ -223,7 +223,7 @@ module jr_pix_region
   );
 
   // Read side. The broadcast read tag is the segment's, which passes its head tag. The region
-  // pends while a row or entry holds the tag, and is ready when its oldest one is an entry.
+  // pends while a row or entry holds the tag, and is ready when its earliest one is an entry.
   assign unused_bcast_read  = ^{bcast_i.read_valid, bcast_i.read_tag};
   assign region_seg_pend_o  = !periph_rst_i && (staging_region_pend || lbuf_region_ready);
   assign region_seg_ready_o = lbuf_region_ready;

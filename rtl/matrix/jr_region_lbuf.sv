@@ -19,7 +19,7 @@ module jr_region_lbuf
     input  logic         [ HitCountWidth-1:0]              compress_lbuf_hits_i,
     input  logic                                           compress_lbuf_two_rows_i,
     input  logic         [NumStagingRows-1:0]              staging_lbuf_read_rows_i,
-    input  logic         [NumStagingRows-1:0][TsWidth-1:0] staging_lbuf_row_ages_i,
+    input  logic         [NumStagingRows-1:0][TsWidth-1:0] staging_lbuf_row_labels_i,
     input  logic                                           seg_region_read_valid_i,
     input  logic         [      TagWidth-1:0]              seg_region_read_tag_i,
     input  logic                                           seg_region_grant_i,
@@ -36,7 +36,8 @@ module jr_region_lbuf
   localparam int unsigned EntryIndexWidth = (NUM_ENTRIES > 1) ? $clog2(NUM_ENTRIES) : 1;
   localparam int unsigned RefusedSumWidth = HitCountWidth + 1;
   localparam int unsigned NumCandidates = NUM_ENTRIES + NumStagingRows;
-  localparam int unsigned ReadKeyWidth = TsWidth + 1;
+  localparam int unsigned ReadKeyWidth = TsWidth + 2;
+  localparam logic [TsWidth-1:0] OffsetSign = TsWidth'(1) << (TsWidth - 1);
 
   typedef enum logic [1:0] {
     ENTRY_FREE,
@@ -73,9 +74,11 @@ module jr_region_lbuf
   logic      [    NUM_ENTRIES-1:0]                   entry_select;
   logic      [  NumCandidates-1:0]                   candidate_valid;
   logic      [  NumCandidates-1:0][ReadKeyWidth-1:0] candidate_key;
-  logic      [  NumCandidates-1:0]                   candidate_oldest;
-  logic      [   ReadKeyWidth-1:0]                   key_bit_any;
-  logic      [    NUM_ENTRIES-1:0]                   entry_oldest;
+  logic      [  NumCandidates-1:0]                   candidate_earliest;
+  logic      [        TsWidth-1:0]                   read_reference;
+  logic      [        TsWidth-1:0]                   read_pivot;
+  logic      [   ReadKeyWidth-1:0]                   key_bit_low;
+  logic      [    NUM_ENTRIES-1:0]                   entry_earliest;
   logic      [   RegionPixels-1:0]                   refused_hitmap;
   logic                                              entry_available;
   logic      [EntryIndexWidth-1:0]                   entry_index;
@@ -126,38 +129,59 @@ module jr_region_lbuf
     end
   end
 
-  // Rank the entries and staging rows of the read tag by age. An entry whose first beat
-  // is out ranks above every age, so that its second beat follows before any other entry.
+  // Take the label of the lowest read entry as the reference
   always_comb begin
-    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      candidate_valid[entry] = entry_read[entry];
-      candidate_key[entry]   = {entry_second[entry], entry_age[entry]};
-    end
-    for (int unsigned row = 0; row < NumStagingRows; row++) begin
-      candidate_valid[NUM_ENTRIES+row] = staging_lbuf_read_rows_i[row];
-      candidate_key[NUM_ENTRIES+row]   = {1'b0, staging_lbuf_row_ages_i[row]};
+    read_reference = '0;
+    for (int unsigned entry = NUM_ENTRIES; entry > 0; entry--) begin
+      if (entry_read[entry-1]) begin
+        read_reference = entry_q[entry-1].label;
+      end
     end
   end
 
-  // Keep the candidates of largest key, one key bit at a time from the top
+  // Rank the entries and staging rows of the read tag by their label offset from the
+  // reference, modulo 2,048, which stays exact however long the read waits because the
+  // windows of one tag lie within one frame. The pivot lies half the span before the
+  // reference, and a label below it comes after every label at or above it, so the key
+  // needs a comparison, not a subtraction, on the late path from the read tag. A half-sent
+  // entry ranks first, so that its second beat follows before any other entry.
+  assign read_pivot = read_reference ^ OffsetSign;
+
   always_comb begin
-    candidate_oldest = candidate_valid;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      candidate_valid[entry] = entry_read[entry];
+      candidate_key[entry] = {
+        !entry_second[entry], entry_q[entry].label < read_pivot, entry_q[entry].label
+      };
+    end
+    for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      candidate_valid[NUM_ENTRIES+row] = staging_lbuf_read_rows_i[row];
+      candidate_key[NUM_ENTRIES+row] = {
+        1'b1, staging_lbuf_row_labels_i[row] < read_pivot, staging_lbuf_row_labels_i[row]
+      };
+    end
+  end
+
+  // Keep the candidates of smallest key, one key bit at a time from the top
+  always_comb begin
+    candidate_earliest = candidate_valid;
     for (int key_bit = ReadKeyWidth - 1; key_bit >= 0; key_bit--) begin
-      key_bit_any[key_bit] = 1'b0;
+      key_bit_low[key_bit] = 1'b0;
       for (int unsigned candidate = 0; candidate < NumCandidates; candidate++) begin
-        key_bit_any[key_bit] |= candidate_oldest[candidate] && candidate_key[candidate][key_bit];
+        key_bit_low[key_bit] |= candidate_earliest[candidate] && !candidate_key[candidate][key_bit];
       end
       for (int unsigned candidate = 0; candidate < NumCandidates; candidate++) begin
-        if (key_bit_any[key_bit] && !candidate_key[candidate][key_bit]) begin
-          candidate_oldest[candidate] = 1'b0;
+        if (key_bit_low[key_bit] && candidate_key[candidate][key_bit]) begin
+          candidate_earliest[candidate] = 1'b0;
         end
       end
     end
   end
 
-  // Serve the oldest entry unless a staging row of the tag is older; the lowest index breaks a tie
-  assign entry_oldest = candidate_oldest[NUM_ENTRIES-1:0];
-  assign entry_select = entry_oldest & (~entry_oldest + 1'b1);
+  // Serve the earliest entry unless a staging row of the tag is earlier; the lowest index
+  // breaks a tie
+  assign entry_earliest = candidate_earliest[NUM_ENTRIES-1:0];
+  assign entry_select   = entry_earliest & (~entry_earliest + 1'b1);
 
   always_comb begin
     read_entry = '0;

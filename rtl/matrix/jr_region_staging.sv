@@ -23,7 +23,7 @@ module jr_region_staging
     output logic         [  RegionPixels-1:0][TotWidth-1:0] staging_compress_tot_o,
     output logic                                            staging_region_pend_o,
     output logic         [NumStagingRows-1:0]               staging_lbuf_read_rows_o,
-    output logic         [NumStagingRows-1:0][ TsWidth-1:0] staging_lbuf_row_ages_o,
+    output logic         [NumStagingRows-1:0][ TsWidth-1:0] staging_lbuf_row_labels_o,
     output logic                                            staging_region_busy_o,
     output logic         [ HitCountWidth-1:0]               staging_region_lost_o
 );
@@ -50,6 +50,7 @@ module jr_region_staging
   row_trig_e [NumStagingRows-1:0]                     row_trig;
   logic      [NumStagingRows-1:0][      TagWidth-1:0] row_tag;
   logic      [NumStagingRows-1:0][       TsWidth-1:0] row_age;
+  logic      [NumStagingRows-1:0][       TsWidth-1:0] row_label;
   logic      [NumStagingRows-1:0]                     row_triggered;
   logic      [NumStagingRows-1:0]                     row_read;
   logic      [NumStagingRows-1:0]                     row_ready;
@@ -226,9 +227,10 @@ module jr_region_staging
     end
   end
 
-  // Report rows that hold the read tag, with their ages for the read order
+  // Report rows that hold the read tag, with their labels for the read order
   always_comb begin
     for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      row_label[row] = row_q[row].label;
       row_triggered[row] = row_q[row].valid && (row_q[row].trig == ROW_TRIGGERED);
       row_read[row] = seg_region_read_valid_i && !periph_rst_i && row_triggered[row]
           && (row_q[row].tag == seg_region_read_tag_i);
@@ -237,7 +239,7 @@ module jr_region_staging
 
   assign staging_region_pend_o = |row_read;
   assign staging_lbuf_read_rows_o = row_read;
-  assign staging_lbuf_row_ages_o = row_age;
+  assign staging_lbuf_row_labels_o = row_label;
 
   always_comb begin
     staging_region_busy_o = 1'b0;

@@ -40,7 +40,7 @@ module jr_pix_region_chk
     input logic           [ NumStagingRows-1:0]               row_enable,
     input logic           [ NumStagingRows-1:0]               row_triggered,
     input logic           [ NumStagingRows-1:0][TagWidth-1:0] row_tag,
-    input logic           [ NumStagingRows-1:0][ TsWidth-1:0] row_age,
+    input logic           [ NumStagingRows-1:0][ TsWidth-1:0] row_label,
     input logic                                               row_older_enable,
     input logic           [    NUM_ENTRIES-1:0]               entry_match,
     input logic           [    NUM_ENTRIES-1:0]               entry_refused,
@@ -73,23 +73,21 @@ module jr_pix_region_chk
   logic                                   trigger_matches_once;
   logic                                   waiting_kept;
   logic                                   gate_covers_state;
-  logic [   NUM_ENTRIES-1:0]              read_entry_older;
+  logic [   NUM_ENTRIES-1:0]              read_entry_earlier;
   logic [NumStagingRows-1:0]              read_row;
-  logic [NumStagingRows-1:0]              read_row_older;
+  logic [NumStagingRows-1:0]              read_row_earlier;
   logic                                   read_half_sent;
   logic [   NUM_ENTRIES-1:0]              entry_row_before;
   logic                                   read_continues;
   logic                                   ready_expected;
   logic                                   select_oldest;
   logic [       TsWidth-1:0]              select_label;
-  logic [       TsWidth-1:0]              select_age;
   logic                                   select_second;
   logic                                   read_active;
   logic                                   read_active_q;
   logic [      TagWidth-1:0]              read_tag_q;
   logic                                   granted_valid_q;
   logic [       TsWidth-1:0]              granted_label_q;
-  logic [       TsWidth-1:0]              granted_age;
   logic                                   read_ended;
   logic                                   ended_tag_held;
 
@@ -159,8 +157,16 @@ module jr_pix_region_chk
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       region_seg_ready_o |-> region_seg_pend_o && seg_region_read_valid_i);
 
-  // Read order: the oldest entry of the tag goes first, after any older row of the tag has
-  // left staging, and the second beat of an entry comes before the next entry
+  // Order two windows of one tag by their label difference modulo the timestamp span,
+  // never by age, which wraps while a read waits
+  function automatic logic window_before(logic [TsWidth-1:0] label, logic [TsWidth-1:0] other);
+    logic [TsWidth-1:0] difference;
+    difference = label - other;
+    return difference[TsWidth-1];
+  endfunction
+
+  // Read order: the earliest entry of the tag goes first, after any earlier row of the tag
+  // has left staging, and the second beat of an entry comes before the next entry
   always_comb begin
     select_label   = '0;
     select_second  = 1'b0;
@@ -172,24 +178,24 @@ module jr_pix_region_chk
       end
       read_half_sent |= entry_read[entry] && entry_second[entry];
     end
-    select_age = bcast_ts_i - select_label;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      read_entry_older[entry] = entry_read[entry] && (shadow_age[entry] > select_age);
+      read_entry_earlier[entry] = entry_read[entry] &&
+          window_before(shadow_label_q[entry], select_label);
     end
     for (int unsigned row = 0; row < NumStagingRows; row++) begin
       read_row[row] = seg_region_read_valid_i && !periph_rst_i && row_triggered[row]
           && (row_tag[row] == seg_region_read_tag_i);
-      read_row_older[row] = read_row[row] && (row_age[row] > select_age);
+      read_row_earlier[row] = read_row[row] && window_before(row_label[row], select_label);
     end
   end
 
-  // Expected ready: an entry of the tag that no row of the tag predates, or a half-sent entry
+  // Expected ready: an entry of the tag that no row of the tag precedes, or a half-sent entry
   always_comb begin
     ready_expected = read_half_sent;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
       entry_row_before[entry] = 1'b0;
       for (int unsigned row = 0; row < NumStagingRows; row++) begin
-        if (read_row[row] && (row_age[row] > shadow_age[entry])) begin
+        if (read_row[row] && window_before(row_label[row], shadow_label_q[entry])) begin
           entry_row_before[entry] = 1'b1;
         end
       end
@@ -200,7 +206,7 @@ module jr_pix_region_chk
   end
 
   assign select_oldest = select_second ? 1'b1 :
-      ((read_entry_older == '0) && (read_row_older == '0));
+      ((read_entry_earlier == '0) && (read_row_earlier == '0));
 
   select_one_entry_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) $onehot0(
@@ -224,10 +230,9 @@ module jr_pix_region_chk
       && (region_seg_beat_o.tag == seg_region_read_tag_i)
       && (region_seg_beat_o.second == select_second));
 
-  // Beats of one read leave in ascending timestamp order
+  // Beats of one read leave in ascending window order
   assign read_active = seg_region_read_valid_i && !periph_rst_i;
   assign read_continues = read_active && read_active_q && (seg_region_read_tag_i == read_tag_q);
-  assign granted_age = bcast_ts_i - granted_label_q;
 
   always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
     if (!rst_bx_ni) begin
@@ -252,7 +257,10 @@ module jr_pix_region_chk
   ascending_beats_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       seg_region_grant_i && granted_valid_q && read_continues |->
-      (select_second ? (select_label == granted_label_q) : (select_age < granted_age)));
+      (select_second ? (select_label == granted_label_q)
+      : window_before(
+      granted_label_q, select_label
+  )));
 
   // No row or entry of a tag is left once the segment has ended its read of the tag
   assign read_ended = read_active_q && !periph_rst_i
@@ -450,7 +458,7 @@ bind jr_pix_region jr_pix_region_chk #(
     .row_enable             (u_staging.row_enable),
     .row_triggered          (u_staging.row_triggered),
     .row_tag                (u_staging.row_tag),
-    .row_age                (u_staging.row_age),
+    .row_label              (u_staging.row_label),
     .row_older_enable       (u_staging.row_older_enable),
     .entry_match            (u_lbuf.entry_match),
     .entry_refused          (u_lbuf.entry_refused),

@@ -51,7 +51,7 @@ module tb_pix_region_formal
   logic         [  RegionPixels-1:0][  TotWidth-1:0] staging_compress_tot;
   logic                                              staging_pend;
   logic         [NumStagingRows-1:0]                 staging_read_rows;
-  logic         [NumStagingRows-1:0][   TsWidth-1:0] staging_row_ages;
+  logic         [NumStagingRows-1:0][   TsWidth-1:0] staging_row_labels;
   logic                                              staging_busy;
   logic         [ HitCountWidth-1:0]                 staging_lost;
   slot_pair_t                                        compress_slots;
@@ -97,6 +97,11 @@ module tb_pix_region_formal
   logic                                              rows_known;
   logic                                              entries_known;
   logic                                              oldest_served;
+  logic         [      NumItems-1:0]                 read_item;
+  logic         [      NumItems-1:0][   TsWidth-1:0] read_item_label;
+  logic         [      NumItems-1:0]                 read_item_first;
+  logic         [      NumItems-1:0]                 read_item_row_first;
+  logic                                              read_span_half;
   logic                                              half_sent_known;
 
   // Start in reset for one BC, then count BCs from an arbitrary timestamp
@@ -138,28 +143,28 @@ module tb_pix_region_formal
 
   // Buffers under test
   jr_region_staging u_staging (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .periph_rst_i            (periph_rst_i),
-      .bcast_ts_i              (ts_q),
-      .bcast_trig_i            (trig_used),
-      .cfg_tot_mode_i          (tot_mode_i),
-      .cfg_tot_knee_i          (tot_knee_i),
-      .region_staging_window_i (window),
-      .seg_region_read_valid_i (read_valid_i),
-      .seg_region_read_tag_i   (read_tag_used),
-      .tot_staging_edge_i      (edge_used),
-      .tot_staging_measuring_i (measuring_i),
-      .tot_staging_value_i     (value),
-      .staging_tot_mode_o      (staging_tot_mode),
-      .staging_tot_knee_o      (staging_tot_knee),
-      .staging_lbuf_retire_o   (staging_lbuf_retire),
-      .staging_compress_tot_o  (staging_compress_tot),
-      .staging_region_pend_o   (staging_pend),
-      .staging_lbuf_read_rows_o(staging_read_rows),
-      .staging_lbuf_row_ages_o (staging_row_ages),
-      .staging_region_busy_o   (staging_busy),
-      .staging_region_lost_o   (staging_lost)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .periph_rst_i             (periph_rst_i),
+      .bcast_ts_i               (ts_q),
+      .bcast_trig_i             (trig_used),
+      .cfg_tot_mode_i           (tot_mode_i),
+      .cfg_tot_knee_i           (tot_knee_i),
+      .region_staging_window_i  (window),
+      .seg_region_read_valid_i  (read_valid_i),
+      .seg_region_read_tag_i    (read_tag_used),
+      .tot_staging_edge_i       (edge_used),
+      .tot_staging_measuring_i  (measuring_i),
+      .tot_staging_value_i      (value),
+      .staging_tot_mode_o       (staging_tot_mode),
+      .staging_tot_knee_o       (staging_tot_knee),
+      .staging_lbuf_retire_o    (staging_lbuf_retire),
+      .staging_compress_tot_o   (staging_compress_tot),
+      .staging_region_pend_o    (staging_pend),
+      .staging_lbuf_read_rows_o (staging_read_rows),
+      .staging_lbuf_row_labels_o(staging_row_labels),
+      .staging_region_busy_o    (staging_busy),
+      .staging_region_lost_o    (staging_lost)
   );
 
   jr_region_compress u_compress (
@@ -185,7 +190,7 @@ module tb_pix_region_formal
       .compress_lbuf_hits_i      (compress_hits),
       .compress_lbuf_two_rows_i  (compress_two_rows),
       .staging_lbuf_read_rows_i  (staging_read_rows),
-      .staging_lbuf_row_ages_i   (staging_row_ages),
+      .staging_lbuf_row_labels_i (staging_row_labels),
       .seg_region_read_valid_i   (read_valid_i),
       .seg_region_read_tag_i     (read_tag_used),
       .seg_region_grant_i        (grant_i),
@@ -409,8 +414,39 @@ module tb_pix_region_formal
     end
   end
 
-  // Serve the oldest entry of the read tag, never before an older row of the tag, and finish
-  // a half-sent entry first
+  // Collect the rows and entries of the read tag. An item comes first when no other one lies
+  // in the half span before it, and the order is defined when one item comes first.
+  always_comb begin
+    for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      read_item[row] = staging_read_rows[row];
+      read_item_label[row] = u_staging.row_q[row].label;
+    end
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      read_item[NumStagingRows+entry] = u_lbuf.entry_read[entry];
+      read_item_label[NumStagingRows+entry] = u_lbuf.entry_q[entry].label;
+    end
+    read_span_half = 1'b0;
+    for (int unsigned item = 0; item < NumItems; item++) begin
+      read_item_first[item] = read_item[item];
+      read_item_row_first[item] = read_item[item];
+      for (int unsigned other = 0; other < NumItems; other++) begin
+        if (read_item[other] && TsWidth'(read_item_label[other] - read_item_label[item])
+            >= TsWidth'(1 << (TsWidth - 1))) begin
+          read_item_first[item] = 1'b0;
+        end
+        if (read_item[other] && (other >= NumStagingRows)
+            && (TsWidth'(read_item_label[other] - read_item_label[item]) == '0
+            || TsWidth'(read_item_label[other] - read_item_label[item])
+            >= TsWidth'(1 << (TsWidth - 1)))) begin
+          read_item_row_first[item] = 1'b0;
+        end
+      end
+      read_span_half |= read_item_first[item];
+    end
+  end
+
+  // Serve the earliest entry of the read tag, never before an earlier row of the tag, and
+  // finish a half-sent entry first
   always_comb begin
     oldest_served   = (lbuf_ready == (u_lbuf.entry_select != '0));
     half_sent_known = 1'b1;
@@ -419,19 +455,13 @@ module tb_pix_region_formal
           && !u_lbuf.entry_select[entry]) begin
         oldest_served = 1'b0;
       end
-      if (u_lbuf.entry_select[entry] && !u_lbuf.entry_q[entry].second) begin
-        for (int unsigned other = 0; other < NUM_ENTRIES; other++) begin
-          if (u_lbuf.entry_read[other] && (TsWidth'(ts_q - u_lbuf.entry_q[other].label)
-              > TsWidth'(ts_q - u_lbuf.entry_q[entry].label))) begin
-            oldest_served = 1'b0;
-          end
-        end
-        for (int unsigned row = 0; row < NumStagingRows; row++) begin
-          if (staging_read_rows[row] && (TsWidth'(ts_q - u_staging.row_q[row].label)
-              > TsWidth'(ts_q - u_lbuf.entry_q[entry].label))) begin
-            oldest_served = 1'b0;
-          end
-        end
+      if (u_lbuf.entry_select[entry] && !u_lbuf.entry_q[entry].second && read_span_half
+          && !read_item_first[NumStagingRows+entry]) begin
+        oldest_served = 1'b0;
+      end
+      if (u_lbuf.entry_read[entry] && (u_lbuf.entry_select == '0) && read_span_half
+          && ((read_item_row_first & NumItems'((1 << NumStagingRows) - 1)) == '0)) begin
+        oldest_served = 1'b0;
       end
       if (u_lbuf.entry_read[entry] && (u_lbuf.entry_select == '0)) begin
         oldest_served = oldest_served && (staging_read_rows != '0);
@@ -485,7 +515,7 @@ module tb_pix_region_formal
   occupancy_known_f :
   assert property (@(posedge clk_i) !rst_ni || occupancy_known);
 
-  // A beat comes from the oldest entry of the read tag
+  // A beat comes from the earliest entry of the read tag
   oldest_served_f :
   assert property (@(posedge clk_i) !rst_ni || oldest_served);
 
