@@ -2113,6 +2113,93 @@ module tb_pix_region;
     end_test();
   endtask
 
+  // First BC in which the segment granted a tag from a BC on, or -1
+  function automatic int first_grant_of(int tag, int from);
+    for (int bc = from; bc < bc_now; bc++) begin
+      if (grant_applied[bc] && read_valid_applied[bc] && int'(read_tag_applied[bc]) == tag)
+        return bc;
+    end
+    return -1;
+  endfunction
+
+  // Reads that wait until the ages of their windows have wrapped past the timestamp span
+  task automatic test_stream_wrap();
+    int first;
+    int mark;
+    int read_bc;
+    int unblock_bc;
+    int first_grant;
+    bit row_waiting;
+    begin_test("streaming reads delayed past the timestamp wrap");
+
+    // Start the read while a row of the frame still measures, then grant nothing until the
+    // first windows of the frame are older than the timestamp span
+    set_cfg(bc_now + 2, 16, ModeDual, 1, 4);
+    wait_bcs(4);
+    first = bc_now + 6;
+    stream_hits.delete();
+    grant_percent = 100;
+    stream_hit(first, 16'h0003, 2, 5);
+    stream_hit(first + 3, 16'h0ffc, 2, 5);
+    stream_hit(first + 5, 16'h0001, 3, 4);
+    stream_hit(first + 8, 16'h7000, 1, 6);
+    stream_hit(first + 11, 16'h8000, 2, 45 * PhasesPerBc);
+    stream_hit(first + 13, 16'h0030, 2, 5);
+    stream_hit(first + 15, 16'h0100, 2, 5);
+    stream_frame(first, 16, 56, 1'b0);
+    read_bc = first + 15 + int'(cfg_now.latency) + TrigDelayK + ReadHoldMargin;
+    unblock_bc = first + RegionWindowDelay + TsModulus + 6;
+    for (int bc = bc_now + 1; bc < unblock_bc; bc++) grant_block_at[bc] = 1'b1;
+    note_event(unblock_bc);
+    mark = beat_log.size();
+    wait_bc(read_bc + 2);
+    row_waiting = 1'b0;
+    for (int row = 0; row < NumStagingRows; row++) begin
+      if (ref_row[row].valid && ref_row[row].window == first + 11
+          && ref_row[row].trig == TrigTriggered && int'(ref_row[row].tag) == 56)
+        row_waiting = 1'b1;
+    end
+    check(row_waiting, "the long row of the frame left staging before the read began");
+    wait_idle();
+    first_grant = first_grant_of(56, read_bc);
+    check(first_grant >= unblock_bc, $sformatf(
+          "first grant in BC %0d, before the ages wrapped in BC %0d", first_grant, unblock_bc));
+    expect_frame(56, mark, first, 16, "read held past the wrap");
+    check(triggered_count() == 0, "triggered rows or entries left after the held read");
+
+    // Queue the read of a frame at the longest latency more than one span after its first
+    // window, so the wrap falls inside the frame, and grant about every other BC
+    set_cfg(bc_now + 2, 1023, ModeLinear, 8, 6);
+    wait_bcs(4);
+    first = bc_now + 6;
+    stream_hits.delete();
+    grant_percent = 50;
+    stream_hit(first, 16'h0003, 2, 5);
+    stream_hit(first + 2, 16'hfff0, 1, 3 * PhasesPerBc);
+    stream_hit(first + 6, 16'h0004, 2, 5);
+    stream_hit(first + 9, 16'h0038, 4, 2 * PhasesPerBc);
+    stream_hit(first + 14, 16'h0300, 2, 5);
+    stream_hit(first + 19, 16'hff80, 2, 5);
+    stream_hit(first + 23, 16'h0001, 2, 5);
+    stream_hit(first + 27, 16'h0c00, 2, 5);
+    stream_hit(first + 31, 16'h0002, 2, 5);
+    for (int window = first; window < first + 32; window++) trigger_window(window, 57, 1'b0);
+    read_bc = first + RegionWindowDelay + TsModulus + 12;
+    request_read(57, read_bc);
+    mark = beat_log.size();
+    wait_idle();
+    first_grant = first_grant_of(57, read_bc);
+    check(first_grant - (first + RegionWindowDelay) >= TsModulus, $sformatf(
+          "first grant in BC %0d, before the first window's age wrapped", first_grant));
+    expect_frame(57, mark, first, 32, "read queued past the wrap");
+    check(triggered_count() == 0, "triggered rows or entries left after the late read");
+
+    set_cfg(bc_now + 2, 16, ModeLinear, 8, 0);
+    wait_bcs(4);
+    grant_percent = 100;
+    end_test();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
 
@@ -2190,6 +2277,7 @@ module tb_pix_region;
     if (only == "" || only == "stream_wait") test_stream_staging_wait();
     if (only == "" || only == "stream_beats") test_stream_two_beats();
     if (only == "" || only == "stream_refused") test_stream_refused();
+    if (only == "" || only == "stream_wrap") test_stream_wrap();
     if (only == "" || only == "random") test_random(seed);
 
     $display("[tb_pix_region] %0d scenarios, %0d checks, %0d beats, %0d errors", tests_run, checks,
