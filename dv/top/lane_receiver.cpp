@@ -175,10 +175,12 @@ void LaneReceiver::process(int64_t edge) {
 
 bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool tot_present,
                      int core_cols, int region_rows, std::vector<ReceivedHit>& hits,
-                     std::string& error) {
+                     std::string& error, int offset_bits) {
   BitReader reader(bits, valid_bits);
+  bool frame_event = offset_bits > 0;
   int previous_column = -1;
   int previous_region = -1;
+  int previous_offset = -1;
   bool first = true;
   while (!reader.done()) {
     size_t record_start = reader.position();
@@ -206,16 +208,28 @@ bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool t
     }
     first = false;
 
-    // Region step
+    // Region step; a frame event adds 001 for the region of the record before
     int region = 0;
+    bool same_region = false;
     if (reader.read(1)) {
       region = previous_region + 1;
     } else if (reader.read(1)) {
       region = previous_region + 2 + reader.read(3);
+    } else if (frame_event && reader.read(1)) {
+      if (previous_region < 0) {
+        error = "step 0 in the first record of a core column" + std::string(where);
+        return false;
+      }
+      region = previous_region;
+      same_region = true;
     } else {
       region = reader.read(8);
       if (region <= previous_region) {
         error = "regions not ascending" + std::string(where);
+        return false;
+      }
+      if (region - previous_region <= 9) {
+        error = "region step " + std::to_string(region - previous_region) + " sent as a full address" + where;
         return false;
       }
     }
@@ -224,6 +238,15 @@ bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool t
       return false;
     }
     previous_region = region;
+
+    // Window offset, ascending within a region
+    int offset = frame_event ? reader.read(offset_bits) : 0;
+    if (same_region && offset <= previous_offset) {
+      error = "window offset " + std::to_string(offset) + " after " + std::to_string(previous_offset) +
+              " in the same region" + where;
+      return false;
+    }
+    previous_offset = offset;
 
     // Hitmap and ToT
     uint16_t hitmap = 0;
@@ -235,6 +258,7 @@ bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool t
                 pixel % kPixelColsPerRegion;
       hit.row = (region / 2) * kPixelRowsPerRegion + pixel / kPixelColsPerRegion;
       hit.tot = tot_present ? reader.read(4) : 0;
+      hit.offset = offset;
       hits.push_back(hit);
     }
     if (reader.overrun()) {
@@ -452,7 +476,7 @@ void BlockStream::take_block(const Block& block) {
     case kBlockEventStart:
       if (reserved) event_blocks_in_reserved_++;
       if (in_event_) error("event start inside an event of tag " + std::to_string(event_.tag));
-      if (payload & ~0xFFFF3FFFull) error("event start with unused bits set: " + hex(payload));
+      if (payload & ~0x7FFFF3FFFull) error("event start with unused bits set: " + hex(payload));
       event_ = ReceivedEvent();
       event_.tag = static_cast<int>((payload >> 8) & 63);
       event_.bcid = static_cast<int>((payload >> 16) & 0xFFF);
@@ -460,6 +484,11 @@ void BlockStream::take_block(const Block& block) {
       event_.tag_unknown = (payload >> 29) & 1;
       event_.matrix_reset_start = (payload >> 30) & 1;
       event_.tot_present = (payload >> 31) & 1;
+      event_.stream = (payload >> 32) & 1;
+      event_.frame_code = static_cast<int>((payload >> 33) & 3);
+      if (!event_.stream && event_.frame_code != 0) {
+        error("event start of tag " + std::to_string(event_.tag) + " carries a frame length code without STREAM");
+      }
       event_.start_edge = block.edge;
       event_bits_.clear();
       in_event_ = true;
@@ -507,8 +536,9 @@ void BlockStream::take_block(const Block& block) {
         }
       }
       std::string decode_error;
+      int offset_bits = event_.stream ? frame_offset_bits(event_.frame_code) : 0;
       if (!decode_hit_data(event_bits_, valid_bits, event_.tot_present, core_cols_, region_rows_,
-                           event_.hits, decode_error)) {
+                           event_.hits, decode_error, offset_bits)) {
         error(where + decode_error);
       }
       int hits = static_cast<int>(event_.hits.size());

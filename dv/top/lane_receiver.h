@@ -51,6 +51,7 @@ struct ReceivedHit {
   int col = 0;
   int row = 0;
   int tot = 0;
+  int offset = 0;  // window offset in a frame event, else 0
 };
 
 struct ReceivedEvent {
@@ -61,6 +62,8 @@ struct ReceivedEvent {
   bool tag_unknown = false;
   bool matrix_reset_start = false;
   bool tot_present = false;
+  bool stream = false;
+  int frame_code = 0;
   bool truncated = false;
   bool matrix_reset_end = false;
   bool tag_unknown_end = false;
@@ -85,10 +88,16 @@ struct ServiceWord {
 // Error sink shared by the receiver parts
 using ErrorReport = std::function<void(const std::string&)>;
 
-// Hit data of one event, decoded into hits
+// Hit data of one event, decoded into hits. A frame event has offset_bits of window
+// offset in every record (log2 of the frame length), any other event none.
 bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool tot_present,
                      int core_cols, int region_rows, std::vector<ReceivedHit>& hits,
-                     std::string& error);
+                     std::string& error, int offset_bits = 0);
+
+// Frame length 8 x 2^code BCs, and the window offset bits of its records
+constexpr int kFrameLengthMin = 8;
+inline int frame_length(int frame_code) { return kFrameLengthMin << frame_code; }
+inline int frame_offset_bits(int frame_code) { return 3 + frame_code; }
 
 // Deskew and destripe of the active lanes, then block decode
 class BlockStream {

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <deque>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "lane_receiver.h"
@@ -21,6 +22,7 @@ struct Record {
   int region;
   uint16_t hitmap;
   std::vector<int> tots;
+  int offset = 0;
 };
 
 struct TestEvent {
@@ -28,6 +30,8 @@ struct TestEvent {
   int bcid;
   bool tot_present;
   std::vector<Record> records;
+  bool stream = false;
+  int frame_code = 0;
 };
 
 class BitWriter {
@@ -67,10 +71,13 @@ std::vector<uint8_t> encode_hits(const TestEvent& event, std::vector<ReceivedHit
     else if (step >= 2 && step <= 9) {
       writer.put(1, 2);
       writer.put(step - 2, 3);
+    } else if (event.stream && step == 0) {
+      writer.put(1, 3);
     } else {
-      writer.put(0, 2);
+      writer.put(0, event.stream ? 3 : 2);
       writer.put(record.region, 8);
     }
+    if (event.stream) writer.put(record.offset, 3 + event.frame_code);
     encode_tree(writer, record.hitmap, 0, 16);
     size_t tot_index = 0;
     for (int pixel = 0; pixel < 16; pixel++) {
@@ -78,7 +85,7 @@ std::vector<uint8_t> encode_hits(const TestEvent& event, std::vector<ReceivedHit
       int tot = event.tot_present ? record.tots[tot_index++] : 0;
       if (event.tot_present) writer.put(tot, 4);
       hits.push_back({record.core_col * 8 + (record.region % 2) * 4 + pixel % 4,
-                      (record.region / 2) * 4 + pixel / 4, tot});
+                      (record.region / 2) * 4 + pixel / 4, tot, event.stream ? record.offset : 0});
     }
     previous_col = record.core_col;
     previous_region = record.region;
@@ -157,13 +164,140 @@ class Transmitter {
   std::deque<TxBlock> queue_;
 };
 
+// Bits written by hand, first bit on the left; spaces only separate fields
+std::vector<uint8_t> bits_of(const std::string& text) {
+  std::vector<uint8_t> bits;
+  for (char c : text) {
+    if (c == '0' || c == '1') bits.push_back(static_cast<uint8_t>(c - '0'));
+  }
+  return bits;
+}
+
+struct CodedEvent {
+  TestEvent header;
+  std::vector<uint8_t> bits;
+  std::vector<ReceivedHit> hits;
+};
+
+// Frame events coded field by field from the hit data table
+std::vector<CodedEvent> hand_coded_frame_events() {
+  std::vector<CodedEvent> events;
+
+  // 16-BC frame, 4 offset bits, ToT present
+  CodedEvent frame16{{21, 48, true, {}, true, 1}, {}, {}};
+  std::string all_pixels = "11 11 11 11 11 11 11 11 11 11 11 11 11 11 11";
+  std::string tots = "0000 0001 0010 0011 0100 0101 0110 0111 1000 1001 1010 1011 1100 1101 1110 1111";
+  frame16.bits = bits_of(
+      "1 000000 1 0101 0000 1001"                 // column 0, q 0, offset 5, pixel 0, ToT 9
+      "0 001 1111 " + all_pixels + " " + tots +   // q 0 again, offset 15, every pixel
+      "0 01001 0000 10101010 0011"                // q 3 (step 3), offset 0, pixel 15, ToT 3
+      "0 001 0111 01100010 0001 1110"             // q 3 again, offset 7, pixels 0 and 5
+      "1 000010 000 00001110 1001 0000 0000"      // column 2, q 14, offset 9, pixel 0, ToT 0
+      "0 1 1001 001010 0111");                    // q 15, offset 9, pixel 3, ToT 7
+  frame16.hits.push_back({0, 0, 9, 5});
+  for (int pixel = 0; pixel < 16; pixel++) frame16.hits.push_back({pixel % 4, pixel / 4, pixel, 15});
+  frame16.hits.push_back({7, 7, 3, 0});
+  frame16.hits.push_back({4, 4, 1, 7});
+  frame16.hits.push_back({5, 5, 14, 7});
+  frame16.hits.push_back({16, 28, 0, 9});
+  frame16.hits.push_back({23, 28, 7, 9});
+  events.push_back(frame16);
+
+  // 64-BC frame, 6 offset bits, no ToT
+  CodedEvent frame64{{63, 4032, false, {}, true, 3}, {}, {}};
+  frame64.bits = bits_of(
+      "1 000001 1 111111 0000"     // column 1, q 0, offset 63, pixel 0
+      "0 01111 000000 0000");      // q 9 (step 9), offset 0, pixel 0
+  frame64.hits.push_back({8, 0, 0, 63});
+  frame64.hits.push_back({12, 16, 0, 0});
+  events.push_back(frame64);
+
+  // 8-BC frame without hits
+  events.push_back({{0, 8, true, {}, true, 0}, {}, {}});
+  return events;
+}
+
+// Record streams that break the frame format must be refused
+int malformed_frame_records() {
+  struct Case {
+    const char* what;
+    const char* bits;
+    int frame_code;
+  };
+  const Case cases[] = {
+      {"step 0 at a new column", "1 000000 001 0000 0000", 0},
+      {"step 0 without a later offset", "1 000000 1 0101 0000  0 001 0101 0000", 1},
+      {"step 5 as a full address", "1 000000 1 000 0000 0000  0 000 00000101 000 0000", 0},
+      {"full address not ascending", "1 000000 000 00001010 000 0000  0 000 00001010 001 0000", 0},
+  };
+  int errors = 0;
+  for (const auto& item : cases) {
+    std::vector<uint8_t> bits = bits_of(item.bits);
+    std::vector<ReceivedHit> hits;
+    std::string error;
+    if (harness::decode_hit_data(bits, bits.size(), false, kCoreCols, kRegionRows, hits, error,
+                                 harness::frame_offset_bits(item.frame_code))) {
+      std::printf("ERROR frame records with %s were accepted\n", item.what);
+      errors++;
+    }
+  }
+  return errors;
+}
+
+// Random frame event: several windows of one region in ascending offset, coded by the writer above
+TestEvent random_frame_event(std::mt19937& random, int index) {
+  int code = index % 4;
+  int length = 8 << code;
+  TestEvent event{(index * 5) % 64, (index * length) % 4096, index % 3 != 1, {}, true, code};
+  for (int col = 0; col < kCoreCols; col++) {
+    int region = -1;
+    while (true) {
+      region += 1 + static_cast<int>(random() % (index % 2 ? 3 : 12));
+      if (region >= 2 * kRegionRows || random() % 4 == 0) break;
+      int offset = static_cast<int>(random() % length);
+      while (offset < length) {
+        uint16_t hitmap = static_cast<uint16_t>(random() & 0xFFFF);
+        if (hitmap == 0) hitmap = 0x8000;
+        Record record{col, region, hitmap, {}, offset};
+        for (int pixel = 0; pixel < 16; pixel++) {
+          if ((hitmap >> pixel) & 1) record.tots.push_back(static_cast<int>(random() % 16));
+        }
+        event.records.push_back(record);
+        if (random() % 2 == 0) break;
+        offset += 1 + static_cast<int>(random() % 9);
+      }
+    }
+  }
+  return event;
+}
+
+void queue_event(Transmitter& transmitter, const TestEvent& event, const std::vector<uint8_t>& bits, size_t hits) {
+  size_t blocks = (bits.size() + 63) / 64;
+  int valid = bits.empty() ? 0 : static_cast<int>(bits.size() - (blocks - 1) * 64);
+
+  // Start, data and end blocks, with service words in between
+  transmitter.queue({false, harness::kBlockEventStart | (uint64_t(event.tag) << 8) | (uint64_t(event.bcid) << 16) |
+                                (uint64_t(event.tot_present) << 31) | (uint64_t(event.stream) << 32) |
+                                (uint64_t(event.frame_code) << 33)});
+  for (size_t block = 0; block < blocks; block++) {
+    uint64_t payload = 0;
+    for (size_t bit = 0; bit < 64 && block * 64 + bit < bits.size(); bit++) {
+      payload |= uint64_t(bits[block * 64 + bit]) << bit;
+    }
+    transmitter.queue({true, payload});
+    if (block == 1) transmitter.queue({false, harness::kBlockService | (1ull << 8) | (7ull << 16) | (0xBEEFull << 32)});
+  }
+  transmitter.queue({false, harness::kBlockEventEnd | (uint64_t(event.tag) << 8) | (uint64_t(hits) << 16) |
+                                (uint64_t(valid) << 32) | (uint64_t(blocks) << 44)});
+}
+
 }  // namespace
 
 namespace harness {
 
 int receiver_selftest() {
   std::mt19937 random(11);
-  int errors = 0;
+  int errors = malformed_frame_records();
   int events_checked = 0;
   for (int lanes : {1, 2, 4}) {
     BlockStream stream(kCoreCols, kRegionRows, [&errors](const std::string& text) {
@@ -172,46 +306,39 @@ int receiver_selftest() {
     });
     Transmitter transmitter(lanes);
 
-    // Random events, including empty ones and a full region
+    // Random events, including empty ones and a full region, then frame events
     std::vector<TestEvent> sent;
     std::vector<std::vector<ReceivedHit>> expected_hits;
-    for (int e = 0; e < 60; e++) {
+    for (int e = 0; e < 90; e++) {
       TestEvent event{e % 64, (e * 37) % 4096, e % 3 != 0, {}};
-      for (int col = 0; col < kCoreCols; col++) {
-        int region = -1;
-        while (true) {
-          region += 1 + static_cast<int>(random() % (e % 2 ? 3 : 12));
-          if (region >= 2 * kRegionRows || random() % 4 == 0) break;
-          uint16_t hitmap = e == 5 ? 0xFFFF : static_cast<uint16_t>(random() & 0xFFFF);
-          if (hitmap == 0) hitmap = 1;
-          Record record{col, region, hitmap, {}};
-          for (int pixel = 0; pixel < 16; pixel++) {
-            if ((hitmap >> pixel) & 1) record.tots.push_back(static_cast<int>(random() % 16));
+      if (e >= 60) {
+        event = random_frame_event(random, e);
+      } else {
+        for (int col = 0; col < kCoreCols; col++) {
+          int region = -1;
+          while (true) {
+            region += 1 + static_cast<int>(random() % (e % 2 ? 3 : 12));
+            if (region >= 2 * kRegionRows || random() % 4 == 0) break;
+            uint16_t hitmap = e == 5 ? 0xFFFF : static_cast<uint16_t>(random() & 0xFFFF);
+            if (hitmap == 0) hitmap = 1;
+            Record record{col, region, hitmap, {}};
+            for (int pixel = 0; pixel < 16; pixel++) {
+              if ((hitmap >> pixel) & 1) record.tots.push_back(static_cast<int>(random() % 16));
+            }
+            event.records.push_back(record);
           }
-          event.records.push_back(record);
         }
       }
       std::vector<ReceivedHit> hits;
       std::vector<uint8_t> bits = encode_hits(event, hits);
-      size_t blocks = (bits.size() + 63) / 64;
-      int valid = bits.empty() ? 0 : static_cast<int>(bits.size() - (blocks - 1) * 64);
-
-      // Start, data and end blocks, with service words in between
-      transmitter.queue({false, harness::kBlockEventStart | (uint64_t(event.tag) << 8) |
-                                    (uint64_t(event.bcid) << 16) | (uint64_t(event.tot_present) << 31)});
-      for (size_t block = 0; block < blocks; block++) {
-        uint64_t payload = 0;
-        for (size_t bit = 0; bit < 64 && block * 64 + bit < bits.size(); bit++) {
-          payload |= uint64_t(bits[block * 64 + bit]) << bit;
-        }
-        transmitter.queue({true, payload});
-        if (block == 1) transmitter.queue({false, harness::kBlockService | (1ull << 8) | (7ull << 16) | (0xBEEFull << 32)});
-      }
-      transmitter.queue({false, harness::kBlockEventEnd | (uint64_t(event.tag) << 8) |
-                                    (uint64_t(hits.size()) << 16) | (uint64_t(valid) << 32) |
-                                    (uint64_t(blocks) << 44)});
+      queue_event(transmitter, event, bits, hits.size());
       sent.push_back(event);
       expected_hits.push_back(hits);
+    }
+    for (const auto& coded : hand_coded_frame_events()) {
+      queue_event(transmitter, coded.header, coded.bits, coded.hits.size());
+      sent.push_back(coded.header);
+      expected_hits.push_back(coded.hits);
     }
 
     // Zeros first, as in reset, then the stream at an odd start
@@ -219,7 +346,7 @@ int receiver_selftest() {
       for (int lane = 0; lane < 4; lane++) stream.lane(lane).push_byte(0, i);
     }
     stream.set_align_period(8, 0);
-    for (int64_t cycle = 0; cycle < 40000; cycle++) {
+    for (int64_t cycle = 0; cycle < 60000; cycle++) {
       uint32_t word = transmitter.cycle();
       for (int lane = 0; lane < 4; lane++) stream.lane(lane).push_byte(static_cast<uint8_t>(word >> (8 * lane)), cycle);
       stream.process();
@@ -233,14 +360,15 @@ int receiver_selftest() {
     }
     for (size_t i = 0; i < events.size() && i < sent.size(); i++) {
       const auto& event = events[i];
-      bool same = event.tag == sent[i].tag && event.bcid == sent[i].bcid &&
-                  event.hits.size() == expected_hits[i].size();
+      bool same = event.tag == sent[i].tag && event.bcid == sent[i].bcid && event.stream == sent[i].stream &&
+                  event.frame_code == sent[i].frame_code && event.hits.size() == expected_hits[i].size();
       for (size_t h = 0; same && h < event.hits.size(); h++) {
-        same = event.hits[h].col == expected_hits[i][h].col && event.hits[h].row == expected_hits[i][h].row &&
-               event.hits[h].tot == expected_hits[i][h].tot;
+        const ReceivedHit& wanted = expected_hits[i][h];
+        same = event.hits[h].col == wanted.col && event.hits[h].row == wanted.row && event.hits[h].tot == wanted.tot &&
+               event.hits[h].offset == wanted.offset;
       }
       if (!same) {
-        std::printf("ERROR %d lanes: event %zu decoded wrongly\n", lanes, i);
+        std::printf("ERROR %d lanes: %s event %zu decoded wrongly\n", lanes, sent[i].stream ? "frame" : "triggered", i);
         errors++;
       }
       events_checked++;

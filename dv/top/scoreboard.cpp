@@ -19,7 +19,9 @@ constexpr size_t kResyncWindow = 6;
 std::string describe(const ReceivedEvent& event) {
   std::ostringstream text;
   text << "tag " << event.tag << " bcid " << event.bcid << " flags start " << event.busy
-       << event.tag_unknown << event.matrix_reset_start << event.tot_present << " end "
+       << event.tag_unknown << event.matrix_reset_start << event.tot_present;
+  if (event.stream) text << " stream frame code " << event.frame_code;
+  text << " end "
        << event.truncated << event.matrix_reset_end << event.tag_unknown_end << " hits "
        << event.hit_count << " blocks " << event.data_blocks << " valid " << event.last_valid_bits;
   return text.str();
@@ -28,7 +30,9 @@ std::string describe(const ReceivedEvent& event) {
 std::string describe(const jr::Event& event) {
   std::ostringstream text;
   text << "tag " << event.tag << " bcid " << event.bcid << " flags start " << event.busy
-       << event.tag_unknown << event.matrix_reset_start << event.tot_present << " end "
+       << event.tag_unknown << event.matrix_reset_start << event.tot_present;
+  if (event.stream) text << " stream frame code " << event.frame_code;
+  text << " end "
        << event.truncated << event.matrix_reset_end << event.tag_unknown_end << " hits "
        << event.hit_count << " blocks " << event.data_blocks << " valid " << event.last_valid_bits;
   return text.str();
@@ -87,6 +91,8 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
   field("TAG_UNKNOWN (start)", received.tag_unknown, expected.tag_unknown);
   field("MATRIX_RESET (start)", received.matrix_reset_start, expected.matrix_reset_start);
   field("TOT_PRESENT", received.tot_present, expected.tot_present);
+  field("STREAM", received.stream, expected.stream);
+  field("frame length code", received.frame_code, expected.frame_code);
   field("TRUNCATED", received.truncated, expected.truncated);
   field("MATRIX_RESET (end)", received.matrix_reset_end, expected.matrix_reset_end);
   field("TAG_UNKNOWN (end)", received.tag_unknown_end, expected.tag_unknown_end);
@@ -99,10 +105,11 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
   for (size_t i = 0; i < common; i++) {
     const auto& seen = received.hits[i];
     const auto& wanted = expected.hits[i];
-    if (seen.col != wanted.col || seen.row != wanted.row || seen.tot != wanted.tot) {
+    if (seen.col != wanted.col || seen.row != wanted.row || seen.tot != wanted.tot || seen.offset != wanted.offset) {
       std::ostringstream text;
-      text << "hit " << i << " (" << seen.col << "," << seen.row << ") ToT " << seen.tot
-           << " expected (" << wanted.col << "," << wanted.row << ") ToT " << wanted.tot;
+      text << "hit " << i << " (" << seen.col << "," << seen.row << ") ToT " << seen.tot << " offset "
+           << seen.offset << " expected (" << wanted.col << "," << wanted.row << ") ToT " << wanted.tot
+           << " offset " << wanted.offset;
       differences.push_back(text.str());
       break;
     }
@@ -112,6 +119,12 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
                           std::to_string(expected.hits.size()));
   }
   hits_compared_ += static_cast<int64_t>(common);
+
+  // A frame starts at a BCID that is a multiple of its length
+  if (received.stream && expected.bcid_known && received.bcid % frame_length(received.frame_code) != 0) {
+    differences.push_back("frame of length " + std::to_string(frame_length(received.frame_code)) +
+                          " starts at BCID " + std::to_string(received.bcid));
+  }
   if (differences.empty()) return;
 
   // Report
@@ -127,16 +140,22 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
     for (size_t i = 0; i < received.hits.size() && i < kHitsShownMax; i++) {
       const auto& hit = received.hits[i];
       seen_hits += " (" + std::to_string(hit.col) + "," + std::to_string(hit.row) + ")" + std::to_string(hit.tot);
+      if (received.stream) seen_hits += "@" + std::to_string(hit.offset);
     }
     for (size_t i = 0; i < expected.hits.size() && i < kHitsShownMax; i++) {
       const auto& hit = expected.hits[i];
       expected_hits += " (" + std::to_string(hit.col) + "," + std::to_string(hit.row) + ")" + std::to_string(hit.tot);
+      if (expected.stream) expected_hits += "@" + std::to_string(hit.offset);
     }
     std::printf("  seen hits    %s\n  expected hits%s\n", seen_hits.c_str(), expected_hits.c_str());
+    if (expected.stream) {
+      std::printf("  frame read released at edge %lld, went to the columns in BC %lld\n",
+                  static_cast<long long>(expected.read_edge), static_cast<long long>(expected.dispatch_bc));
+    }
 
     // Name the trigger of the tag, the latest one the host sent
     const auto& triggers = commands_.trigger_log();
-    for (auto trigger = triggers.rbegin(); trigger != triggers.rend(); ++trigger) {
+    for (auto trigger = triggers.rbegin(); trigger != triggers.rend() && !expected.stream; ++trigger) {
       if (trigger->tag != expected.tag) continue;
       std::printf("  trigger at command BC %lld for window %lld, read released at edge %lld\n",
                   static_cast<long long>(trigger->command_bc), static_cast<long long>(trigger->window),
@@ -197,7 +216,8 @@ void Scoreboard::update(BlockStream& stream, int64_t edge) {
   while (!events.empty()) {
     ReceivedEvent received = events.front();
     events.pop_front();
-    check_read_order(received);
+    // Frame events come from the chip's own reads and answer no host read
+    if (!received.stream) check_read_order(received);
     received_.push_back(received);
     pending_events_.push_back(received);
   }
