@@ -7,6 +7,7 @@
 #include <cstring>
 #include <set>
 #include <string>
+#include <vector>
 
 #include "command_source.h"
 #include "harness.h"
@@ -65,12 +66,17 @@ int main(int argc, char** argv) {
   }
 
   // Suites of the ci run, each also a coverage part
-  const std::set<std::string> ci_suites = {"flow", "commands", "corners", "stress", "resets", "matrix", "random"};
+  const std::set<std::string> ci_suites = {"flow", "commands", "corners", "stress", "resets", "matrix", "random",
+                                           "streaming"};
+
+  // Streaming scenarios follow the others, so every earlier scenario keeps its seed
+  std::vector<harness::Scenario> all = harness::scenarios();
+  for (const auto& scenario : harness::streaming_scenarios()) all.push_back(scenario);
 
   int passed = 0;
   int failed = 0;
   int index = 0;
-  for (const auto& scenario : harness::scenarios()) {
+  for (const auto& scenario : all) {
     index++;
     bool in_suite = scenario.suite == suite || (suite == "ci" && ci_suites.count(scenario.suite) > 0);
     if (only.empty() ? !in_suite : scenario.name != only) continue;

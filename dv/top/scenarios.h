@@ -25,5 +25,6 @@ std::vector<Scenario> whole_matrix_scenarios();
 std::vector<Scenario> random_stress_scenarios();
 std::vector<Scenario> staggered_scenarios();
 std::vector<Scenario> full_matrix_scenarios();
+std::vector<Scenario> streaming_scenarios();
 
 }  // namespace harness

@@ -1,0 +1,831 @@
+// Streaming mode scenarios
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "../model/jr_model.h"
+#include "region_check.h"
+#include "scenarios.h"
+#include "spec_constants.h"
+
+namespace harness {
+
+namespace {
+
+constexpr int kLanesOne = 0;
+constexpr int kLanesTwo = 1;
+constexpr int kLanesFour = 2;
+constexpr int kFrameCodes = 4;
+constexpr int kFrameLengthMax = 64;
+constexpr int64_t kProgressBcs = 500;
+constexpr int64_t kWatchdogEdges = 50000;
+constexpr int64_t kLongWatchdogEdges = 200000;
+
+// Room after a frame for its read to pass the columns, the builder and the lanes
+constexpr int kReadoutMarginBcs = 120;
+
+// ---------------------------------------------------------------------------
+// Helpers
+
+int lanes_of(int lanes_code) { return lanes_code == kLanesOne ? 1 : lanes_code == kLanesTwo ? 2 : 4; }
+
+void send_bcr(Harness& h) {
+  h.commands().queue({{kFrameBcr}, "bcr"});
+  h.wait_commands();
+}
+
+// Reset, lock, set the stream's latency and frame length, and zero the BCID
+void stream_setup(Harness& h, int latency, int frame_code, int lanes_code) {
+  h.start(lanes_code);
+  h.write("LATENCY", static_cast<uint16_t>(latency));
+  h.write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
+  h.wait_commands();
+  send_bcr(h);
+}
+
+void enter_stream(Harness& h) {
+  h.write("STREAM_CTRL", 1);
+  h.wait_commands();
+  h.progress("STREAM_CTRL.enable set");
+}
+
+// Clear the enable and wait past the next frame boundary, where the stream ends
+void leave_stream(Harness& h) {
+  h.write("STREAM_CTRL", 0);
+  h.wait_commands();
+  h.run_bcs(kFrameLengthMax + 4);
+  h.progress("STREAM_CTRL.enable cleared");
+}
+
+void start_clusters(Harness& h, double rate_khz) {
+  ClusterConfig clusters;
+  clusters.pixel_rate_hz = rate_khz * 1e3;
+  clusters.threshold_electrons = h.front_end().config().threshold_electrons;
+  h.use_clusters(clusters);
+}
+
+void run_to_bc(Harness& h, int64_t bc) {
+  if (h.bc() < bc) h.run_bcs(bc - h.bc());
+}
+
+int64_t stream_events(Harness& h) {
+  int64_t count = 0;
+  for (const auto& event : h.scoreboard().received()) count += event.stream;
+  return count;
+}
+
+void run_stream(Harness& h, int64_t bcs) {
+  int64_t end = h.bc() + bcs;
+  while (h.bc() < end && !h.scoreboard().hung()) {
+    h.run_bcs(std::min(kProgressBcs, end - h.bc()));
+    char text[160];
+    std::snprintf(text, sizeof(text), "stream: %" PRId64 " frame events, %" PRId64 " events compared, %d errors",
+                  stream_events(h), h.scoreboard().events_compared(), h.errors());
+    h.progress(text);
+  }
+}
+
+// First window at or after this one that starts a frame of the given length, -1 before any BCR
+int64_t frame_start_window(Harness& h, int64_t window, int frame_code) {
+  int length = frame_length(frame_code);
+  for (int64_t candidate = window; candidate < window + length; candidate++) {
+    int bcid = h.bcid_of_window(candidate);
+    if (bcid < 0) return -1;
+    if (bcid % length == 0) return candidate;
+  }
+  return -1;
+}
+
+// Frames in consecutive command slots from the first free slot at or after a BC
+int64_t place_frames(Harness& h, const std::vector<uint16_t>& frames, int64_t earliest_bc) {
+  int64_t first = h.commands().frame_start_bc_at_or_after(
+      std::max(h.commands().next_frame_bc() + kBcsPerFrame, earliest_bc));
+  int64_t slot = first;
+  for (uint16_t frame : frames) {
+    h.commands().place_frame(slot, frame);
+    slot += kBcsPerFrame;
+  }
+  return first;
+}
+
+// Lose lock, shift the command frame grid by some BCs, and lock again
+void shift_command_grid(Harness& h, int bcs) {
+  std::vector<uint16_t> bad(kBadFramesToLoseLock, make_frame(kSymbolInvalid, kSymbolInvalid));
+  int64_t first = place_frames(h, bad, h.bc());
+  run_to_bc(h, first + kBadFramesToLoseLock * kBcsPerFrame + 1);
+  h.commands().stretch_line(bcs * kEdgesPerBc);
+  h.lock();
+  h.wait_commands();
+  h.progress("command grid shifted by " + std::to_string(bcs) + " BCs");
+}
+
+// Every region checker must report no entry or staging row holding a trigger tag
+void check_regions_empty(Harness& h, const std::string& when) {
+  std::string error;
+  std::vector<RegionTriggered> counts = read_region_triggered_counts(error);
+  h.check(error.empty(), "region check " + when + ": " + error);
+  size_t regions = static_cast<size_t>(h.core_cols() * 2 * h.region_rows());
+  if (!h.check(counts.size() == regions, "region check " + when + ": " + std::to_string(counts.size()) +
+                                             " region checkers expose chk_triggered_count, the slice has " +
+                                             std::to_string(regions) + " regions")) {
+    return;
+  }
+  int holding = 0;
+  for (const auto& region : counts) {
+    if (h.check(region.count == 0, "region check " + when + ": " + region.scope + " holds " +
+                                        std::to_string(region.count) + " triggered entries or rows")) {
+      continue;
+    }
+    holding++;
+  }
+  h.progress("region check " + when + ": " + std::to_string(regions - holding) + " of " +
+             std::to_string(regions) + " regions hold no triggered entry");
+}
+
+// Read a register and compare it with a value known from the stimulus alone
+void expect_register(Harness& h, const std::string& name, int64_t expected) {
+  int64_t value = h.read(name);
+  char text[128];
+  std::snprintf(text, sizeof(text), "%s reads %" PRId64 ", expected %" PRId64, name.c_str(), value, expected);
+  h.check(value == expected, text);
+}
+
+bool streaming_now(Harness& h) {
+  int64_t status = h.read("STATUS");
+  return status >= 0 && ((status >> 3) & 1);
+}
+
+struct StreamTally {
+  int frames = 0;
+  int busy = 0;
+  int truncated = 0;
+  int matrix_reset = 0;
+  int other = 0;
+  int unknown = 0;
+  int64_t hits = 0;
+  std::set<int> codes;
+};
+
+StreamTally tally(Harness& h) {
+  StreamTally result;
+  for (const auto& event : h.scoreboard().received()) {
+    if (!event.stream) {
+      result.other++;
+      result.unknown += event.tag_unknown;
+      continue;
+    }
+    result.frames++;
+    result.busy += event.busy;
+    result.truncated += event.truncated;
+    result.matrix_reset += event.matrix_reset_start || event.matrix_reset_end;
+    result.hits += static_cast<int64_t>(event.hits.size());
+    result.codes.insert(event.frame_code);
+  }
+  return result;
+}
+
+void print_tally(Harness& h) {
+  StreamTally result = tally(h);
+  std::string codes;
+  for (int code : result.codes) codes += " " + std::to_string(frame_length(code));
+  char text[240];
+  std::snprintf(text, sizeof(text),
+                "%d frame events (%" PRId64 " hits, %d BUSY, %d truncated, %d MATRIX_RESET, lengths%s), "
+                "%d other events (%d TAG_UNKNOWN)",
+                result.frames, result.hits, result.busy, result.truncated, result.matrix_reset,
+                codes.empty() ? " none" : codes.c_str(), result.other, result.unknown);
+  h.progress(text);
+}
+
+// Leave the mode, read everything out, then check the regions, the registers and the counters
+void conclude_stream(Harness& h) {
+  h.stop_clusters();
+  h.set_bc_hook(nullptr);
+  leave_stream(h);
+  h.drain();
+  h.check(!streaming_now(h), "STATUS.streaming is still set after the exit");
+  for (const char* name : {"STREAM_CTRL", "FRAME_LENGTH", "LATENCY", "TRIG_IGNORED", "TAG_TIMEOUTS"}) {
+    h.read_async(h.registers().address(name));
+  }
+  h.wait_commands();
+  check_regions_empty(h, "at the end");
+  h.check_counters();
+  h.check_pixel_config();
+  print_tally(h);
+  h.check(tally(h).frames > 0, "no frame event was received");
+}
+
+// One hit in a rotating pixel of each window, so every frame has hits in every window
+void hit_every_window(Harness& h, int step) {
+  h.set_bc_hook([&h, step](int64_t bc) {
+    int64_t window = bc + 6;
+    int pixels = h.pixel_cols() * h.pixel_rows();
+    int pixel = static_cast<int>((window * step) % pixels);
+    h.hit(pixel / h.pixel_rows(), pixel % h.pixel_rows(), window, 1);
+  });
+}
+
+// Pixel of region pixel i of region q in a core column
+int region_pixel_col(int core_col, int region, int pixel) {
+  return core_col * kPixelColsPerCoreCol + (region % 2) * kPixelColsPerRegion + pixel % kPixelColsPerRegion;
+}
+int region_pixel_row(int region, int pixel) {
+  return (region / 2) * kPixelRowsPerRegion + pixel / kPixelColsPerRegion;
+}
+
+const ReceivedEvent* frame_event_at(Harness& h, int bcid) {
+  for (const auto& event : h.scoreboard().received()) {
+    if (event.stream && event.bcid == bcid) return &event;
+  }
+  return nullptr;
+}
+
+// ---------------------------------------------------------------------------
+// Frame lengths and lanes
+
+void frame_and_lanes(Harness& h, int frame_code, int lanes_code) {
+  int latency = kLatencyMin + 20 * frame_code;
+  stream_setup(h, latency, frame_code, lanes_code);
+  h.write("MON_CTRL", 1);
+  start_clusters(h, 60.0);
+  enter_stream(h);
+  run_stream(h, 1200);
+  h.write("MON_CTRL", 0);
+  conclude_stream(h);
+  for (const auto& event : h.scoreboard().received()) {
+    if (!event.stream) continue;
+    if (!h.check(event.frame_code == frame_code, "frame event with length code " + std::to_string(event.frame_code) +
+                                                     ", the stream runs code " + std::to_string(frame_code))) {
+      break;
+    }
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Hits in the last windows of a frame at the minimum latency
+
+void last_windows(Harness& h, int frame_code) {
+  int length = frame_length(frame_code);
+  stream_setup(h, kLatencyMin, frame_code, kLanesFour);
+  enter_stream(h);
+  h.run_bcs(2 * length + kLatencyMin);
+
+  for (int round = 0; round < 4; round++) {
+    int64_t first = frame_start_window(h, h.bc() + 8, frame_code);
+    int64_t last = first + length - 1;
+    int core_col = round % h.core_cols();
+    int placed_last = 0;
+
+    // Region 2 round holds the last four windows, region 3 the last window whole, region 0 the first
+    int region = (2 * round) % (2 * h.region_rows());
+    for (int back = 0; back < 4 && back < length; back++) {
+      h.hit(region_pixel_col(core_col, region, back), region_pixel_row(region, back), last - back, 1);
+      if (back == 0) placed_last++;
+    }
+    int full = (region + 3) % (2 * h.region_rows());
+    for (int pixel = 0; pixel < kPixelsPerRegion; pixel++) {
+      h.hit(region_pixel_col(core_col, full, pixel), region_pixel_row(full, pixel), last, 1 + pixel % 3);
+      placed_last++;
+    }
+    int lone = (region + 5) % (2 * h.region_rows());
+    h.hit(region_pixel_col(core_col, lone, 6), region_pixel_row(lone, 6), first, 2);
+
+    // Nothing else is hit, so once the frame is read the regions must be empty while the stream goes on
+    run_to_bc(h, last + kLatencyMin + kTriggerDelayK + length + kReadoutMarginBcs);
+    check_regions_empty(h, "after frame " + std::to_string(round) + " (BCID " +
+                               std::to_string(h.bcid_of_window(first)) + ")");
+    const ReceivedEvent* event = frame_event_at(h, h.bcid_of_window(first));
+    if (!h.check(event != nullptr, "no frame event with BCID " + std::to_string(h.bcid_of_window(first)))) continue;
+    int seen_last = 0;
+    for (const auto& hit : event->hits) seen_last += hit.offset == length - 1;
+    h.check(seen_last == placed_last, "frame at BCID " + std::to_string(event->bcid) + " carries " +
+                                          std::to_string(seen_last) + " hits in its last window, " +
+                                          std::to_string(placed_last) + " were placed there");
+  }
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Smallest tag timeouts with every frame length
+
+void small_tag_timeout(Harness& h, int timeout) {
+  stream_setup(h, kLatencyMin, 0, kLanesFour);
+  h.write("TAG_TIMEOUT", static_cast<uint16_t>(timeout));
+  hit_every_window(h, 7);
+  for (int code = 0; code < kFrameCodes; code++) {
+    h.write("FRAME_LENGTH", static_cast<uint16_t>(code));
+    enter_stream(h);
+    run_stream(h, 3 * frame_length(code) + kLatencyMin + kTriggerDelayK);
+    leave_stream(h);
+    h.progress("frame length " + std::to_string(frame_length(code)) + " done with TAG_TIMEOUT " +
+               std::to_string(timeout));
+  }
+  conclude_stream(h);
+  expect_register(h, "TAG_TIMEOUTS", 0);
+}
+
+// ---------------------------------------------------------------------------
+// Mode entry with command-triggered tags pending
+
+void entry_with_pending_tags(Harness& h) {
+  constexpr int kLatency = 40;
+  stream_setup(h, kLatency, 1, kLanesTwo);
+  h.write("TAG_TIMEOUT", 0);
+  h.wait_commands();
+  h.commands().set_auto_reads(false);
+
+  // Tags 0 to 7 on consecutive BCs, one hit in each window
+  int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + kLatency + 12);
+  for (int i = 0; i < 8; i++) {
+    h.commands().trigger_at(first + i, i / 4);
+    h.hit(i, 2 * i, first + i - kLatency, 1);
+  }
+  run_to_bc(h, first + 8 + kTriggerDelayK + 4);
+  expect_register(h, "TAGS_PENDING", 8);
+
+  // Read 0 to 3 in triggered mode, enter the stream, then read 4 to 7 frames later
+  for (int tag = 0; tag < 4; tag++) h.commands().read_tag(tag);
+  h.wait_commands();
+  enter_stream(h);
+  start_clusters(h, 30.0);
+  run_stream(h, 200);
+  for (int tag = 4; tag < 8; tag++) {
+    h.commands().read_tag(tag);
+    run_stream(h, 40);
+  }
+  run_stream(h, 200);
+  conclude_stream(h);
+
+  for (int tag = 0; tag < 8; tag++) {
+    int owner = 0;
+    for (const auto& event : h.scoreboard().received()) {
+      if (event.tag != tag || event.stream) continue;
+      owner += !event.tag_unknown;
+      h.check(!event.tag_unknown && event.hits.size() == 1,
+              "tag " + std::to_string(tag) + " of a trigger command gave an event with " +
+                  std::to_string(event.hits.size()) + " hits" + (event.tag_unknown ? " and TAG_UNKNOWN" : ""));
+    }
+    h.check(owner == 1, "tag " + std::to_string(tag) + " of a trigger command gave " + std::to_string(owner) +
+                            " owner events");
+  }
+}
+
+// ---------------------------------------------------------------------------
+// LATENCY and FRAME_LENGTH written while streaming
+
+// Place a register write in three command slots from a given slot
+void place_write(Harness& h, const std::string& name, uint16_t value, int64_t slot) {
+  for (uint16_t frame : write_register_frames(h.registers().address(name), value)) {
+    h.commands().place_frame(slot, frame);
+    slot += kBcsPerFrame;
+  }
+}
+
+// An exit write released just after a frame boundary and an entry write before the next one: the
+// stream never ends, so nothing is latched
+void exit_and_entry_in_one_frame(Harness& h, int latency, int frame_code) {
+  h.wait_commands();
+  int64_t boundary = frame_start_window(h, h.bc() + 40 - latency, frame_code) + latency;
+  int64_t slot = h.commands().frame_start_bc_at_or_after(boundary - 11);
+  place_write(h, "STREAM_CTRL", 0, slot);
+  place_write(h, "STREAM_CTRL", 1, slot + 3 * kBcsPerFrame);
+  run_to_bc(h, slot + 7 * kBcsPerFrame);
+  h.check(streaming_now(h), "an exit write and an entry write within one frame ended the stream");
+  h.progress("exit and entry writes within one frame");
+}
+
+void held_write(Harness& h, const std::string& name, int from, int to, int lanes_code, double rate_khz) {
+  bool latency_write = name == "LATENCY";
+  int code = latency_write ? 1 : from;
+  int latency = latency_write ? from : kLatencyMin;
+  stream_setup(h, latency, code, lanes_code);
+  start_clusters(h, rate_khz);
+  enter_stream(h);
+  run_stream(h, 300);
+
+  // The write is held: reads return it, frames keep the latched values
+  h.write(name, static_cast<uint16_t>(to));
+  expect_register(h, name, to);
+  size_t before = h.scoreboard().received().size();
+  run_stream(h, 300);
+  for (size_t i = before; i < h.scoreboard().received().size() && !latency_write; i++) {
+    const ReceivedEvent& event = h.scoreboard().received()[i];
+    if (!event.stream) continue;
+    h.check(event.frame_code == from, "frame of length code " + std::to_string(event.frame_code) +
+                                          " while the write of code " + std::to_string(to) + " is held");
+  }
+  if (frame_length(code) >= 16) exit_and_entry_in_one_frame(h, latency, code);
+  run_stream(h, 200);
+
+  // Exit, then enter again with frames still queued; the entry latches the new value
+  leave_stream(h);
+  enter_stream(h);
+  before = h.scoreboard().received().size();
+  run_stream(h, 400);
+  bool seen_new = latency_write;
+  for (size_t i = before; i < h.scoreboard().received().size(); i++) {
+    const ReceivedEvent& event = h.scoreboard().received()[i];
+    seen_new = seen_new || (event.stream && event.frame_code == to);
+  }
+  h.check(seen_new, "no frame of length code " + std::to_string(to) + " after the entry");
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// BC resets inside a frame
+
+void bcr_in_frame(Harness& h, int frame_code, const std::vector<int>& offsets) {
+  int length = frame_length(frame_code);
+  stream_setup(h, kLatencyMin, frame_code, kLanesFour);
+  start_clusters(h, 40.0);
+  enter_stream(h);
+  run_stream(h, 3 * length);
+
+  for (int offset : offsets) {
+    // Find a command slot whose BC reset gives BCID 0 to a window at this offset of its frame
+    int64_t slot = -1;
+    for (int attempt = 0; attempt < 2 && slot < 0; attempt++) {
+      h.wait_commands();
+      int64_t candidate = h.commands().frame_start_bc_at_or_after(h.bc() + 20);
+      int found_offset = 0;
+      for (int i = 0; i <= length / kBcsPerFrame; i++, candidate += kBcsPerFrame) {
+        found_offset = h.bcid_of_window(candidate + kBcsPerFrame) % length;
+        if (found_offset == offset) {
+          slot = candidate;
+          break;
+        }
+      }
+      if (slot < 0) shift_command_grid(h, ((offset - found_offset) % kBcsPerFrame + kBcsPerFrame) % kBcsPerFrame);
+    }
+    if (!h.check(slot >= 0, "no command slot for a BC reset at frame offset " + std::to_string(offset))) continue;
+    h.commands().place_frame(slot, kFrameBcr);
+    run_to_bc(h, slot + kBcsPerFrame + 3 * length);
+    h.progress("BC reset at frame offset " + std::to_string(offset));
+  }
+  run_stream(h, 200);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Single-lane saturation
+
+// Three half regions of eight hits in every other window, so the lane and not the columns is the limit
+void dense_half_regions(Harness& h) {
+  h.set_bc_hook([&h](int64_t bc) {
+    int64_t window = bc + 6;
+    if (window % 2 != 0) return;
+    int regions = 2 * h.region_rows();
+    for (int i = 0; i < 3; i++) {
+      int64_t index = (window / 2) * 3 + i;
+      int core_col = static_cast<int>(index % h.core_cols());
+      int region = static_cast<int>((index / h.core_cols()) % regions);
+      int half = static_cast<int>((index / 7) % 2);
+      for (int pixel = 8 * half; pixel < 8 * half + 8; pixel++) {
+        h.hit(region_pixel_col(core_col, region, pixel), region_pixel_row(region, pixel), window, 1);
+      }
+    }
+  });
+}
+
+void saturation_one_lane(Harness& h) {
+  stream_setup(h, kLatencyMin, 0, kLanesOne);
+  h.write("SIZE_CAP", 1);
+  h.write("BUSY_HIGH", 32);
+  h.write("BUSY_LOW", 8);
+  h.wait_commands();
+  enter_stream(h);
+  dense_half_regions(h);
+  run_stream(h, 800);
+
+  // Every pixel in every other window for a while: the columns fall behind and the tags run out
+  h.set_bc_hook([&h](int64_t bc) {
+    int64_t window = bc + 6;
+    if (window % 2 != 0) return;
+    for (int col = 0; col < h.pixel_cols(); col++) {
+      for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, window, 1);
+    }
+  });
+  run_stream(h, 120);
+  h.set_bc_hook(nullptr);
+  start_clusters(h, 20.0);
+  run_stream(h, 1600);
+  conclude_stream(h);
+
+  StreamTally result = tally(h);
+  h.check(result.busy > 0, "no frame event carried BUSY");
+  h.check(result.truncated > 0, "no frame event was truncated");
+  int64_t refused = h.read("TRIG_REFUSED");
+  h.check(refused > 0, "no frame was refused (TRIG_REFUSED reads " + std::to_string(refused) + ")");
+}
+
+// ---------------------------------------------------------------------------
+// Resets of one domain in mid-stream
+
+// Command BC that names the window at this offset of a frame, some BCs from now
+int64_t bc_naming_offset(Harness& h, int latency, int frame_code, int offset) {
+  return frame_start_window(h, h.bc() + 30 - latency, frame_code) + offset + latency;
+}
+
+void matrix_reset_in_stream(Harness& h, int offset) {
+  constexpr int kCode = 1;
+  stream_setup(h, kLatencyMin, kCode, kLanesTwo);
+  start_clusters(h, 50.0);
+  enter_stream(h);
+  run_stream(h, 200);
+  h.wait_commands();
+
+  // End the reset in the cycle before a register read is released
+  int64_t reset_bc = bc_naming_offset(h, kLatencyMin, kCode, offset);
+  int64_t slot = h.commands().frame_start_bc_at_or_after(reset_bc + 12);
+  int64_t end_edge = kEdgesPerBc * (slot + 2 * kBcsPerFrame) + kCommandReleasePhase;
+  h.matrix_reset(kEdgesPerBc * reset_bc + 3, end_edge);
+  int address = h.registers().address("TRIG_ACCEPTED");
+  auto read = read_register_frames(address);
+  h.scoreboard().expect_register_read(address);
+  h.commands().place_frame(slot, read[0]);
+  h.commands().place_frame(slot + kBcsPerFrame, read[1]);
+  place_write(h, "CAL_AMP", 0x2A5, slot + 2 * kBcsPerFrame);
+  h.progress("matrix reset from BC " + std::to_string(reset_bc) + " to edge " + std::to_string(end_edge));
+  run_to_bc(h, slot + 6 * kBcsPerFrame);
+  expect_register(h, "CAL_AMP", 0x2A5);
+  run_stream(h, 300);
+  conclude_stream(h);
+}
+
+void periphery_reset_in_stream(Harness& h, int offset) {
+  constexpr int kCode = 1;
+  stream_setup(h, kLatencyMin, kCode, kLanesTwo);
+  start_clusters(h, 50.0);
+  enter_stream(h);
+  run_stream(h, 200);
+  h.wait_commands();
+
+  int64_t reset_bc = bc_naming_offset(h, kLatencyMin, kCode, offset);
+  int64_t from = kEdgesPerBc * reset_bc + 8;
+  int64_t to = from + kEdgesPerBc * 30 + 7;
+  h.periphery_reset(from, to);
+  h.progress("periphery reset from edge " + std::to_string(from) + " to edge " + std::to_string(to));
+  h.run_edges(from + 1 - h.edge());
+
+  // Sync frames up to the end of the reset and eight after it, then the first access
+  int64_t frames_before = (to + kEdgesPerBc - h.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
+  h.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
+  expect_register(h, "CHIP_ID", h.registers().by_name("CHIP_ID").reset_value());
+  expect_register(h, "STREAM_CTRL", 0);
+  h.check(!streaming_now(h), "STATUS.streaming is set after a periphery reset");
+
+  // Stream again
+  h.write("LATENCY", kLatencyMin);
+  h.write("FRAME_LENGTH", kCode);
+  h.wait_commands();
+  send_bcr(h);
+  enter_stream(h);
+  run_stream(h, 300);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Exit and entry under backpressure
+
+void exit_entry_backpressure(Harness& h) {
+  stream_setup(h, kLatencyMin, 1, kLanesOne);
+  enter_stream(h);
+  dense_half_regions(h);
+  run_stream(h, 400);
+  for (int round = 0; round < 4; round++) {
+    leave_stream(h);
+    if (round % 2 == 1) h.write("FRAME_LENGTH", static_cast<uint16_t>((round + 2) % kFrameCodes));
+    enter_stream(h);
+    run_stream(h, 200);
+    h.progress("exit and entry " + std::to_string(round) + " under backpressure, busy_o " +
+               (h.model().busy() ? "high" : "low") + " in the model");
+  }
+  conclude_stream(h);
+  h.check(tally(h).busy > 0, "no frame event carried BUSY");
+}
+
+// ---------------------------------------------------------------------------
+// Calibration and whole-slice hits
+
+// Load one configuration byte into every pixel through the chains of every core column
+void configure_every_pixel(Harness& h, uint8_t config) {
+  h.write("PIXCFG_COL", 0x8000);
+  h.write("PIXCFG_CTRL", 0);
+  int bits = 8 * h.pixel_rows();
+  for (int n = 0; n < bits; n += 2) {
+    uint16_t word = 0;
+    for (int step = 0; step < 2; step++) {
+      int position = bits - 1 - (n + step);
+      if ((config >> (position % 8)) & 1) word |= static_cast<uint16_t>(0xFF << (8 * step));
+    }
+    h.write("PIXCFG_DATA", word);
+  }
+  h.wait_commands();
+  h.run_bcs(8);
+  h.check_pixel_config();
+}
+
+void calibration_in_stream(Harness& h) {
+  stream_setup(h, kLatencyMin, 2, kLanesFour);
+  configure_every_pixel(h, 0x02);
+  h.write("CAL_DELAY", 3);
+  h.write("CAL_PHASE", 2);
+  h.write("CAL_WIDTH", 1);
+  h.write("CAL_AMP", 600);
+  h.wait_commands();
+  enter_stream(h);
+  run_stream(h, 100);
+
+  // Digital, analog and both, each into every pixel of the slice
+  for (int mode : {1, 2, 3}) {
+    place_frames(h, {cal_frame(mode & 1, mode & 2)}, h.bc() + 8);
+    run_stream(h, 240);
+    h.progress("injection mode " + std::to_string(mode) + " streamed");
+  }
+  conclude_stream(h);
+}
+
+void every_pixel_one_bc(Harness& h) {
+  stream_setup(h, kLatencyMin, 0, kLanesFour);
+  for (int code : {0, 3}) {
+    int length = frame_length(code);
+    h.write("FRAME_LENGTH", static_cast<uint16_t>(code));
+    enter_stream(h);
+    for (int place : {0, length / 2, length - 1}) {
+      int64_t first = frame_start_window(h, h.bc() + 8, code);
+      for (int col = 0; col < h.pixel_cols(); col++) {
+        for (int row = 0; row < h.pixel_rows(); row++) h.hit(col, row, first + place, 2);
+      }
+      run_to_bc(h, first + length + kLatencyMin + kTriggerDelayK + 2 * kReadoutMarginBcs);
+      const ReceivedEvent* event = frame_event_at(h, h.bcid_of_window(first));
+      size_t pixels = static_cast<size_t>(h.pixel_cols() * h.pixel_rows());
+      h.check(event != nullptr && event->hits.size() == pixels,
+              "the frame of a window with every pixel hit (offset " + std::to_string(place) + ", length " +
+                  std::to_string(length) + ") did not carry every pixel");
+    }
+    leave_stream(h);
+  }
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Trigger and read commands during a stream
+
+void commands_in_stream(Harness& h) {
+  constexpr int kLatency = 24;
+  stream_setup(h, kLatency, 1, kLanesTwo);
+  h.commands().set_read_delay(30);
+  h.commands().set_trigger_rate(0.2);
+  start_clusters(h, 30.0);
+  run_stream(h, 100);
+
+  // Trigger commands and their reads go on across the entry, the stream and the exit, so the
+  // command queue is never idle and the mode writes are not waited for
+  h.write("STREAM_CTRL", 1);
+  run_stream(h, 300);
+
+  // Read the tags that the next frames hold, as their frames are still open or pending
+  int frame_reads = 0;
+  for (int round = 0; round < 6; round++) {
+    int newest = -1;
+    for (const auto& event : h.scoreboard().received()) {
+      if (event.stream) newest = event.tag;
+    }
+    if (newest >= 0) {
+      h.commands().read_tag((newest + 1) % kNumTags);
+      h.commands().read_tag((newest + 2) % kNumTags);
+      frame_reads += 2;
+    }
+    run_stream(h, 60);
+  }
+  h.check(frame_reads > 0, "no frame event arrived to take a tag from");
+  h.write("STREAM_CTRL", 0);
+  run_stream(h, 200);
+  h.commands().set_trigger_rate(0.0);
+  conclude_stream(h);
+  int64_t ignored = h.read("TRIG_IGNORED");
+  h.check(ignored > 0, "no trigger position was ignored (TRIG_IGNORED reads " + std::to_string(ignored) + ")");
+  h.check(tally(h).unknown > 0, "no read of a frame's tag gave a TAG_UNKNOWN event");
+}
+
+// ---------------------------------------------------------------------------
+// Random stress
+
+void random_stress(Harness& h, uint32_t seed) {
+  std::mt19937 random(seed);
+  auto draw = [&random](int low, int high) { return low + static_cast<int>(random() % static_cast<uint32_t>(high - low + 1)); };
+  stream_setup(h, draw(kLatencyMin, 60), draw(0, kFrameCodes - 1), draw(kLanesOne, kLanesFour));
+  start_clusters(h, draw(20, 80));
+  enter_stream(h);
+  const char* status[] = {"STATUS", "TRIG_ACCEPTED", "TRIG_REFUSED", "TRIG_IGNORED", "EVENTS_SENT", "TAGS_PENDING",
+                          "FRAME_LENGTH", "LATENCY", "STREAM_CTRL"};
+  int64_t end = h.bc() + 3000;
+  while (h.bc() < end && !h.scoreboard().hung()) {
+    int action = draw(0, 6);
+    std::string what;
+    switch (action) {
+      case 0: {
+        int enable = draw(0, 3) > 0 ? 1 : 0;
+        h.write("STREAM_CTRL", static_cast<uint16_t>(enable));
+        what = "STREAM_CTRL " + std::to_string(enable);
+        break;
+      }
+      case 1: {
+        int code = draw(0, kFrameCodes - 1);
+        h.write("FRAME_LENGTH", static_cast<uint16_t>(code));
+        what = "FRAME_LENGTH " + std::to_string(code);
+        break;
+      }
+      case 2: {
+        int latency = draw(kLatencyMin, 60);
+        h.write("LATENCY", static_cast<uint16_t>(latency));
+        what = "LATENCY " + std::to_string(latency);
+        break;
+      }
+      case 3:
+        h.commands().queue({{kFrameBcr}, "bcr"});
+        what = "BC reset";
+        break;
+      case 4: {
+        int tag = draw(0, kNumTags - 1);
+        h.commands().read_tag(tag);
+        what = "read of tag " + std::to_string(tag);
+        break;
+      }
+      case 5: {
+        const char* name = status[draw(0, static_cast<int>(sizeof(status) / sizeof(status[0])) - 1)];
+        h.read_async(h.registers().address(name));
+        what = std::string("read of ") + name;
+        break;
+      }
+      default: {
+        int rate = draw(5, 95);
+        start_clusters(h, rate);
+        what = "cluster rate " + std::to_string(rate) + " kHz";
+        break;
+      }
+    }
+    h.progress("random: " + what);
+    run_stream(h, draw(30, 300));
+  }
+  conclude_stream(h);
+}
+
+}  // namespace
+
+std::vector<Scenario> streaming_scenarios() {
+  std::vector<Scenario> list;
+  const char* lane_names[] = {"1_lane", "2_lanes", "4_lanes"};
+  for (int code = 0; code < kFrameCodes; code++) {
+    for (int lanes_code : {kLanesOne, kLanesTwo, kLanesFour}) {
+      list.push_back({"stream_frame" + std::to_string(frame_length(code)) + "_" + lane_names[lanes_code], "streaming",
+                      [code, lanes_code](Harness& h) { frame_and_lanes(h, code, lanes_code); }, kWatchdogEdges});
+    }
+  }
+  for (int code = 0; code < kFrameCodes; code++) {
+    list.push_back({"stream_last_window_frame" + std::to_string(frame_length(code)), "streaming",
+                    [code](Harness& h) { last_windows(h, code); }, kWatchdogEdges});
+  }
+  for (int timeout : {1, 2, 32}) {
+    list.push_back({"stream_tag_timeout_" + std::to_string(timeout), "streaming",
+                    [timeout](Harness& h) { small_tag_timeout(h, timeout); }, kWatchdogEdges});
+  }
+  list.push_back({"stream_entry_with_pending_tags", "streaming", entry_with_pending_tags, kWatchdogEdges});
+  list.push_back({"stream_latency_write_20_to_16", "streaming",
+                  [](Harness& h) { held_write(h, "LATENCY", 20, 16, kLanesFour, 40.0); }, kWatchdogEdges});
+  list.push_back({"stream_latency_write_16_to_20", "streaming",
+                  [](Harness& h) { held_write(h, "LATENCY", 16, 20, kLanesFour, 40.0); }, kWatchdogEdges});
+  list.push_back({"stream_frame_write_64_to_8", "streaming",
+                  [](Harness& h) { held_write(h, "FRAME_LENGTH", 3, 0, kLanesOne, 80.0); }, kLongWatchdogEdges});
+  list.push_back({"stream_frame_write_8_to_64", "streaming",
+                  [](Harness& h) { held_write(h, "FRAME_LENGTH", 0, 3, kLanesOne, 80.0); }, kLongWatchdogEdges});
+  list.push_back({"stream_bcr_in_frame16", "streaming",
+                  [](Harness& h) { bcr_in_frame(h, 1, {0, 1, 4, 6, 11, 15}); }, kWatchdogEdges});
+  list.push_back({"stream_bcr_in_frame64", "streaming",
+                  [](Harness& h) { bcr_in_frame(h, 3, {3, 32, 63}); }, kWatchdogEdges});
+  list.push_back({"stream_saturation_1_lane", "streaming", saturation_one_lane, kLongWatchdogEdges});
+  for (int offset : {0, 5, 15}) {
+    list.push_back({"stream_matrix_reset_offset" + std::to_string(offset), "streaming",
+                    [offset](Harness& h) { matrix_reset_in_stream(h, offset); }, kWatchdogEdges});
+  }
+  for (int offset : {0, 5, 15}) {
+    list.push_back({"stream_periphery_reset_offset" + std::to_string(offset), "streaming",
+                    [offset](Harness& h) { periphery_reset_in_stream(h, offset); }, kLongWatchdogEdges});
+  }
+  list.push_back({"stream_exit_entry_backpressure", "streaming", exit_entry_backpressure, kLongWatchdogEdges});
+  list.push_back({"stream_calibration", "streaming", calibration_in_stream, kWatchdogEdges});
+  list.push_back({"stream_every_pixel_one_bc", "streaming", every_pixel_one_bc, kWatchdogEdges});
+  list.push_back({"stream_commands", "streaming", commands_in_stream, kWatchdogEdges});
+  for (uint32_t seed : {1u, 2u, 3u}) {
+    list.push_back({"stream_random_seed" + std::to_string(seed), "streaming",
+                    [seed](Harness& h) { random_stress(h, seed); }, kLongWatchdogEdges});
+  }
+  return list;
+}
+
+}  // namespace harness
