@@ -5,6 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 They worked concrete cases through it and reported faults they could show.
 The table keeps each fault, its severity, the fix taken into the design, and the test or run that covers it.
 A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gate-level upset test.
+The review of triggerless streaming mode, by a reviewer who had no part in it, added DR-18 to DR-22.
 
 .. list-table::
    :header-rows: 1
@@ -100,3 +101,28 @@ A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gat
      - major
      - Each copy votes with the other two and chooses its own next value inside its kept wrapper, so a transient in one voter reaches one copy only. The load enable and data of a write remain shared.
      - Register unit tests with forced upsets; ``make netlist-test`` forces the D input of one copy; the copy-count check of ``make synth``.
+   * - DR-18
+     - 16-BC frame at L = 16. The frame's read is queued when its last window is named but held only against the first window's trigger time, so it reaches the regions before the triggers of the last four windows. Up to a quarter of the frame's hits stay triggered, are never counted, and come out in a later event of the same tag with offsets that look valid.
+     - critical
+     - Every window of a frame refreshes its tag's trigger time, so the read is held against the last window. The frame's first BCID and timestamp are kept in fields of their own.
+     - Top scenarios ``stream_last_window_frame8``, ``_frame16``, ``_frame32`` and ``_frame64`` (hits in the last four windows of a frame at L = 16, a full region in the last window, the regions checked empty of triggered entries after every frame while the stream goes on). Every streaming scenario checks every region at its end.
+   * - DR-19
+     - 64-BC frame with TAG_TIMEOUT = 32. The timeout fires in the middle of the frame, the discard read drains the tag, later windows still trigger with it and their entries leak, and the frame's own read gives a TAG_UNKNOWN event.
+     - critical
+     - TAG_TIMEOUT counts from the trigger time of the last window, so it cannot act while the frame is open.
+     - Top scenarios ``stream_tag_timeout_1``, ``_2`` and ``_32``, each with hits in every window and every frame length, TAG_TIMEOUTS read as 0 and every TAG_TIMEOUT counter equal to the model.
+   * - DR-20
+     - A tag pending from a trigger command when streaming begins, and its read command ignored. The tag hangs until its timeout, or forever with TAG_TIMEOUT = 0, and every 64th frame is refused.
+     - critical
+     - Read commands are still taken in streaming mode but never own a frame's tag. The frame rotation takes the next free tag and refuses a frame only when no tag is free.
+     - Top scenario ``stream_entry_with_pending_tags`` (eight command-triggered tags pending at entry with TAG_TIMEOUT = 0, four read before the entry and four during the stream, each giving one owner event with its hit); ``stream_commands`` (reads of the tags that open frames hold give TAG_UNKNOWN events).
+   * - DR-21
+     - LATENCY written from 20 to 16 while streaming leaves four windows unnamed, so the frame's read is never queued and its tag and entries hang. A write from 16 to 20 names windows twice and refuses the next frame.
+     - critical
+     - LATENCY and the frame length are latched at mode entry, and a write of either while streaming is held until the next entry.
+     - Top scenarios ``stream_latency_write_20_to_16`` and ``stream_latency_write_16_to_20`` (register reads return the held value, an exit and an entry write within one frame keep the stream running, then an exit and an entry latch the new value); ``stream_random_seed1``, ``_seed2`` and ``_seed3``.
+   * - DR-22
+     - Frame length written from 64 to 8. The last 64-BC frame is built with the 3-bit offsets of the new length, so a hit in window 42 is sent as offset 2, and frames start off the new length's grid.
+     - critical
+     - Each frame's length, first BCID and first timestamp travel with its tag and its read, and the event builder uses those, never the registers. The length is latched at mode entry as in DR-21.
+     - Top scenarios ``stream_frame_write_64_to_8`` and ``stream_frame_write_8_to_64`` on one lane, with frames still queued at the new entry; ``stream_exit_entry_backpressure``. The scoreboard compares the frame length code and every hit's window offset with the model, and checks that every frame starts at a BCID that is a multiple of its length.

@@ -27,9 +27,11 @@ Inputs change between clk_480 edges, so sample *k* of a pixel or of ``cmd_i`` is
    * - command source
      - Sends sync frames at lock and at least every 32 frames, Poisson triggers at a set rate packed into trigger frames with tag allocation, reads after a set delay, register writes and reads, BCR and CAL. Any frame can be placed at any command BC, trigger frames are placed between the frames of multi-frame commands, and the stream can be shifted by bits and clk_480 cycles. The host never reuses a tag before it has received the tag's event, unless a test places the trigger itself.
    * - lane receiver
-     - De-gearboxes each lane (bit 0 first), finds block lock from 32 good sync headers, descrambles, aligns the lanes by the alignment sequence number, destripes, and decodes event start, data, event end and service blocks. It decodes the hit data into hits and checks the structure (no data outside an event, block count, valid bits, zero padding, hit count, ascending columns and regions, tag of the event end).
+     - De-gearboxes each lane (bit 0 first), finds block lock from 32 good sync headers, descrambles, aligns the lanes by the alignment sequence number, destripes, and decodes event start, data, event end and service blocks. It decodes the hit data into hits and checks the structure (no data outside an event, block count, valid bits, zero padding, hit count, ascending columns and regions, the shortest region code, tag of the event end). In a frame event (STREAM set) it reads the window offset of every record with log2 of the frame length bits, and the step-0 code of a region repeated for a later window, which must carry a higher offset.
    * - scoreboard
-     - Compares every event (all fields and every hit in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. A watchdog fails the test when a predicted event, register read or monitor word has not arrived within a bound, and anything still predicted or unmatched at the end of the test is an error. Monitor words count as progress for the watchdog only while no event or register read is outstanding, so a hung event is not hidden by a running monitor.
+     - Compares every event (all fields, STREAM and the frame length code included, and every hit with its window offset, in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. Frame events answer no host read, and each must start at a BCID that is a multiple of its frame length. A watchdog fails the test when a predicted event, register read or monitor word has not arrived within a bound, and anything still predicted or unmatched at the end of the test is an error. Monitor words count as progress for the watchdog only while no event or register read is outstanding, so a hung event is not hidden by a running monitor.
+   * - region check
+     - Reads ``chk_triggered_count`` of the bound checker of every region (the number of its entries and staging rows that hold a trigger tag) through the simulator's public access, made public by ``dv/top/region_check.vlt``. The instances are found by iterating the scopes of the design, and the check fails when any region holds a triggered entry, or when the signal is missing from any of the slice's regions.
    * - pin monitors
      - Compare ``hit_or_o`` with the model at every edge, ``busy_o`` with the model in every clk_480 cycle, ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
 
@@ -54,7 +56,7 @@ The run prints a PASS or FAIL line per scenario and ends with the counts of both
    * - ``make test``
      - ``top/jr_top_ci`` with the other tests
    * - ``make -f dv/top/top.mk top-suite SUITE=flow``
-     - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix`` or ``random``), outside the test runner
+     - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random`` or ``streaming``), outside the test runner
    * - ``make -f dv/top/top.mk top-full-scenario``
      - ``whole_matrix_bc_full_chip``, every pixel of the full 50 x 96 matrix hit in one triggered BC on four lanes, outside CI, without reading the column counters back. By the column readout rules its event drains one beat per BC from each column in column order, which takes about 19,000 BCs, or two to five hours at the full matrix's 1 to 3 BCs per second. ``FULL_SCENARIO=bottom_band_bc_full_chip`` runs the same with only the two lowest region rows hit, eight beats per column, which the column FIFOs hold.
    * - ``make -f dv/top/top.mk top-efficiency``
@@ -68,7 +70,8 @@ The targets of ``dv/top/top.mk`` build with the team simulator unless ``SIM=veri
 A single scenario runs with ``+test=NAME`` on the simulation binary of its suite.
 A failed assertion in the design fails the scenario and the run goes on, so that later failures are seen as well.
 After 200 failed assertions the harness turns assertions off for the rest of the scenario, to keep the log readable.
-Before its first scenario, every run checks the harness's command symbol table against the specification and decodes 180 events from a reference transmitter on 1, 2 and 4 lanes, so a fault in the receiver is not taken for a fault of the chip.
+Before its first scenario, every run checks the harness's command symbol table against the specification and decodes 279 events from a reference transmitter on 1, 2 and 4 lanes, so a fault in the receiver is not taken for a fault of the chip.
+Of these, 90 are frame events, three of them with records coded by hand from the hit data table, and the decoder must also refuse four malformed frame record streams.
 
 To find where the output of the chip and the model part, run a scenario with ``+slot_trace=PREFIX``.
 The run then writes ``PREFIX-NAME.chip`` and ``PREFIX-NAME.model``, one line per block slot in slot order.
@@ -195,6 +198,52 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
      - random
      - Fourteen random steps on a fixed seed each: cluster traffic at 10 to 95 kHz with random trigger rates and read delays, bursts of every pixel every one to four BCs with up to every BC triggered, runs of consecutive triggers (some with a tag base that may be in use), unknown and repeated reads, BCR, LANES, SERVICE_RATIO and MON_CTRL, SIZE_CAP and watermark changes, and one matrix reset and one periphery reset alone at random steps and phases. Every check of the harness stays on.
 
+Streaming mode
+~~~~~~~~~~~~~~
+
+The ``streaming`` suite runs on the 2 x 8 slice in the same build.
+Every scenario sends a BC reset before it sets STREAM_CTRL.enable, and ends by clearing it, waiting past the next frame boundary and reading every frame out.
+It then checks that no region holds a triggered entry, reads STREAM_CTRL, FRAME_LENGTH, LATENCY, TRIG_IGNORED, TAG_TIMEOUTS and every per-column counter, and compares each with the model.
+Every event, register read, monitor word and cycle of ``busy_o`` is compared with the model throughout, as in the other suites.
+The checks that the table names (a register value, an event that must hold given hits) are made from the stimulus alone, besides the comparison with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - scenario
+     - what it covers
+   * - ``stream_frameF_1_lane``, ``_2_lanes``, ``_4_lanes``
+     - Frame lengths F = 8, 16, 32 and 64 on each lane count, L = 16 + 20 code, 1,200 BCs of clusters at 60 kHz per pixel with monitor words on. Every frame event carries the length code of the stream.
+   * - ``stream_last_window_frameF``
+     - For each frame length at L = 16, four frames with hits in their last four windows (one region holding all four), all 16 pixels of a region in the last window, and a hit in the first window. Nothing else is hit, so after each frame is read every region must be empty while the stream goes on, and the frame's event must hold every hit of its last window.
+   * - ``stream_tag_timeout_T``
+     - TAG_TIMEOUT = 1, 2 and 32, each with every frame length in turn and a hit in every window. TAG_TIMEOUTS must read 0.
+   * - ``stream_entry_with_pending_tags``
+     - TAG_TIMEOUT = 0 and eight command-triggered tags (0 to 7) pending at the entry, so the frame rotation must pass over them. Four are read before the entry and four during the stream, and each gives one owner event with its hit and no STREAM flag.
+   * - ``stream_latency_write_20_to_16``, ``_16_to_20``
+     - A LATENCY write while streaming, read back at once, then an exit write released just after a frame boundary and an entry write before the next one (the stream must not end), then an exit and an entry that latches the new value.
+   * - ``stream_frame_write_64_to_8``, ``_8_to_64``
+     - The same with FRAME_LENGTH on one lane at 80 kHz per pixel, so frames are still queued at the new entry. Frames keep the old length code while the write is held and take the new one after the entry (the exit and entry within one frame is left out for 8-BC frames, which are shorter than two register writes).
+   * - ``stream_bcr_in_frame16``, ``stream_bcr_in_frame64``
+     - BC resets that start a new frame at offsets 0, 1, 4, 6, 11 and 15 of a 16-BC frame, and 3, 32 and 63 of a 64-BC frame. Offsets that the command frame grid does not reach are reached by losing lock and relocking on a grid shifted by one to three BCs, while the stream goes on.
+   * - ``stream_saturation_1_lane``
+     - 8-BC frames on one lane with SIZE_CAP = 1, BUSY_HIGH = 32 and BUSY_LOW = 8: half regions of eight hits that load the lane beyond its rate, then every pixel in every other window for 120 BCs, so the columns fall behind and the tag rotation runs dry, then light traffic while the backlog drains. At least one frame event must carry BUSY, one must be truncated, and TRIG_REFUSED must count refused frames.
+   * - ``stream_matrix_reset_offsetN``
+     - A matrix reset alone in mid-stream, started in the BC that names the window at offset N = 0, 5 and 15 of a 16-BC frame. It ends in the cycle before a register read is released, which a register write follows.
+   * - ``stream_periphery_reset_offsetN``
+     - A periphery reset alone at the same offsets. Sync frames run up to the end of the reset and eight after it, then a register read is the first command, STREAM_CTRL must read 0 and STATUS.streaming must be clear, and the stream is started again.
+   * - ``stream_exit_entry_backpressure``
+     - Four exits and entries on one lane while half regions of eight hits keep the lane saturated, two of them with a new frame length in between.
+   * - ``stream_calibration``
+     - Injection enable in every pixel, then digital, analog and combined CAL commands during a 32-BC stream, so every pixel of the slice is injected in one BC.
+   * - ``stream_every_pixel_one_bc``
+     - Every pixel of the slice hit in the first, the middle and the last window of 8-BC and 64-BC frames. Each such frame event must hold every pixel.
+   * - ``stream_commands``
+     - Poisson trigger commands with their reads across the entry, the stream and the exit, and read commands of the tags that open frames hold. TRIG_IGNORED must count ignored positions, and at least one read must give a TAG_UNKNOWN event.
+   * - ``stream_random_seed1``, ``_seed2``, ``_seed3``
+     - 3,000 BCs of random steps on a fixed seed each: cluster rates of 5 to 95 kHz, STREAM_CTRL, FRAME_LENGTH and LATENCY writes, BC resets, read commands of random tags and register reads.
+
 The forced upset of one register copy is a separate test (``top/jr_top_upset``, ``dv/top/upset_test.cpp``), because it reaches the copy flip-flops through the simulator's access interface. It flips one copy of a LATENCY bit, of a pending tag's state bit, of a BCID counter bit, of the tag of a queued read, of a pending tag's start time, of a random bit of every triplicated register and array of the trigger unit, and of one bit of every triplicated register of the command decoder, the BC timer and the calibration unit. It checks that each copy is repaired at the next edge and that every event and counter still matches the model, and with two copies of one of the first five bits or of a timestamp bit it checks that the change is seen. ``make netlist-test`` runs the same test on the synthesized periphery netlists (``doc/gate_level.rst``).
 
 Cover points
@@ -242,6 +291,22 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
      - ``periphery_reset_under_backpressure``, ``matrix_reset_in_flight``, ``matrix_reset_stages``
    * - a hit in each BC around the end of each reset
      - ``matrix_reset_release``, ``periphery_reset_release``
+   * - frame events of 8, 16, 32 and 64 BCs on 1, 2 and 4 lanes
+     - ``stream_frameF_*``
+   * - hits in the last window of a frame at L = 16, and regions empty after every frame
+     - ``stream_last_window_frameF``
+   * - step-0 region code, and a region with two beats in a frame event
+     - ``stream_last_window_frameF``, ``stream_every_pixel_one_bc``
+   * - command-triggered tag pending at the entry, read before and after it
+     - ``stream_entry_with_pending_tags``
+   * - ignored trigger position, and a TAG_UNKNOWN read of a frame's tag
+     - ``stream_commands``
+   * - held LATENCY and FRAME_LENGTH writes, and exit and entry within one frame
+     - ``stream_latency_write_*``, ``stream_frame_write_*``
+   * - BCR at several offsets of a frame
+     - ``stream_bcr_in_frame16``, ``stream_bcr_in_frame64``
+   * - BUSY and TRUNCATED frame events, and a refused frame
+     - ``stream_saturation_1_lane``
 
 Assumptions
 -----------
