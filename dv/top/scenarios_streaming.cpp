@@ -34,9 +34,11 @@ constexpr int kReadoutMarginBcs = 120;
 
 int lanes_of(int lanes_code) { return lanes_code == kLanesOne ? 1 : lanes_code == kLanesTwo ? 2 : 4; }
 
-void send_bcr(Harness& h) {
+// Zero the BCID, then wait until the first window a stream can name counts from it
+void send_bcr(Harness& h, int latency) {
   h.commands().queue({{kFrameBcr}, "bcr"});
   h.wait_commands();
+  h.run_bcs(latency + 2 * kBcsPerFrame);
 }
 
 // Reset, lock, set the stream's latency and frame length, and zero the BCID
@@ -45,7 +47,7 @@ void stream_setup(Harness& h, int latency, int frame_code, int lanes_code) {
   h.write("LATENCY", static_cast<uint16_t>(latency));
   h.write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
   h.wait_commands();
-  send_bcr(h);
+  send_bcr(h, latency);
 }
 
 void enter_stream(Harness& h) {
@@ -583,7 +585,7 @@ void periphery_reset_in_stream(Harness& h, int offset) {
   h.write("LATENCY", kLatencyMin);
   h.write("FRAME_LENGTH", kCode);
   h.wait_commands();
-  send_bcr(h);
+  send_bcr(h, kLatencyMin);
   enter_stream(h);
   run_stream(h, 300);
   conclude_stream(h);
