@@ -202,7 +202,7 @@ Streaming mode
 ~~~~~~~~~~~~~~
 
 The ``streaming`` suite runs on the 2 x 8 slice in the same build.
-Every scenario sends a BC reset before it sets STREAM_CTRL.enable, and ends by clearing it, waiting past the next frame boundary and reading every frame out.
+Every scenario sends a BC reset at least LATENCY + 4 BCs before the write that sets STREAM_CTRL.enable, and ends by clearing it, waiting past the next frame boundary and reading every frame out.
 It then checks that no region holds a triggered entry, reads STREAM_CTRL, FRAME_LENGTH, LATENCY, TRIG_IGNORED, TAG_TIMEOUTS and every per-column counter, and compares each with the model.
 Every event, register read, monitor word and cycle of ``busy_o`` is compared with the model throughout, as in the other suites.
 The checks that the table names (a register value, an event that must hold given hits) are made from the stimulus alone, besides the comparison with the model.
