@@ -70,12 +70,15 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
   } else if (match > 0 && predicted.size() >= kResyncWindow) {
     // No prediction carries this tag soon: the event is an extra one
     error("event that the model does not predict: " + describe(received));
+    if (!received.stream) check_read_order(received);
     return;
   }
 
+  // Frame events come from the chip's own reads and answer no host read
   jr::Event expected = predicted.front();
   predicted.pop_front();
   events_compared_++;
+  if (!expected.stream) check_read_order(received);
 
   // Header and trailer fields
   std::vector<std::string> differences;
@@ -211,13 +214,11 @@ void Scoreboard::check_read_order(const ReceivedEvent& received) {
 }
 
 void Scoreboard::update(BlockStream& stream, int64_t edge) {
-  // Host checks as soon as an event arrives
+  // Take the events that arrived; the host checks run as each meets its prediction
   auto& events = stream.events();
   while (!events.empty()) {
     ReceivedEvent received = events.front();
     events.pop_front();
-    // Frame events come from the chip's own reads and answer no host read
-    if (!received.stream) check_read_order(received);
     received_.push_back(received);
     pending_events_.push_back(received);
   }
@@ -285,6 +286,7 @@ void Scoreboard::update(BlockStream& stream, int64_t edge) {
   } else if (edge - unmatched_since_ > watchdog_edges_) {
     if (!pending_events_.empty()) {
       error("unexpected event: " + describe(pending_events_.front()));
+      if (!pending_events_.front().stream) check_read_order(pending_events_.front());
       pending_events_.pop_front();
     } else if (!pending_register_words_.empty()) {
       char text[96];
