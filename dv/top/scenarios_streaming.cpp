@@ -149,6 +149,22 @@ void check_regions_empty(Harness& h, const std::string& when) {
              std::to_string(regions) + " regions hold no triggered entry");
 }
 
+// Triggered entries and rows summed over every region, and the most that one region holds
+void check_regions_hold(Harness& h, int total, int most, const std::string& when) {
+  std::string error;
+  std::vector<RegionTriggered> counts = read_region_triggered_counts(error);
+  int sum = 0;
+  int largest = 0;
+  for (const auto& region : counts) {
+    sum += region.count;
+    largest = std::max(largest, region.count);
+  }
+  h.check(error.empty() && sum == total && largest == most,
+          "region check " + when + ": the regions hold " + std::to_string(sum) + " triggered entries or rows, " +
+              std::to_string(largest) + " at most in one region, expected " + std::to_string(total) + " and " +
+              std::to_string(most) + (error.empty() ? "" : " (" + error + ")"));
+}
+
 // Read a register and compare it with a value known from the stimulus alone
 void expect_register(Harness& h, const std::string& name, int64_t expected) {
   int64_t value = h.read(name);
@@ -296,6 +312,11 @@ void last_windows(Harness& h, int frame_code) {
     }
     int lone = (region + 5) % (2 * h.region_rows());
     h.hit(region_pixel_col(core_col, lone, 6), region_pixel_row(lone, 6), first, 2);
+
+    // Once the last window is triggered and before its read arrives, the four windows of one region,
+    // the full region and the lone hit are held as six triggered entries
+    run_to_bc(h, last + kLatencyMin + kTriggerDelayK + 4);
+    check_regions_hold(h, 6, 4, "before the read of frame " + std::to_string(round));
 
     // Nothing else is hit, so once the frame is read the regions must be empty while the stream goes on
     run_to_bc(h, last + kLatencyMin + kTriggerDelayK + length + kReadoutMarginBcs);
@@ -476,14 +497,15 @@ void bcr_in_frame(Harness& h, int frame_code, const std::vector<int>& offsets) {
 // ---------------------------------------------------------------------------
 // Single-lane saturation
 
-// Three half regions of eight hits in every other window, so the lane and not the columns is the limit
-void dense_half_regions(Harness& h) {
-  h.set_bc_hook([&h](int64_t bc) {
+// Half regions of eight hits in every other window, up to the rate at which the two columns
+// drain them, so the lane and not the columns is the limit
+void dense_half_regions(Harness& h, int per_two_windows) {
+  h.set_bc_hook([&h, per_two_windows](int64_t bc) {
     int64_t window = bc + 6;
     if (window % 2 != 0) return;
     int regions = 2 * h.region_rows();
-    for (int i = 0; i < 3; i++) {
-      int64_t index = (window / 2) * 3 + i;
+    for (int i = 0; i < per_two_windows; i++) {
+      int64_t index = (window / 2) * per_two_windows + i;
       int core_col = static_cast<int>(index % h.core_cols());
       int region = static_cast<int>((index / h.core_cols()) % regions);
       int half = static_cast<int>((index / 7) % 2);
@@ -501,7 +523,7 @@ void saturation_one_lane(Harness& h) {
   h.write("BUSY_LOW", 8);
   h.wait_commands();
   enter_stream(h);
-  dense_half_regions(h);
+  dense_half_regions(h, 3);
   run_stream(h, 800);
 
   // Every pixel in every other window for a while: the columns fall behind and the tags run out
@@ -596,8 +618,11 @@ void periphery_reset_in_stream(Harness& h, int offset) {
 
 void exit_entry_backpressure(Harness& h) {
   stream_setup(h, kLatencyMin, 1, kLanesOne);
+  h.write("BUSY_HIGH", 32);
+  h.write("BUSY_LOW", 8);
+  h.wait_commands();
   enter_stream(h);
-  dense_half_regions(h);
+  dense_half_regions(h, 4);
   run_stream(h, 400);
   for (int round = 0; round < 4; round++) {
     leave_stream(h);
