@@ -616,13 +616,17 @@ void periphery_reset_in_stream(Harness& h, int offset) {
 // ---------------------------------------------------------------------------
 // Exit and entry under backpressure
 
+// The two columns of the slice drain about one beat per BC together, which a whole lane carries, so
+// every other slot goes to monitor words to make the lane the limit
 void exit_entry_backpressure(Harness& h) {
   stream_setup(h, kLatencyMin, 1, kLanesOne);
   h.write("BUSY_HIGH", 32);
   h.write("BUSY_LOW", 8);
+  h.write("SERVICE_RATIO", 2);
+  h.write("MON_CTRL", 1);
   h.wait_commands();
   enter_stream(h);
-  dense_half_regions(h, 4);
+  dense_half_regions(h, 3);
   run_stream(h, 400);
   for (int round = 0; round < 4; round++) {
     leave_stream(h);
@@ -632,6 +636,7 @@ void exit_entry_backpressure(Harness& h) {
     h.progress("exit and entry " + std::to_string(round) + " under backpressure, busy_o " +
                (h.model().busy() ? "high" : "low") + " in the model");
   }
+  h.write("MON_CTRL", 0);
   conclude_stream(h);
   h.check(tally(h).busy > 0, "no frame event carried BUSY");
 }
