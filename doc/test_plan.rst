@@ -216,7 +216,7 @@ The checks that the table names (a register value, an event that must hold given
    * - ``stream_frameF_1_lane``, ``_2_lanes``, ``_4_lanes``
      - Frame lengths F = 8, 16, 32 and 64 on each lane count, L = 16 + 20 code, 1,200 BCs of clusters at 60 kHz per pixel with monitor words on. Every frame event carries the length code of the stream.
    * - ``stream_last_window_frameF``
-     - For each frame length at L = 16, four frames with hits in their last four windows (one region holding all four), all 16 pixels of a region in the last window, and a hit in the first window. Nothing else is hit, so after each frame is read every region must be empty while the stream goes on, and the frame's event must hold every hit of its last window.
+     - For each frame length at L = 16, four frames with hits in their last four windows (one region holding all four), all 16 pixels of a region in the last window, and a hit in the first window. Four BCs after the last window's trigger reached the regions, and before the read can reach them, the region checkers must count six triggered entries, four of them in one region. Nothing else is hit, so after each frame is read every region must be empty while the stream goes on, and the frame's event must hold every hit of its last window.
    * - ``stream_tag_timeout_T``
      - TAG_TIMEOUT = 1, 2 and 32, each with every frame length in turn and a hit in every window. TAG_TIMEOUTS must read 0.
    * - ``stream_entry_with_pending_tags``
@@ -234,7 +234,7 @@ The checks that the table names (a register value, an event that must hold given
    * - ``stream_periphery_reset_offsetN``
      - A periphery reset alone at the same offsets. Sync frames run up to the end of the reset and eight after it, then a register read is the first command, STREAM_CTRL must read 0 and STATUS.streaming must be clear, and the stream is started again.
    * - ``stream_exit_entry_backpressure``
-     - Four exits and entries on one lane while half regions of eight hits keep the lane saturated, two of them with a new frame length in between.
+     - Four exits and entries on one lane while half regions of eight hits keep the lane saturated, two of them with a new frame length in between. The two columns of the slice drain about one beat per BC together, which a whole lane carries, so SERVICE_RATIO = 2 and monitor words take every other slot, and BUSY_HIGH = 32 and BUSY_LOW = 8. At least one frame event must carry BUSY.
    * - ``stream_calibration``
      - Injection enable in every pixel, then digital, analog and combined CAL commands during a 32-BC stream, so every pixel of the slice is injected in one BC.
    * - ``stream_every_pixel_one_bc``
