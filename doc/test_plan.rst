@@ -239,6 +239,8 @@ The checks that the table names (a register value, an event that must hold given
      - Injection enable in every pixel, then digital, analog and combined CAL commands during a 32-BC stream, so every pixel of the slice is injected in one BC.
    * - ``stream_every_pixel_one_bc``
      - Every pixel of the slice hit in the first, the middle and the last window of 8-BC and 64-BC frames. Each such frame event must hold every pixel.
+   * - ``stream_timestamp_wrap``
+     - Hits in one region in each of the 17 windows around the first wrap of the 11-bit timestamp in a 64-BC stream at L = 1023, then around the second wrap at L = 16, so that one region holds entries of one tag on both sides of a wrap and, at L = 1023, waits about 1,000 BCs for their read. The frame events must hold all 34 hits.
    * - ``stream_commands``
      - Poisson trigger commands with their reads across the entry, the stream and the exit, and read commands of the tags that open frames hold. TRIG_IGNORED must count ignored positions, and at least one read must give a TAG_UNKNOWN event.
    * - ``stream_random_seed1``, ``_seed2``, ``_seed3``
@@ -305,6 +307,8 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
      - ``stream_latency_write_*``, ``stream_frame_write_*``
    * - BCR at several offsets of a frame
      - ``stream_bcr_in_frame16``, ``stream_bcr_in_frame64``
+   * - entries of one tag on both sides of a timestamp wrap
+     - ``stream_timestamp_wrap``
    * - BUSY and TRUNCATED frame events, and a refused frame
      - ``stream_saturation_1_lane``
 

@@ -706,6 +706,42 @@ void every_pixel_one_bc(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------
+// Entries of one frame across the timestamp wrap
+
+// Hits in one region in every window around a wrap of the 11-bit timestamp, so that the region holds
+// entries of one tag on both sides of it
+int hits_around_wrap(Harness& h, int64_t wrap, int region) {
+  constexpr int kReach = 8;
+  run_to_bc(h, wrap - kReach - 12);
+  for (int64_t window = wrap - kReach; window <= wrap + kReach; window++) {
+    int pixel = static_cast<int>((window - wrap + kReach) % kPixelsPerRegion);
+    h.hit(region_pixel_col(0, region, pixel), region_pixel_row(region, pixel), window, 1);
+  }
+  return 2 * kReach + 1;
+}
+
+void timestamp_wrap(Harness& h) {
+  constexpr int64_t kWrap = int64_t{1} << kTimestampBits;
+
+  // At the maximum latency first, so the frame's read waits about 1,000 BCs
+  stream_setup(h, kLatencyMax, 3, kLanesFour);
+  enter_stream(h);
+  int placed = hits_around_wrap(h, kWrap, 12);
+  run_to_bc(h, kWrap + kFrameLengthMax + kLatencyMax + kTriggerDelayK + kReadoutMarginBcs);
+  leave_stream(h);
+
+  // Then at L = 16 around the next wrap
+  h.write("LATENCY", kLatencyMin);
+  h.wait_commands();
+  enter_stream(h);
+  placed += hits_around_wrap(h, 2 * kWrap, 5);
+  run_to_bc(h, 2 * kWrap + kFrameLengthMax + kLatencyMin + kTriggerDelayK + kReadoutMarginBcs);
+  conclude_stream(h);
+  h.check(tally(h).hits == placed, "the frame events hold " + std::to_string(tally(h).hits) + " hits, " +
+                                       std::to_string(placed) + " were placed around the timestamp wraps");
+}
+
+// ---------------------------------------------------------------------------
 // Trigger and read commands during a stream
 
 void commands_in_stream(Harness& h) {
@@ -852,6 +888,7 @@ std::vector<Scenario> streaming_scenarios() {
   list.push_back({"stream_exit_entry_backpressure", "streaming", exit_entry_backpressure, kLongWatchdogEdges});
   list.push_back({"stream_calibration", "streaming", calibration_in_stream, kWatchdogEdges});
   list.push_back({"stream_every_pixel_one_bc", "streaming", every_pixel_one_bc, kWatchdogEdges});
+  list.push_back({"stream_timestamp_wrap", "streaming", timestamp_wrap, kWatchdogEdges});
   list.push_back({"stream_commands", "streaming", commands_in_stream, kWatchdogEdges});
   for (uint32_t seed : {1u, 2u, 3u}) {
     list.push_back({"stream_random_seed" + std::to_string(seed), "streaming",

@@ -151,10 +151,9 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
       if (expected.stream) expected_hits += "@" + std::to_string(hit.offset);
     }
     std::printf("  seen hits    %s\n  expected hits%s\n", seen_hits.c_str(), expected_hits.c_str());
-    if (expected.stream) {
-      std::printf("  frame read released at edge %lld, went to the columns in BC %lld\n",
-                  static_cast<long long>(expected.read_edge), static_cast<long long>(expected.dispatch_bc));
-    }
+    std::printf("  model: read released at edge %lld, to the columns in BC %lld, event start at edge %lld, end at edge %lld\n",
+                static_cast<long long>(expected.read_edge), static_cast<long long>(expected.dispatch_bc),
+                static_cast<long long>(expected.start_edge), static_cast<long long>(expected.end_edge));
 
     // Name the trigger of the tag, the latest one the host sent
     const auto& triggers = commands_.trigger_log();
