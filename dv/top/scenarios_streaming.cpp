@@ -32,8 +32,6 @@ constexpr int kReadoutMarginBcs = 120;
 // ---------------------------------------------------------------------------
 // Helpers
 
-int lanes_of(int lanes_code) { return lanes_code == kLanesOne ? 1 : lanes_code == kLanesTwo ? 2 : 4; }
-
 // Zero the BCID, then wait until the first window a stream can name counts from it
 void send_bcr(Harness& h, int latency) {
   h.commands().queue({{kFrameBcr}, "bcr"});
