@@ -1116,7 +1116,7 @@ The matrix, the core columns, the event builder and the output path work as in t
 You select the mode with STREAM_CTRL.enable and the frame length with FRAME_LENGTH.
 Like LATENCY, the mode is meant to be changed on a stopped chip, and `Mode changes`_ states what a change during traffic does.
 
-Send a BC reset at least LATENCY + 4 BCs before the write that enables streaming mode, because frames are placed on the BCID timeline of the windows, and BCIDs are unspecified until the first BC reset after a periphery reset.
+After a periphery reset, send a BC reset at least *L* + 4 BCs before the first write that enables streaming mode, where *L* is the latency that the entry latches, because frames are placed on the BCID timeline of the windows, and BCIDs are unspecified until the first BC reset after a periphery reset.
 Until the first window named by the stream has a specified BCID, the frame boundaries are unspecified too.
 
 Frames
@@ -1140,7 +1140,7 @@ Frame tags
 
 The periphery takes the tag of a frame in phase 11 of the command BC *c*\ :sub:`0` that names the frame's first window.
 It takes the first free tag after the tag of the last accepted frame, in ascending order and wrapping from 63 to 0, so tags that are pending or reading are passed over.
-After a periphery reset the first frame looks from tag 0.
+After a periphery reset the first frame takes the lowest free tag, tag 0 included.
 The tag table is taken as it stands in phase 11: a tag whose event end entered the block queue before that cycle is free (`Tags`_), and a tag taken by a trigger command released in phase 10 of the same BC is not.
 The frame's tag becomes pending as for an accepted trigger, and the frame is counted once in TRIG_ACCEPTED.
 
@@ -1216,6 +1216,8 @@ The latched latency is in force in the matrix from the start of the BC after the
 A LATENCY write released while STREAM_CTRL.enable is 1 or streaming is in effect is *held*: the register takes the value and a register read returns it, but the latency in force in the periphery and in the matrix does not change until the next entry write latches it.
 FRAME_LENGTH only ever acts through the latch of an entry write.
 A LATENCY write released while STREAM_CTRL.enable is 0 and streaming is not in effect acts at once, as in triggered mode.
+So after an exit a held value is not in force: it comes into force at the next entry write, or when LATENCY is written again.
+A write that sets STREAM_CTRL.enable again before the exit BC of a pending exit cancels the exit and latches nothing.
 So the window naming never skips or repeats a window within a stream.
 
 Entering streaming mode discards nothing: tags pending from trigger commands keep their owner reads and their timeouts.
@@ -1310,7 +1312,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - column beats
      - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat entry takes two cycles.
    * - event end
-     - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs the packer one cycle before the event end block, not the builder. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* sends its end in cycle *r* + 1.
+     - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs the packer one cycle before the event end block, not the builder. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* sends its end in cycle *r* + 1, with MATRIX_RESET. An owner event whose last beat was taken before cycle *r* keeps its end cycle, and its end carries MATRIX_RESET only when that cycle comes after *r*.
    * - encoder
      - The builder makes at most one item per cycle: an event start, a region record (in the cycle its last beat is taken) or an event end. An item made in cycle *x* is held in the builder's output register in cycle *x* + 1, passes a two-item input buffer, four code stages and the packer's input register, and is handled by the packer from cycle *x* + 7. A block that the packer emits in cycle *y* waits in an output buffer of four places and enters the block queue from cycle *y* + 1. So when nothing stalls, the blocks of an item made in cycle *x* enter the queue from cycle *x* + 8, and an event without data whose last marker is taken in cycle *p* + 2 sends its end block to the queue in cycle *p* + 11.
    * - packer

@@ -17,7 +17,7 @@ COVERAGE_RESULTS = $(foreach t,$(COVERAGE_TESTS),$(COVERAGE_DIR)/$(t).result)
 # Each scenario's seed follows from its place in the whole list, so the split
 # runs exactly the scenarios of the ci suite, with the same seeds.
 top/jr_top_ci.coverage_parts := +suite=flow +suite=commands +suite=corners +suite=stress \
-  +suite=resets +suite=matrix +suite=random
+  +suite=resets +suite=matrix +suite=random +suite=streaming
 
 # A C++ harness never writes the counts itself, so a bound writer does it from each model's final step
 coverage_writer = dv/coverage/jr_coverage_writer.sv $(3)/coverage_bind.sv dv/coverage/jr_coverage_writer.cpp

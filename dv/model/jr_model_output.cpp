@@ -433,7 +433,9 @@ void Model::Impl::close_reads_for_matrix_reset(int64_t edge) {
 
   // Drop a two-beat record whose second beat was cut
   evb.record_open = false;
-  if (evb.stage == kEvbStream || (evb.stage == kEvbTrailer && evb.read.kind != kReadNonOwner)) {
+  // An end sent in this very cycle had all its beats, and goes out unflagged
+  bool end_pending = evb.stage == kEvbTrailer && evb.action_edge > edge;
+  if (evb.stage == kEvbStream || (end_pending && evb.read.kind != kReadNonOwner)) {
     evb.event.matrix_reset_end = true;
   }
   if (evb.stage == kEvbStream) {
