@@ -39,22 +39,24 @@ module jr_mon_words
     logic [BinWidth-1:0]     bin;
   } position_t;
 
-  position_t                                       next_q;
-  position_t                                       next_d;
-  position_t                                       shown_q;
-  position_t                                       read_position;
-  logic                                            taken;
-  logic                                            load;
-  logic                                            refresh_read;
-  logic                                            refresh;
-  logic                                            next_enable;
-  logic                                            valid_q;
-  logic      [MonIndexWidth-1:0]                   index_q;
-  logic      [ CounterWidth-1:0]                   value_q;
-  logic      [ CounterWidth-1:0]                   refresh_value_q;
-  logic      [ CounterWidth-1:0]                   refresh_value;
-  logic      [ CounterWidth-1:0]                   read_value;
-  logic      [  NumCounters-1:0][CounterWidth-1:0] column_counters;
+  position_t                                      next_q;
+  position_t                                      next_d;
+  position_t                                      shown_q;
+  position_t                                      read_position;
+  position_t                                      word_position;
+  logic                                           taken;
+  logic                                           load;
+  logic                                           loaded_q;
+  logic                                           refresh_read;
+  logic                                           refresh;
+  logic                                           next_enable;
+  logic                                           valid_q;
+  logic      [CounterWidth-1:0]                   slot_value_q;
+  logic      [CounterWidth-1:0]                   value_q;
+  logic      [CounterWidth-1:0]                   refresh_value_q;
+  logic      [CounterWidth-1:0]                   refresh_value;
+  logic      [CounterWidth-1:0]                   read_value;
+  logic      [ NumCounters-1:0][CounterWidth-1:0] column_counters;
 
   assign taken = valid_q && out_mon_svc_ready_i;
 
@@ -65,7 +67,10 @@ module jr_mon_words
   // carries the counts of the BC before. The register port holds the counter read then, so a
   // counter is read one cycle earlier, and a bin in that cycle.
   assign refresh_read = pass_words_refresh_i && valid_q && !shown_q.bin_turn;
-  assign refresh = pass_words_commit_i && valid_q && !taken;
+
+  // A word taken in the commit cycle is refreshed too, which nothing sees once it has left.
+  // This keeps the late ready of the output unit off the value register.
+  assign refresh = pass_words_commit_i && valid_q;
 
   // Step through every counter of every column, then every bin
   always_comb begin
@@ -89,8 +94,18 @@ module jr_mon_words
     end
   end
 
+  // Settle a load in the cycle after its slot. The ready of the output unit arrives late in the
+  // slot cycle, so that cycle only records whether a word was loaded.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= 1'b0;
+    end else begin
+      loaded_q <= load;
+    end
+  end
+
   // Restart at column 0 while disabled
-  assign next_enable = load || !cfg_words_enable_i;
+  assign next_enable = loaded_q || !cfg_words_enable_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,13 +118,13 @@ module jr_mon_words
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shown_q <= '0;
-    end else if (load) begin
+    end else if (loaded_q) begin
       shown_q <= next_q;
     end
   end
 
-  // Read the loaded word, or the value of the waiting one
-  assign read_position = load ? next_q : shown_q;
+  // Read the next word in every read slot, and the waiting one otherwise
+  assign read_position = pass_words_slot_i ? next_q : shown_q;
   assign words_counters_column_o = read_position.column;
   assign words_hist_bin_o = read_position.bin;
   assign column_counters = counters_words_word_i;
@@ -133,6 +148,13 @@ module jr_mon_words
     end
   end
 
+  // Keep the slot read whether or not the word is loaded
+  always_ff @(posedge clk_i) begin
+    if (pass_words_slot_i) begin
+      slot_value_q <= read_value;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (refresh_read) begin
       refresh_value_q <= read_value;
@@ -142,23 +164,21 @@ module jr_mon_words
   assign refresh_value = shown_q.bin_turn ? read_value : refresh_value_q;
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      value_q <= read_value;
+    if (loaded_q) begin
+      value_q <= slot_value_q;
     end else if (refresh) begin
       value_q <= refresh_value;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      index_q <= next_q.bin_turn ? BinIndexBase | MonIndexWidth'(next_q.bin)
-          : MonIndexWidth'({next_q.column, next_q.counter});
-    end
-  end
+  // Show a loaded word from the slot registers until its position and value have settled
+  assign word_position = loaded_q ? next_q : shown_q;
 
   assign mon_out_svc_valid_o = valid_q;
-  assign mon_out_svc_o.kind  = SVC_MONITOR;
-  assign mon_out_svc_o.index = index_q;
-  assign mon_out_svc_o.value = value_q;
+  assign mon_out_svc_o.kind = SVC_MONITOR;
+  assign mon_out_svc_o.index = word_position.bin_turn
+      ? BinIndexBase | MonIndexWidth'(word_position.bin)
+      : MonIndexWidth'({word_position.column, word_position.counter});
+  assign mon_out_svc_o.value = loaded_q ? slot_value_q : value_q;
 
 endmodule

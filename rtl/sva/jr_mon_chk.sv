@@ -32,7 +32,8 @@ module jr_mon_chk
     input logic                                                               word_slot,
     input logic                                                               refresh_slot,
     input logic                                                               pass_window,
-    input logic        [               2:0]                                   pass_address
+    input logic        [               2:0]                                   pass_address,
+    input logic                                                               words_loaded
 );
 
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
@@ -108,6 +109,11 @@ module jr_mon_chk
       mon_out_svc_valid_o
   ) |-> bx_phase_i == PhaseWidth'(1));
 
+  // A word load settles in phase 1, clear of the read, refresh and commit slots
+  word_load_phase_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      words_loaded |-> bx_phase_i == PhaseWidth'(1));
+
   word_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mon_out_svc_valid_o |-> mon_out_svc_kind == SVC_MONITOR);
@@ -160,5 +166,6 @@ bind jr_mon jr_mon_chk #(
     .word_slot            (word_slot_q),
     .refresh_slot         (refresh_slot_q),
     .pass_window          (pass_window_q),
-    .pass_address         (pass_address_q)
+    .pass_address         (pass_address_q),
+    .words_loaded         (u_words.loaded_q)
 );
