@@ -74,22 +74,24 @@ run             module            size                  cells   registers area  
 ``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   1
 ``jr_evb``      ``jr_evb``        50 columns            108,017 27,171    15,528     8       -      8     none   23
 ``jr_enc``      ``jr_enc``        unit                  8,223   1,806     1,219      420     -      620   none   1
-``jr_out``      ``jr_out``        unit                  7,491   1,906     1,436      103     -      103   none   2
-``jr_mon``      ``jr_mon``        50 columns            69,596  18,119    10,357     113     -      113   none   10
-``region``      ``jr_pix_region`` block                 18,966  3,259     2,695      1397    1887   1397  none   11
+``jr_out``      ``jr_out``        unit                  7,472   1,906     1,436      107     -      103   none   1
+``jr_mon``      ``jr_mon``        50 columns            71,173  18,175    10,518     149     -      291   none   9
+``region``      ``jr_pix_region`` block                 20,070  3,259     2,825      1397    1887   42    none   7
 ``col8``        ``jr_core_col``   8 region rows         3,455   944       43,658     1396    1015   1015  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,552   977       86,919     1396    1004   1004  none   4
-``col96``       ``jr_core_col``   96 region rows        23,261  3,812     521,080    1396    1006   1006  none   22
-``slice``       ``jr_top``        2 x 8, flat           753,022 131,929   107,207    149     1505   1230  pass   376
-``chip``        ``jr_top``        50 x 96, on abstracts 296,937 65,975    26,097,787 -171    1396   1223  pass   775
+``col96``       ``jr_core_col``   96 region rows        23,328  3,812     545,928    1396    1007   1007  none   14
+``slice``       ``jr_top``        2 x 8, flat           821,672 134,559   114,855    140     1504   1230  pass   264
+``chip``        ``jr_top``        50 x 96, on abstracts 315,979 70,855    27,342,866 83      1396   1229  pass   365
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
-The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal synth-jr_mon`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
-The rows of ``jr_enc``, ``region``, ``col96``, ``slice`` and ``chip`` come from ``make synth-jr_enc``, ``make synth-slice`` and ``make synth-chip`` with ``SYNTH_THREADS=4``, one run at a time (``synth-chip`` synthesizes ``region`` and ``col96`` first), after the packer of ``jr_enc`` was made to hold its fill decoded.
-That RTL holds the triplicated command, timer and calibration state, and records of up to 118 bits (the window offset and the longer region code of streaming mode in the shared package), but not yet the streaming changes of the encoder, the event builder and the configuration registers.
-Each time is that of the synthesis step alone.
-``make synth-slice`` took 381 s in all and ``make synth-chip`` 833 s, after ``make abstract-col96`` had written the column abstract again in 602 s, because the column netlist had changed.
+The rows of ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal`` come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal`` after the command, timer and calibration state was triplicated.
+The ``jr_enc`` row comes from ``make synth-jr_enc`` with ``SYNTH_THREADS=4`` after the packer of ``jr_enc`` was made to hold its fill decoded.
+That RTL holds records of up to 118 bits (the window offset and the longer region code of streaming mode in the shared package), but not yet the streaming changes of the encoder, the event builder and the configuration registers.
 On the same RTL before the packer change, ``make synth-jr_enc`` gave 7,511 cells, 1,662 registers, 1,083 um2 and 6 ps on clk_480.
+
+The rows of ``jr_out``, ``jr_mon``, ``region``, ``col96``, ``slice`` and ``chip`` come from ``make synth-jr_out synth-jr_mon``, ``make synth-slice`` and ``make synth-chip`` with ``SYNTH_THREADS=4``, one run at a time (``synth-chip`` synthesizes ``region`` and ``col96`` first).
+They were run on the RTL in which the monitor word sequencer settles a load in the cycle after its slot (see `Failing paths`_), merged with the region changes that order the entries and rows of the read tag by their label offset.
+Each time is that of the synthesis step alone, and ``make abstract-col96`` took another 288 s inside ``make synth-chip`` to write the column abstract again, because the region netlist had changed.
 The other rows were not run again on this RTL.
 
 The full chip cannot be synthesized flat in 24 GiB, so it is built in three levels.
@@ -100,30 +102,21 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         296,887     65,975
-``jr_core_col`` logic         50        23,069      3,812
-``jr_pix_region``             9,600     18,966      3,259
-full chip                     1         183,523,937 31,542,975
+``jr_top`` with the periphery 1         315,929     70,855
+``jr_core_col`` logic         50        23,136      3,812
+``jr_pix_region``             9,600     20,070      3,259
+full chip                     1         194,144,729 31,547,855
 ============================= ========= =========== ==============
 
 Failing paths
 ~~~~~~~~~~~~~
 
-One run of the second table misses setup, so ``make synth`` fails.
-
-=========== =================================== ======================================= ======= =====
-run         start                               end                                     clocks  slack
-=========== =================================== ======================================= ======= =====
-``chip``    ``u_out.u_sched.cursor_q[0]``       ``u_mon.u_words.refresh_value_q[23]``   clk_480 -171
-=========== =================================== ======================================= ======= =====
-
-The path runs from the lane cursor of the output scheduler of ``jr_out``, through the service word handshake, to the counter read of the monitor word sequencer of ``jr_mon``.
-All 20 worst paths of the chip run take it, from -171 to -43 ps, so no path of ``jr_enc`` or ``jr_trig`` is among them.
-The same path missed by 76 ps in a synthesis of the chip with the settings of ``make synth-chip`` on the RTL just before the packer change, in which the packer paths met, so the miss does not come from the packer, and its depth varies from one chip netlist to the next.
-The slice meets with 149 ps, and the ``jr_out`` and ``jr_mon`` rows were not run again on this RTL.
+No run of the second table misses setup.
+In the chip run the worst clk_480 path, at 83 ps, runs inside the counter update of ``jr_mon``, from an increment register through the 32-bit add (``u_mon.u_counters.g_bank[5].update_word_s2_q[127]``), and no path from the output scheduler is among the 20 worst, which reach 116 ps.
 
 The earlier misses are closed:
 
+* The ``chip`` run missed by 171 ps from the lane cursor of the output scheduler of ``jr_out`` (``u_out.u_sched.cursor_q[0]``), through the slot choice and the ready of the monitor word, to the counter read of the monitor word sequencer of ``jr_mon`` (``u_mon.u_words.refresh_value_q[23]``), and by 76 ps on the RTL before the packer change. The sequencer took its read position from the load of a word, which depends on that ready, so the ready selected the column of the shared counter read port. It now reads the next word in every read slot, keeps that read in a register of its own, and only records in the slot cycle whether a word was loaded. The load settles in the next cycle (phase 1), in which the word is shown from the slot registers, so the ready reaches only two flip-flops, and a waiting word is refreshed in the commit cycle whether or not it leaves then. A bound assertion checks that a load settles in phase 1. Every monitor word that is offered carries the same index and value in the same cycles as before, and only the value that ``jr_mon`` shows while it offers no word can differ. A first step, which took the read position from the slot alone, gave 19 ps on the chip (``make synth-chip``), with the ready still selecting the value register through its load, and was extended to the change above. On the RTL before the latest region changes the full change gave 25 ps on the chip, with the worst path in the column walk of ``jr_evb`` (``u_evb.u_drain.state_q``), and 111 ps on the slice.
 * The ``chip`` run missed by 74 ps from the fill count of the payload packer of ``jr_enc`` through its shift select into the accumulator. Once records grew to 118 bits the unit met with 6 ps only, from the same count through the fill adder, the word compare and the encoder stall into the size cap. The packer now also holds the word offset of its fill one-hot, with one-hot bit and byte selects for a two-step record shift, all loaded with the count, and its input register holds for each word offset whether the record completes the word from there. The unit meets with 420 ps at the cost of 712 cells, 144 registers and 136 um2. A first attempt, which took the size compare a stage earlier, made the unit worse and was not kept.
 * ``jr_trig`` missed by 41 ps from ``bx_phase_i`` through the scan-group select to the tag age subtraction of ``jr_trig_table``, with the pin budget of 600 ps on the phase. The group is now decoded a cycle ahead into a register from the phase of the cycle before, and the phase reaches only the one-bit valid flag of the scan. An earlier attempt took the same kind of path out of the BC counter of ``jr_trig_bcast``, which keeps its next count in a register of its own (it missed by 47 ps).
 * With the group decoded a cycle ahead but still held as a binary number, the unit met with 195 ps, and the slice missed by 11 ps from that register through the group decoder and the select gates to an age subtraction, which synthesis of the flat slice built as a ripple adder. The group is now also held one-hot, so the select gates take a register output directly.
@@ -146,8 +139,8 @@ run                    target         instances copy bits flip-flops found resul
 ``jr_trig``            ``make synth`` 18        16,431    16,431           pass
 ``jr_cfg``             ``make synth`` 2         471       471              pass
 ``jr_cal``             ``make synth`` 4         189       189              pass
-``slice``              ``make synth`` 34        17,529    17,529           pass
-``chip``               ``make synth`` 34        17,529    17,529           pass
+``slice``              ``make synth`` 41        19,683    19,683           pass
+``chip``               ``make synth`` 41        19,683    19,683           pass
 ``jr_bx_timer`` routed ``make pnr``   2         48        48               pass
 ``jr_cmd`` routed      ``make pnr``   8         363       363              pass
 ``jr_trig`` routed     ``make pnr``   18        16,431    16,431           pass
@@ -158,16 +151,17 @@ run                    target         instances copy bits flip-flops found resul
 Copy bits count each bit once in each of its three copies.
 The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr-jr_trig`` after its counters, BCR history, per-tag trigger data and read queue were triplicated.
 The ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal`` rows come from ``make synth-jr_bx_timer synth-jr_cmd synth-jr_cal`` and ``make pnr`` after the command, timer and calibration state was triplicated.
-The ``slice`` and ``chip`` rows come from ``make synth-slice`` and ``make synth-chip`` on the RTL of the synthesis table, after the command, timer and calibration state was triplicated.
-Their 34 instances are those of the five units above, and the trigger unit copies hold 27 bits more than in the ``jr_trig`` row, which was not run again, because the frame fields that the shared package added to reads widened its read queue.
-For ``jr_top`` the required list still names the 18 registers of the trigger unit only.
+The ``slice`` and ``chip`` rows come from ``make synth-slice`` and ``make synth-chip`` on the RTL of the last rows of the synthesis table.
+Their 41 instances are those of the five units above.
+The trigger unit holds 25 of them with 18,603 copy bits, against 18 and 16,431 in the ``jr_trig`` row, which was not run again since its streaming state and the frame fields of its reads were triplicated, and ``jr_cfg`` holds 480 copy bits against 471.
 The check fails when a copy flip-flop is missing.
 A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named.
 A copy of a one-bit register has a flip-flop named ``value_q`` with no index, which the check takes as bit 0.
 A ``jr_cal`` netlist without the flip-flop of its one-bit copies failed it with the six copies of ``u_busy`` and ``u_strobe`` named.
 The check also fails when a register listed for the top in ``syn/tmr_required.txt`` is not a ``jr_tmr_reg`` of the source, so a register that loses its triplication in the RTL is caught as well.
-For ``jr_trig`` it lists all 18 registers and arrays, for the unit alone and inside ``jr_top``, and for ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal`` their 2, 8 and 4 registers.
-A record of the ``jr_trig`` source without ``u_bcast.u_bcid_now`` failed it with that register named.
+It lists the 25 registers and arrays of ``jr_trig`` and the 2, 8 and 4 registers of ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal``, each for the unit alone and inside ``jr_top``, so 39 of the 41 instances of the slice and the chip are required.
+The two of ``jr_cfg`` are not listed, for the unit or the top.
+A record of the ``jr_trig`` source without ``u_bcast.u_bcid_now`` failed it with that register named, and on the slice netlist a copy of the list in which ``u_cmd.u_decode.u_hold_valid`` was misspelt failed it with the misspelt name.
 
 Layout
 ------
@@ -192,11 +186,13 @@ block             cells   flops  area   WC setup WC hold BC setup BC hold faults
 ``jr_evb``        13,633  2,982  1,911  577      29      709      10      0      -      proved      209
 ``jr_enc``        9,045   1,806  1,280  608      25      724      10      0      -      proved      62
 ``jr_out``        8,656   1,906  1,536  138      35      498      14      0      -      proved      139
-``jr_mon``        9,925   2,448  1,437  491      48      1027     13      0      -      proved      89
+``jr_mon``        10,775  2,504  1,525  444      44      1100     11      0      -      proved      56
 ================= ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL.
-The rows of ``jr_bx_timer``, ``jr_cmd``, ``jr_cal`` and ``jr_mon`` come from ``make pnr PNR_BLOCKS="jr_bx_timer jr_cmd jr_cal jr_mon"`` after the command, timer and calibration state was triplicated and the histogram read of ``jr_mon`` was kept in range.
+The rows of ``jr_bx_timer``, ``jr_cmd`` and ``jr_cal`` come from ``make pnr PNR_BLOCKS="jr_bx_timer jr_cmd jr_cal jr_mon"`` after the command, timer and calibration state was triplicated.
+The ``jr_mon`` row comes from ``make pnr PNR_BLOCKS=jr_mon SYNTH_THREADS=4`` after its word sequencer was changed to settle a load in the cycle after its slot, on one block alone.
+No other block was laid out again on that RTL, and the region RTL has changed since the ``jr_pix_region`` and ``jr_core_col`` rows.
 The rows of ``jr_cfg`` and ``jr_evb`` come from ``make pnr PNR_BLOCKS="jr_mon jr_cfg jr_cmd jr_trig jr_evb"``, and ``jr_out`` has not changed since its layout.
 The rows of ``jr_pix_region`` and ``jr_core_col`` come from ``make pnr PNR_BLOCKS="jr_pix_region jr_core_col"``.
 The ``jr_enc`` row comes from ``make pnr PNR_BLOCKS=jr_enc SYNTH_THREADS=4`` on the RTL of the synthesis table, in 66 s in all.
@@ -272,6 +268,8 @@ Both now keep every read in range by construction.
 The register read of the histogram takes word 0 for a bin past the last word of a bank, and the read queue reads and writes its places through a comparison with each place number, so an address past the last place reads 0.
 Under the strict setting, the synthesized ``jr_mon`` at 50 columns was proved in 34 s and its routed netlist at 2 columns in 3 s, and ``make equiv-jr_trig`` proved the synthesized trigger unit in 84 s and ``make pnr-jr_trig`` the routed one in 37 s.
 Copies of the two routed netlists with one AND2 cell changed to OR2 ended with a difference after 4 s and 30 s.
+After the change of its word sequencer, ``make equiv-jr_mon`` proved the synthesized ``jr_mon`` in 19 s, and ``make pnr PNR_BLOCKS=jr_mon`` proved the routed one.
+The other rows of the table were not run again.
 
 ===================================== ============== ================================= ========
 netlist                               target         result                            time (s)
@@ -279,7 +277,7 @@ netlist                               target         result                     
 ``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      4
 ``jr_trig``, synthesized at full size ``make equiv`` proved equal                      84
 ``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 14
-``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      34
+``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      19
 routed blocks of the slice            ``make pnr``   see the layout table
 ===================================== ============== ================================= ========
 
