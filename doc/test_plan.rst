@@ -294,11 +294,11 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
    * - a hit in each BC around the end of each reset
      - ``matrix_reset_release``, ``periphery_reset_release``
    * - frame events of 8, 16, 32 and 64 BCs on 1, 2 and 4 lanes
-     - ``stream_frameF_*``
+     - ``stream_frame*_*lane*``
    * - hits in the last window of a frame at L = 16, and regions empty after every frame
-     - ``stream_last_window_frameF``
+     - ``stream_last_window_frame*``
    * - step-0 region code, and a region with two beats in a frame event
-     - ``stream_last_window_frameF``, ``stream_every_pixel_one_bc``
+     - ``stream_last_window_frame*``, ``stream_every_pixel_one_bc``
    * - command-triggered tag pending at the entry, read before and after it
      - ``stream_entry_with_pending_tags``
    * - ignored trigger position, and a TAG_UNKNOWN read of a frame's tag
