@@ -50,7 +50,7 @@ unit/mon/tb_jr_mon_small.seeds := 1 2
 TESTS += unit/core_col/tb_core_col
 unit/core_col/tb_core_col.seeds := 1 2
 # Its streaming cases take over 600 s a seed under Verilator with coverage, against 14 s in the team simulator
-unit/core_col/tb_core_col.timeout := 1800
+unit/core_col/tb_core_col.timeout := 3000
 TESTS += unit/core_col/tb_core_col_8
 unit/core_col/tb_core_col_8.seeds := 1 2 3
 TESTS += unit/core_col/tb_core_col_96
