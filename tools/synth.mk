@@ -234,7 +234,7 @@ equiv:
 # Layout of the slice, unit by unit: laypnr under OpenROAD-flow-scripts, from
 # netlists synthesized at the slice size
 
-PNR_BLOCKS ?= jr_pix_region jr_core_col jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_evb jr_out jr_mon
+PNR_BLOCKS ?= jr_pix_region jr_core_col jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_evb jr_enc jr_out jr_mon
 PNR_DIR := $(SYNTH_DIR)/pnr
 PNR_TMR_BLOCKS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_top
 
