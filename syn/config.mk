@@ -23,6 +23,12 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 endif
 
+# At 50 % the router left 333 faults on M4 and M5 along the pin edge of the register
+# file, so the output block gets a larger die
+ifeq ($(PNR_BLOCK),jr_out)
+export CORE_UTILIZATION = 40
+endif
+
 # The region is also a macro of the core column. It keeps to M2-M5 with its power pins on M5,
 # so that the column routes and runs its M6 straps over it.
 ifeq ($(PNR_BLOCK),jr_pix_region)
