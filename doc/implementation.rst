@@ -110,7 +110,7 @@ The check also fails when a register listed for the top in ``syn/tmr_required.tx
 The list holds every triplicated register of the design: the 25 registers and arrays of ``jr_trig`` and the 2, 8, 2 and 4 registers of ``jr_bx_timer``, ``jr_cmd``, ``jr_cfg`` and ``jr_cal``, each for the unit alone and inside ``jr_top``.
 So every one of the 41 instances of the slice and the chip is required.
 
-The synthesis rows come from the ``make synth`` of the synthesis table, and the routed rows from the ``make pnr`` calls of the layout table.
+The synthesis rows come from the ``make synth`` of the synthesis table, and the routed rows from the ``make pnr`` of the layout table.
 Copy bits count each bit once in each of its three copies.
 
 ====================== ============== ========= ======== ========= ================ ======
@@ -147,25 +147,24 @@ Each block goes to ``finish``: routed, filled and merged to GDS.
 The routed netlist is then checked for its triplicated registers and proved equal to the RTL of the block at the same size.
 Setup (``max``) and hold (``min``) slack are the worst over all path groups, recovery and removal included, after extraction, at the WC corner (SS, 0.63 V, 100 C) and the BC corner (FF, 0.77 V, 25 C).
 
-The table comes from ``make pnr SYNTH_THREADS=2`` with one block at a time, called for ``PNR_BLOCKS=jr_evb``, for ``PNR_BLOCKS="jr_pix_region jr_core_col"`` and for the other eight blocks, all on the RTL of the synthesis table.
-In the last call ``jr_out`` did not close its routing at 50 % utilization (see below), and its row comes from ``make pnr PNR_BLOCKS=jr_out`` at 40 %.
-``make pnr-table`` then printed the whole table from the results in place, with every check passed.
+The table comes from one ``make pnr BUILD_DIR=build/pnrall PNR_JOBS=2 SYNTH_THREADS=2``, two blocks at a time with two threads each, on the RTL of the synthesis table.
+Earlier calls of ``make pnr`` on the same RTL, with one block at a time, gave the same figures apart from the times.
 Each time is that of the flow alone, on a loaded machine.
 
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 block             cells   flops  area    WC setup WC hold BC setup BC hold faults copies equivalence time (s)
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
-``jr_pix_region`` 22,294  3,259  3,036   482      42      1148     9       0      -      proved      341
-``jr_core_col``   26,490  968    103,428 302      17      921      9       0      -      proved      159
-``jr_bx_timer``   374     54     48      1162     49      1305     10      0      pass   proved      50
-``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      86
-``jr_trig``       130,374 19,203 17,429  554      46      1032     10      0      pass   proved      442
-``jr_cfg``        5,094   861    701     481      29      661      20      0      pass   proved      83
-``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      156
-``jr_evb``        15,500  3,395  2,213   610      26      725      9       0      -      proved      77
-``jr_enc``        9,320   1,869  1,330   622      27      731      11      0      -      proved      114
+``jr_pix_region`` 22,294  3,259  3,036   482      42      1148     9       0      -      proved      216
+``jr_core_col``   26,490  968    103,428 302      17      921      9       0      -      proved      146
+``jr_bx_timer``   374     54     48      1162     49      1305     10      0      pass   proved      99
+``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      101
+``jr_trig``       130,374 19,203 17,429  554      46      1032     10      0      pass   proved      648
+``jr_cfg``        5,094   861    701     481      29      661      20      0      pass   proved      119
+``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      112
+``jr_evb``        15,500  3,395  2,213   610      26      725      9       0      -      proved      184
+``jr_enc``        9,320   1,869  1,330   622      27      731      11      0      -      proved      170
 ``jr_out``        8,500   1,906  1,529   72       32      467      15      0      -      proved      104
-``jr_mon``        10,775  2,504  1,525   444      44      1100     11      0      -      proved      82
+``jr_mon``        10,775  2,504  1,525   444      44      1100     11      0      -      proved      97
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and every block that holds copies kept them.
@@ -199,7 +198,7 @@ The regions are placed by ``syn/place_regions.tcl`` in two columns of eight, reg
 With a core utilization of 63 % and an aspect ratio of 3.5, the die is 221.8 x 756.5 um, and the channels are 18.5 um wide beside the regions and 12.8 um high between them.
 Rows narrower than about 14 um beside a macro get no tap cells, so you should keep the side channels wider than that if you change the utilization.
 The column logic and its buffers stand in the channels.
-In the layout table the cells and area of ``jr_core_col`` include its 16 region macros, and its time excludes the region layout and the 37 s taken by its views.
+In the layout table the cells and area of ``jr_core_col`` include its 16 region macros, and its time excludes the region layout and the 58 s taken by its views.
 
 ===================================== ====================================
 figure                                value
