@@ -131,10 +131,9 @@ run                    target         instances required copy bits flip-flops fo
 ====================== ============== ========= ======== ========= ================ ======
 
 The check fails when a copy flip-flop is missing.
-A ``jr_cmd`` netlist from which the flip-flop of ``u_framer.u_lock_state.u_copy_c`` bit 2 had been deleted failed it with that bit named, and a ``jr_cal`` netlist without the flip-flop of its one-bit copies failed it with the six copies of ``u_busy`` and ``u_strobe`` named.
+On this RTL, the routed ``jr_cfg`` netlist with the flip-flop of ``u_global.u_copy_c`` bit 5 deleted failed it with that bit named, and the synthesized ``jr_cfg`` netlist checked against a record of the source without ``u_matrix`` failed the required list with that register named.
 A copy of a one-bit register has a flip-flop named ``value_q`` with no index, which the check takes as bit 0.
-A record of the ``jr_trig`` source without ``u_bcast.u_bcid_now`` failed the required list with that register named, and on the slice netlist a copy of the list in which ``u_cmd.u_decode.u_hold_valid`` was misspelt failed it with the misspelt name.
-These faulted inputs were run on earlier RTL and not again.
+On earlier RTL a ``jr_cal`` netlist without the flip-flop of its one-bit copies failed it with the six copies of ``u_busy`` and ``u_strobe`` named, and on the slice netlist a copy of the list in which ``u_cmd.u_decode.u_hold_valid`` was misspelt failed it with the misspelt name.
 
 Layout
 ------
@@ -212,13 +211,14 @@ clock tree sinks of clk_480           16 (the regions)
 ===================================== ====================================
 
 Most of the cells are buffers that the repair steps insert, 8,322 of them for hold (5,828 after clock tree synthesis and 2,494 after global routing).
-The Liberty view of a region carries its own clock tree delay in the hold time of each input, while a column port has a minimum delay of only 100 ps, so most hold buffers sit on the region inputs.
-Port buffers and the long wires from the die edge to the regions take most of the others.
+The Liberty view of a region carries its own clock tree delay in the hold time of each input, while a column port has a minimum delay of only 100 ps, so 4,847 hold buffers sit on the pixel inputs of the regions and 363 on their configuration inputs.
+Another 2,055 sit in front of column flip-flops and 971 in front of other column logic.
 
 The worst setup path of clk_480 ends at ``rst_bx_ni`` of the regions (302 ps at WC), because the matrix reset has the 600 ps budget of the periphery inputs and also clears the region samplers.
 The worst setup path of clk_bx ends at the credit counter of ``jr_col_output``, which takes ``evb_col_credit_i`` from clk_480 (557 ps at WC).
 The worst hold paths end at the report adder of the first segment at WC (17 ps) and at the broadcast pad registers at BC (9 ps).
-The hold repair after clock tree synthesis stopped at its buffer limit with hold paths still open (RSZ-0508), and the repair after global routing inserted the rest. The routed column meets hold at both corners.
+The hold repair after clock tree synthesis stopped at its buffer limit with hold paths still open (RSZ-0508), and the repair after global routing inserted the rest.
+The routed column meets hold at both corners.
 The column holds no triplicated register, so it has no copy check.
 Its only timing exceptions are the multicycle paths of ``jr_matrix.sdc`` on ``cfg_i``, ``cfg_col_pixcfg_i`` and ``col_cfg_tail_o``, with the reasons given above.
 The routed netlist is proved equal to the column RTL at 8 region rows, with the 16 regions compared at their pins.
@@ -244,8 +244,8 @@ routed blocks of the slice            ``make pnr``   see the layout table
 ===================================== ============== ================================= ========
 
 The rows come from one ``make equiv SYNTH_THREADS=2``, which synthesized each unit again with its stages and then ran the proof, one unit at a time, and each time is that of the proof alone.
-Earlier runs on older RTL showed that the check can fail: copies of the routed ``jr_mon``, ``jr_trig``, ``jr_enc`` and ``jr_core_col`` netlists with one ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference.
-That was not run again on this RTL.
+Copies of the routed ``jr_mon`` and ``jr_enc`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 9 s and 8 s.
+The same change in the routed ``jr_trig`` and ``jr_core_col`` netlists was shown to fail on earlier RTL only.
 
 What was not run
 ----------------
@@ -258,5 +258,5 @@ Flat synthesis of the full chip                      Some 195 million cells do n
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
-Faulted netlists on this RTL                         The cell swaps and deleted copy flip-flops that show the equivalence and copy checks failing were run on earlier RTL only.
+Faulted netlists of every block                      A changed cell and a deleted copy flip-flop were run on this RTL for the blocks named above only.
 ==================================================== ==================================================================================================================
