@@ -244,8 +244,7 @@ routed blocks of the slice            ``make pnr``   see the layout table
 ===================================== ============== ================================= ========
 
 The rows come from one ``make equiv SYNTH_THREADS=2``, which synthesized each unit again with its stages and then ran the proof, one unit at a time, and each time is that of the proof alone.
-Copies of the routed ``jr_mon`` and ``jr_enc`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 9 s and 8 s.
-The same change in the routed ``jr_trig`` and ``jr_core_col`` netlists was shown to fail on earlier RTL only.
+Copies of the routed ``jr_mon``, ``jr_enc``, ``jr_trig`` and ``jr_core_col`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 9 s, 8 s, 140 s and 9 s.
 
 What was not run
 ----------------
