@@ -13,6 +13,13 @@ alternately from the two classes, control first, until the unit's share is reach
 Each line gets the operator at position (row id modulo the number that apply) among those of
 OPERATORS that apply to it, in list order. Units already in the table are skipped, so a later
 draw only adds rows.
+
+With --since, the draw takes only lines that the commits after that revision added or changed,
+as git blame of HEAD names them, leaving out lines whose last change is an --exclude commit. It
+then covers units already in the table, splits --rows over the units in proportion to their
+candidate lines (largest remainder), and alternates the odd share of control lines across units
+so that half of the rows are control. Each such draw is appended to the draw record beside the
+table, and a draw whose range and seed are already recorded is refused.
 """
 
 import argparse
@@ -128,6 +135,45 @@ def candidates(path):
     return result
 
 
+def git(*arguments):
+    return subprocess.run(["git", *arguments], capture_output=True, text=True, check=True).stdout
+
+
+def changed_lines(path, since, excluded):
+    """Line numbers of HEAD's file whose last change is after since and not an excluded commit."""
+    output = git("blame", "--porcelain", f"{since}..HEAD", "--", path)
+    boundary = set()
+    owner = {}
+    commit = None
+    for text in output.split("\n"):
+        header = re.match(r"^([0-9a-f]{40}) \d+ (\d+)", text)
+        if header:
+            commit = header.group(1)
+            owner[int(header.group(2))] = commit
+        elif text == "boundary":
+            boundary.add(commit)
+    return {number for number, commit in owner.items() if commit not in boundary | excluded}
+
+
+def split_rows(total, weights):
+    """Integer shares of total in proportion to weights, by largest remainder."""
+    whole = sum(weights.values())
+    if not whole:
+        return {name: 0 for name in weights}
+    exact = {name: total * weight / whole for name, weight in weights.items()}
+    shares = {name: int(value) for name, value in exact.items()}
+    order = sorted(weights, key=lambda name: (-(exact[name] - shares[name]), -weights[name]))
+    for name in order[: total - sum(shares.values())]:
+        shares[name] += 1
+    return shares
+
+
+def read_record(path):
+    if not os.path.exists(path):
+        return []
+    return [line.split() for line in open(path, encoding="utf-8") if line.strip() and not line.startswith("#")]
+
+
 def random_source(seed, directory):
     """A file of bytes that depends only on the seed, for shuf --random-source."""
     path = os.path.join(directory, "random.bin")
@@ -187,6 +233,10 @@ def main():
     parser.add_argument("--table", required=True, help="mutant table to create or extend")
     parser.add_argument("--seed", default="jigsaw-roc", help="seed of the random source")
     parser.add_argument("--header-only", action="store_true", help="write an empty table")
+    parser.add_argument("--since", help="draw only lines changed after this revision")
+    parser.add_argument("--exclude", action="append", default=[],
+                        help="with --since, leave out lines last changed by this commit")
+    parser.add_argument("--rows", type=int, help="with --since, rows of the draw over all units")
     arguments = parser.parse_args()
 
     if arguments.header_only:
@@ -196,29 +246,78 @@ def main():
 
     if not arguments.units:
         parser.error("--units is needed to draw")
+    if arguments.since and not arguments.rows:
+        parser.error("--since needs --rows")
+    if (arguments.exclude or arguments.rows) and not arguments.since:
+        parser.error("--exclude and --rows only go with --since")
     rows = read_table(arguments.table)
     drawn_units = {row["unit"] for row in rows}
     used = {(row["file"], row["line"]) for row in rows}
     next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    units = read_units(arguments.units)
+    first_id = next_id
+
+    # Lines of a --since draw, checked against the draw record
+    changed = None
+    record = os.path.join(os.path.dirname(os.path.abspath(arguments.table)), "draws.txt")
+    if arguments.since:
+        since = git("rev-parse", "--short", arguments.since).strip()
+        excluded = {git("rev-parse", name).strip() for name in arguments.exclude}
+        excluded_short = ",".join(sorted(git("rev-parse", "--short", name).strip()
+                                         for name in arguments.exclude)) or "-"
+        files = [path for unit in units for path in unit[4]]
+        if subprocess.run(["git", "diff", "--quiet", "HEAD", "--", *files]).returncode:
+            sys.exit("draw: commit the unit files first, as --since reads them from HEAD")
+        for entry in read_record(record):
+            if entry[1:4] == [since, excluded_short, arguments.seed]:
+                sys.exit(f"draw: a draw since {since} with that seed is already recorded in {record}")
+        changed = {path: changed_lines(path, since, excluded) for path in files}
+        head = git("rev-parse", "--short", "HEAD").strip()
+        print(f"draw: lines changed after {since} up to {head}, without {excluded_short}")
 
     with tempfile.TemporaryDirectory() as directory:
         source = random_source(arguments.seed, directory)
-        for name, share, _, test, files in read_units(arguments.units):
-            if name in drawn_units:
+        # Candidate lines of every unit to draw
+        pools = {}
+        for name, share, _, test, files in units:
+            if changed is None and name in drawn_units:
                 print(f"draw: {name} is already in the table, left as it is")
                 continue
             lines = {}
             for path in files:
                 for number, text, control in candidates(path):
+                    if changed is not None and number not in changed[path]:
+                        continue
                     if (path, str(number)) not in used:
                         lines[f"{path}:{number}"] = (path, number, text, control)
+            pools[name] = (share, test, lines)
+
+        # Shares and control counts of a --since draw
+        shares = {name: pool[0] for name, pool in pools.items()}
+        control_counts = {}
+        if changed is not None:
+            shares = split_rows(arguments.rows, {name: len(pool[2]) for name, pool in pools.items()})
+            odd_to_control = True
+            for name in pools:
+                control_counts[name] = shares[name] // 2
+                if shares[name] % 2:
+                    control_counts[name] += odd_to_control
+                    odd_to_control = not odd_to_control
+
+        for name, (_, test, lines) in pools.items():
+            share = shares[name]
             control = shuffle(sorted(k for k, v in lines.items() if v[3]), source)
             datapath = shuffle(sorted(k for k, v in lines.items() if not v[3]), source)
-            print(f"draw: {name}: {len(control)} control and {len(datapath)} datapath lines")
+            print(f"draw: {name}: {len(control)} control and {len(datapath)} datapath lines, "
+                  f"{share} rows")
 
+            # Alternate the classes, starting with the larger count
             picked = []
+            wanted = control_counts.get(name, (share + 1) // 2)
+            control_first = wanted >= share - wanted
             while len(picked) < share and (control or datapath):
-                queue = control if (len(picked) % 2 == 0 and control) or not datapath else datapath
+                take_control = (len(picked) % 2 == 0) == control_first
+                queue = control if (take_control and control) or not datapath else datapath
                 picked.append(queue.pop(0))
             if len(picked) < share:
                 print(f"draw: {name}: only {len(picked)} lines for a share of {share}")
@@ -243,6 +342,16 @@ def main():
 
     write_table(arguments.table, rows)
     print(f"draw: {arguments.table} holds {len(rows)} rows")
+
+    # Record a --since draw
+    if changed is not None:
+        drawn = [row["id"] for row in rows if int(row["id"]) >= first_id]
+        new_record = not os.path.exists(record)
+        with open(record, "a", encoding="utf-8") as stream:
+            if new_record:
+                stream.write("# Draws over changed lines: head, since, excluded commits, seed, rows\n")
+            stream.write(f"{head} {since} {excluded_short} {arguments.seed} {','.join(drawn) or '-'}\n")
+        print(f"draw: recorded in {record}")
 
 
 if __name__ == "__main__":
