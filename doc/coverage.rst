@@ -181,3 +181,90 @@ Run time
 In ``make ci`` on 8 cores the coverage step took about 18 minutes.
 The top-level test (11 minutes for its build and 15 minutes for its seven suites side by side) and the core column test (about 11 minutes for its build and two seeds) run in parallel and take almost all of it, and every other test takes 1 to 4 minutes.
 The compile of a model is split over ``BUILD_JOBS`` parts, and the seven suites of the top-level test run side by side up to ``COVERAGE_RUN_JOBS``, so more cores shorten exactly these two steps.
+
+Mutants
+-------
+
+A mutant is a one-line fault planted in a copy of the RTL.
+``dv/mutants/mutants.csv`` keeps each row as its file, line, old text, new text and killing test, and ``make mutants`` applies every row to its own copy of the tree under ``build/mutants/`` and runs the killing test there.
+A row is killed when that test fails, its cycle watchdog included.
+A build error, or a run past four times the time of the unchanged test (at least 60 s), is not a kill.
+A surviving row passes only with a note that starts with ``equivalent:`` or ``waived:``, and ``make mutants-equiv`` runs the miter proof of every equivalent row from ``dv/mutants/equiv/``.
+
+``dv/mutants/draw.py`` draws the rows, and the table is committed before any of them is run.
+The first draw took 30 rows by the unit shares of ``dv/mutants/units.txt``.
+A later draw can be limited to the lines that commits after a revision added or changed, as ``git blame`` of HEAD names them, with the lines last changed by excluded commits left out.
+Its rows are split over the units in proportion to their candidate lines, and half of them are control lines.
+The draw over streaming mode was made with this command:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --units dv/mutants/units.txt --table dv/mutants/mutants.csv \
+     --since 46ac1da --exclude 45ba604 --exclude 3de93ce --rows 6 --seed streaming-1.1
+
+It takes the lines changed after the release 1.0 record and leaves out the two timing changes of that period, the packer fill decode and the monitor word sequencer.
+That gives 212 candidate lines: 140 in the trigger unit, 33 in the pixel region, 25 in the encoder, 9 in the register unit and 5 in the event builder.
+The first draw had 30 rows for 1,407 candidate lines, counted on the RTL at each unit's draw, so the same proportion would give this one four or five rows, and it was given six.
+Each such draw is recorded with its seed in ``dv/mutants/draws.txt``, and the same range and seed cannot be drawn twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 16 12
+
+   * - draw
+     - rows
+     - killed
+     - equivalent
+     - waived
+   * - first draw, every unit
+     - 30
+     - 25
+     - 4
+     - 1
+   * - streaming lines
+     - 6
+     - 6
+     - 0
+     - 0
+   * - total
+     - 36
+     - 31
+     - 4
+     - 1
+
+The streaming rows and what caught each are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 18 42
+
+   * - row
+     - fault
+     - test
+     - first failure
+   * - 31
+     - ``jr_enc_code.sv``, the long region codes of frame events and triggered events swapped
+     - ``tb_enc``
+     - encoder checker and block comparison, every seed
+   * - 32
+     - ``jr_trig_table.sv``, read queue push needs a frame read and another read at once
+     - ``tb_jr_trig``
+     - owner read descriptors in triggered mode, and the owner proof's assertion
+   * - 33
+     - ``jr_trig_table.sv``, accepted tags ANDed with the frame's tag instead of ORed
+     - ``tb_jr_trig``
+     - held trigger assertion, and refused command triggers
+   * - 34
+     - ``jr_trig_stream.sv``, tag search register loaded only when decide and apply meet
+     - ``tb_jr_trig``
+     - frames broadcast with the discard flag while tags are free
+   * - 35
+     - ``jr_trig_bcast.sv``, streamed window placed latency after the current BC, not before
+     - ``tb_jr_trig``
+     - streaming status and frame timing against the model
+   * - 36
+     - ``jr_region_lbuf.sv``, slot data array one row short
+     - ``tb_pix_region``
+     - unknown ToT of two-beat entries in a streaming frame
+
+With ``JOBS=2`` on a shared machine, ``make mutants`` took about 8 minutes for the 36 rows and passed, and ``make mutants-equiv`` proved all four equivalent rows again in about a minute.
