@@ -1,15 +1,19 @@
-// Top-level reset checker
+// Top-level checker
 
 module jr_top_chk
   import jr_pkg::*;
 (
-    input logic clk_bx_i,
-    input logic rst_bx_ni,
-    input logic rst_480_ni,
-    input logic rst_bx_n,
-    input logic bx_valid,
-    input logic periph_in_reset_bx,
-    input logic trig_col_read_valid
+    input logic       clk_bx_i,
+    input logic       clk_480_i,
+    input logic       rst_bx_ni,
+    input logic       rst_480_ni,
+    input logic       rst_bx_n,
+    input logic       bx_valid,
+    input logic       periph_in_reset_bx,
+    input logic       trig_col_read_valid,
+    input logic       trig_evb_desc_valid,
+    input read_desc_t trig_evb_desc,
+    input logic       evb_trig_desc_ready
 );
 
   localparam int unsigned ReleaseBcs = 2 + ColBcastStages;
@@ -43,14 +47,24 @@ module jr_top_chk
   read_taken_a :
   assert property (@(posedge clk_bx_i) !rst_bx_n || !(periph_in_reset_bx && trig_col_read_valid));
 
+  // The read queue of the trigger unit counts on the event builder taking an owner read in the
+  // cycle it is offered. A later hand-over can make two owner reads meet in one BC.
+  owner_read_taken_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_480_ni)
+      trig_evb_desc_valid && trig_evb_desc.owner |-> evb_trig_desc_ready);
+
 endmodule
 
 bind jr_top jr_top_chk u_jr_top_chk (
     .clk_bx_i           (clk_bx_i),
+    .clk_480_i          (clk_480_i),
     .rst_bx_ni          (rst_bx_ni),
     .rst_480_ni         (rst_480_ni),
     .rst_bx_n           (rst_bx_n),
     .bx_valid           (bx_valid),
     .periph_in_reset_bx (periph_in_reset_bx),
-    .trig_col_read_valid(trig_col_bcast.read_valid)
+    .trig_col_read_valid(trig_col_bcast.read_valid),
+    .trig_evb_desc_valid(trig_evb_desc_valid),
+    .trig_evb_desc      (trig_evb_desc),
+    .evb_trig_desc_ready(evb_trig_desc_ready)
 );
