@@ -1,6 +1,7 @@
 # Region trigger matching: staging rows, compressor and latency buffer of one region with
 # four entries and two slot rows, at every latency from 0 to 1,023.
-# prove: full proof by 2-induction.
+# prove: full proof by 2-induction, including that a region done with the read of a tag holds
+#   no triggered row or entry of it until the tag is triggered again.
 # cover: reaches a legal expiry at latency 0 in BC 14.
 
 [tasks]

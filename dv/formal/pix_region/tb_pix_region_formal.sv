@@ -103,6 +103,12 @@ module tb_pix_region_formal
   logic         [      NumItems-1:0]                 read_item_row_first;
   logic                                              read_span_half;
   logic                                              half_sent_known;
+  logic                                              region_pend;
+  logic         [     TAGS_USED-1:0]                 tag_held;
+  logic         [     TAGS_USED-1:0]                 tag_triggered;
+  logic         [     TAGS_USED-1:0]                 read_done;
+  logic         [     TAGS_USED-1:0]                 read_done_q;
+  logic                                              done_empty;
 
   // Start in reset for one BC, then count BCs from an arbitrary timestamp
   always_ff @(posedge clk_i) begin
@@ -483,8 +489,46 @@ module tb_pix_region_formal
     end
   end
 
-  assign match_vector   = {u_staging.row_match, u_lbuf.entry_match};
-  assign matched_once   = (match_vector & (match_vector - 1'b1)) == '0;
+  // ---------------------------------------------------------------------------
+  // End of the region's read of a tag
+
+  // Pend as jr_pix_region drives its line to the segment
+  assign region_pend = !periph_rst_i && (staging_pend || lbuf_ready);
+
+  // Tags of triggered rows and entries, and tags of the trigger of this BC
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS_USED; tag++) begin
+      tag_held[tag] = 1'b0;
+      for (int unsigned row = 0; row < NumStagingRows; row++) begin
+        tag_held[tag] |= u_staging.row_q[row].valid
+            && (u_staging.row_q[row].trig == ROW_TRIGGERED)
+            && (u_staging.row_q[row].tag == TagWidth'(tag));
+      end
+      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+        tag_held[tag] |= (u_lbuf.entry_q[entry].state == EntryTriggered)
+            && (u_lbuf.entry_q[entry].tag == TagWidth'(tag));
+      end
+      tag_triggered[tag] = trig_used.valid && !trig_used.discard
+          && (trig_used.tag == TagWidth'(tag));
+      read_done[tag] = read_valid_i && !periph_rst_i && (read_tag_used == TagWidth'(tag))
+          && !region_pend;
+    end
+  end
+
+  // Mark a tag done in a BC in which the segment reads it and the region does not pend, and
+  // keep the mark until a trigger of the tag reaches the region
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_done_q <= '0;
+    end else begin
+      read_done_q <= (read_done_q | read_done) & ~tag_triggered;
+    end
+  end
+
+  assign done_empty = ((read_done_q | read_done) & tag_held) == '0;
+
+  assign match_vector = {u_staging.row_match, u_lbuf.entry_match};
+  assign matched_once = (match_vector & (match_vector - 1'b1)) == '0;
   assign expiry_in_time = (shadow_early_free == '0);
 
   // Each trigger names at most one row or entry
@@ -518,6 +562,11 @@ module tb_pix_region_formal
   // A beat comes from the earliest entry of the read tag
   oldest_served_f :
   assert property (@(posedge clk_i) !rst_ni || oldest_served);
+
+  // A region done with the read of a tag holds no triggered row or entry of it until the tag
+  // is triggered again
+  done_empty_f :
+  assert property (@(posedge clk_i) !rst_ni || done_empty);
 
   // Invariants that make the proof inductive
   labels_distinct_f :
