@@ -90,6 +90,10 @@ module tb_core_col_formal
   col_beat_t [      PathStages-1:0]                                     path_beat;
   logic                                                                 path_ok;
   logic      [      NumRegions-1:0]                                     region_ok;
+  logic      [      NumRegions-1:0][        NUM_TAGS-1:0]               read_done;
+  logic      [      NumRegions-1:0][        NUM_TAGS-1:0]               read_done_q;
+  logic      [      NumRegions-1:0]                                     closed_done;
+  logic      [      NumRegions-1:0]                                     done_ok;
 
   // Hold reset for the first BC, and send no read in the BC after it
   always_ff @(posedge clk_bx_i) begin
@@ -454,6 +458,56 @@ module tb_core_col_formal
   end
 
   // ---------------------------------------------------------------------------
+  // End of each region's read of each tag
+
+  // A region is done with a tag in a BC in which its segment reads the tag and it does not pend.
+  // The mark is cleared when the tag is sent to the column again.
+  for (genvar region = 0; region < NumRegions; region++) begin : g_done
+    localparam int unsigned Segment = (region < LOW_REGIONS) ? 0 : 1;
+
+    always_comb begin
+      for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
+        read_done[region][tag] = seg_region_read_valid[Segment] && !periph_rst_i
+            && (32'(seg_region_read_tag[Segment]) == tag) && !region_seg_pend[region];
+      end
+    end
+
+    always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+      if (!rst_bx_ni) begin
+        read_done_q[region] <= '0;
+      end else begin
+        for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
+          if (read_push && (32'(read_tag_i) == tag)) begin
+            read_done_q[region][tag] <= 1'b0;
+          end else if (read_done[region][tag]) begin
+            read_done_q[region][tag] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    assign closed_done[region] = !tag_closed || read_done_q[region][order_head];
+
+    // An outstanding tag that the region's segment has ended, or forwards, is done in the region
+    always_comb begin
+      done_ok[region] = 1'b1;
+      for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
+        logic queued;
+        queued = 1'b0;
+        for (int unsigned index = 0; index < SegTagQueueDepth; index++) begin
+          if ((index < 32'(seg_count[Segment])) && (32'(seg_view[Segment][index]) == tag)) begin
+            queued = 1'b1;
+          end
+        end
+        if (outstanding_q[tag] && (!queued
+            || (seg_forward[Segment] && (32'(seg_view[Segment][0]) == tag)))) begin
+          done_ok[region] &= read_done_q[region][tag];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
 
   // Segment tag queues never overflow under the credit rule
@@ -475,6 +529,10 @@ module tb_core_col_formal
   // A tag is closed only after every region has sent its beats
   closed_drained_f :
   assert property (@(posedge clk_bx_i) !rst_bx_ni || !tag_closed || !held_any[order_head]);
+
+  // The column ends a tag only after every region has been done with it
+  closed_done_f :
+  assert property (@(posedge clk_bx_i) !rst_bx_ni || (closed_done == '1));
 
   // Grants go to a ready region only
   grant_ready_f :
@@ -505,6 +563,9 @@ module tb_core_col_formal
 
   region_ok_f :
   assert property (@(posedge clk_bx_i) !rst_bx_ni || (region_ok == '1));
+
+  done_ok_f :
+  assert property (@(posedge clk_bx_i) !rst_bx_ni || (done_ok == '1));
 
   // ---------------------------------------------------------------------------
   // Reachability of the cases the proofs rely on
