@@ -19,6 +19,7 @@ FORMAL_JOBS := \
   trig/trig:bmc \
   trig/trig:owner \
   trig/trig:frame \
+  trig/trig:frame_timeout \
   core_col/core_col:safety \
   core_col/core_col:stream_safety \
   core_col/core_col:cover \

@@ -3,10 +3,15 @@
 module tb_trig_frame_formal
   import jr_pkg::*;
   import jr_trig_pkg::*;
-(
+#(
+    // Count BCs from bc_count_i and take the tag timeout from tag_timeout_i, instead of a free
+    // BC count and no timeout
+    parameter bit TIMEOUT = 1'b0
+) (
     input logic                    clk_480_i,
     input logic                    reset_i,
     input logic [BcCountWidth-1:0] bc_count_i,
+    input logic [            15:0] tag_timeout_i,
 
     input logic                      matrix_in_reset_i,
     input logic                      trig_valid_i,
@@ -37,6 +42,10 @@ module tb_trig_frame_formal
   localparam int unsigned GroupSize = 8;
   localparam int unsigned NumGroups = NumTags / GroupSize;
   localparam int unsigned MemberWidth = $clog2(GroupSize);
+  localparam int unsigned GroupWidth = $clog2(NumGroups);
+
+  // A frame's trigger time runs this many BCs ahead of the BC count while the frame is open
+  localparam logic [BcCountWidth-1:0] FrameLead = BcCountWidth'(TrigDelayK - 1);
 
   logic                                started_q = 1'b0;
   logic                                rst_ni;
@@ -72,6 +81,13 @@ module tb_trig_frame_formal
   logic                                stream_accepted;
   logic                                stream_refused;
   logic           [       NumTags-1:0] table_free;
+  logic           [  BcCountWidth-1:0] bc_count_q;
+  logic           [  BcCountWidth-1:0] bc_count;
+  logic           [              15:0] tag_timeout;
+  logic                                stream_read_q;
+  logic                                frame_read_owner;
+  logic                                frame_time_ok;
+  logic           [       NumTags-1:0] lead_tags;
 
   logic           [       NumTags-1:0] accept;
   logic           [       NumTags-1:0] frame_accept;
@@ -99,6 +115,18 @@ module tb_trig_frame_formal
 
   phase_range_m :
   assume property (@(posedge clk_480_i) phase_q <= LastPhase);
+
+  // Count BCs from an arbitrary start, as the BC timer does at the end of every BC
+  always_ff @(posedge clk_480_i) begin
+    if (!started_q) begin
+      bc_count_q <= bc_count_i;
+    end else if (phase_q == LastPhase) begin
+      bc_count_q <= bc_count_q + 1'b1;
+    end
+  end
+
+  assign bc_count    = TIMEOUT ? bc_count_q : bc_count_i;
+  assign tag_timeout = TIMEOUT ? tag_timeout_i : '0;
 
   // ---------------------------------------------------------------------------
   // Environment
@@ -153,8 +181,8 @@ module tb_trig_frame_formal
       .rst_ni                       (rst_ni),
       .bx_valid_i                   (1'b1),
       .bx_phase_i                   (phase_q),
-      .bcast_table_bc_count_i       (bc_count_i),
-      .cfg_table_tag_timeout_i      ('0),
+      .bcast_table_bc_count_i       (bc_count),
+      .cfg_table_tag_timeout_i      (tag_timeout),
       .matrix_in_reset_i            (matrix_in_reset_i),
       .cmd_table_trigger_i          (trigger),
       .bcast_table_stream_bcs_i     (stream_bcs_i),
@@ -271,6 +299,60 @@ module tb_trig_frame_formal
       && (u_table.u_frame_info.u_copy_a.value_q == u_table.u_frame_info.u_copy_b.value_q)
       && (u_table.u_frame_info.u_copy_b.value_q == u_table.u_frame_info.u_copy_c.value_q);
 
+  // An owner read of a frame's tag is the read that the frame queued at its end
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_read_q <= 1'b0;
+    end else begin
+      stream_read_q <= stream_read_valid;
+    end
+  end
+
+  assign frame_read_owner = !push_valid || !push.owner || !u_table.info_q[push.tag].stream
+      || stream_read_q;
+
+  // Tags whose trigger time runs ahead of the BC count: the open frame's, and every tag that the
+  // search of a new frame can take
+  always_comb begin
+    lead_tags = '0;
+    if (u_stream.mode_q.streaming && u_stream.frame_q.accepted && !u_stream.search_q.pending) begin
+      lead_tags[u_stream.frame_q.tag] = 1'b1;
+    end
+    if (u_stream.search_q.pending) begin
+      for (int unsigned group = 0; group < NumGroups; group++) begin
+        if (u_stream.search_q.groups[group].any) begin
+          lead_tags[{group[GroupWidth-1:0], u_stream.search_q.groups[group].first}] = 1'b1;
+        end
+        if (u_stream.search_q.groups[group].any_after) begin
+          lead_tags[{group[GroupWidth-1:0], u_stream.search_q.groups[group].first_after}] = 1'b1;
+        end
+      end
+      if ((phase_q == PhaseWidth'(1)) && u_stream.choice_q.found) begin
+        lead_tags[u_stream.choice_q.tag] = 1'b1;
+      end
+    end
+  end
+
+  // Every pending tag with the stream mark is the open frame's. A timeout scan finds a negative
+  // age for each tag that runs ahead, so none of them expires at any timeout.
+  always_comb begin
+    frame_time_ok = (u_table.scan_select_q == (NumGroups'(1) << u_table.scan_group_q))
+        && (!u_stream.search_q.pending || u_stream.mode_q.streaming);
+    for (int unsigned tag = 0; tag < NumTags; tag++) begin
+      if ((tag_state_e'(u_table.state_flat[tag]) == TAG_PENDING) && u_table.info_q[tag].stream) begin
+        frame_time_ok &= lead_tags[tag] && !u_stream.search_q.pending;
+      end
+      if (lead_tags[tag]) begin
+        frame_time_ok &= (u_table.start_q[tag] == bc_count + FrameLead)
+            && (!u_table.age_valid_q || (u_table.age_group_q != TagWidth'(tag) >> MemberWidth)
+                || u_table.age_q[tag%GroupSize][BcCountWidth-1])
+            && (!u_table.expired_valid_q
+                || (u_table.expired_group_q != TagWidth'(tag) >> MemberWidth)
+                || !u_table.expired_q[tag%GroupSize]);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Properties
 
@@ -294,7 +376,14 @@ module tb_trig_frame_formal
   owner_reading_f :
   assert property (@(posedge clk_480_i) !rst_ni || (reading == (owner_out_q | owner_pushed)));
 
+  // An owner read of a frame's tag comes from the frame, never from a read command or a timeout
+  frame_read_owner_f :
+  assert property (@(posedge clk_480_i) !rst_ni || frame_read_owner);
+
   // Invariants that make the proof inductive
+  frame_time_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || !TIMEOUT || frame_time_ok);
+
   scan_ok_f :
   assert property (@(posedge clk_480_i) !rst_ni || scan_ok);
 

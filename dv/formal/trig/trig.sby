@@ -9,7 +9,9 @@
 # frame: full proof by 3-induction of frame tag uniqueness, with the streaming unit and the tag
 #   table together: a tag is given to a new frame only after the owner read of its last frame
 #   or trigger has ended. The broadcast unit's BCIDs and ignore marks and the register writes
-#   are free, and the tag timeout is off (the table task covers it).
+#   are free, the BC count is free in every cycle, and the tag timeout is off.
+# frame_timeout: the frame task with BCs counted from a free start and the tag timeout free
+#   in every cycle, by 3-induction, so a frame's tag is never timed out while its frame is open.
 # bmc: bounded proof of the whole unit over 12 clk_480 cycles (one BC) from reset, with
 #   the broadcast unit cut so that its BC count, BCID and matrix-reset marks are free, and
 #   the streaming enable and register writes free.
@@ -17,6 +19,7 @@
 [tasks]
 table
 frame
+frame_timeout
 queue
 owner
 bmc
@@ -26,6 +29,8 @@ table: mode prove
 table: depth 3
 frame: mode prove
 frame: depth 3
+frame_timeout: mode prove
+frame_timeout: depth 3
 queue: mode prove
 queue: depth 2
 owner: mode prove
@@ -36,6 +41,7 @@ bmc: depth 12
 [engines]
 table: smtbmc yices
 frame: smtbmc yices
+frame_timeout: smtbmc bitwuzla
 queue: smtbmc bitwuzla
 owner: smtbmc bitwuzla
 bmc: abc bmc3
@@ -45,6 +51,8 @@ table: read_slang --top tb_trig_table_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_cop
 table: prep -top tb_trig_table_formal
 frame: read_slang --top tb_trig_frame_formal jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv jr_trig_stream.sv tb_trig_frame_formal.sv
 frame: prep -top tb_trig_frame_formal
+frame_timeout: read_slang --top tb_trig_frame_formal -G TIMEOUT=1 jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv jr_trig_stream.sv tb_trig_frame_formal.sv
+frame_timeout: prep -top tb_trig_frame_formal
 queue: read_slang --no-implicit-memories --top tb_trig_queue_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_queue.sv tb_trig_queue_formal.sv
 queue: prep -top tb_trig_queue_formal
 queue: chformal -remove tb_trig_queue_formal/owner_once_f
