@@ -15,6 +15,9 @@ module jr_core_col_chk
     input logic                                                   periph_rst_i,
     input bcast_t                                                 bcast_i,
     input bcast_t         [   NumSegments-1:0]                    seg_bcast,
+    input logic           [   NumSegments-1:0]                    seg_region_read_valid,
+    input logic           [   NumSegments-1:0][     TagWidth-1:0] seg_region_read_tag,
+    input logic           [    NumRegions-1:0]                    region_seg_pend,
     input region_report_t [    NumRegions-1:0]                    region_col_report,
     input logic           [    NumRegions-1:0][NumHitOrLines-1:0] region_col_hit_or,
     input col_report_t                                            col_mon_report_o,
@@ -28,6 +31,7 @@ module jr_core_col_chk
 );
 
   localparam int unsigned ReportLag = 7;
+  localparam int unsigned SegmentRegions = CoreRegionCols * SegmentRegionRows;
   localparam int unsigned TagQueueDepth = 8;
   localparam int unsigned TagPointerWidth = $clog2(TagQueueDepth);
   localparam int unsigned CountWidth = 16;
@@ -48,6 +52,11 @@ module jr_core_col_chk
   logic                                            tag_pop;
   logic                                            stalled;
   logic        [     CountWidth-1:0]               gap_count_q;
+  logic        [     NumRegions-1:0][ NumTags-1:0] read_done_q;
+  logic        [     NumRegions-1:0]               region_done;
+  logic        [        NumTags-1:0]               read_out_q;
+  logic                                            seg_read_push;
+  logic                                            seg_trig_tagged;
 
   // Every segment sees the same word, ColBcastStages BCs after the column input
   for (genvar segment = 1; segment < NumSegments; segment++) begin : g_same_word
@@ -170,6 +179,61 @@ module jr_core_col_chk
       !rst_bx_ni || !col_evb_beat_valid_o || !col_evb_beat_o.empty ||
       (col_evb_beat_o.last && (col_evb_beat_o.hitmap == '0)));
 
+  // Mark each region done with a tag in a BC in which its segment reads the tag and it does
+  // not pend; the mark is cleared when the tag reaches the segments again
+  assign seg_read_push = seg_bcast[0].read_valid && !periph_rst_i;
+
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      read_done_q <= '0;
+    end else begin
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        if (seg_region_read_valid[region/SegmentRegions] && !periph_rst_i
+            && !region_seg_pend[region]) begin
+          read_done_q[region][seg_region_read_tag[region/SegmentRegions]] <= 1'b1;
+        end
+        if (seg_read_push) begin
+          read_done_q[region][seg_bcast[0].read_tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      region_done[region] = read_done_q[region][col_evb_beat_o.tag];
+    end
+  end
+
+  // The column ends a tag only after every region has been done with it
+  closed_done_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      col_evb_beat_valid_o && col_evb_beat_o.last && !periph_rst_i |-> region_done == '1);
+
+  // No trigger of a tag reaches the regions while the column reads the tag, so a region done
+  // with it stays empty of it until the column ends it
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      read_out_q <= '0;
+    end else if (periph_rst_i) begin
+      read_out_q <= '0;
+    end else begin
+      if (tag_pop) begin
+        read_out_q[col_evb_beat_o.tag] <= 1'b0;
+      end
+      if (seg_read_push) begin
+        read_out_q[seg_bcast[0].read_tag] <= 1'b1;
+      end
+    end
+  end
+
+  assign seg_trig_tagged = seg_bcast[0].trig_valid && !seg_bcast[0].trig_discard && !periph_rst_i;
+
+  no_trigger_in_read_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      seg_trig_tagged |-> !read_out_q[seg_bcast[0].trig_tag]
+      && !(seg_read_push && (seg_bcast[0].read_tag == seg_bcast[0].trig_tag)));
+
   // With a tag outstanding and credit left, the column sends within a bounded gap
   assign stalled = (outstanding_q != '0) && (credit_q != '0) && !periph_rst_i;
 
@@ -191,16 +255,19 @@ endmodule
 bind jr_core_col jr_core_col_chk #(
     .NUM_REGION_ROWS(NUM_REGION_ROWS)
 ) u_jr_core_col_chk (
-    .clk_bx_i            (clk_bx_i),
-    .rst_bx_ni           (rst_bx_ni),
-    .periph_rst_i        (periph_rst_i),
-    .bcast_i             (bcast_i),
-    .seg_bcast           (seg_bcast),
-    .region_col_report   (region_col_report),
-    .region_col_hit_or   (region_col_hit_or),
-    .col_mon_report_o    (col_mon_report_o),
-    .col_mon_hit_or_o    (col_mon_hit_or_o),
-    .col_evb_beat_valid_o(col_evb_beat_valid_o),
-    .col_evb_beat_o      (col_evb_beat_o),
-    .credit_q            (u_output.credit_q)
+    .clk_bx_i             (clk_bx_i),
+    .rst_bx_ni            (rst_bx_ni),
+    .periph_rst_i         (periph_rst_i),
+    .bcast_i              (bcast_i),
+    .seg_bcast            (seg_bcast),
+    .seg_region_read_valid(seg_region_read_valid),
+    .seg_region_read_tag  (seg_region_read_tag),
+    .region_seg_pend      (region_seg_pend),
+    .region_col_report    (region_col_report),
+    .region_col_hit_or    (region_col_hit_or),
+    .col_mon_report_o     (col_mon_report_o),
+    .col_mon_hit_or_o     (col_mon_hit_or_o),
+    .col_evb_beat_valid_o (col_evb_beat_valid_o),
+    .col_evb_beat_o       (col_evb_beat_o),
+    .credit_q             (u_output.credit_q)
 );

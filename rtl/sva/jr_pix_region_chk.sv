@@ -12,6 +12,9 @@ module jr_pix_region_chk
     input logic                                               rst_bx_ni,
     input logic                                               periph_rst_i,
     input logic           [        TsWidth-1:0]               bcast_ts_i,
+    input logic                                               region_trig_valid,
+    input logic           [       TagWidth-1:0]               region_trig_tag,
+    input logic                                               region_trig_discard,
     input logic           [     PhaseWidth-1:0]               cfg_window_phase_i,
     input logic                                               seg_region_read_valid_i,
     input logic           [       TagWidth-1:0]               seg_region_read_tag_i,
@@ -90,6 +93,10 @@ module jr_pix_region_chk
   logic [       TsWidth-1:0]              granted_label_q;
   logic                                   read_ended;
   logic                                   ended_tag_held;
+  logic [       NumTags-1:0]              tag_held;
+  logic [       NumTags-1:0]              tag_triggered;
+  logic [       NumTags-1:0]              read_done;
+  logic [       NumTags-1:0]              read_done_q;
 
   // Entries in the triggered state and rows holding a trigger tag, read by the top-level
   // testbench at the end of a stream to check that the region is empty of them
@@ -279,6 +286,35 @@ module jr_pix_region_chk
   nothing_left_after_read_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) read_ended |-> !ended_tag_held);
 
+  // A region done with the read of a tag, in a BC in which its segment reads the tag and it
+  // does not pend, holds no triggered row or entry of the tag until a trigger of it arrives
+  always_comb begin
+    tag_held = '0;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      tag_held[entry_tag[entry]] |= entry_triggered[entry];
+    end
+    for (int unsigned row = 0; row < NumStagingRows; row++) begin
+      tag_held[row_tag[row]] |= row_triggered[row];
+    end
+    tag_triggered = '0;
+    tag_triggered[region_trig_tag] = region_trig_valid && !region_trig_discard;
+    read_done = '0;
+    read_done[seg_region_read_tag_i] = seg_region_read_valid_i && !periph_rst_i
+        && !region_seg_pend_o;
+  end
+
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      read_done_q <= '0;
+    end else begin
+      read_done_q <= (read_done_q | read_done) & ~tag_triggered;
+    end
+  end
+
+  done_empty_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      (read_done_q | read_done) != '0 |-> ((read_done_q | read_done) & tag_held) == '0);
+
   // Count triggered entries and rows
   always_comb begin
     chk_triggered_count = 8'($countones(entry_triggered)) + 8'($countones(row_triggered));
@@ -433,6 +469,9 @@ bind jr_pix_region jr_pix_region_chk #(
     .rst_bx_ni              (rst_bx_ni),
     .periph_rst_i           (periph_rst_i),
     .bcast_ts_i             (bcast_i.ts),
+    .region_trig_valid      (region_trig.valid),
+    .region_trig_tag        (region_trig.tag),
+    .region_trig_discard    (region_trig.discard),
     .cfg_window_phase_i     (cfg_i.window_phase),
     .seg_region_read_valid_i(seg_region_read_valid_i),
     .seg_region_read_tag_i  (seg_region_read_tag_i),
