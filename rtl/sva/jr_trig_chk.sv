@@ -21,6 +21,8 @@ module jr_trig_chk
     input logic [$clog2(ReadQueueDepth+1)-1:0] queue_count_i,
     input logic [$clog2(ReadQueueOtherPlaces+1)-1:0] queue_other_i,
     input logic queue_push_i,
+    input logic queue_push_owner_i,
+    input logic queue_push_frame_tag_i,
     input logic matrix_in_reset_i,
     input logic owner_go_i,
     input logic streaming_i,
@@ -58,6 +60,7 @@ module jr_trig_chk
   logic                         current_open_q;
   logic [HistoryWidth-1:0]      last_window_q;
   logic                         last_window_valid_q;
+  logic                         frame_read_q;
 
   // Keep the states of the previous cycle
   always_ff @(posedge clk_i) begin
@@ -198,6 +201,20 @@ module jr_trig_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take_i.valid && take_i.found |-> !frame_open_q[take_i.tag]);
 
+  // An owner read of a frame's tag is the one that the frame queued as it ended, never a read
+  // command or a timeout
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_read_q <= 1'b0;
+    end else begin
+      frame_read_q <= frame_read_i;
+    end
+  end
+
+  frame_read_owner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_push_i && queue_push_owner_i && queue_push_frame_tag_i |-> frame_read_q);
+
   // A read command never owns a frame's tag
   read_not_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -230,40 +247,42 @@ module jr_trig_chk
 endmodule
 
 bind jr_trig jr_trig_chk u_jr_trig_chk (
-    .clk_i               (clk_480_i),
-    .rst_ni              (rst_480_ni),
-    .bx_phase_i          (bx_phase_i),
-    .bcast_i             (trig_col_bcast_o),
-    .desc_valid_i        (trig_evb_desc_valid_o),
-    .desc_i              (trig_evb_desc_o),
-    .desc_ready_i        (evb_trig_desc_ready_i),
-    .tag_free_valid_i    (evb_trig_tag_free_valid_i),
-    .tag_free_tag_i      (evb_trig_tag_free_tag_i),
-    .state_i             (u_table.state_flat),
-    .start_i             (u_table.start_q),
-    .bc_count_i          (bcast_bc_count),
-    .positions_valid_i   (table_bcast_positions_valid),
-    .positions_i         (table_bcast_positions),
-    .queue_count_i       (u_queue.state.count),
-    .queue_other_i       (u_queue.state.other_count),
-    .queue_push_i        (table_queue_push_valid),
-    .matrix_in_reset_i   (matrix_in_reset_i),
-    .owner_go_i          (u_queue.owner_go),
-    .streaming_i         (u_stream.mode_q.streaming),
-    .latency_i           (u_stream.force_q.latency),
-    .frame_code_i        (u_stream.force_q.frame_code),
-    .stream_valid_i      (u_stream.stream_bcast_trig_o.valid),
-    .stream_first_i      (u_stream.stream_bcast_trig_o.first),
-    .stream_boundary_i   (u_stream.boundary),
-    .take_i              (u_stream.stream_take_o),
-    .frame_read_i        (u_stream.stream_table_read_valid_o),
-    .frame_tag_i         (u_stream.stream_table_tag_o),
-    .stream_bcs_i        (bcast_table_stream_bcs),
-    .slot_valid_i        (u_bcast.slot_q[1].valid),
-    .slot_stream_i       (u_bcast.slot_q[1].stream),
-    .new_slot_valid_i    (u_bcast.slot_d[FramePositions+1].valid),
-    .new_slot_window_i   (u_bcast.slot_d[FramePositions+1].window),
-    .read_cmd_owner_i    (u_table.read_owner),
-    .read_cmd_frame_tag_i(u_table.info_q[cmd_trig_read_tag_i].stream),
-    .bx_valid_i          (bx_valid_i)
+    .clk_i                 (clk_480_i),
+    .rst_ni                (rst_480_ni),
+    .bx_phase_i            (bx_phase_i),
+    .bcast_i               (trig_col_bcast_o),
+    .desc_valid_i          (trig_evb_desc_valid_o),
+    .desc_i                (trig_evb_desc_o),
+    .desc_ready_i          (evb_trig_desc_ready_i),
+    .tag_free_valid_i      (evb_trig_tag_free_valid_i),
+    .tag_free_tag_i        (evb_trig_tag_free_tag_i),
+    .state_i               (u_table.state_flat),
+    .start_i               (u_table.start_q),
+    .bc_count_i            (bcast_bc_count),
+    .positions_valid_i     (table_bcast_positions_valid),
+    .positions_i           (table_bcast_positions),
+    .queue_count_i         (u_queue.state.count),
+    .queue_other_i         (u_queue.state.other_count),
+    .queue_push_i          (table_queue_push_valid),
+    .queue_push_owner_i    (table_queue_push.owner),
+    .queue_push_frame_tag_i(u_table.info_q[table_queue_push.tag].stream),
+    .matrix_in_reset_i     (matrix_in_reset_i),
+    .owner_go_i            (u_queue.owner_go),
+    .streaming_i           (u_stream.mode_q.streaming),
+    .latency_i             (u_stream.force_q.latency),
+    .frame_code_i          (u_stream.force_q.frame_code),
+    .stream_valid_i        (u_stream.stream_bcast_trig_o.valid),
+    .stream_first_i        (u_stream.stream_bcast_trig_o.first),
+    .stream_boundary_i     (u_stream.boundary),
+    .take_i                (u_stream.stream_take_o),
+    .frame_read_i          (u_stream.stream_table_read_valid_o),
+    .frame_tag_i           (u_stream.stream_table_tag_o),
+    .stream_bcs_i          (bcast_table_stream_bcs),
+    .slot_valid_i          (u_bcast.slot_q[1].valid),
+    .slot_stream_i         (u_bcast.slot_q[1].stream),
+    .new_slot_valid_i      (u_bcast.slot_d[FramePositions+1].valid),
+    .new_slot_window_i     (u_bcast.slot_d[FramePositions+1].window),
+    .read_cmd_owner_i      (u_table.read_owner),
+    .read_cmd_frame_tag_i  (u_table.info_q[cmd_trig_read_tag_i].stream),
+    .bx_valid_i            (bx_valid_i)
 );
