@@ -179,8 +179,8 @@ module jr_core_col_chk
       !rst_bx_ni || !col_evb_beat_valid_o || !col_evb_beat_o.empty ||
       (col_evb_beat_o.last && (col_evb_beat_o.hitmap == '0)));
 
-  // Mark each region done with a tag in a BC in which its segment reads the tag and it does
-  // not pend; the mark is cleared when the tag reaches the segments again
+  // Mark a region done with a tag in a BC in which its segment reads the tag and it does not
+  // pend, until the tag reaches the segments again
   assign seg_read_push = seg_bcast[0].read_valid && !periph_rst_i;
 
   always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
@@ -210,8 +210,8 @@ module jr_core_col_chk
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       col_evb_beat_valid_o && col_evb_beat_o.last && !periph_rst_i |-> region_done == '1);
 
-  // No trigger of a tag reaches the regions while the column reads the tag, so a region done
-  // with it stays empty of it until the column ends it
+  // Keep a trigger of a tag away from the regions while the column reads the tag, which keeps a
+  // region done with the tag empty of it until the column ends it
   always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
     if (!rst_bx_ni) begin
       read_out_q <= '0;

@@ -460,8 +460,8 @@ module tb_core_col_formal
   // ---------------------------------------------------------------------------
   // End of each region's read of each tag
 
-  // A region is done with a tag in a BC in which its segment reads the tag and it does not pend.
-  // The mark is cleared when the tag is sent to the column again.
+  // Mark a region done with a tag in a BC in which its segment reads the tag and it does not
+  // pend, until the tag is sent to the column again
   for (genvar region = 0; region < NumRegions; region++) begin : g_done
     localparam int unsigned Segment = (region < LOW_REGIONS) ? 0 : 1;
 
@@ -488,7 +488,7 @@ module tb_core_col_formal
 
     assign closed_done[region] = !tag_closed || read_done_q[region][order_head];
 
-    // An outstanding tag that the region's segment has ended, or forwards, is done in the region
+    // Require the mark for every outstanding tag that the region's segment has ended or forwards
     always_comb begin
       done_ok[region] = 1'b1;
       for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin

@@ -492,10 +492,10 @@ module tb_pix_region_formal
   // ---------------------------------------------------------------------------
   // End of the region's read of a tag
 
-  // Pend as jr_pix_region drives its line to the segment
+  // Form the pend line as jr_pix_region does
   assign region_pend = !periph_rst_i && (staging_pend || lbuf_ready);
 
-  // Tags of triggered rows and entries, and tags of the trigger of this BC
+  // Collect the tags of triggered rows and entries, and of this BC's trigger
   always_comb begin
     for (int unsigned tag = 0; tag < TAGS_USED; tag++) begin
       tag_held[tag] = 1'b0;
