@@ -5,7 +5,8 @@
 # bounds: full proof by 26-induction of the drain bound (16 BCs) and the close bound
 #   (22 BCs), with the FIFO popped at least once in two BCs and rows that leave staging
 #   within two BCs of reaching the head. It assumes the properties that safety proves
-#   under the same environment, so both tasks must pass for the bounds to hold.
+#   under the same environment, so both tasks must pass for the bounds to hold, except the
+#   region done marks, on which no bound depends.
 # cover: reachability within 24 BCs, with the FIFO popped at least once in eight BCs.
 # stream_safety, stream_bounds: the same in streaming mode, where a region holds up to three
 #   beats of a tag and can wait on a row in staging again, for up to two BCs, after any of
@@ -45,11 +46,13 @@ cover: read_slang --no-implicit-memories --top tb_core_col_formal -G POP_GAP=8 -
 stream_safety: read_slang --no-implicit-memories --top tb_core_col_formal -G STREAM=1 jr_pkg.sv jr_ram_1r1w.sv jr_fifo.sv jr_col_repeater.sv jr_col_segment.sv jr_col_output.sv jr_region_standin.sv tb_core_col_formal.sv
 stream_bounds: read_slang --no-implicit-memories --top tb_core_col_formal -G STREAM=1 -G DRAIN_BOUND=18 -G CLOSE_BOUND=25 jr_pkg.sv jr_ram_1r1w.sv jr_fifo.sv jr_col_repeater.sv jr_col_segment.sv jr_col_output.sv jr_region_standin.sv tb_core_col_formal.sv
 prep -top tb_core_col_formal
-bounds: chformal -assert -assert2assume tb_core_col_formal/low_queue_room_f tb_core_col_formal/high_queue_room_f tb_core_col_formal/credit_sum_f tb_core_col_formal/beat_order_f tb_core_col_formal/closed_drained_f tb_core_col_formal/grant_ready_f tb_core_col_formal/order_ok_f tb_core_col_formal/low_queue_ok_f tb_core_col_formal/high_queue_ok_f tb_core_col_formal/path_ok_f tb_core_col_formal/region_ok_f tb_core_col_formal/closed_done_f tb_core_col_formal/done_ok_f
-stream_bounds: chformal -assert -assert2assume tb_core_col_formal/low_queue_room_f tb_core_col_formal/high_queue_room_f tb_core_col_formal/credit_sum_f tb_core_col_formal/beat_order_f tb_core_col_formal/closed_drained_f tb_core_col_formal/grant_ready_f tb_core_col_formal/order_ok_f tb_core_col_formal/low_queue_ok_f tb_core_col_formal/high_queue_ok_f tb_core_col_formal/path_ok_f tb_core_col_formal/region_ok_f tb_core_col_formal/closed_done_f tb_core_col_formal/done_ok_f
+bounds: chformal -assert -assert2assume tb_core_col_formal/low_queue_room_f tb_core_col_formal/high_queue_room_f tb_core_col_formal/credit_sum_f tb_core_col_formal/beat_order_f tb_core_col_formal/closed_drained_f tb_core_col_formal/grant_ready_f tb_core_col_formal/order_ok_f tb_core_col_formal/low_queue_ok_f tb_core_col_formal/high_queue_ok_f tb_core_col_formal/path_ok_f tb_core_col_formal/region_ok_f
+stream_bounds: chformal -assert -assert2assume tb_core_col_formal/low_queue_room_f tb_core_col_formal/high_queue_room_f tb_core_col_formal/credit_sum_f tb_core_col_formal/beat_order_f tb_core_col_formal/closed_drained_f tb_core_col_formal/grant_ready_f tb_core_col_formal/order_ok_f tb_core_col_formal/low_queue_ok_f tb_core_col_formal/high_queue_ok_f tb_core_col_formal/path_ok_f tb_core_col_formal/region_ok_f
 safety: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
 stream_safety: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
 cover: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
+bounds: chformal -remove tb_core_col_formal/closed_done_f tb_core_col_formal/done_ok_f
+stream_bounds: chformal -remove tb_core_col_formal/closed_done_f tb_core_col_formal/done_ok_f
 
 [files]
 ../../../rtl/pkg/jr_pkg.sv
