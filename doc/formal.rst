@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Three parts of the readout are proved at small sizes with SymbiYosys and the ``read_slang`` front end of Yosys: the trigger matching of the region buffers, the read drain of a core column, and the ownership of tags in the trigger unit.
+Four parts of the readout are proved at small sizes with SymbiYosys and the ``read_slang`` front end of Yosys: the trigger matching of the region buffers, the read drain of a core column, the ownership of tags in the trigger unit, and the emptiness of the regions once their column has ended the read of a tag.
 Each job drives the RTL from a harness in ``dv/formal/<job>/`` whose inputs are free except for the assumptions listed below, so the solver tries every stimulus that the environment allows.
 A harness also keeps a shadow of what the ports have done (tags issued, reads handed over, beats sent), and the properties compare the design with that shadow.
 Every property is a clocked assertion of one expression, which is the only form the front end takes, and each is also run as a concurrent assertion in simulation (`Assertions in simulation`_).
@@ -37,10 +37,10 @@ A bounded proof holds for every trace of the stated length from reset.
 An induction depth of *k* means that the assertions of *k* steps in a row imply those of the next.
 Each clocked assertion is sampled one cycle late, so no induction closes at a depth below 2.
 
-The times below are wall-clock times of one ``make formal FORMAL_PARALLEL=4`` run on the shared eight-core machine, while other work kept its load average between 13 and 18.
-The two streaming column rows and the trigger frame row come from one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=4`` run of all twelve jobs after streaming mode was added, in which every job passed; the other rows keep their earlier times.
-The four trigger rows come from ``make -f dv/formal/formal.mk formal`` with only those jobs, one at a time, after the trigger state was triplicated, at a load average between 14 and 18.
-The whole run took 5 minutes 19 seconds, and the longest job took just over half of the 10-minute limit.
+The times below are wall-clock times of one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` run of all 13 jobs on the shared eight-core machine, after the read-emptiness properties and the frame timeout task were added, while other work kept its load average between 18 and 23.
+Every job passed.
+The whole run took 11 minutes 53 seconds, and the longest job took 4.3 minutes of its 10-minute limit.
+An earlier run of the twelve jobs before these additions, four at a time, took 5 minutes 19 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -59,84 +59,91 @@ The whole run took 5 minutes 19 seconds, and the longest job took just over half
      - smtbmc yices
      - full (4-induction)
      - pass
-     - 39 s
+     - 29 s
    * - core_col bounds
      - ``jr_col_segment``, ``jr_col_output``
      - as above
      - smtbmc bitwuzla
      - full (26-induction)
      - pass
-     - 2.8 min
+     - 106 s
    * - core_col stream_safety
      - ``jr_col_segment``, ``jr_col_output``
      - as above, up to 3 beats per region and tag
      - smtbmc yices
      - full (4-induction)
      - pass
-     - 6 s
+     - 18 s
    * - core_col stream_bounds
      - ``jr_col_segment``, ``jr_col_output``
      - as above
      - smtbmc bitwuzla
      - full (k-induction, depth 40)
      - pass
-     - 58 s
+     - 4.3 min
    * - core_col cover
      - ``jr_col_segment``, ``jr_col_output``
      - as above
      - smtbmc yices
      - 24 BCs
      - pass
-     - 38 s
+     - 18 s
    * - trig table
      - ``jr_trig_table``
      - 64 tags
      - smtbmc yices
      - full (3-induction)
      - pass
-     - 12 s
+     - 22 s
    * - trig queue
      - ``jr_trig_queue``
      - 80 places
      - smtbmc bitwuzla
      - full (2-induction)
      - pass
-     - 79 s
+     - 190 s
    * - trig owner
      - ``jr_trig_queue``
      - 80 places
      - smtbmc bitwuzla
      - full (2-induction)
      - pass
-     - 30 s
+     - 85 s
    * - trig frame
      - ``jr_trig_stream``, ``jr_trig_table``
      - 64 tags, every frame length
-     - smtbmc
+     - smtbmc yices
      - full (3-induction)
      - pass
-     - 12 s
+     - 48 s
+   * - trig frame_timeout
+     - ``jr_trig_stream``, ``jr_trig_table``
+     - as above, BCs counted, any tag timeout
+     - smtbmc bitwuzla
+     - full (3-induction)
+     - pass
+     - 54 s
    * - trig bmc
      - ``jr_trig``
      - 64 tags, 80 queue places
      - abc bmc3
      - 12 clk_480 cycles
      - pass
-     - 132 s
+     - 229 s
    * - pix_region prove
      - ``jr_region_staging``, ``jr_region_compress``, ``jr_region_lbuf``
      - 4 entries, 2 slot rows, latency 0 to 1,023
      - smtbmc bitwuzla
      - full (2-induction)
      - pass
-     - 2.3 min
+     - 113 s
    * - pix_region cover
      - ``jr_region_staging``, ``jr_region_compress``, ``jr_region_lbuf``
      - as above
      - smtbmc bitwuzla
      - 16 BCs
      - pass
-     - 5.3 min
+     - 4.2 min
 
 The region cover task reaches a legal expiry at latency 0 in BC 14, which shows that the region assumptions leave expiry reachable.
 
@@ -170,6 +177,8 @@ The environment obeys these rules:
      - Every beat leaves for the oldest outstanding tag.
    * - ``closed_drained_f``
      - A tag is closed only after every region has sent all its beats for it.
+   * - ``closed_done_f``
+     - A tag is closed only after every region has been done with it (`Regions empty after a read`_).
    * - ``grant_ready_f``
      - Only a ready region is granted.
    * - ``drain_bound_f``
@@ -179,8 +188,10 @@ The environment obeys these rules:
 
 Both bounds hold with four tags outstanding, up to six beats per tag, a staging wait on every tag and the output stalled for credit.
 With a FIFO popped in every BC and a staging wait of one BC, the drain bound drops to 10 BCs.
-The helper properties ``order_ok_f``, ``low_queue_ok_f``, ``high_queue_ok_f``, ``path_ok_f`` and ``region_ok_f`` state the column state against the outstanding tags (queue contents, beats in flight, held beats), and make both inductions close.
+The helper properties ``order_ok_f``, ``low_queue_ok_f``, ``high_queue_ok_f``, ``path_ok_f``, ``region_ok_f`` and ``done_ok_f`` state the column state against the outstanding tags (queue contents, beats in flight, held beats, regions done), and make both inductions close.
 The bounds task takes every property of the safety task as an assumption, which is sound because the safety task proves them for the same harness and environment.
+It leaves out ``closed_done_f`` and its helper ``done_ok_f``, on which no bound depends, so the region done marks add nothing to its state.
+Run side by side at the same load, the streaming bounds task took 311 s with this harness and 308 s with the harness before the done marks were added.
 Its base case then takes about a sixth of the time, but the bounds hold only when both tasks pass.
 The streaming tasks ``stream_safety`` and ``stream_bounds`` repeat the safety and bounds tasks with stand-ins that take up to three beats per tag and may wait on staging again after any grant, as a region with several entries of one tag does.
 In this harness the drain bound becomes 18 BCs and the close bound 25 BCs; a close bound of 24 BCs was left undecided at depth 40.
@@ -225,8 +236,19 @@ A queue fault that keeps an owner read at the head after its hand-over shows why
 The harness marks a place as live by comparing it with the read and write pointers.
 While it found each place by subtracting the read pointer, the induction did not close in 15 minutes.
 
-The frame harness ``tb_trig_frame_formal`` joins the streaming mode control ``jr_trig_stream`` to the tag table, with the BC count, the BCID and the trigger and read commands free, and proves that a tag is given to a new frame only after the owner read of its last frame or trigger has ended (``frame_unique_f``), with the table properties above restated over frames and command triggers together.
+The frame harness ``tb_trig_frame_formal`` joins the streaming mode control ``jr_trig_stream`` to the tag table, with the BCID and the trigger and read commands free.
+It proves the statement of tag uniqueness for frames as it stands: a tag is not given to a new frame until the read of its previous frame has ended (``frame_unique_f``).
+A read has ended when the event builder frees its tag, which the specification places in the cycle in which the event end of the owner event enters the block queue of the output unit (interface specification, section Tags).
+The harness takes the free as an input that the event builder may give only for a tag whose owner read the table has pushed, the rule that ``free_owner_a`` checks in simulation.
+``frame_read_owner_f`` adds that every owner read of a frame's tag is the read that the frame queued as it ended, never a read command or a tag timeout, so the read whose end frees the tag is the frame's own.
+The table properties above are restated over frames and command triggers together.
+
+The task ``frame`` takes the BC count free in every cycle and the tag timeout off.
+The task ``frame_timeout`` counts BCs from a free start, once per BC as the BC timer does, and takes the tag timeout free in every cycle, so its proof also shows that a frame's tag is never timed out while its frame is open, at any timeout.
 The helpers ``scan_ok_f``, ``search_ok_f``, ``frame_ok_f`` and ``copies_ok_f`` relate the timeout scan, the pipelined tag search, the running frame and the triplicated copies to the tag states, and make the induction close.
+In ``frame_timeout`` the helper ``frame_time_ok_f`` adds that every pending tag with the stream mark is the open frame's, and that the trigger time of that tag, and of every tag that the search of a new frame can take, is 13 BCs ahead of the BC count, so the timeout scan finds a negative age for each of them.
+With the sign test removed from the timeout scan of a copy of ``jr_trig_table`` (a negative age taken as expired), ``frame_timeout`` fails and ``frame`` still passes.
+That failure is in the induction step and gives no trace from reset, because the shortest such trace is about 40 clk_480 cycles long, and bounded runs toward that length (smtbmc with bitwuzla, and abc bmc3) reached fewer than ten cycles in a few minutes and were stopped.
 
 The unit harness ``tb_trig_formal`` drives ``jr_trig`` with the broadcast unit replaced by a cut point, so the BC count, the BCID and the matrix-reset marks it returns are free in every cycle.
 It checks the table properties end to end, that no tag has two owner reads anywhere between the table and the event builder (``owner_once_f``), that every tag in reading has one (``owner_reading_f``), and that every queued or handed owner read belongs to a tag in reading (``owners_reading_f``).
@@ -264,11 +286,41 @@ The harness keeps a shadow of each staging row (held, and the tag of the first t
      - An entry is free, waiting or triggered exactly as the shadow has it, so it is never free and triggered at once and never takes the unused state code.
    * - ``occupancy_known_f``
      - The occupancy output counts the entries held after this BC and never exceeds the entry count.
+   * - ``oldest_served_f``
+     - A beat comes from the earliest entry of the read tag, never before an earlier staging row of the tag, and the second beat of an entry comes before any other entry.
+   * - ``done_empty_f``
+     - A region done with the read of a tag holds no triggered row or entry of the tag until a trigger of the tag reaches it again (`Regions empty after a read`_).
 
-The helpers ``labels_distinct_f`` (open rows and waiting entries have distinct labels), ``rows_known_f`` (each row agrees with its shadow, free rows are clear and the row order is strict) and ``entries_known_f`` (each held entry has its shadow label and free entries are clear) make the induction close.
+The helpers ``labels_distinct_f`` (open rows and waiting entries have distinct labels), ``rows_known_f`` (each row agrees with its shadow, free rows are clear and the row order is strict), ``entries_known_f`` (each held entry has its shadow label and free entries are clear) and ``half_sent_known_f`` (a half-sent entry is triggered, has two slot rows and is the only half-sent entry of its tag) make the induction close.
 
 The proof leaves out the pixel front end, the clock gate, the hit and loss counts of the report, and the packing of ToT values into slots.
 A buffer of 24 entries and 24 slot rows repeats the same logic per entry, but it is proved only at the small size.
+
+Regions empty after a read
+--------------------------
+
+Once a core column has ended the read of a tag, no region of the column holds a triggered staging row or latency buffer entry of that tag.
+This matters most in streaming mode, where a region holds up to one entry per window of a frame and none of them expires.
+The proof is split at the ports between a region and its segment, where both see the read valid, the read tag and the region's pend line.
+A region is *done* with a tag in a BC in which its segment reads the tag, the periphery is not in reset, and the region does not pend.
+
+1. The region proof (``done_empty_f`` in the job pix_region prove) shows that from that BC on, the region holds no triggered row or entry of the tag until a trigger of the tag without the discard flag reaches it.
+   It runs on the real staging rows, compressor and latency buffer at the size of `Region trigger matching`_: three staging rows, four entries, two slot rows, nine pixels and two tags.
+   Triggers of either tag arrive in any BC, so a region holds several entries of one tag, as in streaming mode.
+   The harness forms the pend line from the staging rows and the latency buffer as ``jr_pix_region`` does.
+2. The column proof (``closed_done_f`` in the jobs core_col safety and stream_safety) shows that the column output closes a tag, with its last beat or empty marker, only after every region of the column has been done with the tag since the tag was sent to the column.
+   It runs on the harness of `Column drain`_ (two segments, 2 + 1 stand-in regions, four tags) in triggered and in streaming mode.
+3. Between the BC in which a read tag reaches the segments and the BC in which the column closes it, no trigger of that tag without the discard flag reaches the regions.
+   The read hold margin keeps a read at least ten BCs behind the last trigger of its tag, and a tag is not given to a new trigger or frame until the event of its read has ended (`Tag ownership`_), which is after every column has closed it.
+   This step is not proved here.
+   ``no_trigger_in_read_a`` checks it in simulation at every column, and ``read_hold_a`` checks the margin.
+
+At the BC in which the column closes a tag, every region has therefore been done with the tag and has seen no trigger of it since, so none holds a triggered row or entry of it.
+Both proofs are full proofs by induction (2-induction for the region, 4-induction for the column), so no depth has to be argued.
+
+Each was checked against a planted fault in a copy of the RTL.
+With the staging rows left out of the pend line (``jr_region_staging``), ``done_empty_f`` fails from reset in BC 4.
+With a segment that ends its own regions while the lowest pending one still waits on staging (``jr_col_segment``), ``done_ok_f`` fails from reset in BC 5, and with the helpers removed ``closed_done_f`` fails in BC 8.
 
 Assertions in simulation
 ------------------------
@@ -296,10 +348,34 @@ The event-builder rule that the trigger proofs assume (``free_owner_a``) is chec
      - ``rtl/sva/jr_trig_chk.sv``
 
 The queue property ``push_room_f`` is checked by ``queue_not_full_a`` of ``rtl/sva/jr_trig_chk.sv``, and the region properties ``matched_once_f``, ``expiry_in_time_f`` and the occupancy range by ``jr_pix_region_chk``.
+The properties of reads and frames have their copies in the bound checkers of ``rtl/sva``, so they run in every unit and top-level test that binds the checkers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - property
+     - copy
+     - checker
+   * - ``done_empty_f``
+     - ``done_empty_a``
+     - ``jr_pix_region_chk``
+   * - ``closed_done_f``
+     - ``closed_done_a``
+     - ``jr_core_col_chk``
+   * - step 3 of `Regions empty after a read`_
+     - ``no_trigger_in_read_a``
+     - ``jr_core_col_chk``
+   * - ``frame_read_owner_f``
+     - ``frame_read_owner_a``
+     - ``jr_trig_chk``
+
+``frame_unique_f`` itself is checked by ``frame_unique_a`` of ``jr_trig_tags_sva``, which only the trigger unit test binds.
+A region copy keeps a done mark for each of the 64 tags, and the column copy one for each region and tag.
+Each copy failed the unit test of its unit on the planted fault of its proof (``tb_pix_region``, ``tb_core_col_8``), and ``frame_read_owner_a`` failed ``tb_jr_trig`` on a copy of ``jr_trig_table`` in which a read command can own a frame's tag.
 The helper properties of the harnesses compare the design with harness shadows only, and run in simulation only in the region harness.
 
-Three tests run these checks.
-Each is a list in ``dv/formal/`` whose top module is its base name:
+Three tests run the copies of ``dv/formal`` and the helpers of the region harness:
 
 .. list-table::
    :header-rows: 1
@@ -307,9 +383,9 @@ Each is a list in ``dv/formal/`` whose top module is its base name:
 
    * - test
      - what it runs
-   * - ``formal/core_col/tb_core_col``
+   * - ``unit/core_col/tb_core_col``
      - The core column unit testbench (16 region rows, 14 tests) with both drain copies bound.
-   * - ``formal/trig/tb_jr_trig``
+   * - ``unit/trig/tb_jr_trig``
      - The trigger unit testbench (5 tests) with the tag copy bound.
    * - ``formal/pix_region/tb_pix_region_formal_sim``
      - The region harness ``tb_pix_region_formal`` with every property and helper, driven for 40,000 BCs by a random environment that grants only a ready region.
