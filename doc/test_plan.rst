@@ -312,6 +312,38 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
    * - BUSY and TRUNCATED frame events, and a refused frame
      - ``stream_saturation_1_lane``
 
+Formal properties
+-----------------
+
+Three rules of streaming mode are proved at small sizes (Formal proofs, sections Tag ownership and Regions empty after a read), and a fourth, which joins the last two, is checked in simulation only.
+Their concurrent copies in the bound checkers of ``rtl/sva`` run in every scenario and every BC, and the region check at the end of each streaming scenario confirms on the whole slice that no region holds a triggered entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - rule
+     - proof (job)
+     - copy in simulation
+     - scenarios that reach it
+   * - A tag is not given to a new frame until the read of its previous frame has ended, and only the frame's own read owns its tag.
+     - trig frame, trig frame_timeout
+     - ``frame_read_owner_a`` (``frame_unique_a`` in the trigger unit test)
+     - every ``stream_*`` scenario, ``stream_commands``, ``stream_entry_with_pending_tags``
+   * - A region done with the read of a tag holds no triggered row or entry of it until the tag is triggered again.
+     - pix_region prove
+     - ``done_empty_a``
+     - every scenario, ``stream_last_window_frame*`` with four entries of one tag in a region
+   * - A column ends a tag only after every region has been done with it.
+     - core_col safety, core_col stream_safety
+     - ``closed_done_a``
+     - every scenario with a read
+   * - No trigger of a tag reaches the regions while a column reads the tag.
+     - none (read hold and tag ownership)
+     - ``no_trigger_in_read_a``
+     - every scenario with a read
+
+With these copies bound, ``top/jr_top_ci`` passed all 141 scenarios with seed 1 (the 100 CI scenarios and the 41 of ``streaming``), and ``top-suite SUITE=streaming`` passed its 41 with the region and column copies bound.
 Assumptions
 -----------
 
