@@ -631,7 +631,7 @@ TAG_TIMEOUT = 0 disables the timeout.
 The timeout of a tag fires in BC *c* + *K* + TAG_TIMEOUT, before any command released in that BC, and uses the register value of that BC.
 Timeouts of the same BC are queued in ascending tag order.
 
-A tag becomes free in the clk_480 cycle after the event end of its owner event enters the block queue of the output unit, or after the marker that ends its discard read leaves the encoder.
+A tag is freed in the clk_480 cycle in which the event end of its owner event enters the block queue of the output unit, or in which the marker that ends its discard read leaves the encoder, so a trigger or frame start decided in a later cycle finds it free.
 Triggers are checked against the tag table when their frame is released, in phase 10, so a trigger released in a later cycle finds the tag free.
 
 Reads go out in queue order.

@@ -372,8 +372,8 @@ One was a fault of the chip (a monitor word whose slot fell in phase 0 carried t
 These rules are now stated in the specification (`Cycle timing of the periphery`, `Column flow control`), and the model follows them.
 
 The 41 scenarios of the ``streaming`` suite run in the same build and add about 100,000 BCs, about five minutes with the team simulator.
-With seed 1 every streaming scenario agrees with the model except ``stream_matrix_reset_offset15``, and with seeds 2 and 3 all 41 agree.
-In that scenario the end of one frame event is due in the cycle in which ``rst_bx_ni`` falls, and the specification does not say whether such an end carries MATRIX_RESET. The model sets the flag and the chip does not, so the scenario is listed in ``dv/known_issues.txt`` until the specification decides.
+With seeds 1, 2 and 3 all 41 agree with the model.
+In ``stream_matrix_reset_offset15`` the end of one frame event is due in the cycle in which ``rst_bx_ni`` falls, and the specification now states that such an end is not flagged MATRIX_RESET, as the chip does.
 The region check found all 32 region checkers of the slice in every streaming scenario, and no region held a triggered entry at the end of any of them.
 
 To find the first cycle at which chip and model part, run a scenario with ``+trace=FROM:TO`` (clk_480 edges).
