@@ -1,10 +1,12 @@
 # Column drain: two segments (two regions below, one above) and the column output, with
 # stand-in regions, at most four read tags outstanding and a FIFO of eight beats.
-# safety: full proof by 4-induction.
+# safety: full proof by 4-induction, including that the column ends a tag only after every
+#   region has been done with it.
 # bounds: full proof by 26-induction of the drain bound (16 BCs) and the close bound
 #   (22 BCs), with the FIFO popped at least once in two BCs and rows that leave staging
 #   within two BCs of reaching the head. It assumes the properties that safety proves
-#   under the same environment, so both tasks must pass for the bounds to hold.
+#   under the same environment, so both tasks must pass for the bounds to hold, except the
+#   region done marks, on which no bound depends.
 # cover: reachability within 24 BCs, with the FIFO popped at least once in eight BCs.
 # stream_safety, stream_bounds: the same in streaming mode, where a region holds up to three
 #   beats of a tag and can wait on a row in staging again, for up to two BCs, after any of
@@ -49,6 +51,8 @@ stream_bounds: chformal -assert -assert2assume tb_core_col_formal/low_queue_room
 safety: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
 stream_safety: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
 cover: chformal -remove tb_core_col_formal/*drain_bound_f tb_core_col_formal/close_bound_f
+bounds: chformal -remove tb_core_col_formal/closed_done_f tb_core_col_formal/done_ok_f
+stream_bounds: chformal -remove tb_core_col_formal/closed_done_f tb_core_col_formal/done_ok_f
 
 [files]
 ../../../rtl/pkg/jr_pkg.sv
