@@ -42,6 +42,11 @@ constexpr double kNsPerEdge = 1000.0 / 480.0;
 // Latencies are taken over events whose window is this many BCs after the clusters start
 constexpr int64_t kLoadedAfterBcs = 10;
 
+// Streaming mode, in the order of the chip's streaming runs
+constexpr int kStreamFrameBcs = 16;
+constexpr int kStreamLatency = 16;
+constexpr int64_t kStreamTailBcs = 64;
+
 // Output estimate: blocks of an event enter the block queue evenly from the start block (read taken + 8) to
 // the end block (event end + 8), and each lane sends one block per 66 bits, 8.25 cycles
 constexpr int64_t kStartBlockEdges = 8;
@@ -106,14 +111,27 @@ int main(int argc, char** argv) {
   std::string size = plusarg(argc, argv, "size", "50x96");
   int core_cols = std::stoi(size.substr(0, size.find('x')));
   int region_rows = std::stoi(size.substr(size.find('x') + 1));
-  int latency = std::stoi(plusarg(argc, argv, "latency", "500"));
-  double rate_khz = std::stod(plusarg(argc, argv, "rate_khz", "95"));
+  bool stream = plusarg(argc, argv, "stream", "0") != "0";
+  int frame_bcs = std::stoi(plusarg(argc, argv, "frame", std::to_string(kStreamFrameBcs)));
+  int latency = std::stoi(plusarg(argc, argv, "latency", stream ? std::to_string(kStreamLatency) : "500"));
+  double rate_khz = std::stod(plusarg(argc, argv, "rate_khz", stream ? "4" : "95"));
   int64_t bcs = std::stoll(plusarg(argc, argv, "bcs", "20000"));
   uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed", "1")));
   std::string events_file = plusarg(argc, argv, "events", "");
   std::string name = "model " + size;
-  std::printf("[%s] reference model alone: L = %d, %.0f kHz per pixel, 1 MHz triggers, four lanes, %" PRId64
-              " BCs, seed %u\n", name.c_str(), latency, rate_khz, bcs, seed);
+  int frame_code = 0;
+  while ((8 << frame_code) < frame_bcs && frame_code < 3) frame_code++;
+  if (stream && (8 << frame_code) != frame_bcs) {
+    std::printf("FAIL: +frame=%d is no frame length of the chip (8, 16, 32 or 64)\n", frame_bcs);
+    return 1;
+  }
+  if (stream) {
+    std::printf("[%s] reference model alone: streaming, %d-BC frames, L = %d, %g kHz per pixel, four lanes, %" PRId64
+                " BCs, seed %u\n", name.c_str(), frame_bcs, latency, rate_khz, bcs, seed);
+  } else {
+    std::printf("[%s] reference model alone: L = %d, %.0f kHz per pixel, 1 MHz triggers, four lanes, %" PRId64
+                " BCs, seed %u\n", name.c_str(), latency, rate_khz, bcs, seed);
+  }
   auto begin = std::chrono::steady_clock::now();
 
   // Model, registers, command source, front ends and clusters
@@ -148,6 +166,48 @@ int main(int argc, char** argv) {
   int64_t loaded_from_window = -1;
   std::string event_lines;
 
+  // Frame events, timed from the end of their frame's last BC as in the chip's streaming runs
+  int64_t loaded_until_window = INT64_MAX;
+  std::vector<int64_t> bcr_bcs;
+  std::vector<int64_t> frame_end_latencies;
+  std::vector<int64_t> frame_block_latencies;
+  int64_t frame_events = 0;
+  int64_t frame_hits = 0;
+  int64_t unplaced_frames = 0;
+  int64_t last_first_window = -1;
+  auto bcid_of_window = [&bcr_bcs](int64_t window) {
+    for (auto it = bcr_bcs.rbegin(); it != bcr_bcs.rend(); ++it) {
+      int64_t zero = *it + harness::kBcsPerFrame;
+      if (zero <= window) return static_cast<int>((window - zero) % harness::kBcidModulo);
+    }
+    return -1;
+  };
+  auto record_frame = [&](const jr::Event& event, int64_t last_block) {
+    int64_t now = edge / kEdgesPerBc;
+    int64_t first = -1;
+    int64_t from = last_first_window + 1;
+    for (int64_t window = from; window < from + harness::kBcidModulo && window <= now && first < 0; window++) {
+      if (bcid_of_window(window) == event.bcid) first = window;
+    }
+    if (first >= 0) last_first_window = first;
+    int length = 8 << event.frame_code;
+    int64_t frame_end_edge = int64_t{kEdgesPerBc} * (first + length);
+    bool loaded = first >= 0 && loaded_from_window >= 0 && first >= loaded_from_window &&
+                  first + length - 1 <= loaded_until_window;
+    if (first < 0) unplaced_frames++;
+    if (loaded) {
+      frame_end_latencies.push_back(event.end_edge - frame_end_edge);
+      frame_block_latencies.push_back(last_block - frame_end_edge);
+    }
+    char text[200];
+    std::snprintf(text, sizeof(text), "%" PRId64 ",%d,%d,%zu,%d,%" PRId64 ",%" PRId64 ",%" PRId64 ",%d\n", frame_events,
+                  event.tag, event.bcid, event.hits.size(), event.data_blocks, frame_end_edge, event.end_edge, last_block,
+                  loaded ? 1 : 0);
+    event_lines += text;
+    frame_events++;
+    frame_hits += static_cast<int64_t>(event.hits.size());
+  };
+
   // Work at the start of every BC, in the harness's order: commands, clusters, release, model, host
   auto bc_start = [&](bool advance) {
     int64_t bc = edge / kEdgesPerBc;
@@ -178,6 +238,10 @@ int main(int argc, char** argv) {
       line.items.erase(line.items.begin());
       if (item.second.frame) {
         model.cmd_frame(item.first, item.second.value);
+
+        // Count a BC reset frame that starts after the in-phase edges from the next BC, as the harness does
+        bool in_phase = item.first % kEdgesPerBc <= harness::kInPhaseLatestEdge;
+        if (item.second.value == harness::kFrameBcr) bcr_bcs.push_back(item.first / kEdgesPerBc + (in_phase ? 0 : 1));
       } else {
         for (int offset = 0; offset + harness::kEdgesPerCmdBit <= item.second.length; offset += harness::kEdgesPerCmdBit) {
           model.cmd_bit(item.first + offset, item.second.value);
@@ -195,6 +259,10 @@ int main(int argc, char** argv) {
       auto& reads = commands.reads();
       auto match = std::find_if(reads.begin(), reads.end(), [&](const harness::ReadRecord& read) { return read.tag == event.tag; });
       int64_t last_block = output.send(event.start_edge + kStartBlockEdges, event.end_edge + kEncoderEdges, event.data_blocks + 2);
+      if (event.stream) {
+        record_frame(event, last_block);
+        continue;
+      }
       if (match == reads.end()) continue;
       events++;
       bool loaded = match->after_trigger && loaded_from_window >= 0 &&
@@ -265,6 +333,101 @@ int main(int argc, char** argv) {
   commands.queue({{harness::kFrameBcr}, "bcr"});
   write("LANES", kLanesFour);
   wait_commands();
+
+  // Streaming mode in the order of the chip's streaming runs, so that its frames pair one to one with theirs
+  if (stream) {
+    write("LATENCY", static_cast<uint16_t>(latency));
+    write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
+    wait_commands();
+    commands.queue({{harness::kFrameBcr}, "bcr"});
+    wait_commands();
+    run_edges(int64_t{kEdgesPerBc} * (latency + 2 * harness::kBcsPerFrame));
+    last_first_window = edge / kEdgesPerBc - latency;
+    write("STREAM_CTRL", 1);
+    wait_commands();
+    run_edges(int64_t{kEdgesPerBc} * (frame_bcs + latency));
+
+    // Clusters for the traffic, then a tail in which their last hits are named
+    harness::ClusterConfig cluster_config;
+    cluster_config.pixel_rate_hz = rate_khz * 1e3;
+    cluster_config.threshold_electrons = front_end.config().threshold_electrons;
+    clusters = std::make_unique<harness::ClusterGenerator>(pixel_cols, pixel_rows, cluster_config, seed * 15485863u + 5u);
+    thresholds.assign(static_cast<size_t>(pixel_cols * pixel_rows), 0.0);
+    for (int col = 0; col < pixel_cols; col++) {
+      for (int row = 0; row < pixel_rows; row++) thresholds[static_cast<size_t>(col * pixel_rows + row)] = front_end.threshold(col, row);
+    }
+    std::printf("[%s] clusters: %.3f tracks per BC, %.2f pixels per track\n", name.c_str(), clusters->tracks_per_bc(),
+                clusters->mean_pixels_per_track());
+    loaded_from_window = edge / kEdgesPerBc + kLoadedAfterBcs;
+    measure_tags = true;
+    run_bcs(bcs, "traffic");
+    loaded_until_window = edge / kEdgesPerBc - 1;
+    measure_tags = false;
+    clusters.reset();
+    run_edges(int64_t{kEdgesPerBc} * (kStreamTailBcs + latency));
+    write("STREAM_CTRL", 0);
+    wait_commands();
+    run_edges(int64_t{kEdgesPerBc} * (frame_bcs + 4));
+
+    // Every frame read out, then the counters settle
+    run_until([&] { return commands.idle() && model.tags_pending() == 0 && model.events().empty(); }, 40000);
+    run_bcs(latency + harness::kTriggerDelayK + 32, "drain");
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+
+    // Efficiency over every leading edge, losses and frame timing
+    int64_t generated = model.leading_edges();
+    int64_t triggered = model.triggered_leading_edges();
+    double efficiency = generated > 0 ? static_cast<double>(frame_hits) / static_cast<double>(generated) : 0.0;
+    const char* counter_names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
+    std::string losses;
+    std::string totals;
+    for (int counter = 0; counter < jr::kNumColumnCounters; counter++) {
+      uint64_t total = 0;
+      for (int col = 0; col < core_cols; col++) total += model.column_counter(col, counter);
+      losses += std::string(counter ? ", " : "") + counter_names[counter] + " " + std::to_string(total);
+      totals += std::string(" counter") + std::to_string(counter) + "=" + std::to_string(total);
+    }
+    uint32_t refused = model.reg_value(registers.address("TRIG_REFUSED"));
+    std::printf("[%s] prediction: efficiency %.5f (%" PRId64 " of %" PRId64 " leading edges in %" PRId64
+                " frame events; %" PRId64 " on windows of accepted frames), TRIG_REFUSED %u, tags pending max %d, mean %.1f\n",
+                name.c_str(), efficiency, frame_hits, generated, frame_events, triggered, refused, chip_tags_max,
+                tag_samples ? static_cast<double>(chip_tags_sum) / tag_samples : 0.0);
+    std::printf("[%s] prediction: column counters %s\n", name.c_str(), losses.c_str());
+    auto line = [&](const char* what, const std::vector<int64_t>& values) {
+      std::printf("[%s] prediction: frames with clusters, end of frame to %s p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, "
+                  "max %.0f ns (%zu events)\n", name.c_str(), what, stats::percentile(values, 0.5) * kNsPerEdge,
+                  stats::percentile(values, 0.9) * kNsPerEdge, stats::percentile(values, 0.99) * kNsPerEdge,
+                  stats::percentile(values, 1.0) * kNsPerEdge, values.size());
+    };
+    line("event end", frame_end_latencies);
+    line("last block (lane estimate)", frame_block_latencies);
+    std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), edge / kEdgesPerBc, seconds,
+                static_cast<double>(edge / kEdgesPerBc) / seconds);
+    bool written = true;
+    if (!events_file.empty()) {
+      std::FILE* file = std::fopen(events_file.c_str(), "w");
+      written = file != nullptr;
+      if (file) {
+        std::fprintf(file, "index,tag,bcid,hits,data_blocks,frame_end_edge,event_end_edge,last_block_edge,loaded\n%s",
+                     event_lines.c_str());
+        std::fclose(file);
+        std::printf("[%s] events written to %s\n", name.c_str(), events_file.c_str());
+      }
+    }
+    std::printf("RESULT stream=1 frame=%d latency=%d rate_khz=%g delivered=%" PRId64 " generated=%" PRId64
+                " efficiency=%.5f frames=%" PRId64 " loaded_frames=%zu p99_end_ns=%.0f p99_block_ns=%.0f%s"
+                " trig_refused=%u pending_tags_max=%d bcs=%" PRId64 "\n",
+                frame_bcs, latency, rate_khz, frame_hits, generated, efficiency, frame_events, frame_end_latencies.size(),
+                stats::percentile(frame_end_latencies, 0.99) * kNsPerEdge,
+                stats::percentile(frame_block_latencies, 0.99) * kNsPerEdge, totals.c_str(), refused, chip_tags_max,
+                edge / kEdgesPerBc);
+
+    // The run itself fails only when it could not measure; the targets are for the report
+    bool complete = written && generated > 0 && unplaced_frames == 0 && !frame_end_latencies.empty() &&
+                    model.events().empty() && model.tags_pending() == 0;
+    std::printf("model prediction: %s\n", complete ? "complete" : "INCOMPLETE (no hits, unplaced frames or frames left)");
+    return complete ? 0 : 1;
+  }
 
   // Latency and monitor words, as the statistical runs of the design set them
   write("LATENCY", static_cast<uint16_t>(latency));

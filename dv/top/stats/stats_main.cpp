@@ -48,6 +48,17 @@ constexpr int kTagTableSize = 64;
 constexpr int kDefaultKnee = 8;
 constexpr double kNsPerEdge = 1000.0 / 480.0;
 
+// Streaming mode: the target's frame length, latency and rate
+constexpr int kStreamFrameBcs = 16;
+constexpr int kStreamLatency = 16;
+constexpr double kStreamRateKhz = 4.0;
+
+// Clusters stop this long before the exit write, so that every hit lies in a window the stream names
+constexpr int64_t kStreamTailBcs = 64;
+
+// One monitor word a BC: every column counter, then the fill histogram, then some spare BCs
+constexpr int64_t kMonitorMarginBcs = 64;
+
 // The histogram interval starts once the buffers hold a full latency of hits
 constexpr int64_t kWarmupMarginBcs = 64;
 
@@ -65,6 +76,8 @@ struct Point {
   int64_t bcs = 20000;
   bool histogram_check = true;
   bool counters = true;
+  bool stream = false;
+  int frame_bcs = kStreamFrameBcs;
   std::string events_file;
 };
 
@@ -124,6 +137,14 @@ class Observer {
   void set_loaded_from_window(int64_t window) { loaded_from_window_ = window; }
   void measure_tags(bool on) { measure_tags_ = on; }
 
+  // Frame events are timed from the end of their frame's last BC, and counted as loaded when every window of
+  // the frame lies between the loaded windows. Their first windows follow this one.
+  void measure_frames(int64_t after_window) {
+    frames_ = true;
+    last_first_window_ = after_window;
+  }
+  void set_loaded_until_window(int64_t window) { loaded_until_window_ = window; }
+
   void bc(int64_t) {
     // Count region hit BCs of this crossing
     if (clusters_) {
@@ -134,6 +155,9 @@ class Observer {
 
     // Keep the latest value of every fill-histogram bin
     for (const auto& word : h_.stream().service_words()) {
+      if (frames_ && word.kind == harness::kServiceMonitorWord && word.index < harness::kMonitorHistogramBase) {
+        counter_words_[word.index] = word.value;
+      }
       if (word.kind != harness::kServiceMonitorWord || word.index < harness::kMonitorHistogramBase) continue;
       bins_[word.index - harness::kMonitorHistogramBase] = word.value;
       monitor_words_++;
@@ -152,6 +176,10 @@ class Observer {
     const auto& received = h_.scoreboard().received();
     for (; received_seen_ < received.size(); received_seen_++) {
       const auto& event = received[received_seen_];
+      if (frames_) {
+        record_frame(event);
+        continue;
+      }
       auto sent = read_sent_edge_.find(event.tag);
       if (sent == read_sent_edge_.end()) continue;
       bool loaded = read_loaded_[event.tag];
@@ -183,6 +211,12 @@ class Observer {
   size_t bins_seen() const { return bins_.size(); }
 
   const stats::RegionRates& rates() const { return rates_; }
+  const std::map<int, uint32_t>& counter_words() const { return counter_words_; }
+  const std::vector<int64_t>& frame_latencies() const { return frame_latencies_; }
+  int64_t frame_events() const { return frame_events_; }
+  int64_t frame_hits() const { return frame_hits_; }
+  int64_t other_events() const { return other_events_; }
+  int64_t unplaced_frames() const { return unplaced_frames_; }
   const std::vector<int64_t>& chip_loaded_latencies() const { return chip_loaded_latencies_; }
   const std::string& event_lines() const { return event_lines_; }
   int64_t monitor_words() const { return monitor_words_; }
@@ -191,6 +225,38 @@ class Observer {
   double chip_tags_mean() const { return tag_samples_ ? static_cast<double>(chip_tags_sum_) / tag_samples_ : 0.0; }
 
  private:
+  // First window of a frame event, from its BCID and the BC resets the host sent, -1 when none fits. Frame
+  // events come in frame order, so each is placed after the one before, however long it waited, and the
+  // first after the window given to measure_frames.
+  int64_t first_window(int bcid) const {
+    int64_t from = last_first_window_ + 1;
+    for (int64_t window = from; window < from + harness::kBcidModulo && window <= h_.bc(); window++) {
+      if (h_.bcid_of_window(window) == bcid) return window;
+    }
+    return -1;
+  }
+
+  void record_frame(const harness::ReceivedEvent& event) {
+    if (!event.stream) {
+      other_events_++;
+      return;
+    }
+    int64_t first = first_window(event.bcid);
+    if (first >= 0) last_first_window_ = first;
+    int length = harness::frame_length(event.frame_code);
+    int64_t frame_end_edge = int64_t{harness::kEdgesPerBc} * (first + length);
+    bool loaded = first >= 0 && loaded_from_window_ >= 0 && first >= loaded_from_window_ &&
+                  first + length - 1 <= loaded_until_window_;
+    if (first < 0) unplaced_frames_++;
+    if (loaded) frame_latencies_.push_back(event.end_edge - frame_end_edge);
+    frame_hits_ += static_cast<int64_t>(event.hits.size());
+    char line[200];
+    std::snprintf(line, sizeof(line), "%" PRId64 ",%d,%d,%zu,%d,%" PRId64 ",%" PRId64 ",%d\n", frame_events_, event.tag,
+                  event.bcid, event.hits.size(), event.data_blocks, frame_end_edge, event.end_edge, loaded ? 1 : 0);
+    event_lines_ += line;
+    frame_events_++;
+  }
+
   Harness& h_;
   stats::RegionRates rates_;
   std::unique_ptr<harness::ClusterGenerator> clusters_;
@@ -206,6 +272,15 @@ class Observer {
   std::string event_lines_;
   int64_t last_read_edge_ = -1;
   bool measure_tags_ = false;
+  bool frames_ = false;
+  int64_t loaded_until_window_ = INT64_MAX;
+  int64_t last_first_window_ = -1;
+  std::map<int, uint32_t> counter_words_;
+  std::vector<int64_t> frame_latencies_;
+  int64_t frame_events_ = 0;
+  int64_t frame_hits_ = 0;
+  int64_t other_events_ = 0;
+  int64_t unplaced_frames_ = 0;
   int host_tags_max_ = 0;
   int chip_tags_max_ = 0;
   int64_t chip_tags_sum_ = 0;
@@ -353,6 +428,151 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   return h.finish();
 }
 
+// Streaming mode on a fresh chip: frames of every window, one event each, without trigger commands
+int run_stream_point(const harness::HarnessOptions& options, const Point& point) {
+  auto begin = std::chrono::steady_clock::now();
+  Harness h(options);
+  Observer observer(h, h.pixel_cols(), h.pixel_rows());
+  h.set_bc_hook([&observer](int64_t bc) { observer.bc(bc); });
+  const std::string& name = options.name;
+  int frame_code = 0;
+  while (harness::frame_length(frame_code) < point.frame_bcs) frame_code++;
+
+  // Set up four lanes, the latency and the frame length
+  h.start(kLanesFour);
+  h.write("LATENCY", static_cast<uint16_t>(point.latency));
+  h.write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
+  h.wait_commands();
+
+  // Zero the BCID at least L + 4 BCs before the entry, so that every frame starts on a known BCID
+  h.commands().queue({{harness::kFrameBcr}, "bcr"});
+  h.wait_commands();
+  h.run_bcs(point.latency + 2 * harness::kBcsPerFrame);
+
+  // Enter the stream and wait until its first frame has started
+  observer.measure_frames(h.bc() - point.latency);
+  h.write("STREAM_CTRL", 1);
+  h.wait_commands();
+  h.run_bcs(point.frame_bcs + point.latency);
+  h.progress("streaming mode entered");
+
+  // Clusters at the pixel rate
+  harness::ClusterConfig clusters;
+  clusters.pixel_rate_hz = point.rate_khz * 1e3;
+  clusters.threshold_electrons = h.front_end().config().threshold_electrons;
+  observer.start_clusters(clusters, options.seed * 15485863u + 5u);
+  observer.set_loaded_from_window(h.bc() + kLoadedAfterBcs);
+  h.use_clusters(clusters);
+  observer.measure_tags(true);
+  run_traffic(h, point.bcs, "traffic");
+
+  // Stop the clusters, let their last hits be named, then leave the stream at the next frame boundary
+  observer.set_loaded_until_window(h.bc() - 1);
+  observer.stop_clusters();
+  observer.measure_tags(false);
+  h.stop_clusters();
+  h.run_bcs(kStreamTailBcs + point.latency);
+  h.write("STREAM_CTRL", 0);
+  h.wait_commands();
+  h.run_bcs(point.frame_bcs + 4);
+  h.progress("streaming mode left");
+
+  // Wait for every frame event, then let the counters settle
+  h.run_until([&h] { return h.commands().idle() && h.scoreboard().settled(h.stream()); },
+              int64_t{20} * point.latency + 20000, "every frame event");
+  h.run_bcs(point.latency + harness::kTriggerDelayK + 32);
+
+  // Send one full cycle of monitor words, each compared with the model by the scoreboard, and keep the counters
+  h.write("MON_CTRL", 1);
+  h.wait_commands();
+  int64_t monitor_cycle = int64_t{h.core_cols()} * harness::kCountersPerColumn + h.num_entries() + 1;
+  h.run_bcs(monitor_cycle + kMonitorMarginBcs);
+  h.write("MON_CTRL", 0);
+  h.wait_commands();
+  h.run_until([&h] { return h.scoreboard().settled(h.stream()); }, 4000, "the last monitor words");
+  int64_t refused = h.read("TRIG_REFUSED");
+  int64_t ignored = h.read("TRIG_IGNORED");
+
+  // Column counters as sent, against the model's own
+  const char* counter_names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
+  const std::map<int, uint32_t>& words = observer.counter_words();
+  int counters_seen = 0;
+  int counters_equal = 0;
+  std::string chip_totals;
+  std::string model_totals;
+  for (int counter = 0; counter < harness::kCountersPerColumn; counter++) {
+    uint64_t chip_total = 0;
+    uint64_t model_total = 0;
+    for (int col = 0; col < h.core_cols(); col++) {
+      uint64_t expected = h.model().column_counter(col, counter);
+      model_total += expected;
+      auto word = words.find(col * 8 + counter);
+      if (!h.check(word != words.end(), "no monitor word of column " + std::to_string(col) + " counter " +
+                                            std::to_string(counter) + " arrived after the stream")) {
+        continue;
+      }
+      counters_seen++;
+      chip_total += word->second;
+      if (h.check(word->second == expected, "column " + std::to_string(col) + " counter " + std::to_string(counter) +
+                                                 " sent " + std::to_string(word->second) + ", the model holds " +
+                                                 std::to_string(expected))) {
+        counters_equal++;
+      }
+    }
+    chip_totals += std::string(counter ? ", " : "") + counter_names[counter] + " " + std::to_string(chip_total);
+    model_totals += std::string(counter ? ", " : "") + counter_names[counter] + " " + std::to_string(model_total);
+  }
+  h.progress("column counters of the chip: " + chip_totals);
+  h.progress("column counters of the model: " + model_totals);
+
+  // Efficiency over every leading edge of the run, all of which lie in windows of the stream
+  int64_t generated = h.model().leading_edges();
+  int64_t triggered = h.model().triggered_leading_edges();
+  int64_t delivered = observer.frame_hits();
+  double efficiency = generated > 0 ? static_cast<double>(delivered) / static_cast<double>(generated) : 0.0;
+  std::printf("[%s] metrics: efficiency %.5f (%" PRId64 " of %" PRId64 " leading edges delivered in %" PRId64
+              " frame events; %" PRId64 " on windows of accepted frames), TRIG_REFUSED %" PRId64 ", TRIG_IGNORED %" PRId64
+              "\n", name.c_str(), efficiency, delivered, generated, observer.frame_events(), triggered, refused, ignored);
+  h.check(generated > 0, "no leading edge was generated");
+  h.check(observer.other_events() == 0, std::to_string(observer.other_events()) + " events without the STREAM flag");
+  h.check(observer.unplaced_frames() == 0,
+          std::to_string(observer.unplaced_frames()) + " frame events whose BCID names no recent window");
+
+  // End of frame to last block over the frames with clusters
+  const std::vector<int64_t>& latencies = observer.frame_latencies();
+  double p99_ns = stats::percentile(latencies, 0.99) * kNsPerEdge;
+  std::printf("[%s] metrics: frames with clusters, end of frame to last block p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, "
+              "max %.0f ns (%zu events)\n",
+              name.c_str(), stats::percentile(latencies, 0.50) * kNsPerEdge, stats::percentile(latencies, 0.90) * kNsPerEdge,
+              p99_ns, stats::percentile(latencies, 1.0) * kNsPerEdge, latencies.size());
+  std::printf("[%s] metrics: tags pending in the model max %d, mean %.1f, of %d\n", name.c_str(), observer.chip_tags_max(),
+              observer.chip_tags_mean(), kTagTableSize);
+  h.check(!latencies.empty(), "no frame event with clusters arrived");
+
+  if (!point.events_file.empty()) {
+    std::FILE* file = std::fopen(point.events_file.c_str(), "w");
+    if (h.check(file != nullptr, "cannot write " + point.events_file)) {
+      std::fprintf(file, "index,tag,bcid,hits,data_blocks,frame_end_edge,end_edge,loaded\n%s",
+                   observer.event_lines().c_str());
+      std::fclose(file);
+      h.progress("events written to " + point.events_file);
+    }
+  }
+
+  // One line for the report
+  int errors = h.finish();
+  std::printf("RESULT stream=1 frame=%d latency=%d rate_khz=%g delivered=%" PRId64 " generated=%" PRId64
+              " efficiency=%.5f frames=%" PRId64 " loaded_frames=%zu p99_ns=%.0f counters_seen=%d counters_equal=%d"
+              " counters_expected=%d trig_refused=%" PRId64 " pending_tags_max=%d bcs=%" PRId64 " errors=%d\n",
+              point.frame_bcs, point.latency, point.rate_khz, delivered, generated, efficiency, observer.frame_events(),
+              latencies.size(), p99_ns, counters_seen, counters_equal, h.core_cols() * harness::kCountersPerColumn,
+              refused, observer.chip_tags_max(), h.bc(), errors);
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+  std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), h.bc(), seconds,
+              seconds > 0 ? static_cast<double>(h.bc()) / seconds : 0.0);
+  return errors;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -372,8 +592,11 @@ int main(int argc, char** argv) {
   std::vector<int> numbers;
   if (points_file.empty()) {
     Point point;
-    point.latency = std::stoi(plusarg(argc, argv, "latency", std::to_string(kDesignLatency)));
-    point.rate_khz = std::stod(plusarg(argc, argv, "rate_khz", "95"));
+    point.stream = plusarg(argc, argv, "stream", "0") != "0";
+    point.frame_bcs = std::stoi(plusarg(argc, argv, "frame", std::to_string(kStreamFrameBcs)));
+    int latency = point.stream ? kStreamLatency : kDesignLatency;
+    point.latency = std::stoi(plusarg(argc, argv, "latency", std::to_string(latency)));
+    point.rate_khz = std::stod(plusarg(argc, argv, "rate_khz", point.stream ? std::to_string(kStreamRateKhz) : "95"));
     point.tot_mode = plusarg(argc, argv, "tot", "linear") == "dual_slope" ? harness::kTotDualSlope : harness::kTotLinear;
     point.bcs = std::stoll(plusarg(argc, argv, "bcs", "20000"));
     point.counters = plusarg(argc, argv, "counters", "1") != "0";
@@ -393,6 +616,11 @@ int main(int argc, char** argv) {
     std::printf("FAIL: no point to run\n");
     return 1;
   }
+  if (points[0].stream && (points[0].frame_bcs < 8 || points[0].frame_bcs > 64 ||
+                           (points[0].frame_bcs & (points[0].frame_bcs - 1)) != 0)) {
+    std::printf("FAIL: +frame=%d is no frame length of the chip (8, 16, 32 or 64)\n", points[0].frame_bcs);
+    return 1;
+  }
 
   int passed = 0;
   int failed = 0;
@@ -400,7 +628,11 @@ int main(int argc, char** argv) {
     const Point& point = points[i];
     harness::HarnessOptions options;
     char name[96];
-    std::snprintf(name, sizeof(name), "L%d %.0fkHz %s", point.latency, point.rate_khz, mode_name(point.tot_mode));
+    if (point.stream) {
+      std::snprintf(name, sizeof(name), "stream F%d L%d %gkHz", point.frame_bcs, point.latency, point.rate_khz);
+    } else {
+      std::snprintf(name, sizeof(name), "L%d %.0fkHz %s", point.latency, point.rate_khz, mode_name(point.tot_mode));
+    }
     options.name = name;
     options.seed = seed * 1000u + static_cast<uint32_t>(numbers[i]);
     options.core_cols = JR_CORE_COLS;
@@ -412,7 +644,7 @@ int main(int argc, char** argv) {
     std::printf("=== %s (seed %u)\n", name, options.seed);
     std::fflush(stdout);
     auto begin = std::chrono::steady_clock::now();
-    int errors = run_point(options, point);
+    int errors = point.stream ? run_stream_point(options, point) : run_point(options, point);
     double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
     std::printf("=== %s: %s in %.1f s\n", name, errors == 0 ? "PASS" : "FAIL", seconds);
     std::fflush(stdout);
