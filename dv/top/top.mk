@@ -150,3 +150,74 @@ top-selftest:
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -DJR_RECEIVER_SELFTEST_MAIN -o $(TOP_DIR)/selftest/receiver_selftest \
 	  dv/top/receiver_selftest.cpp dv/top/lane_receiver.cpp
 	$(TOP_DIR)/selftest/receiver_selftest
+
+# Streaming mode on the full matrix: four lanes, STREAM_FRAME-BC frames, latency STREAM_LATENCY. Every seed
+# of STREAM_SEEDS runs side by side on one build (FULL_BUILD=0 reuses it), the model alone runs the same
+# stimulus, and the report gives the efficiency with its lower bound, the counters and the frame latency.
+# STREAM_LIST, STREAM_BUILD_NAME and STREAM_SIZE select a smaller build, for example
+# STREAM_LIST=dv/top/jr_top_efficiency.f STREAM_BUILD_NAME=jr_top_efficiency STREAM_SIZE=2x96.
+STREAM_LIST ?= dv/top/stats/jr_top_full.f
+STREAM_BUILD_NAME ?= jr_top_full
+STREAM_SIZE ?= 50x96
+STREAM_SEEDS ?= 1 2 3 4
+STREAM_BCS ?= 600
+STREAM_RATE_KHZ ?= 4
+STREAM_FRAME ?= 16
+STREAM_LATENCY ?= 16
+STREAM_LOG := $(TOP_DIR)/$(SIM)/$(STREAM_BUILD_NAME)
+STREAM_OPTIONS = +stream=1 +frame=$(STREAM_FRAME) +latency=$(STREAM_LATENCY)
+STREAM_BUILD = $(if $(filter 0,$(FULL_BUILD)),@echo "using the build in $(STREAM_LOG)",$(call TOP_BUILD,$(STREAM_LIST),$(STREAM_BUILD_NAME),$(FULL_MEMORY_LIMIT_KB)))
+
+# Chip run of one seed and rate, called as $(call STREAM_RUN,seed,rate,bcs,file stem)
+STREAM_RUN = ulimit -v $(MEMORY_LIMIT_KB); nice -n $(FULL_NICE) $(call $(SIM)_run_cpp,,jr_top,$(STREAM_LOG),$(1)) \
+  $(STREAM_OPTIONS) +rate_khz=$(2) +bcs=$(3) +events=$(STREAM_LOG)/$(4).csv > $(STREAM_LOG)/$(4).log 2>&1
+# The model alone on the same stimulus
+STREAM_MODEL = ulimit -v $(MEMORY_LIMIT_KB); $(MODEL_DIR)/model_stats +size=$(STREAM_SIZE) $(STREAM_OPTIONS) \
+  +rate_khz=$(2) +bcs=$(3) +seed=$$(( $(1) * 1000 )) +events=$(MODEL_DIR)/$(4).csv > $(MODEL_DIR)/$(4).log 2>&1
+
+.PHONY: top-full-stream top-full-stream-report model-stats-stream top-full-stream-scan top-full-stream-scan-report \
+  model-stats-stream-scan
+
+top-full-stream: $(MODEL_DIR)/model_stats
+	$(STREAM_BUILD)
+	printf '%s\n' $(STREAM_SEEDS) | xargs -P $(words $(STREAM_SEEDS)) -I{} sh -c \
+	  '$(call STREAM_RUN,{},$(STREAM_RATE_KHZ),$(STREAM_BCS),stream-$(STREAM_RATE_KHZ)khz-{}); \
+	   echo "seed {}: $$(grep -h "^RESULT\|PASS with\|FAIL with" $(STREAM_LOG)/stream-$(STREAM_RATE_KHZ)khz-{}.log | tr "\n" " ")"'
+	$(MAKE) -f dv/top/top.mk model-stats-stream top-full-stream-report
+
+model-stats-stream: $(MODEL_DIR)/model_stats
+	printf '%s\n' $(STREAM_SEEDS) | xargs -P 2 -I{} sh -c \
+	  '$(call STREAM_MODEL,{},$(STREAM_RATE_KHZ),$(STREAM_BCS),stream-$(STREAM_SIZE)-$(STREAM_RATE_KHZ)khz-{}); \
+	   echo "model seed {}: $$(tail -n 1 $(MODEL_DIR)/stream-$(STREAM_SIZE)-$(STREAM_RATE_KHZ)khz-{}.log)"'
+
+top-full-stream-report:
+	python3 dv/top/stats/stream_report.py summary \
+	  $(foreach seed,$(STREAM_SEEDS),--chip $(STREAM_LOG)/stream-$(STREAM_RATE_KHZ)khz-$(seed) \
+	    --model $(MODEL_DIR)/stream-$(STREAM_SIZE)-$(STREAM_RATE_KHZ)khz-$(seed))
+
+# Rate scan: one chip process per rate of SCAN_RATES, SCAN_JOBS at a time, SCAN_BCS BCs of clusters each, on
+# seed SEED, then the model alone on the same stimulus and over SCAN_MODEL_BCS BCs, and the highest rate at
+# which 99% holds. A rate past the output's capacity loses hits only once every tag is pending, which takes
+# thousands of BCs, so the long model runs show what the chip runs are too short to reach.
+SCAN_RATES ?= 4 5 6 7
+SCAN_BCS ?= 800
+SCAN_JOBS ?= 4
+SCAN_MODEL_BCS ?= 40000
+top-full-stream-scan: $(MODEL_DIR)/model_stats
+	$(STREAM_BUILD)
+	printf '%s\n' $(SCAN_RATES) | xargs -P $(SCAN_JOBS) -I{} sh -c \
+	  '$(call STREAM_RUN,$(SEED),{},$(SCAN_BCS),stream-scan-{}khz-$(SEED)); \
+	   echo "{} kHz: $$(grep -h "^RESULT\|PASS with\|FAIL with" $(STREAM_LOG)/stream-scan-{}khz-$(SEED).log | tr "\n" " ")"'
+	$(MAKE) -f dv/top/top.mk model-stats-stream-scan top-full-stream-scan-report
+
+model-stats-stream-scan: $(MODEL_DIR)/model_stats
+	printf '%s\n' $(SCAN_RATES) | xargs -P 2 -I{} sh -c \
+	  '$(call STREAM_MODEL,$(SEED),{},$(SCAN_BCS),stream-scan-$(STREAM_SIZE)-{}khz-$(SEED)); \
+	   $(call STREAM_MODEL,$(SEED),{},$(SCAN_MODEL_BCS),stream-long-$(STREAM_SIZE)-{}khz-$(SEED)); \
+	   echo "model {} kHz: $$(tail -n 1 $(MODEL_DIR)/stream-long-$(STREAM_SIZE)-{}khz-$(SEED).log)"'
+
+top-full-stream-scan-report:
+	python3 dv/top/stats/stream_report.py scan \
+	  $(foreach rate,$(SCAN_RATES),--chip $(STREAM_LOG)/stream-scan-$(rate)khz-$(SEED) \
+	    --model $(MODEL_DIR)/stream-scan-$(STREAM_SIZE)-$(rate)khz-$(SEED) \
+	    --long $(MODEL_DIR)/stream-long-$(STREAM_SIZE)-$(rate)khz-$(SEED))
