@@ -160,7 +160,7 @@ STREAM_LIST ?= dv/top/stats/jr_top_full.f
 STREAM_BUILD_NAME ?= jr_top_full
 STREAM_SIZE ?= 50x96
 STREAM_SEEDS ?= 1 2 3 4
-STREAM_BCS ?= 600
+STREAM_BCS ?= 500
 STREAM_RATE_KHZ ?= 4
 STREAM_FRAME ?= 16
 STREAM_LATENCY ?= 16
@@ -197,27 +197,30 @@ top-full-stream-report:
 
 # Rate scan: one chip process per rate of SCAN_RATES, SCAN_JOBS at a time, SCAN_BCS BCs of clusters each, on
 # seed SEED, then the model alone on the same stimulus and over SCAN_MODEL_BCS BCs, and the highest rate at
-# which 99% holds. A rate past the output's capacity loses hits only once every tag is pending, which takes
-# thousands of BCs, so the long model runs show what the chip runs are too short to reach.
+# which 99% holds. A finished chip run of the same seed, rate and length, such as one of top-full-stream, is
+# reused. Past the output's capacity, hits are lost only once every tag is pending, which takes thousands
+# of BCs, so the long model runs show what the chip runs are too short to reach.
 SCAN_RATES ?= 4 5 6 7
-SCAN_BCS ?= 800
+SCAN_BCS ?= $(STREAM_BCS)
 SCAN_JOBS ?= 4
 SCAN_MODEL_BCS ?= 40000
 top-full-stream-scan: $(MODEL_DIR)/model_stats
 	$(STREAM_BUILD)
 	printf '%s\n' $(SCAN_RATES) | xargs -P $(SCAN_JOBS) -I{} sh -c \
-	  '$(call STREAM_RUN,$(SEED),{},$(SCAN_BCS),stream-scan-{}khz-$(SEED)); \
-	   echo "{} kHz: $$(grep -h "^RESULT\|PASS with\|FAIL with" $(STREAM_LOG)/stream-scan-{}khz-$(SEED).log | tr "\n" " ")"'
+	  'if grep -qs "^RESULT.* traffic_bcs=$(SCAN_BCS) " $(STREAM_LOG)/stream-{}khz-$(SEED).log; then \
+	     echo "{} kHz: a finished run of $(SCAN_BCS) BCs is reused"; \
+	   else $(call STREAM_RUN,$(SEED),{},$(SCAN_BCS),stream-{}khz-$(SEED)); fi; \
+	   echo "{} kHz: $$(grep -h "^RESULT\|PASS with\|FAIL with" $(STREAM_LOG)/stream-{}khz-$(SEED).log | tr "\n" " ")"'
 	$(MAKE) -f dv/top/top.mk model-stats-stream-scan top-full-stream-scan-report
 
 model-stats-stream-scan: $(MODEL_DIR)/model_stats
 	printf '%s\n' $(SCAN_RATES) | xargs -P 2 -I{} sh -c \
-	  '$(call STREAM_MODEL,$(SEED),{},$(SCAN_BCS),stream-scan-$(STREAM_SIZE)-{}khz-$(SEED)); \
+	  '$(call STREAM_MODEL,$(SEED),{},$(SCAN_BCS),stream-$(STREAM_SIZE)-{}khz-$(SEED)); \
 	   $(call STREAM_MODEL,$(SEED),{},$(SCAN_MODEL_BCS),stream-long-$(STREAM_SIZE)-{}khz-$(SEED)); \
 	   echo "model {} kHz: $$(tail -n 1 $(MODEL_DIR)/stream-long-$(STREAM_SIZE)-{}khz-$(SEED).log)"'
 
 top-full-stream-scan-report:
 	python3 dv/top/stats/stream_report.py scan \
-	  $(foreach rate,$(SCAN_RATES),--chip $(STREAM_LOG)/stream-scan-$(rate)khz-$(SEED) \
-	    --model $(MODEL_DIR)/stream-scan-$(STREAM_SIZE)-$(rate)khz-$(SEED) \
+	  $(foreach rate,$(SCAN_RATES),--chip $(STREAM_LOG)/stream-$(rate)khz-$(SEED) \
+	    --model $(MODEL_DIR)/stream-$(STREAM_SIZE)-$(rate)khz-$(SEED) \
 	    --long $(MODEL_DIR)/stream-long-$(STREAM_SIZE)-$(rate)khz-$(SEED))

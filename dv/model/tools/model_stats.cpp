@@ -416,10 +416,10 @@ int main(int argc, char** argv) {
     }
     std::printf("RESULT stream=1 frame=%d latency=%d rate_khz=%g delivered=%" PRId64 " generated=%" PRId64
                 " efficiency=%.5f frames=%" PRId64 " loaded_frames=%zu p99_end_ns=%.0f p99_block_ns=%.0f%s"
-                " trig_refused=%u pending_tags_max=%d bcs=%" PRId64 "\n",
+                " trig_refused=%u pending_tags_max=%d traffic_bcs=%" PRId64 " bcs=%" PRId64 "\n",
                 frame_bcs, latency, rate_khz, frame_hits, generated, efficiency, frame_events, frame_end_latencies.size(),
                 stats::percentile(frame_end_latencies, 0.99) * kNsPerEdge,
-                stats::percentile(frame_block_latencies, 0.99) * kNsPerEdge, totals.c_str(), refused, chip_tags_max,
+                stats::percentile(frame_block_latencies, 0.99) * kNsPerEdge, totals.c_str(), refused, chip_tags_max, bcs,
                 edge / kEdgesPerBc);
 
     // The run itself fails only when it could not measure; the targets are for the report

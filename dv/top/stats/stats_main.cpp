@@ -563,10 +563,11 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
   int errors = h.finish();
   std::printf("RESULT stream=1 frame=%d latency=%d rate_khz=%g delivered=%" PRId64 " generated=%" PRId64
               " efficiency=%.5f frames=%" PRId64 " loaded_frames=%zu p99_ns=%.0f counters_seen=%d counters_equal=%d"
-              " counters_expected=%d trig_refused=%" PRId64 " pending_tags_max=%d bcs=%" PRId64 " errors=%d\n",
+              " counters_expected=%d trig_refused=%" PRId64 " pending_tags_max=%d traffic_bcs=%" PRId64 " bcs=%" PRId64
+              " errors=%d\n",
               point.frame_bcs, point.latency, point.rate_khz, delivered, generated, efficiency, observer.frame_events(),
               latencies.size(), p99_ns, counters_seen, counters_equal, h.core_cols() * harness::kCountersPerColumn,
-              refused, observer.chip_tags_max(), h.bc(), errors);
+              refused, observer.chip_tags_max(), point.bcs, h.bc(), errors);
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
   std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), h.bc(), seconds,
               seconds > 0 ? static_cast<double>(h.bc()) / seconds : 0.0);
