@@ -42,6 +42,7 @@ def read_result(stem, problems, chip):
         problems.add(f"{path} has no RESULT line, the run did not finish")
         return None
     fields = dict(item.split("=", 1) for item in match.group(1).split())
+    fields["stem"] = stem
     if chip:
         if not re.search(r"^statistics: \d+ passed, \d+ failed$", text, re.M):
             problems.add(f"{path} has no final statistics line")
@@ -93,6 +94,23 @@ def pair_events(chip_rows, model_rows, stem, problems):
     return pairs
 
 
+def compare_model(chip_stem, fields, model, problems):
+    """Counter totals and frame events of a chip run against the model alone on the same stimulus."""
+    for counter, name in enumerate(COUNTER_NAMES):
+        key = f"counter{counter}"
+        if fields.get(key) != model.get(key):
+            problems.add(f"{chip_stem}: {name} {fields.get(key)} on the chip, {model.get(key)} in the model alone")
+    print(f"{chip_stem}: counters, chip and model alone: " + ", ".join(
+        f"{name} {fields.get(f'counter{counter}')}/{model.get(f'counter{counter}')}"
+        for counter, name in enumerate(COUNTER_NAMES)))
+    model_stem = model["stem"]
+    pairs = pair_events(read_events(chip_stem + ".csv", problems), read_events(model_stem + ".csv", problems),
+                        chip_stem, problems)
+    print(f"{chip_stem}: {len(pairs)} frame events equal to the model alone in tag, BCID, hits and blocks, "
+          f"{sum(1 for c, _ in pairs if c['loaded'] == '1')} with clusters")
+    return pairs
+
+
 def latency_line(name, values):
     ordered = sorted(values)
     n = len(ordered)
@@ -128,18 +146,8 @@ def summary(args):
         # Counters of the chip against the model alone, and the frames one to one
         if model is None:
             continue
-        for counter, name in enumerate(COUNTER_NAMES):
-            key = f"counter{counter}"
-            if fields.get(key) != model.get(key):
-                problems.add(f"{chip_stem}: {name} {fields.get(key)} on the chip, {model.get(key)} in the model alone")
-        print("  counters, chip and model alone: " + ", ".join(
-            f"{name} {fields.get(f'counter{counter}')}/{model.get(f'counter{counter}')}"
-            for counter, name in enumerate(COUNTER_NAMES)))
-        pairs = pair_events(read_events(chip_stem + ".csv", problems), read_events(model_stem + ".csv", problems),
-                            chip_stem, problems)
+        pairs = compare_model(chip_stem, fields, model, problems)
         loaded = [(c, m) for c, m in pairs if c["loaded"] == "1"]
-        print(f"  {len(pairs)} frame events equal to the model alone in tag, BCID, hits and blocks, "
-              f"{len(loaded)} with clusters")
         for chip, model_row in loaded:
             frame_end = int(chip["frame_end_edge"])
             chip_latency.append(int(chip["end_edge"]) - frame_end)
@@ -185,9 +193,8 @@ def scan(args):
         if fields is None:
             continue
         check_chip(chip_stem, fields, problems)
-        if model is not None and (fields["delivered"], fields["generated"]) != (model["delivered"], model["generated"]):
-            problems.add(f"{chip_stem}: {fields['delivered']} of {fields['generated']} hits on the chip, "
-                         f"{model['delivered']} of {model['generated']} in the model alone")
+        if model is not None:
+            compare_model(chip_stem, fields, model, problems)
         rows.append((float(fields["rate_khz"]), fields, long_run))
 
     # The chip's points, then the model alone over the long runs
