@@ -56,7 +56,7 @@ constexpr double kStreamRateKhz = 4.0;
 // Clusters stop this long before the exit write, so that every hit lies in a window the stream names
 constexpr int64_t kStreamTailBcs = 64;
 
-// One monitor word a BC: every column counter, then the fill histogram, then some spare BCs
+// Spare BCs after one cycle of monitor words, which are sent one a BC
 constexpr int64_t kMonitorMarginBcs = 64;
 
 // The histogram interval starts once the buffers hold a full latency of hits
@@ -153,7 +153,7 @@ class Observer {
       rates_.crossing(deposits_, thresholds_);
     }
 
-    // Keep the latest value of every fill-histogram bin
+    // Keep the latest value of every fill-histogram bin, and in streaming runs of every column counter
     for (const auto& word : h_.stream().service_words()) {
       if (frames_ && word.kind == harness::kServiceMonitorWord && word.index < harness::kMonitorHistogramBase) {
         counter_words_[word.index] = word.value;
