@@ -225,7 +225,7 @@ def scan(args):
     top = max((row[0] for row in rows), default=None)
     for side, what in (("chip", "chip runs"), ("model", "model alone, long runs (lane estimate for p99)")):
         rate = highest[side]
-        note = ", the highest rate scanned, so the limit lies above it" if rate is not None and rate == top else ""
+        note = ", the highest rate scanned, so these runs do not bound it from above" if rate is not None and rate == top else ""
         print(f"highest rate with at least 99% delivered, from the lowest rate up, {what}: "
               f"{'%g kHz' % rate if rate is not None else 'none'}{note}")
     print(f"rate scan: {'PASS' if not problems.items else 'FAIL'} ({len(problems.items)} problems)")
