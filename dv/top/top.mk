@@ -95,6 +95,7 @@ top-full-latency:
 # Merge the event files of FULL_SEEDS, with the model's events of the same seeds when they exist
 top-full-latency-report:
 	python3 dv/top/stats/latency_percentile.py --chip $(foreach seed,$(FULL_SEEDS),$(FULL_LOG)/events-$(seed).csv) \
+	  --logs $(foreach seed,$(FULL_SEEDS),$(FULL_LOG)/run-$(seed).log) \
 	  --model $(wildcard $(foreach seed,$(FULL_SEEDS),$(MODEL_DIR)/events-50x96-$(seed).csv))
 
 # The reference model without the design, cycle-timed at the periphery. It draws the stimulus of the

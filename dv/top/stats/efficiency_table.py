@@ -49,10 +49,18 @@ def main():
             fields = dict(item.split("=") for item in match.group(1).split())
             key = (int(fields["latency"]), float(fields["rate_khz"]), fields["tot"])
             results[key] = fields
-        if not re.search(r"^statistics: \d+ passed, \d+ failed$", text, re.M):
+        finished = re.search(r"^statistics: \d+ passed, (\d+) failed$", text, re.M)
+        if not finished:
             print(f"{path}: the point did not finish")
             run_errors += 1
             continue
+
+        # Fail a point whose run failed, whatever its efficiency
+        failed_runs = re.findall(r"^=== (.*): FAIL", text, re.M)
+        result_errors = [int(value) for value in re.findall(r"^RESULT .*\berrors=(\d+)", text, re.M)]
+        if int(finished.group(1)) or failed_runs or any(result_errors):
+            print(f"{path}: the run failed ({', '.join(failed_runs) or 'errors in its result line'})")
+            run_errors += 1
 
         # Name the errors of a point that finished, as they are not efficiency losses
         kinds = re.findall(r'(\d+) errors in all of the kind "([^"]*)"', text)

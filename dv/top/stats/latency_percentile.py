@@ -5,6 +5,7 @@ import argparse
 import csv
 import math
 import os
+import re
 import sys
 
 NS_PER_EDGE = 1000.0 / 480.0
@@ -67,7 +68,16 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--chip", nargs="+", required=True)
     parser.add_argument("--model", nargs="*", default=[])
+    parser.add_argument("--logs", nargs="*", default=[], help="run logs of the chip seeds, each of which must pass")
     args = parser.parse_args()
+
+    # Take no seed whose run failed its own checks, such as an event or monitor word against the model
+    failed = 0
+    for path in args.logs:
+        text = open(path).read() if os.path.exists(path) else ""
+        if not re.search(r"^statistics: \d+ passed, 0 failed$", text, re.M) or re.search(r"^=== .*: FAIL", text, re.M):
+            print(f"{path}: the run did not pass")
+            failed += 1
 
     # Read every seed's chip events, and the model's of the same seed when it ran
     chip_all = []
@@ -111,8 +121,8 @@ def main():
         summary("model, same events (lane estimate)", model_paired)
     if model_all:
         summary("model, whole runs (lane estimate)", model_all)
-    if chip is None or missing:
-        print("latency percentile: FAIL, events missing or unpaired")
+    if chip is None or missing or failed:
+        print("latency percentile: FAIL, runs failed, or events missing or unpaired")
         return 1
     passed = chip[0] < TARGET_NS
     print(f"latency percentile: {'PASS' if passed else 'FAIL'}, p99 {chip[0]:.0f} ns against {TARGET_NS:.0f} ns")
