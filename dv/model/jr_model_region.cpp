@@ -199,11 +199,14 @@ uint32_t Model::Impl::window_samples(Region& region, int pixel, int64_t low, int
   }
   bits |= injected;
   if (cfg & 1) bits = 0;
+
+  // A window handled in a BC in which the column shifts is seen low, and so is its last sample as the
+  // sample before the next window
   for (int64_t shift_bc : shift_bcs[region.column]) {
-    bits &= ~sample_span(shift_bc * timing::kEdgesPerBc, (shift_bc + 1) * timing::kEdgesPerBc, base);
+    if (shift_bc == bc) bits = 0;
+    if (shift_bc == bc - 1) bits &= ~1u;
   }
   for (const Interval& dead : dead_samples) bits &= ~sample_span(dead.from, dead.to, base);
-  (void)bc;
   return bits;
 }
 
@@ -472,12 +475,13 @@ void Model::Impl::matrix_step(int64_t bc) {
     activate(region_id);
   }
 
-  // Shift configuration chains, and update the samplers' view three BCs later
+  // Shift configuration chains. A window takes the configuration in force in the BC that handles it,
+  // so the samplers see a step from the BC after it.
   while (!config_steps.empty() && config_steps.front().bc <= bc) {
     if (config_steps.front().bc == bc) apply_config_step(config_steps.front(), pixel_cfg, true);
     config_steps.pop_front();
   }
-  while (!view_steps.empty() && view_steps.front().bc + timing::kWindowLag <= bc) {
+  while (!view_steps.empty() && view_steps.front().bc < bc) {
     apply_config_step(view_steps.front(), pixel_view, false);
     view_steps.pop_front();
   }
