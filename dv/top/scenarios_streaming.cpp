@@ -6,6 +6,7 @@
 #include <random>
 #include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "../model/jr_model.h"
@@ -842,6 +843,447 @@ void random_stress(Harness& h, uint32_t seed) {
   conclude_stream(h);
 }
 
+
+// ---------------------------------------------------------------------------
+// Configuration shift during a stream
+
+// One short hit per window in its own pixel around a PIXCFG_DATA write, and a long pulse across it in
+// each core column. A window takes the configuration in force in the BC that handles it, three BCs
+// after the window, so the steps in BCs b + 1 and b + 2 of a write released in BC b mask windows
+// b - 2 and b - 1, and a mask bit shifted in by the second step acts from window b. A pulse still high
+// after the masked windows makes a new leading edge in window b, as does a short hit of window b - 1,
+// which ends a few samples into window b.
+void config_shift_in_stream(Harness& h, bool load_mask) {
+  constexpr int kCode = 3;
+  constexpr int kReach = 7;
+  stream_setup(h, kLatencyMin, kCode, kLanesFour);
+  h.write("PIXCFG_COL", load_mask ? 0x8000 : 0);
+  h.write("PIXCFG_CTRL", load_mask ? 0 : 1);
+  h.wait_commands();
+  enter_stream(h);
+  run_stream(h, 100);
+
+  // The write is released in phase 10 of the BC four after its last frame starts
+  int64_t slot = h.commands().frame_start_bc_at_or_after(h.bc() + 40);
+  place_write(h, "PIXCFG_DATA", load_mask ? 0xFF00 : 0, slot);
+  int64_t release = slot + 3 * kBcsPerFrame;
+
+  // Short hits in pixel row 0 of both core columns when the write loads a mask bit there, else in
+  // core column 0 from pixel row 4
+  std::set<std::tuple<int, int, int64_t>> expected;
+  for (int offset = -kReach; offset <= kReach + 1; offset++) {
+    int index = offset + kReach;
+    int col = load_mask ? index : index % kPixelColsPerCoreCol;
+    int row = load_mask ? 0 : 4 + index / kPixelColsPerCoreCol;
+    h.hit(col, row, release + offset, 1);
+    bool masked = offset == -2 || offset == -1 || (load_mask && offset >= 0);
+    if (!masked) expected.insert({col, row, release + offset});
+
+    // The hit of window b - 1 is still high in window b
+    if (offset == -1 && !load_mask) expected.insert({col, row, release});
+  }
+
+  // Long pulses, the one of core column 1 shifted only by the loading write
+  for (int core_col = 0; core_col < 2; core_col++) {
+    int col = core_col * kPixelColsPerCoreCol;
+    h.hit(col, 20, release - kReach, 2 * kReach);
+    expected.insert({col, 20, release - kReach});
+    if (core_col == 0 || load_mask) expected.insert({col, 20, release});
+  }
+  h.progress("configuration write released in BC " + std::to_string(release) + ", hits in windows " +
+             std::to_string(release - kReach) + " to " + std::to_string(release + kReach + 1));
+  run_stream(h, 3 * kFrameLengthMax + kReadoutMarginBcs);
+
+  // Windows of the delivered hits from their frame BCIDs, as no BC reset follows the setup
+  int64_t bcid_origin = release - h.bcid_of_window(release);
+  std::set<std::tuple<int, int, int64_t>> delivered;
+  for (const auto& event : h.scoreboard().received()) {
+    if (!event.stream) continue;
+    for (const auto& hit : event.hits) delivered.insert({hit.col, hit.row, bcid_origin + event.bcid + hit.offset});
+  }
+  for (const auto& [col, row, window] : expected) {
+    h.check(delivered.count({col, row, window}) == 1,
+            "no hit of pixel (" + std::to_string(col) + "," + std::to_string(row) + ") in window " +
+                std::to_string(window) + " (" + std::to_string(window - release) + " from the write)");
+  }
+  for (const auto& [col, row, window] : delivered) {
+    h.check(expected.count({col, row, window}) == 1,
+            "hit of pixel (" + std::to_string(col) + "," + std::to_string(row) + ") in window " +
+                std::to_string(window) + " (" + std::to_string(window - release) + " from the write) was masked");
+  }
+  h.progress(std::to_string(delivered.size()) + " hits delivered, " + std::to_string(expected.size()) + " expected");
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Long random mix, outside CI
+
+constexpr int64_t kLongRandomBcs = 16000;
+constexpr int kLongRandomSeeds = 1000;
+
+struct LongState {
+  std::mt19937 random;
+  int latency_register = 0;
+  int latency_in_force = 0;
+  bool latency_held = false;
+  bool streaming = false;
+  double rate_khz = 0.0;
+  bool pixel_config_loaded = false;
+
+  explicit LongState(uint32_t seed) : random(seed) {}
+  int draw(int low, int high) { return low + static_cast<int>(random() % static_cast<uint32_t>(high - low + 1)); }
+  bool chance(int percent) { return draw(0, 99) < percent; }
+};
+
+// Mostly short latencies, with a share of long ones up to the maximum
+int long_latency(LongState& state) {
+  int pick = state.draw(0, 99);
+  if (pick < 55) return state.draw(kLatencyMin, 64);
+  if (pick < 80) return state.draw(65, 300);
+  if (pick < 90) return state.draw(900, kLatencyMax - 1);
+  return kLatencyMax;
+}
+
+double long_rate(LongState& state) {
+  int pick = state.draw(0, 99);
+  if (pick < 10) return 0.0;
+  if (pick < 35) return state.draw(1, 10);
+  if (pick < 85) return state.draw(15, 80);
+  return state.draw(120, 300);
+}
+
+void long_clusters(Harness& h, LongState& state, double rate_khz) {
+  state.rate_khz = rate_khz;
+  if (rate_khz > 0) start_clusters(h, rate_khz);
+  else h.stop_clusters();
+}
+
+// A pulse placed directly in the front end, skipped where it would overlap a pulse of the same pixel
+bool try_hit(Harness& h, int col, int row, int64_t window, int tot_bcs) {
+  int64_t rise = kEdgesPerBc * window + h.window_phase() + 3;
+  int64_t length = tot_bcs > 0 ? int64_t{kEdgesPerBc} * tot_bcs : 2;
+  return h.front_end().add_pulse({col, row, rise, rise + length});
+}
+
+// Latency write that acts at once while the stream is off
+void long_write_latency(Harness& h, LongState& state, int latency) {
+  h.write("LATENCY", static_cast<uint16_t>(latency));
+  state.latency_register = latency;
+  state.latency_in_force = latency;
+  state.latency_held = false;
+}
+
+// Random bytes into the first two pixel rows of every chain, so some pixels are masked or injected
+void long_pixel_config(Harness& h, LongState& state) {
+  h.write("PIXCFG_COL", 0x8000);
+  h.write("PIXCFG_CTRL", 0);
+  constexpr int kSteps = 16;
+  const int percent_set[8] = {8, 50, 50, 50, 50, 50, 50, 50};
+  for (int step = 0; step < kSteps; step += 2) {
+    uint16_t word = 0;
+    for (int half = 0; half < 2; half++) {
+      int bit = (kSteps - 1 - (step + half)) % 8;
+      for (int chain = 0; chain < 8; chain++) {
+        if (state.chance(percent_set[bit])) word |= static_cast<uint16_t>(1u << (8 * half + chain));
+      }
+    }
+    h.write("PIXCFG_DATA", word);
+  }
+  h.write("CAL_AMP", static_cast<uint16_t>(state.draw(40, 800)));
+  h.wait_commands();
+  state.pixel_config_loaded = true;
+  h.progress("random configuration in pixel rows 0 and 1");
+}
+
+void long_enter(Harness& h, LongState& state) {
+  h.write("STREAM_CTRL", 1);
+  h.wait_commands();
+  state.streaming = true;
+  state.latency_in_force = state.latency_register;
+  state.latency_held = false;
+  h.commands().set_latency(state.latency_in_force);
+  h.progress("STREAM_CTRL.enable set, latency " + std::to_string(state.latency_in_force));
+}
+
+void long_leave(Harness& h, LongState& state) {
+  h.commands().set_trigger_rate(0.0);
+  leave_stream(h);
+  state.streaming = false;
+  if (state.latency_held || state.latency_register != state.latency_in_force) {
+    long_write_latency(h, state, state.latency_register);
+    h.wait_commands();
+  }
+}
+
+// Periphery reset in mid-stream, then lock, set up and stream again
+void long_periphery_reset(Harness& h, LongState& state, int frame_code) {
+  h.commands().set_trigger_rate(0.0);
+  h.wait_commands();
+  int64_t from = kEdgesPerBc * (h.bc() + state.draw(6, 30)) + state.draw(0, 11);
+  int64_t to = from + kEdgesPerBc * state.draw(2, 40) + state.draw(0, 11);
+  h.periphery_reset(from, to);
+  h.progress("periphery reset from edge " + std::to_string(from) + " to edge " + std::to_string(to));
+  h.run_edges(from + 1 - h.edge());
+  int64_t frames_before = (to + kEdgesPerBc - h.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
+  h.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
+  expect_register(h, "STREAM_CTRL", 0);
+  state.streaming = false;
+  state.pixel_config_loaded = false;
+
+  // Registers are back at reset, so set what the stream needs
+  int latency = long_latency(state);
+  long_write_latency(h, state, latency);
+  h.write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
+  h.write("LANES", static_cast<uint16_t>(state.draw(kLanesOne, kLanesFour)));
+  h.wait_commands();
+  send_bcr(h, latency);
+  long_enter(h, state);
+}
+
+// Trigger commands while the stream is off: some read at random delays, some left pending unread
+void long_command_triggers(Harness& h, LongState& state) {
+  h.commands().set_read_delay(state.draw(4, 200));
+  h.commands().set_trigger_rate(state.draw(1, 30) / 100.0);
+  run_stream(h, state.draw(40, 300));
+  h.commands().set_trigger_rate(0.0);
+  if (state.chance(50)) {
+    h.commands().set_auto_reads(false);
+    int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + 16);
+    int count = state.draw(1, 6);
+    for (int i = 0; i < count; i++) h.commands().trigger_at(first + i, state.draw(0, 15));
+    run_to_bc(h, first + count + 16);
+    h.commands().set_auto_reads(true);
+    h.progress(std::to_string(count) + " trigger commands left pending without reads");
+  }
+}
+
+// Read every tag that the host triggered and has not read, so no command tag stays pending
+void long_read_pending_tags(Harness& h) {
+  for (int tag = 0; tag < kNumTags; tag++) {
+    if (h.commands().tags().state(tag) == HostTags::State::kTriggered) h.commands().read_tag(tag);
+  }
+}
+
+// Idle between streams: settle, change lanes, latency and frame length, and trigger by command
+void long_idle(Harness& h, LongState& state) {
+  if (state.chance(60)) {
+    h.drain();
+    h.progress("idle: drained");
+    if (state.chance(50)) {
+      int lanes = state.draw(kLanesOne, kLanesFour);
+      h.write("LANES", static_cast<uint16_t>(lanes));
+      h.progress("idle: LANES " + std::to_string(lanes));
+    }
+  }
+  if (state.chance(50)) long_write_latency(h, state, long_latency(state));
+  if (state.chance(60)) h.write("FRAME_LENGTH", static_cast<uint16_t>(state.draw(0, kFrameCodes - 1)));
+  if (state.chance(40)) h.write("TAG_TIMEOUT", static_cast<uint16_t>(state.draw(0, 3) == 0 ? 0 : state.draw(1, 120)));
+  h.wait_commands();
+  long_clusters(h, state, long_rate(state));
+  if (state.chance(60)) long_command_triggers(h, state);
+}
+
+// Long pulses in one region, with short hits in the windows after them, so later windows of a frame
+// reach the buffer before the earlier rows leave staging
+void long_pulses(Harness& h, LongState& state) {
+  int core_col = state.draw(0, h.core_cols() - 1);
+  int region = state.draw(0, 2 * h.region_rows() - 1);
+  int64_t window = h.bc() + state.draw(12, 30);
+  int pulses = state.draw(1, 4);
+  for (int i = 0; i < pulses; i++) {
+    int pixel = state.draw(0, kPixelsPerRegion - 1);
+    try_hit(h, region_pixel_col(core_col, region, pixel), region_pixel_row(region, pixel), window + i,
+            state.draw(14, 62));
+  }
+  int shorts = state.draw(1, 8);
+  for (int i = 0; i < shorts; i++) {
+    int pixel = state.draw(0, kPixelsPerRegion - 1);
+    try_hit(h, region_pixel_col(core_col, region, pixel), region_pixel_row(region, pixel),
+            window + pulses + state.draw(0, 20), state.draw(0, 3));
+  }
+  h.progress("long pulses in region " + std::to_string(region) + " of core column " + std::to_string(core_col));
+}
+
+// Every pixel of the slice, or of one core column, in one window
+void long_burst(Harness& h, LongState& state) {
+  int64_t window = h.bc() + state.draw(12, 30);
+  int only = state.chance(50) ? state.draw(0, h.core_cols() - 1) : -1;
+  int placed = 0;
+  for (int col = 0; col < h.pixel_cols(); col++) {
+    if (only >= 0 && col / kPixelColsPerCoreCol != only) continue;
+    for (int row = 0; row < h.pixel_rows(); row++) placed += try_hit(h, col, row, window, state.draw(1, 3));
+  }
+  h.progress("burst of " + std::to_string(placed) + " hits in window " + std::to_string(window));
+}
+
+void long_stream_action(Harness& h, LongState& state, int& frame_code) {
+  std::string what;
+  int action = state.draw(0, 99);
+  if (action < 14) {
+    double rate = long_rate(state);
+    long_clusters(h, state, rate);
+    what = "cluster rate " + std::to_string(static_cast<int>(rate)) + " kHz";
+  } else if (action < 20) {
+    h.commands().queue({{kFrameBcr}, "bcr"});
+    what = "BC reset";
+  } else if (action < 26) {
+    int tag = state.draw(0, kNumTags - 1);
+    h.commands().read_tag(tag);
+    what = "read of tag " + std::to_string(tag);
+  } else if (action < 31) {
+    const char* names[] = {"STATUS", "TRIG_ACCEPTED", "TRIG_REFUSED", "TRIG_IGNORED", "EVENTS_SENT",
+                           "TAGS_PENDING", "FRAME_LENGTH", "LATENCY", "STREAM_CTRL", "TAG_TIMEOUTS"};
+    const char* name = names[state.draw(0, static_cast<int>(sizeof(names) / sizeof(names[0])) - 1)];
+    h.read_async(h.registers().address(name));
+    what = std::string("read of ") + name;
+  } else if (action < 37) {
+    if (state.chance(50)) {
+      int latency = long_latency(state);
+      h.write("LATENCY", static_cast<uint16_t>(latency));
+      h.commands().set_latency(state.latency_in_force);
+      state.latency_register = latency;
+      state.latency_held = true;
+      what = "held LATENCY " + std::to_string(latency);
+    } else {
+      frame_code = state.draw(0, kFrameCodes - 1);
+      h.write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
+      what = "held FRAME_LENGTH " + std::to_string(frame_code);
+    }
+  } else if (action < 42) {
+    // Exit and entry writes a random time apart: the exit is cancelled or the entry latches
+    h.write("STREAM_CTRL", 0);
+    h.wait_commands();
+    run_stream(h, state.draw(0, 80));
+    h.write("STREAM_CTRL", 1);
+    h.wait_commands();
+    what = "exit and entry writes";
+  } else if (action < 48) {
+    if (state.chance(40)) {
+      h.write("CAL_DELAY", static_cast<uint16_t>(state.draw(0, 40)));
+      h.write("CAL_WIDTH", static_cast<uint16_t>(state.draw(0, 12)));
+      h.write("CAL_PHASE", static_cast<uint16_t>(state.draw(0, 11)));
+    }
+    int mode = state.draw(1, 3);
+    h.commands().queue({{cal_frame(mode & 1, mode & 2)}, "cal"});
+    what = "injection mode " + std::to_string(mode);
+  } else if (action < 53) {
+    h.wait_commands();
+    int64_t from = kEdgesPerBc * (h.bc() + state.draw(6, 30)) + state.draw(0, 11);
+    int64_t to = from + kEdgesPerBc * state.draw(0, 40) + state.draw(1, 11);
+    h.matrix_reset(from, to);
+    run_to_bc(h, to / kEdgesPerBc + 2);
+    what = "matrix reset from edge " + std::to_string(from) + " to edge " + std::to_string(to);
+  } else if (action < 55) {
+    long_periphery_reset(h, state, frame_code);
+    what = "periphery reset";
+  } else if (action < 62) {
+    if (state.latency_held) {
+      what = "no trigger commands while a latency write is held";
+    } else {
+      h.commands().set_read_delay(state.draw(4, 100));
+      h.commands().set_trigger_rate(state.draw(2, 30) / 100.0);
+      run_stream(h, state.draw(20, 200));
+      h.commands().set_trigger_rate(0.0);
+      what = "trigger commands in the stream";
+    }
+  } else if (action < 67) {
+    int mode = state.draw(0, 3);
+    int knee = state.draw(0, 15);
+    h.write("TOT_CTRL", static_cast<uint16_t>(mode | (knee << 4)));
+    what = "TOT_CTRL mode " + std::to_string(mode) + " knee " + std::to_string(knee);
+  } else if (action < 70) {
+    int suppress = state.draw(0, 1);
+    h.write("ENC_CTRL", static_cast<uint16_t>(suppress));
+    what = "ENC_CTRL " + std::to_string(suppress);
+  } else if (action < 76) {
+    const int caps[] = {0, 1, 2, 4, 16, 64, 256};
+    int cap = caps[state.draw(0, 6)];
+    int high = state.draw(4, 120);
+    int low = state.draw(0, high);
+    h.write("SIZE_CAP", static_cast<uint16_t>(cap));
+    h.write("BUSY_HIGH", static_cast<uint16_t>(high));
+    h.write("BUSY_LOW", static_cast<uint16_t>(low));
+    h.write("SERVICE_RATIO", static_cast<uint16_t>(state.draw(0, 24)));
+    h.write("MON_CTRL", static_cast<uint16_t>(state.draw(0, 1)));
+    what = "SIZE_CAP " + std::to_string(cap) + ", busy " + std::to_string(high) + " to " + std::to_string(low);
+  } else if (action < 82) {
+    long_pulses(h, state);
+    what = "long pulses";
+  } else if (action < 86) {
+    long_burst(h, state);
+    what = "burst";
+  } else if (action < 90) {
+    int timeout = state.draw(0, 3) == 0 ? 0 : state.draw(1, 200);
+    h.write("TAG_TIMEOUT", static_cast<uint16_t>(timeout));
+    what = "TAG_TIMEOUT " + std::to_string(timeout);
+  } else if (action < 93) {
+    int column = state.draw(0, h.core_cols() - 1);
+    h.write("PIXCFG_COL", static_cast<uint16_t>(state.chance(50) ? 0x8000 : column));
+    h.write("PIXCFG_CTRL", 1);
+    int words = state.draw(1, 4);
+    for (int i = 0; i < words; i++) h.write("PIXCFG_DATA", 0);
+    what = std::to_string(words) + " recirculating configuration writes";
+  } else {
+    long_leave(h, state);
+    long_idle(h, state);
+    long_enter(h, state);
+    what = "exit, idle and entry";
+  }
+  h.progress("long random: " + what);
+}
+
+// Within one frame event a pixel has at most one hit per window, and every offset lies in the frame
+void check_frame_hits(Harness& h) {
+  int events = 0;
+  for (const auto& event : h.scoreboard().received()) {
+    if (!event.stream) continue;
+    std::set<std::tuple<int, int, int>> seen;
+    int length = frame_length(event.frame_code);
+    for (const auto& hit : event.hits) {
+      if (!h.check(hit.offset >= 0 && hit.offset < length,
+                   "frame at BCID " + std::to_string(event.bcid) + " has a hit at offset " +
+                       std::to_string(hit.offset) + " of a frame of " + std::to_string(length))) {
+        break;
+      }
+      if (!h.check(seen.insert({hit.col, hit.row, hit.offset}).second,
+                   "frame at BCID " + std::to_string(event.bcid) + " carries pixel (" + std::to_string(hit.col) +
+                       "," + std::to_string(hit.row) + ") twice at offset " + std::to_string(hit.offset))) {
+        break;
+      }
+    }
+    events++;
+  }
+  h.progress("hits of " + std::to_string(events) + " frame events checked for duplicates");
+}
+
+void random_long(Harness& h, uint32_t seed) {
+  LongState state(seed * 2654435761u + 12345u);
+  int frame_code = state.draw(0, kFrameCodes - 1);
+  int latency = long_latency(state);
+  stream_setup(h, latency, frame_code, state.draw(kLanesOne, kLanesFour));
+  state.latency_register = latency;
+  state.latency_in_force = latency;
+  if (state.chance(60)) long_pixel_config(h, state);
+  h.write("TAG_TIMEOUT", static_cast<uint16_t>(state.draw(0, 3) == 0 ? 0 : state.draw(1, 300)));
+  h.wait_commands();
+  long_clusters(h, state, long_rate(state));
+  if (state.chance(50)) long_command_triggers(h, state);
+  long_enter(h, state);
+
+  int64_t end = h.bc() + kLongRandomBcs;
+  while (h.bc() < end && !h.scoreboard().hung()) {
+    long_stream_action(h, state, frame_code);
+    run_stream(h, state.draw(20, 300));
+  }
+  // Let every command tag that the host lost track of time out, and read the others
+  h.commands().set_trigger_rate(0.0);
+  h.write("TAG_TIMEOUT", 64);
+  long_read_pending_tags(h);
+  h.wait_commands();
+  conclude_stream(h);
+  check_frame_hits(h);
+}
+
 }  // namespace
 
 std::vector<Scenario> streaming_scenarios() {
@@ -891,6 +1333,16 @@ std::vector<Scenario> streaming_scenarios() {
   for (uint32_t seed : {1u, 2u, 3u}) {
     list.push_back({"stream_random_seed" + std::to_string(seed), "streaming",
                     [seed](Harness& h) { random_stress(h, seed); }, kLongWatchdogEdges});
+  }
+  list.push_back({"stream_config_recirculate", "streaming",
+                  [](Harness& h) { config_shift_in_stream(h, false); }, kWatchdogEdges});
+  list.push_back({"stream_config_load_mask", "streaming",
+                  [](Harness& h) { config_shift_in_stream(h, true); }, kWatchdogEdges});
+
+  // Outside CI, one scenario per seed, run by name
+  for (uint32_t seed = 1; seed <= kLongRandomSeeds; seed++) {
+    list.push_back({"stream_random_long_seed" + std::to_string(seed), "streaming_long",
+                    [seed](Harness& h) { random_long(h, seed); }, kLongWatchdogEdges});
   }
   return list;
 }
