@@ -7,6 +7,7 @@
 # make -f dv/top/top.mk model-stats           reference model alone at the design point (MODEL_SIZE=50x96)
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random)
+# make -f dv/top/top.mk top-stream-random     long random streaming mix on RANDOM_SEEDS, outside CI
 # make -f dv/top/top.mk top-full-scenario     every pixel of the full 50 x 96 matrix hit in one triggered BC
 #                                             (FULL_SCENARIO=bottom_band_bc_full_chip: the two lowest region rows)
 # make -f dv/top/top.mk top-wide-scenario     every pixel of a 50 x 8 matrix hit in one BC under 1 MHz random triggers
@@ -123,6 +124,23 @@ compare-events:
 top-suite:
 	$(call TOP_BUILD,dv/top/jr_top_ci.f,jr_top_ci)
 	$(call TOP_RUN,dv/top/jr_top_ci.f,jr_top_ci) +suite=$(SUITE) 2>&1 | tee $(TOP_DIR)/$(SIM)/jr_top_ci/run-$(SUITE)-$(SEED).log
+
+# Long random streaming mix outside CI, one scenario per seed of RANDOM_SEEDS on the CI build,
+# RANDOM_JOBS at a time, then a line per seed and the count of failures
+RANDOM_SEEDS ?= 1 2 3 4
+RANDOM_JOBS ?= 2
+RANDOM_NICE ?= 10
+RANDOM_LOG := $(TOP_DIR)/$(SIM)/jr_top_ci/stream-random
+.PHONY: top-stream-random
+top-stream-random:
+	$(call TOP_BUILD,dv/top/jr_top_ci.f,jr_top_ci)
+	@mkdir -p $(RANDOM_LOG)
+	printf '%s\n' $(RANDOM_SEEDS) | xargs -P $(RANDOM_JOBS) -I{} sh -c \
+	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(RANDOM_NICE) $(call $(SIM)_run_cpp,,jr_top,$(TOP_DIR)/$(SIM)/jr_top_ci,$(SEED)) \
+	   +test=stream_random_long_seed{} > $(RANDOM_LOG)/seed-{}.log 2>&1; \
+	   echo "stream_random_long_seed{}: exit $$? $$(tail -n 1 $(RANDOM_LOG)/seed-{}.log)"' | tee $(RANDOM_LOG)/summary.txt
+	failed=$$(grep -c -v 'exit 0 ' $(RANDOM_LOG)/summary.txt || true); \
+	echo "top-stream-random: $$(( $(words $(RANDOM_SEEDS)) - failed )) passed, $$failed failed"; [ "$$failed" -eq 0 ]
 
 # Scenarios of the full suite on the full matrix, at about 1 BC per second
 FULL_SCENARIO ?= whole_matrix_bc_full_chip
