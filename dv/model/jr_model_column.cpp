@@ -127,6 +127,7 @@ void Model::Impl::dispatch_reads(int64_t edge) {
   for (const Column& column : columns) {
     if (column.outstanding >= timing::kSegmentTagQueue) return;
   }
+  if (static_cast<int>(evb_reads.size()) >= timing::kEvbWaitingReads) return;
 
   for (Column& column : columns) {
     ++column.outstanding;

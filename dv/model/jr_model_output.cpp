@@ -233,7 +233,8 @@ void Model::Impl::update_busy() {
 // Read queue to event builder
 
 void Model::Impl::move_non_owner_reads(int64_t edge) {
-  while (!read_queue.empty() && read_queue.front().kind == kReadNonOwner && read_queue.front().decode_edge <= edge) {
+  while (!read_queue.empty() && read_queue.front().kind == kReadNonOwner && read_queue.front().decode_edge <= edge &&
+         static_cast<int>(evb_reads.size()) < timing::kEvbWaitingReads) {
     Read read = read_queue.front();
     read_queue.pop_front();
     if (!timing::kNonOwnerPlaceUntilEventEnd) --non_owner_places;

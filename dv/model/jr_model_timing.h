@@ -124,6 +124,9 @@ constexpr int kBeatTimestampBits = 6;
 // a non-owner read leaving the read queue likewise
 constexpr int kEvbReadEdges = 2;
 
+// Reads, owner or not, that the event builder holds before it starts them
+constexpr int kEvbWaitingReads = 8;
+
 // A non-owner read, and an owner read closed by a matrix reset before it started, ends this many
 // cycles after it is taken
 constexpr int kEvbEmptyEventEndEdges = 3;
@@ -175,8 +178,9 @@ constexpr int kOccupancyCaptureEdge = 1;
 
 // Open choices of behaviour
 
-// A non-owner read holds its place until its event end leaves the event builder
-constexpr bool kNonOwnerPlaceUntilEventEnd = true;
+// A non-owner read gives back its place in the read queue when it moves to the event builder, which
+// holds it among its eight waiting reads (true keeps the place until its event end)
+constexpr bool kNonOwnerPlaceUntilEventEnd = false;
 
 // An owner read still in the read queue at a matrix reset gets MATRIX_RESET in its event start and end
 constexpr bool kFlagQueuedReadsAtMatrixReset = true;
