@@ -916,6 +916,40 @@ void config_shift_in_stream(Harness& h, bool load_mask) {
 }
 
 // ---------------------------------------------------------------------------
+// Short periphery resets
+
+// Periphery resets of a few clk_480 cycles to a few BCs, started at every phase, each followed by
+// lock, a register read and, in streaming mode, a new stream
+void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& lengths) {
+  stream_setup(h, kLatencyMin, 1, kLanesFour);
+  start_clusters(h, 20.0);
+  if (stream) enter_stream(h);
+  run_stream(h, 100);
+  for (int length : lengths) {
+    for (int phase = 0; phase < kEdgesPerBc; phase += 4) {
+      h.wait_commands();
+      int64_t from = kEdgesPerBc * (h.bc() + 8) + phase;
+      int64_t to = from + length;
+      int errors = h.errors();
+      h.periphery_reset(from, to);
+      h.run_edges(from + 1 - h.edge());
+      int64_t frames_before = (to + kEdgesPerBc - h.commands().cursor_edge() + kEdgesPerFrame - 1) / kEdgesPerFrame;
+      h.commands().send_sync_frames(static_cast<int>(std::max<int64_t>(0, frames_before)) + kSyncFramesAfterReset);
+      expect_register(h, "STREAM_CTRL", 0);
+      h.write("LATENCY", kLatencyMin);
+      h.write("FRAME_LENGTH", 1);
+      h.wait_commands();
+      send_bcr(h, kLatencyMin);
+      if (stream) enter_stream(h);
+      run_stream(h, 40);
+      h.progress("periphery reset of " + std::to_string(length) + " cycles from phase " + std::to_string(phase) +
+                 (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
+    }
+  }
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
 // Long random mix, outside CI
 
 constexpr int64_t kLongRandomBcs = 16000;
@@ -1258,6 +1292,9 @@ void check_frame_hits(Harness& h) {
 
 void random_long(Harness& h, uint32_t seed) {
   LongState state(seed * 2654435761u + 12345u);
+
+  // Read commands can outrun the 16 places of non-owner reads, and the model predicts every drop
+  h.scoreboard().set_allow_dropped_reads(true);
   int frame_code = state.draw(0, kFrameCodes - 1);
   int latency = long_latency(state);
   stream_setup(h, latency, frame_code, state.draw(kLanesOne, kLanesFour));
@@ -1339,6 +1376,10 @@ std::vector<Scenario> streaming_scenarios() {
   list.push_back({"stream_config_load_mask", "streaming",
                   [](Harness& h) { config_shift_in_stream(h, true); }, kWatchdogEdges});
 
+  for (int length : {2, 12, 30, 48, 72, 96, 120, 180, 240, 360}) {
+    list.push_back({"stream_periphery_reset_cycles" + std::to_string(length), "streaming_long",
+                    [length](Harness& h) { short_periphery_resets(h, true, {length}); }, kLongWatchdogEdges});
+  }
   // Outside CI, one scenario per seed, run by name
   for (uint32_t seed = 1; seed <= kLongRandomSeeds; seed++) {
     list.push_back({"stream_random_long_seed" + std::to_string(seed), "streaming_long",
