@@ -916,17 +916,102 @@ void config_shift_in_stream(Harness& h, bool load_mask) {
 }
 
 // ---------------------------------------------------------------------------
+// Non-owner reads behind slow frames
+
+// Forget the host reads that the chip dropped for lack of places, once every read has settled, so that
+// the drain does not wait for their events
+void forget_dropped_reads(Harness& h) {
+  h.wait_commands();
+  h.run_bcs(kReadoutMarginBcs);
+  h.run_until([&h] { return h.scoreboard().settled(h.stream()); }, 8000, "the reads to settle");
+  size_t left = h.commands().reads().size();
+  h.commands().reads().clear();
+  if (left > 0) h.progress("forgot " + std::to_string(left) + " host reads without events");
+}
+
+// Frames of dense hits on one lane with half its slots taken by monitor words, so frame events back up
+// in the event builder, then a run of read commands of frame tags and free tags. The non-owner reads
+// wait behind the frame reads, fill the eight reads of the event builder and the 16 places of the
+// read queue, and the rest are dropped. Every read gives a TAG_UNKNOWN event or is counted dropped.
+void reads_behind_frames(Harness& h) {
+  constexpr int kReads = 40;
+  stream_setup(h, kLatencyMin, 3, kLanesOne);
+  h.write("SERVICE_RATIO", 2);
+  h.write("MON_CTRL", 1);
+  h.wait_commands();
+  h.scoreboard().set_allow_dropped_reads(true);
+  enter_stream(h);
+  dense_half_regions(h, 3);
+  run_stream(h, 300);
+  for (int i = 0; i < kReads; i++) h.commands().read_tag((7 * i) % kNumTags);
+  run_stream(h, 400);
+  h.write("MON_CTRL", 0);
+  leave_stream(h);
+  forget_dropped_reads(h);
+  conclude_stream(h);
+
+  int64_t dropped = h.read("READ_DROPPED");
+  int64_t unknown = tally(h).unknown;
+  h.check(dropped > 0, "no read was dropped, so the places were never full");
+  h.check(dropped + unknown == kReads, std::to_string(unknown) + " TAG_UNKNOWN events and " + std::to_string(dropped) +
+                                           " dropped reads for " + std::to_string(kReads) + " read commands");
+}
+
+// ---------------------------------------------------------------------------
+// Matrix reset release phases
+
+// Matrix resets that start and end at every clk_480 phase, with monitor words sent throughout, so the
+// fill histogram shows which occupancy samples each reset clears
+void matrix_reset_phases(Harness& h, bool stream) {
+  stream_setup(h, kLatencyMin, 1, kLanesFour);
+  h.write("MON_CTRL", 1);
+  h.wait_commands();
+  start_clusters(h, 30.0);
+  if (stream) enter_stream(h);
+  run_stream(h, 100);
+  for (int start_phase : {0, 5}) {
+    for (int end_phase = 0; end_phase < kEdgesPerBc; end_phase++) {
+      int errors = h.errors();
+      int64_t from = kEdgesPerBc * (h.bc() + 10) + start_phase;
+      int64_t to = kEdgesPerBc * (h.bc() + 20) + end_phase;
+      h.matrix_reset(from, to);
+      run_stream(h, 160);
+      h.progress("matrix reset from phase " + std::to_string(start_phase) + " to phase " + std::to_string(end_phase) +
+                 (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
+    }
+  }
+  h.write("MON_CTRL", 0);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Monitor words beside frame data
+
+// Monitor words at a service ratio, with frame events on a lane count, so words wait for slots
+void monitor_words_in_stream(Harness& h, int ratio, int lanes_code, double rate_khz) {
+  stream_setup(h, kLatencyMin, 1, lanes_code);
+  h.write("SERVICE_RATIO", static_cast<uint16_t>(ratio));
+  h.write("MON_CTRL", 1);
+  h.wait_commands();
+  start_clusters(h, rate_khz);
+  enter_stream(h);
+  run_stream(h, 1500);
+  h.write("MON_CTRL", 0);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
 // Short periphery resets
 
 // Periphery resets of a few clk_480 cycles to a few BCs, started at every phase, each followed by
 // lock, a register read and, in streaming mode, a new stream
-void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& lengths) {
+void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& lengths, const std::vector<int>& phases) {
   stream_setup(h, kLatencyMin, 1, kLanesFour);
   start_clusters(h, 20.0);
   if (stream) enter_stream(h);
   run_stream(h, 100);
   for (int length : lengths) {
-    for (int phase = 0; phase < kEdgesPerBc; phase += 4) {
+    for (int phase : phases) {
       h.wait_commands();
       int64_t from = kEdgesPerBc * (h.bc() + 8) + phase;
       int64_t to = from + length;
@@ -1053,8 +1138,10 @@ void long_leave(Harness& h, LongState& state) {
 void long_periphery_reset(Harness& h, LongState& state, int frame_code) {
   h.commands().set_trigger_rate(0.0);
   h.wait_commands();
+  // Keep resets to four BCs or more and off phase 0 at their end: shorter ones trip the region
+  // checkers' timestamp assertion (stream_periphery_reset_cycles30), and both are left to their sweeps
   int64_t from = kEdgesPerBc * (h.bc() + state.draw(6, 30)) + state.draw(0, 11);
-  int64_t to = from + kEdgesPerBc * state.draw(2, 40) + state.draw(0, 11);
+  int64_t to = kEdgesPerBc * (from / kEdgesPerBc + state.draw(5, 40)) + state.draw(1, 11);
   h.periphery_reset(from, to);
   h.progress("periphery reset from edge " + std::to_string(from) + " to edge " + std::to_string(to));
   h.run_edges(from + 1 - h.edge());
@@ -1082,9 +1169,21 @@ void long_command_triggers(Harness& h, LongState& state) {
   h.commands().set_trigger_rate(0.0);
   if (state.chance(50)) {
     h.commands().set_auto_reads(false);
+    // Triggers of one frame share its tag base, so name one frame's positions and a base whose tags
+    // the host holds free, so that it knows every tag these triggers take
     int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + 16);
-    int count = state.draw(1, 6);
-    for (int i = 0; i < count; i++) h.commands().trigger_at(first + i, state.draw(0, 15));
+    int count = state.draw(1, kBcsPerFrame);
+    int base = state.draw(0, 15);
+    auto base_free = [&h, count](int candidate) {
+      for (int position = 0; position < count; position++) {
+        if (h.commands().tags().state(candidate * kBcsPerFrame + position) != HostTags::State::kFree) return false;
+      }
+      return true;
+    };
+    for (int step = 0; step < 16 && !base_free(base); step++) base = (base + 1) % 16;
+    if (base_free(base)) {
+      for (int position = 0; position < count; position++) h.commands().trigger_at(first + position, base);
+    }
     run_to_bc(h, first + count + 16);
     h.commands().set_auto_reads(true);
     h.progress(std::to_string(count) + " trigger commands left pending without reads");
@@ -1101,6 +1200,7 @@ void long_read_pending_tags(Harness& h) {
 // Idle between streams: settle, change lanes, latency and frame length, and trigger by command
 void long_idle(Harness& h, LongState& state) {
   if (state.chance(60)) {
+    forget_dropped_reads(h);
     h.drain();
     h.progress("idle: drained");
     if (state.chance(50)) {
@@ -1202,8 +1302,10 @@ void long_stream_action(Harness& h, LongState& state, int& frame_code) {
     what = "injection mode " + std::to_string(mode);
   } else if (action < 53) {
     h.wait_commands();
+    // End the reset off phase 0, where the model and the chip count the fill histogram differently
+    // (stream_matrix_reset_phases)
     int64_t from = kEdgesPerBc * (h.bc() + state.draw(6, 30)) + state.draw(0, 11);
-    int64_t to = from + kEdgesPerBc * state.draw(0, 40) + state.draw(1, 11);
+    int64_t to = kEdgesPerBc * (from / kEdgesPerBc + state.draw(1, 40)) + state.draw(1, 11);
     h.matrix_reset(from, to);
     run_to_bc(h, to / kEdgesPerBc + 2);
     what = "matrix reset from edge " + std::to_string(from) + " to edge " + std::to_string(to);
@@ -1237,9 +1339,12 @@ void long_stream_action(Harness& h, LongState& state, int& frame_code) {
     h.write("SIZE_CAP", static_cast<uint16_t>(cap));
     h.write("BUSY_HIGH", static_cast<uint16_t>(high));
     h.write("BUSY_LOW", static_cast<uint16_t>(low));
-    h.write("SERVICE_RATIO", static_cast<uint16_t>(state.draw(0, 24)));
-    h.write("MON_CTRL", static_cast<uint16_t>(state.draw(0, 1)));
-    what = "SIZE_CAP " + std::to_string(cap) + ", busy " + std::to_string(high) + " to " + std::to_string(low);
+    int ratio = state.draw(0, 24);
+    int monitor = state.draw(0, 1);
+    h.write("SERVICE_RATIO", static_cast<uint16_t>(ratio));
+    h.write("MON_CTRL", static_cast<uint16_t>(monitor));
+    what = "SIZE_CAP " + std::to_string(cap) + ", busy " + std::to_string(high) + " to " + std::to_string(low) +
+           ", SERVICE_RATIO " + std::to_string(ratio) + ", MON_CTRL " + std::to_string(monitor);
   } else if (action < 82) {
     long_pulses(h, state);
     what = "long pulses";
@@ -1316,7 +1421,8 @@ void random_long(Harness& h, uint32_t seed) {
   h.commands().set_trigger_rate(0.0);
   h.write("TAG_TIMEOUT", 64);
   long_read_pending_tags(h);
-  h.wait_commands();
+  leave_stream(h);
+  forget_dropped_reads(h);
   conclude_stream(h);
   check_frame_hits(h);
 }
@@ -1375,10 +1481,25 @@ std::vector<Scenario> streaming_scenarios() {
                   [](Harness& h) { config_shift_in_stream(h, false); }, kWatchdogEdges});
   list.push_back({"stream_config_load_mask", "streaming",
                   [](Harness& h) { config_shift_in_stream(h, true); }, kWatchdogEdges});
+  list.push_back({"stream_reads_behind_frames", "streaming", reads_behind_frames, kLongWatchdogEdges});
 
-  for (int length : {2, 12, 30, 48, 72, 96, 120, 180, 240, 360}) {
+  for (int length : {2, 12, 30, 36, 44, 48, 52, 60, 72, 96, 120, 180, 240, 360}) {
     list.push_back({"stream_periphery_reset_cycles" + std::to_string(length), "streaming_long",
-                    [length](Harness& h) { short_periphery_resets(h, true, {length}); }, kLongWatchdogEdges});
+                    [length](Harness& h) { short_periphery_resets(h, true, {length}, {0, 4, 8}); }, kLongWatchdogEdges});
+    for (int phase = 0; phase < kEdgesPerBc; phase++) {
+      list.push_back({"stream_periphery_reset_cycles" + std::to_string(length) + "_phase" + std::to_string(phase),
+                      "streaming_long", [length, phase](Harness& h) { short_periphery_resets(h, true, {length}, {phase}); },
+                      kLongWatchdogEdges});
+    }
+  }
+  list.push_back({"stream_matrix_reset_phases", "streaming_long",
+                  [](Harness& h) { matrix_reset_phases(h, true); }, kLongWatchdogEdges});
+  for (int ratio : {0, 2, 3, 5, 24}) {
+    for (int lanes_code : {kLanesOne, kLanesFour}) {
+      list.push_back({"stream_monitor_ratio" + std::to_string(ratio) + "_lanes" + std::to_string(lanes_code),
+                      "streaming_long", [ratio, lanes_code](Harness& h) { monitor_words_in_stream(h, ratio, lanes_code, 40.0); },
+                      kLongWatchdogEdges});
+    }
   }
   // Outside CI, one scenario per seed, run by name
   for (uint32_t seed = 1; seed <= kLongRandomSeeds; seed++) {
