@@ -147,9 +147,10 @@ Sample *k* of a pixel is the value of ``pix_disc_i`` at clk_480 edge *k*.
 With the window phase *p* (register WINDOW_PHASE, 0 to 11), the window of BC *w* holds the twelve samples 12 *w* + *p* to 12 *w* + *p* + 11.
 A pixel has a rising step in window *w* when one of these samples is 1 and the sample before it is 0.
 Digital injection acts as if the pixel's discriminator were high during the injected samples (`Calibration`_).
-A masked pixel, and every pixel of a core column in a BC in which its configuration chains shift, is seen as low, also against digital injection.
+A masked pixel is seen as low, also against digital injection, and so is every pixel of a core column in a window that its region handles in a BC in which the column's configuration chains shift.
 A window seen low counts as low also as the sample before the next window, so a pulse still high when the mask ends makes a leading edge in the first unmasked window.
-A window uses the pixel configuration in force in the BC in which the region handles it.
+A window uses the pixel configuration in force in the BC in which the region handles it, and a shift step that runs in BC *t* is in force from BC *t* + 1.
+So the two steps of a PIXCFG_DATA write released in BC *b* mask windows *b* - 2 and *b* - 1, and the bits they shift in act from window *b*.
 
 Leading edge and ToT
 ~~~~~~~~~~~~~~~~~~~~
@@ -622,6 +623,7 @@ A read whose tag is pending moves the tag to reading and becomes the tag's *owne
 Only an owner read is sent to the columns, and its event frees the tag.
 Any other read (the tag is free or already reading) is a non-owner read: it gives an event with header and trailer, the TAG_UNKNOWN flag and no hit data, and is counted in READ_UNKNOWN.
 The read queue has 64 places for owner reads, which are always enough, and 16 further places for non-owner reads.
+A non-owner read gives back its place when it moves to the event builder.
 A non-owner read that finds those 16 places taken is dropped and counted in READ_DROPPED, and gives no event.
 
 A tag that stays pending for TAG_TIMEOUT BCs after its trigger reached the matrix moves to reading and enters the read queue as an owner *discard* read.
@@ -639,7 +641,7 @@ An owner read at the head of the queue is put on the column broadcast no earlier
 It waits while the matrix is in reset, goes at most one per BC, and only while every column has fewer than four read tags outstanding (`Core column readout`_) and the event builder has room for it.
 The event builder holds up to eight reads, owner or not, that it has not yet started, and it has room while it holds fewer than eight after the reads handed to it in the same cycle.
 These conditions are sampled in phase 10, and the read goes on the broadcast of the next BC.
-A non-owner read at the head goes to the event builder without waiting.
+A non-owner read at the head goes to the event builder without the read hold, as soon as the event builder has room for it.
 A non-owner read is counted in READ_UNKNOWN, and one dropped for lack of places in READ_DROPPED as well.
 
 BCID
@@ -1349,7 +1351,7 @@ So to load a column of *R* pixel rows, write 4 *R* words; the first bit shifted 
 To read it back without changing it, set recirculate and read PIXCFG_RDATA after each write.
 The column, PIXCFG_COL.all and PIXCFG_CTRL.recirculate are taken when PIXCFG_DATA is written, and the two steps run in the next two BCs.
 PIXCFG_STATUS.busy is set until they have run; a register write takes three frames, so a second PIXCFG_DATA write always finds the steps done.
-The pixels of a column are masked in every BC in which its chains shift.
+The pixels of a column are masked in every window that the regions handle in a BC in which its chains shift (`Sampling window`_).
 
 Calibration
 -----------
