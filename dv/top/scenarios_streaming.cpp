@@ -1001,6 +1001,35 @@ void monitor_words_in_stream(Harness& h, int ratio, int lanes_code, double rate_
 }
 
 // ---------------------------------------------------------------------------
+// Tag timeout lowered below the age of pending tags
+
+// Command tags left pending with the timeout off, then a stream with TAG_TIMEOUT written below their
+// age; the register reads and the reads of the tags show whether and when they time out
+void timeout_lowered(Harness& h, bool stream) {
+  constexpr int kLatency = 30;
+  stream_setup(h, kLatency, 1, kLanesFour);
+  h.write("TAG_TIMEOUT", 0);
+  h.wait_commands();
+  h.commands().set_auto_reads(false);
+  int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + kLatency + 12);
+  for (int i = 0; i < 4; i++) {
+    h.commands().trigger_at(first + i, 5);
+    h.hit(i, 3 * i, first + i - kLatency, 1);
+  }
+  run_to_bc(h, first + 300);
+  if (stream) enter_stream(h);
+  start_clusters(h, 10.0);
+  h.write("TAG_TIMEOUT", 50);
+  h.wait_commands();
+  run_stream(h, 100);
+  h.read("TAGS_PENDING");
+  h.read("TAG_TIMEOUTS");
+  for (int tag = 20; tag < 24; tag++) h.commands().read_tag(tag);
+  run_stream(h, 200);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
 // Short periphery resets
 
 // Periphery resets of a few clk_480 cycles to a few BCs, started at every phase, each followed by
@@ -1501,6 +1530,8 @@ std::vector<Scenario> streaming_scenarios() {
                       kLongWatchdogEdges});
     }
   }
+  list.push_back({"stream_timeout_lowered", "streaming_long", [](Harness& h) { timeout_lowered(h, true); },
+                  kLongWatchdogEdges});
   // Outside CI, one scenario per seed, run by name
   for (uint32_t seed = 1; seed <= kLongRandomSeeds; seed++) {
     list.push_back({"stream_random_long_seed" + std::to_string(seed), "streaming_long",
