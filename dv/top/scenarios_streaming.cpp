@@ -1030,6 +1030,28 @@ void timeout_lowered(Harness& h, bool stream) {
 }
 
 // ---------------------------------------------------------------------------
+// Monitor words beside non-owner events
+
+// Read commands of free tags, one every few frames, while monitor words take service slots, with
+// the stream off
+void monitor_and_unknown_reads(Harness& h, int ratio, int lanes_code, int reads) {
+  stream_setup(h, kLatencyMin, 1, lanes_code);
+  h.write("SERVICE_RATIO", static_cast<uint16_t>(ratio));
+  h.write("MON_CTRL", 1);
+  h.wait_commands();
+  start_clusters(h, 6.0);
+  for (int i = 0; i < 120; i++) {
+    if (i < reads) h.commands().read_tag((5 * i) % kNumTags);
+    h.run_bcs(4 + (i % 5) * 4);
+  }
+  run_stream(h, 200);
+  h.write("MON_CTRL", 0);
+  enter_stream(h);
+  run_stream(h, 100);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
 // Short periphery resets
 
 // Periphery resets of a few clk_480 cycles to a few BCs, started at every phase, each followed by
@@ -1532,6 +1554,19 @@ std::vector<Scenario> streaming_scenarios() {
   }
   list.push_back({"stream_timeout_lowered", "streaming_long", [](Harness& h) { timeout_lowered(h, true); },
                   kLongWatchdogEdges});
+  for (int lanes_code : {kLanesOne, kLanesTwo, kLanesFour}) {
+    list.push_back({"monitor_unknown_reads_lanes" + std::to_string(lanes_code), "streaming_long",
+                    [lanes_code](Harness& h) { monitor_and_unknown_reads(h, 14, lanes_code, 120); }, kLongWatchdogEdges});
+    for (int ratio : {2, 13, 14, 16}) {
+      list.push_back({"monitor_ratio" + std::to_string(ratio) + "_lanes" + std::to_string(lanes_code), "streaming_long",
+                      [lanes_code, ratio](Harness& h) { monitor_and_unknown_reads(h, ratio, lanes_code, 0); },
+                      kLongWatchdogEdges});
+      list.push_back({"monitor_ratio" + std::to_string(ratio) + "_lanes" + std::to_string(lanes_code) + "_reads",
+                      "streaming_long",
+                      [lanes_code, ratio](Harness& h) { monitor_and_unknown_reads(h, ratio, lanes_code, 120); },
+                      kLongWatchdogEdges});
+    }
+  }
   // Outside CI, one scenario per seed, run by name
   for (uint32_t seed = 1; seed <= kLongRandomSeeds; seed++) {
     list.push_back({"stream_random_long_seed" + std::to_string(seed), "streaming_long",
