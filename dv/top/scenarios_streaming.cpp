@@ -1054,7 +1054,7 @@ void monitor_and_unknown_reads(Harness& h, int ratio, int lanes_code, int reads)
 // ---------------------------------------------------------------------------
 // Short periphery resets
 
-// Periphery resets of a few clk_480 cycles to a few BCs, started at every phase, each followed by
+// Periphery resets of a few clk_480 cycles to a few BCs, started at the given phases, each followed by
 // lock, a register read and, in streaming mode, a new stream
 void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& lengths, const std::vector<int>& phases) {
   stream_setup(h, kLatencyMin, 1, kLanesFour);
@@ -1534,6 +1534,8 @@ std::vector<Scenario> streaming_scenarios() {
                   [](Harness& h) { config_shift_in_stream(h, true); }, kWatchdogEdges});
   list.push_back({"stream_reads_behind_frames", "streaming", reads_behind_frames, kLongWatchdogEdges});
 
+  list.push_back({"periphery_reset_cycles2_triggered", "streaming_long",
+                  [](Harness& h) { short_periphery_resets(h, false, {2}, {0}); }, kLongWatchdogEdges});
   for (int length : {2, 12, 30, 36, 44, 48, 52, 60, 72, 96, 120, 180, 240, 360}) {
     list.push_back({"stream_periphery_reset_cycles" + std::to_string(length), "streaming_long",
                     [length](Harness& h) { short_periphery_resets(h, true, {length}, {0, 4, 8}); }, kLongWatchdogEdges});
