@@ -1099,6 +1099,7 @@ struct LongState {
   bool streaming = false;
   double rate_khz = 0.0;
   bool pixel_config_loaded = false;
+  int64_t first_bcr_bc = 0;
 
   explicit LongState(uint32_t seed) : random(seed) {}
   int draw(int low, int high) { return low + static_cast<int>(random() % static_cast<uint32_t>(high - low + 1)); }
@@ -1166,6 +1167,8 @@ void long_pixel_config(Harness& h, LongState& state) {
 }
 
 void long_enter(Harness& h, LongState& state) {
+  // The first window that the entry names must count from the first BC reset after a periphery reset
+  run_to_bc(h, state.first_bcr_bc + state.latency_register + 2 * kBcsPerFrame);
   h.write("STREAM_CTRL", 1);
   h.wait_commands();
   state.streaming = true;
@@ -1209,6 +1212,7 @@ void long_periphery_reset(Harness& h, LongState& state, int frame_code) {
   h.write("LANES", static_cast<uint16_t>(state.draw(kLanesOne, kLanesFour)));
   h.wait_commands();
   send_bcr(h, latency);
+  state.first_bcr_bc = h.bc() - latency - 2 * kBcsPerFrame;
   long_enter(h, state);
 }
 
@@ -1323,7 +1327,9 @@ void long_stream_action(Harness& h, LongState& state, int& frame_code) {
     what = std::string("read of ") + name;
   } else if (action < 37) {
     if (state.chance(50)) {
-      int latency = long_latency(state);
+      // An exit and entry may latch it at once, so keep its first window after the first BC reset
+      int64_t reach = h.bc() - state.first_bcr_bc - 2 * kBcsPerFrame;
+      int latency = static_cast<int>(std::max<int64_t>(kLatencyMin, std::min<int64_t>(long_latency(state), reach)));
       h.write("LATENCY", static_cast<uint16_t>(latency));
       h.commands().set_latency(state.latency_in_force);
       state.latency_register = latency;
@@ -1456,6 +1462,7 @@ void random_long(Harness& h, uint32_t seed) {
   int frame_code = state.draw(0, kFrameCodes - 1);
   int latency = long_latency(state);
   stream_setup(h, latency, frame_code, state.draw(kLanesOne, kLanesFour));
+  state.first_bcr_bc = h.bc() - latency - 2 * kBcsPerFrame;
   state.latency_register = latency;
   state.latency_in_force = latency;
   if (state.chance(60)) long_pixel_config(h, state);
