@@ -1051,6 +1051,23 @@ void monitor_and_unknown_reads(Harness& h, int ratio, int lanes_code, int reads)
   conclude_stream(h);
 }
 
+// Matrix resets of a few clk_480 cycles from one phase, eight times in a stream under clusters
+void short_matrix_resets(Harness& h, int length, int phase) {
+  stream_setup(h, kLatencyMin, 1, kLanesFour);
+  start_clusters(h, 60.0);
+  enter_stream(h);
+  run_stream(h, 100);
+  for (int round = 0; round < 8; round++) {
+    int errors = h.errors();
+    int64_t from = kEdgesPerBc * (h.bc() + 10) + phase;
+    h.matrix_reset(from, from + length);
+    run_stream(h, 120);
+    h.progress("matrix reset of " + std::to_string(length) + " cycles from edge " + std::to_string(from) +
+               (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
+  }
+  conclude_stream(h);
+}
+
 // ---------------------------------------------------------------------------
 // Short periphery resets
 
@@ -1577,6 +1594,10 @@ std::vector<Scenario> streaming_scenarios() {
                       [lanes_code, ratio](Harness& h) { monitor_and_unknown_reads(h, ratio, lanes_code, 120); },
                       kLongWatchdogEdges});
     }
+  }
+  for (int length : {4, 8, 12, 24}) {
+    list.push_back({"stream_matrix_reset_cycles" + std::to_string(length), "streaming_long",
+                    [length](Harness& h) { short_matrix_resets(h, length, 5); }, kLongWatchdogEdges});
   }
   // Outside CI, one scenario per seed, run by name
   for (uint32_t seed = 1; seed <= kLongRandomSeeds; seed++) {
