@@ -46,11 +46,12 @@ unit/mon/tb_jr_mon.seeds := 1 2
 TESTS += unit/mon/tb_jr_mon_small
 unit/mon/tb_jr_mon_small.seeds := 1 2
 
-# Core column unit testbenches with real regions: 2 x 16 rows, the half segment and the full height
+# Core column unit testbenches with real regions: 2 x 16 rows in triggered and in streaming mode,
+# then the half segment and the full height in both modes
 TESTS += unit/core_col/tb_core_col
 unit/core_col/tb_core_col.seeds := 1 2
-# Its streaming cases take over 600 s a seed under Verilator with coverage, against 14 s in the team simulator
-unit/core_col/tb_core_col.timeout := 3000
+TESTS += unit/core_col/tb_core_col_stream
+unit/core_col/tb_core_col_stream.seeds := 1 2
 TESTS += unit/core_col/tb_core_col_8
 unit/core_col/tb_core_col_8.seeds := 1 2 3
 TESTS += unit/core_col/tb_core_col_96

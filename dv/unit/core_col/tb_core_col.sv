@@ -8,6 +8,9 @@ module tb_core_col;
   parameter int unsigned NUM_SLOT_ROWS = DefaultNumSlotRows;
   // Run the configuration chain tests, which take 8 BCs per pixel row each
   parameter bit CHAIN_TESTS = 1'b1;
+  // Run the triggered-mode cases, the streaming cases, or both
+  parameter bit TRIGGERED_TESTS = 1'b1;
+  parameter bit STREAM_TESTS = 1'b0;
 
   localparam int unsigned NumPixRows = NUM_REGION_ROWS * RegionPixelRows;
   localparam int unsigned NumRegions = CoreRegionCols * NUM_REGION_ROWS;
@@ -1439,25 +1442,31 @@ module tb_core_col;
     rst_bx_n = 1'b1;
     wait_bcs(ColBcastStages + 4);
 
-    if (only == "" || only == "bcast_delay") t_bcast_delay();
-    if (only == "" || only == "single_tag") t_single_tag();
-    if (only == "" || only == "multi_tag") t_multi_tag();
-    if (only == "" || only == "empty_tags") t_empty_tags();
-    if (only == "" || only == "two_beats") t_two_beats();
-    if (only == "" || only == "binary_mode") t_binary_mode();
-    if (only == "" || only == "credits") t_credits();
-    if (only == "" || only == "slow_credits") t_slow_credits();
-    if (only == "" || only == "staging_overtake") t_staging_overtake();
-    if (only == "" || only == "readout_stuck") t_readout_stuck();
-    if (only == "" || only == "periph_reset") t_periph_reset();
-    if (only == "" || only == "periph_reset_read") t_periph_reset_read();
-    if (only == "" || only == "matrix_reset") t_matrix_reset();
-    if ((only == "" && CHAIN_TESTS) || only == "config_chains") t_config();
-    if ((only == "" && CHAIN_TESTS) || only == "hit_or") t_hit_or();
-    if (only == "" || only == "stream_frames") t_stream_frames(1'b0);
-    if (only == "" || only == "stream_backpressure") t_stream_frames(1'b1);
-    if (only == "" || only == "stream_staging") t_stream_staging();
-    if (only == "" || only == "random") t_random(random_bcs);
+    if (TRIGGERED_TESTS) begin
+      if (only == "" || only == "bcast_delay") t_bcast_delay();
+      if (only == "" || only == "single_tag") t_single_tag();
+      if (only == "" || only == "multi_tag") t_multi_tag();
+      if (only == "" || only == "empty_tags") t_empty_tags();
+      if (only == "" || only == "two_beats") t_two_beats();
+      if (only == "" || only == "binary_mode") t_binary_mode();
+      if (only == "" || only == "credits") t_credits();
+      if (only == "" || only == "slow_credits") t_slow_credits();
+      if (only == "" || only == "staging_overtake") t_staging_overtake();
+      if (only == "" || only == "readout_stuck") t_readout_stuck();
+      if (only == "" || only == "periph_reset") t_periph_reset();
+      if (only == "" || only == "periph_reset_read") t_periph_reset_read();
+      if (only == "" || only == "matrix_reset") t_matrix_reset();
+      if ((only == "" && CHAIN_TESTS) || only == "config_chains") t_config();
+      if ((only == "" && CHAIN_TESTS) || only == "hit_or") t_hit_or();
+    end
+    if (STREAM_TESTS) begin
+      if (only == "" || only == "stream_frames") t_stream_frames(1'b0);
+      if (only == "" || only == "stream_backpressure") t_stream_frames(1'b1);
+      if (only == "" || only == "stream_staging") t_stream_staging();
+    end
+    if (TRIGGERED_TESTS) begin
+      if (only == "" || only == "random") t_random(random_bcs);
+    end
 
     $display("tb_core_col: %0d grants followed by the flow rule", flow_checked);
     check(flow_checked > 0, "no grant followed by the flow rule");

@@ -2,6 +2,9 @@
 
 module tb_core_col_8;
 
-  tb_core_col #(.NUM_REGION_ROWS(8)) u_tb ();
+  tb_core_col #(
+      .NUM_REGION_ROWS(8),
+      .STREAM_TESTS   (1'b1)
+  ) u_tb ();
 
 endmodule
