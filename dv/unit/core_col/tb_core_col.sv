@@ -1387,9 +1387,11 @@ module tb_core_col;
     int unsigned seed;
     int unsigned window_phase;
     string only = "";
+    string group = "";
     int unsigned random_bcs = CHAIN_TESTS ? 2500 : 600;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("test=%s", only));
+    void'($value$plusargs("group=%s", group));
     void'($value$plusargs("random_bcs=%d", random_bcs));
     window_phase = $urandom() % PhasesPerBc;
     $display("tb_core_col: %0d region rows, window phase %0d", NUM_REGION_ROWS, window_phase);
@@ -1442,7 +1444,8 @@ module tb_core_col;
     rst_bx_n = 1'b1;
     wait_bcs(ColBcastStages + 4);
 
-    if (TRIGGERED_TESTS) begin
+    // A coverage run can take the directed and the random cases as two parts
+    if (TRIGGERED_TESTS && group != "random") begin
       if (only == "" || only == "bcast_delay") t_bcast_delay();
       if (only == "" || only == "single_tag") t_single_tag();
       if (only == "" || only == "multi_tag") t_multi_tag();
@@ -1459,12 +1462,12 @@ module tb_core_col;
       if ((only == "" && CHAIN_TESTS) || only == "config_chains") t_config();
       if ((only == "" && CHAIN_TESTS) || only == "hit_or") t_hit_or();
     end
-    if (STREAM_TESTS) begin
+    if (STREAM_TESTS && group != "random") begin
       if (only == "" || only == "stream_frames") t_stream_frames(1'b0);
       if (only == "" || only == "stream_backpressure") t_stream_frames(1'b1);
       if (only == "" || only == "stream_staging") t_stream_staging();
     end
-    if (TRIGGERED_TESTS) begin
+    if (TRIGGERED_TESTS && group != "directed") begin
       if (only == "" || only == "random") t_random(random_bcs);
     end
 
