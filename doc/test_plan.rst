@@ -311,6 +311,14 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
      - ``stream_timestamp_wrap``
    * - BUSY and TRUNCATED frame events, and a refused frame
      - ``stream_saturation_1_lane``
+   * - no frame tag timed out at TAG_TIMEOUT 1, 2 and 32 with every frame length
+     - ``stream_tag_timeout_*``
+   * - each reset alone in mid-stream, and an access right after it
+     - ``stream_matrix_reset_offset*``, ``stream_periphery_reset_offset*``
+   * - exit and entry while the lane is saturated, and BUSY in a frame event
+     - ``stream_exit_entry_backpressure``
+   * - digital and analog injection of every pixel during a stream
+     - ``stream_calibration``
 
 Assumptions
 -----------
