@@ -87,8 +87,12 @@ The harness itself is built unchanged.
 
 Note that a SystemVerilog testbench that stops on ``$fatal`` or on a failed assertion leaves no data, and the target then fails for that run.
 
-The top-level test ``top/jr_top_ci`` runs as seven parts, one per suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix`` and ``random``), from one build.
-A scenario takes its seed from its place in the whole list, so the four parts run exactly the scenarios and seeds of the ``ci`` suite.
+The top-level test ``top/jr_top_ci`` runs as eight parts, one per suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random`` and ``streaming``), from one build.
+A scenario takes its seed from its place in the whole list, so the eight parts run exactly the scenarios and seeds of the ``ci`` suite.
+
+The 16-row core column test ``unit/core_col/tb_core_col`` runs as two parts from one build, its directed cases (``+group=directed``) and its random case (``+group=random``), because a run of both took close to the 600 s test limit on a loaded machine.
+Its streaming cases are a test of their own, ``unit/core_col/tb_core_col_stream``.
+``make test`` runs each of the two tests whole.
 
 Waivers
 -------
@@ -131,8 +135,38 @@ Keep exclusions to code that cannot run in simulation, never to code that the te
 Results
 -------
 
-The figures below come from ``make coverage`` as ``make ci`` runs it on 8 cores, over 16 tests: every test of ``dv/tests.mk`` but the three skipped above.
-Every test passed, and the top-level test ran its 100 scenarios as seven parts.
+The figures below come from ``make coverage`` on the RTL with streaming mode, with ``JOBS=2`` and ``BUILD_JOBS=2`` on a shared 8-core machine whose memory other jobs kept close to full.
+The run did not go through as one call.
+In the first call, over all 17 tests with the two top-level tests apart so that their builds could not overlap, the kernel's out-of-memory killer stopped a compile of ``unit/core_col/tb_core_col``.
+That call was stopped once the top-level test had been built, the top-level test ran on to its end, and the other tests were run by further calls of ``make coverage`` with ``COVERAGE_TESTS`` (two calls side by side, one test at a time each), in the same build folder.
+Every build used the same RTL and checkers, and the 16-row column test was built again after its cases were split into two parts, a change that touches no other test.
+``make coverage-report`` over all 17 tests then gave the report, which fails because two tests have no result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - test
+     - build
+     - runs
+   * - ``top/jr_top_ci``
+     - 39 min
+     - seed 1 in eight parts, 141 scenarios passed
+   * - ``unit/core_col/tb_core_col``
+     - 20 min
+     - seeds 1 and 2 passed, each as two parts
+   * - ``unit/core_col/tb_core_col_stream``
+     - 58 min
+     - seeds 1 and 2 passed
+   * - ``unit/pix_region/tb_pix_region``, ``formal/pix_region/tb_pix_region_formal_sim``
+     - 4 min, 1 min
+     - seeds 1 to 3 passed
+   * - ``unit/enc/tb_enc``, ``unit/evb/tb_evb``, ``unit/trig/tb_jr_trig``, ``unit/cmd/tb_jr_cmd``, ``unit/cfg/tb_jr_cfg``, ``unit/out/tb_jr_out``, ``unit/mon/tb_jr_mon``, ``unit/mon/tb_jr_mon_small``, ``unit/lib/tb_jr_lib``, ``unit/lib/tb_jr_fifo_cpp``
+     - 0.5 to 5 min
+     - every default seed passed
+   * - ``unit/core_col/tb_core_col_8``, ``top/jr_top_upset``
+     - not run
+     - stopped before their builds, so that the run could end in the time it had
 
 .. list-table::
    :header-rows: 1
@@ -142,11 +176,11 @@ Every test passed, and the top-level test ran its 100 scenarios as seven parts.
      - lines
      - branches
    * - ``rtl/matrix``
-     - 559 of 559 (100%)
-     - 199 of 199 (100%)
+     - 588 of 588 (100%)
+     - 201 of 201 (100%)
    * - ``rtl/periph``
-     - 1,863 of 1,863 (100%)
-     - 818 of 820 (99.8%)
+     - 2,081 of 2,081 (100%)
+     - 888 of 890 (99.7%)
    * - ``rtl/lib``
      - 67 of 67 (100%)
      - 34 of 34 (100%)
@@ -154,12 +188,11 @@ Every test passed, and the top-level test ran its 100 scenarios as seven parts.
      - no counted code
      - no counted code
    * - total
-     - 2,489 of 2,489 (100%)
-     - 1,051 of 1,053 (99.8%)
+     - 2,736 of 2,736 (100%)
+     - 1,123 of 1,125 (99.8%)
 
-Both figures meet the goal of 90%, and every required cover property of the checkers was hit.
-The matrix reaches its last lines only with the core column tests, since the staging-row trigger match (``jr_region_staging.sv`` and ``jr_region_lbuf.sv``) is never reached by the top-level test.
-Two branch arms are left, both in ``jr_enc_pack.sv``.
+Both figures meet the goal of 90%.
+The same two branch arms as in release 1.0 are left, both in ``jr_enc_pack.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -173,11 +206,23 @@ Two branch arms are left, both in ``jr_enc_pack.sv``.
      - The saturation of the 16-bit block count of an event.
 
 Both need an event of more than 65,535 hits or blocks, far more than the slices that the tests build can produce, so only a directed test of the encoder alone can reach them.
-Every test plan point is confirmed.
+
+All eleven cover properties of the checkers are required now, and every one was hit.
+The three that had been optional until this run, the repeated region of a frame record in the encoder and in the event builder and a record completing a partly filled payload word, were added to the waiver file as required, with their reasons.
+The streaming properties counted 3,398 further grants of a region for the same read tag (``further_entry_c``) and 103 waits for an older staging row (``older_row_wait_c``).
+
+Every one of the 30 points of the test plan was confirmed, the four streaming points added with this run included (frame tags at small TAG_TIMEOUT values, each reset alone in mid-stream, exit and entry on a saturated lane, and injection during a stream).
+The staging-row trigger match (``staging_match_c``) was reached only by the region unit test, and the wait for an older staging row of the read tag (``older_row_wait_c``) only by the streaming column test and the region unit test, never by the top-level test.
+The two tests that were not run could only add hits, and only the two branch arms above are still missed.
 
 Run time
 --------
 
-In ``make ci`` on 8 cores the coverage step took about 18 minutes.
-The top-level test (11 minutes for its build and 15 minutes for its seven suites side by side) and the core column test (about 11 minutes for its build and two seeds) run in parallel and take almost all of it, and every other test takes 1 to 4 minutes.
-The compile of a model is split over ``BUILD_JOBS`` parts, and the seven suites of the top-level test run side by side up to ``COVERAGE_RUN_JOBS``, so more cores shorten exactly these two steps.
+In this run the top-level test took 39 minutes to build and 86 minutes of run time over its eight parts, two at a time.
+Its ``resets`` and ``streaming`` parts took 31 and 28 minutes, and the other six 3.4 to 6.6 minutes each, for 329,382 BCs in all.
+Builds waited for memory and CPU time that other jobs held, so the streaming column test took 58 minutes to build.
+
+A run of the 16-row column test gets half a core or less on a loaded machine.
+Before its streaming cases became a test of their own, it passed the 600 s limit in ``make ci``, and in a coverage build of that testbench its seed 1 took 421 s of CPU time and 468 s of wall time.
+In this run its directed part took 335 s and 431 s for seeds 1 and 2, and its random part 188 s and 262 s, sharing the machine with other jobs.
+The streaming test ran its seeds in 91 s and 85 s.
