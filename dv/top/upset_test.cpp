@@ -508,6 +508,267 @@ void sweep_trig(harness::Harness& h, const CopyIndex& index, uint32_t seed, int&
   }
 }
 
+// ---------------------------------------------------------------------------
+// Streaming sites
+
+constexpr int kStreamLatency = 32;
+constexpr int kStreamFrameCode = 2;
+constexpr int kStreamLanesCode = 2;
+constexpr double kStreamPixelRateHz = 50e3;
+constexpr int kStreamStatusBit = 3;
+constexpr int kStreamSettleBcs = 100;
+constexpr int kStreamExitBcs = 68;
+constexpr int kFrameTagSearchBcs = 200;
+constexpr int kFrameTagWriteBcs = 2;
+constexpr int kTagBits = 6;
+
+// Field positions, low bit first. STREAM_CTRL.enable and FRAME_LENGTH.code sit
+// above the pixel configuration and monitor select fields of the global word.
+constexpr int kGlobalFrameCodeLsb = 17;
+constexpr int kGlobalStreamEnableBit = 19;
+constexpr int kForceCodeLsb = 0;
+constexpr int kForceLatencyLsb = 2;
+constexpr int kForceBits = 12;
+constexpr int kModeEnableSeenBit = 0;
+constexpr int kModeStreamingBit = 1;
+constexpr int kModeBits = 2;
+constexpr int kFrameLastTagLsb = 0;
+constexpr int kFrameTagLsb = 6;
+constexpr int kFrameAcceptedBit = 12;
+constexpr int kFrameBits = 13;
+constexpr int kChoiceFoundBit = 6;
+constexpr int kChoiceBits = 7;
+constexpr int kSearchBits = 65;
+constexpr int kInfoBits = 3;
+constexpr int kInfoCodeLsb = 0;
+constexpr int kInfoStreamBit = 2;
+constexpr int kStartBit = 2;
+constexpr int kFirstBcidBit = 4;
+constexpr int kFirstTimestampBit = 1;
+
+// True when a register has the width that the field positions above assume
+bool width_is(harness::Harness& h, const TmrBit& target, const std::string& what, int width, int& faults) {
+  if (h.check(target.width() == width, what + " holds " + std::to_string(target.width()) + " bits, not " +
+                                           std::to_string(width))) {
+    return true;
+  }
+  faults++;
+  return false;
+}
+
+// Check a field in all three copies before the upset relies on its position
+bool field_reads(harness::Harness& h, const TmrBit& target, const std::string& what, int lsb, int width,
+                 int expected, int& faults) {
+  bool same = true;
+  for (int copy = 0; copy < kCopies; copy++) same = same && field_of(target, copy, lsb, width) == expected;
+  if (h.check(same, what + " reads " + std::to_string(field_of(target, 0, lsb, width)) + ", " +
+                        std::to_string(field_of(target, 1, lsb, width)) + ", " +
+                        std::to_string(field_of(target, 2, lsb, width)) + " in the copies, expected " +
+                        std::to_string(expected))) {
+    return true;
+  }
+  faults++;
+  return false;
+}
+
+// Wait until the next frame has taken its tag and the tag table holds its first
+// BCID and timestamp; -1 when no frame started
+int next_frame_tag(harness::Harness& h, const TmrBit& frame) {
+  int current = field_of(frame, 2, kFrameTagLsb, kTagBits);
+  for (int bc = 0; bc < kFrameTagSearchBcs; bc++) {
+    h.run_bcs(1);
+    int tag = field_of(frame, 2, kFrameTagLsb, kTagBits);
+    if (tag != current && frame.value(2, kFrameAcceptedBit) == 1) {
+      h.run_bcs(kFrameTagWriteBcs);
+      h.progress("frame tag " + std::to_string(tag) + " taken");
+      return tag;
+    }
+  }
+  h.error("no frame took a new tag within " + std::to_string(kFrameTagSearchBcs) + " BCs");
+  return -1;
+}
+
+// Set up a stream of 32-BC frames at LATENCY 32 on four lanes, with clusters
+void enter_stream(harness::Harness& h, const TmrBit& global, int& faults) {
+  h.start(kStreamLanesCode);
+  h.write("LATENCY", kStreamLatency);
+  h.write("FRAME_LENGTH", kStreamFrameCode);
+  h.wait_commands();
+
+  // Zero the BCID, so that frames start on its grid
+  h.commands().queue({{harness::kFrameBcr}, "bcr"});
+  h.wait_commands();
+  h.run_bcs(kStreamLatency + 2 * harness::kBcsPerFrame);
+
+  harness::ClusterConfig clusters;
+  clusters.pixel_rate_hz = kStreamPixelRateHz;
+  h.use_clusters(clusters);
+  if (global.found()) {
+    field_reads(h, global, "STREAM_CTRL.enable before the entry", kGlobalStreamEnableBit, 1, 0, faults);
+  }
+  h.write("STREAM_CTRL", 1);
+  h.wait_commands();
+  h.run_bcs(kStreamSettleBcs);
+  int64_t status = h.read("STATUS");
+  if (!h.check(status >= 0 && ((status >> kStreamStatusBit) & 1), "STATUS.streaming is clear after the entry")) {
+    faults++;
+  }
+  if (global.found()) {
+    field_reads(h, global, "STREAM_CTRL.enable", kGlobalStreamEnableBit, 1, 1, faults);
+    field_reads(h, global, "FRAME_LENGTH.code", kGlobalFrameCodeLsb, 2, kStreamFrameCode, faults);
+  }
+}
+
+// Leave the mode, read every frame out, and compare the registers and counters
+void leave_stream(harness::Harness& h) {
+  h.stop_clusters();
+  h.write("STREAM_CTRL", 0);
+  h.wait_commands();
+  h.run_bcs(kStreamExitBcs);
+  h.drain();
+  for (const auto& [name, expected] : std::initializer_list<std::pair<const char*, int>>{
+           {"LATENCY", kStreamLatency}, {"FRAME_LENGTH", kStreamFrameCode}, {"STREAM_CTRL", 0}}) {
+    int64_t value = h.read(name);
+    h.check(value == expected, std::string(name) + " reads " + std::to_string(value) + " after the stream, expected " +
+                                   std::to_string(expected));
+  }
+  int64_t frames = 0;
+  for (const auto& event : h.scoreboard().received()) frames += event.stream;
+  h.progress(std::to_string(frames) + " frame events received");
+  h.check(frames > 0, "no frame event was received");
+  h.check_counters();
+}
+
+// Upset one copy of every streaming register, and of the tag table fields of a running frame
+void stream_one_copy(harness::Harness& h, const CopyIndex& index, TmrBit& global, uint32_t seed, int& faults) {
+  TmrBit force(h, index, "u_trig.u_stream.u_force");
+  TmrBit mode(h, index, "u_trig.u_stream.u_mode");
+  TmrBit search(h, index, "u_trig.u_stream.u_search");
+  TmrBit choice(h, index, "u_trig.u_stream.u_choice");
+  TmrBit frame(h, index, "u_trig.u_stream.u_frame");
+  TmrBit start(h, index, "u_trig.u_table.u_start");
+  TmrBit bcid(h, index, "u_trig.u_table.u_bcid");
+  TmrBit first_ts(h, index, "u_trig.u_table.u_first_ts");
+  TmrBit info(h, index, "u_trig.u_table.u_frame_info");
+  if (!all_found({&global, &force, &mode, &search, &choice, &frame, &start, &bcid, &first_ts, &info}, faults)) {
+    return;
+  }
+  if (!width_is(h, force, "u_stream.u_force", kForceBits, faults) ||
+      !width_is(h, mode, "u_stream.u_mode", kModeBits, faults) ||
+      !width_is(h, search, "u_stream.u_search", kSearchBits, faults) ||
+      !width_is(h, choice, "u_stream.u_choice", kChoiceBits, faults) ||
+      !width_is(h, frame, "u_stream.u_frame", kFrameBits, faults) ||
+      !width_is(h, info, "u_table.u_frame_info", kInfoBits * harness::kNumTags, faults)) {
+    return;
+  }
+
+  // Registers that hold their value while streaming
+  if (field_reads(h, force, "latency in force", kForceLatencyLsb, kLatencyWidth, kStreamLatency, faults) &&
+      field_reads(h, force, "frame length code in force", kForceCodeLsb, 2, kStreamFrameCode, faults)) {
+    upset(h, force, "latency in force bit 3", kForceLatencyLsb + 3, 1, faults);
+    h.run_bcs(kSweepBcs);
+    upset(h, force, "frame length code in force bit 1", kForceCodeLsb + 1, 1, faults);
+    h.run_bcs(kSweepBcs);
+  }
+  upset(h, global, "STREAM_CTRL.enable", kGlobalStreamEnableBit, 1, faults);
+  h.run_bcs(kSweepBcs);
+  upset(h, global, "FRAME_LENGTH.code bit 1", kGlobalFrameCodeLsb + 1, 1, faults);
+  h.run_bcs(kSweepBcs);
+
+  // Mode latch, tag search, choice and running frame, which change at frame boundaries
+  uint32_t random = seed * 2654435761u + 7;
+  random = random * 1664525u + 1013904223u;
+  int search_bit = static_cast<int>((random >> 8) % static_cast<uint32_t>(kSearchBits));
+  struct MovingSite {
+    TmrBit* target;
+    const char* what;
+    int bit;
+  };
+  const MovingSite moving[] = {
+      {&mode, "mode latch, streaming", kModeStreamingBit},
+      {&mode, "mode latch, enable seen", kModeEnableSeenBit},
+      {&search, "tag search", search_bit},
+      {&choice, "tag choice, found", kChoiceFoundBit},
+      {&choice, "tag choice, tag bit 0", 0},
+      {&frame, "running frame, accepted", kFrameAcceptedBit},
+      {&frame, "running frame, tag bit 0", kFrameTagLsb},
+      {&frame, "running frame, last tag bit 0", kFrameLastTagLsb},
+  };
+  for (const MovingSite& site : moving) {
+    upset_one_copy(h, *site.target, site.what, site.bit, faults);
+    h.run_bcs(kSweepBcs);
+  }
+
+  // Tag table fields of a frame that has just taken its tag, one frame each
+  struct TagSite {
+    TmrBit* target;
+    const char* what;
+    int bit;
+  };
+  const TagSite tag_sites[] = {
+      {&start, "trigger time", kStartBit},
+      {&bcid, "first BCID", kFirstBcidBit},
+      {&first_ts, "first timestamp", kFirstTimestampBit},
+      {&info, "stream mark", kInfoStreamBit},
+      {&info, "frame length code bit 1", kInfoCodeLsb + 1},
+  };
+  for (const TagSite& site : tag_sites) {
+    int tag = next_frame_tag(h, frame);
+    if (tag < 0) {
+      faults++;
+      break;
+    }
+    int bits = site.target->width() / harness::kNumTags;
+    upset_one_copy(h, *site.target, std::string(site.what) + " of tag " + std::to_string(tag), tag * bits + site.bit,
+                   faults);
+  }
+  h.run_bcs(kTrafficBcs);
+}
+
+// Upset two copies of one streaming register, which must be seen
+void stream_two_copies(harness::Harness& h, const CopyIndex& index, const std::string& site, int& faults) {
+  if (site == "stream_latency") {
+    TmrBit force(h, index, "u_trig.u_stream.u_force");
+    if (!all_found({&force}, faults) || !width_is(h, force, "u_stream.u_force", kForceBits, faults)) return;
+    if (!field_reads(h, force, "latency in force", kForceLatencyLsb, kLatencyWidth, kStreamLatency, faults)) return;
+    upset(h, force, "latency in force bit 3", kForceLatencyLsb + 3, 2, faults);
+  } else {
+    TmrBit frame(h, index, "u_trig.u_stream.u_frame");
+    TmrBit info(h, index, "u_trig.u_table.u_frame_info");
+    if (!all_found({&frame, &info}, faults) || !width_is(h, frame, "u_stream.u_frame", kFrameBits, faults) ||
+        !width_is(h, info, "u_table.u_frame_info", kInfoBits * harness::kNumTags, faults)) {
+      return;
+    }
+    int tag = next_frame_tag(h, frame);
+    if (tag < 0) {
+      faults++;
+      return;
+    }
+    if (!field_reads(h, info, "frame length code of tag " + std::to_string(tag), tag * kInfoBits + kInfoCodeLsb, 2,
+                     kStreamFrameCode, faults)) {
+      return;
+    }
+    upset(h, info, "frame length code of tag " + std::to_string(tag), tag * kInfoBits + kInfoCodeLsb, 2, faults);
+  }
+  h.run_bcs(kTrafficBcs);
+}
+
+// Pass or fail: one copy must change nothing, two copies must be seen
+int conclude(harness::Harness& h, int copies, int faults) {
+  int errors = h.finish();
+  bool passed = false;
+  if (copies == 1) {
+    passed = errors == 0;
+  } else {
+    passed = faults == 0 && errors > 0;
+    std::printf("[register_double_upset] %s: %d errors after the double upset%s\n",
+                passed ? "the change was seen" : "the change was not seen", errors,
+                faults == 0 ? "" : ", and the upset itself failed");
+  }
+  std::printf("%s\n", passed ? "1 passed, 0 failed" : "0 passed, 1 failed");
+  return passed ? 0 : 1;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -531,11 +792,16 @@ int main(int argc, char** argv) {
   bool upset_timestamp = site == "timestamp";
   bool command_site = upset_command || upset_timestamp;
 
-  if ((copies != 1 && copies != 2) || !(upset_latency || upset_tag_state || trig_site || command_site) ||
-      (site == "trig_sweep" && copies != 1)) {
+  // Streaming sites, in a run of their own
+  bool stream_site = site == "stream" || site == "stream_latency" || site == "stream_frame_info";
+
+  if ((copies != 1 && copies != 2) ||
+      !(upset_latency || upset_tag_state || trig_site || command_site || stream_site) ||
+      ((site == "trig_sweep" || site == "stream") && copies != 1)) {
     std::printf(
         "FAIL: +upset_copies must be 1 or 2 and +upset_site both, all, latency, tag_state, bcid, "
-        "queue_entry, tag_start, trig_sweep (one copy only), command or timestamp\n");
+        "queue_entry, tag_start, trig_sweep (one copy only), command, timestamp, stream (one copy only), "
+        "stream_latency or stream_frame_info\n");
     return 1;
   }
 
@@ -545,6 +811,21 @@ int main(int argc, char** argv) {
   CopyIndex index;
   h.progress("found " + std::to_string(index.size()) + " register copies in the " +
              (index.netlist() ? "netlist" : "RTL") + ": " + index.names());
+
+  // Upset streaming state while a stream runs, then read every frame out
+  if (stream_site) {
+    int faults = 0;
+    TmrBit global(h, index, "u_cfg.u_global");
+    if (!global.found()) faults++;
+    enter_stream(h, global, faults);
+    if (site == "stream") {
+      stream_one_copy(h, index, global, seed, faults);
+    } else {
+      stream_two_copies(h, index, site, faults);
+    }
+    leave_stream(h);
+    return conclude(h, copies, faults);
+  }
   TmrBit global(h, index, "u_cfg.u_global");
   TmrBit tag_state(h, index, "u_trig.u_table.u_state");
   int faults = 0;
@@ -640,18 +921,7 @@ int main(int argc, char** argv) {
   h.progress("LATENCY reads " + std::to_string(latency));
   h.check(latency == kLatency, "LATENCY reads " + std::to_string(latency) + " after the upsets");
   h.check_counters();
-  int errors = h.finish();
 
   // One copy: nothing may change. Two copies: the run must see the change.
-  bool passed = false;
-  if (copies == 1) {
-    passed = errors == 0;
-  } else {
-    passed = faults == 0 && errors > 0;
-    std::printf("[register_double_upset] %s: %d errors after the double upset%s\n",
-                passed ? "the change was seen" : "the change was not seen", errors,
-                faults == 0 ? "" : ", and the upset itself failed");
-  }
-  std::printf("%s\n", passed ? "1 passed, 0 failed" : "0 passed, 1 failed");
-  return passed ? 0 : 1;
+  return conclude(h, copies, faults);
 }
