@@ -25,6 +25,8 @@ SLICE_NETLIST ?= $(firstword $(wildcard $(NETLIST_DIR)/synth/slice/net.v) $(BUIL
 NETLIST_STAGE ?= synth
 NETLIST_UNITS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal
 NETLIST_SCENARIO ?= e2e_low_rate_4_lanes
+# Streaming scenarios run on the same build, each as a step of its own
+NETLIST_STREAM_SCENARIOS ?= stream_frame16_4_lanes stream_last_window_frame16
 
 CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS := $(sort $(wildcard $(CELL_MODEL_DIR)/*RVT*.v)) $(CELL_MODEL_DIR)/empty.v
@@ -45,7 +47,8 @@ endef
 .PHONY: netlist-test netlist-table netlist-reset netlist-synth netlist-prepare netlist-flow \
   netlist-upset netlist-upset-build netlist-upset-single netlist-upset-double-latency \
   netlist-upset-double-tag netlist-upset-rtl netlist-synth-slice netlist-upset-double-bcid \
-  netlist-upset-double-queue netlist-upset-double-start netlist-upset-double-timestamp
+  netlist-upset-double-queue netlist-upset-double-start netlist-upset-double-timestamp \
+  netlist-upset-stream netlist-upset-double-stream-latency netlist-upset-double-frame-info
 
 # ------------------------------------------------------------------------------
 # Netlists
@@ -66,14 +69,16 @@ $(BUILD_DIR)/synth/slice/net.v:
 
 netlist_source = $(if $(filter routed,$(NETLIST_STAGE)),$(BUILD_DIR)/synth/pnr/$(1)/flow/results/asap7/jigsaw_roc/$(1)/6_final.v,$(NETLIST_DIR)/synth/$(1)/net.v)
 
-# Rename the netlist modules apart, and list the RTL that is left around them.
-# jr_cfg takes a shell, because its unpacked column ports are flat in the netlist.
+# Rename the netlist modules apart, and list the RTL that is left around them,
+# packages included. jr_cfg takes a shell, because its unpacked column ports are
+# flat in the netlist.
 netlist-prepare: netlist-synth
 	@mkdir -p $(PERIPH_DIR)
 	@echo "[netlist] periphery netlists ($(NETLIST_STAGE)): $(NETLIST_UNITS)"
 	@$(foreach unit,$(NETLIST_UNITS),python3 dv/netlist/prepare_netlist.py $(call netlist_source,$(unit)) \
 	  $(PERIPH_DIR)/$(unit).v --top $(unit) $(if $(filter jr_cfg,$(unit)),--top-name jr_cfg_netlist) &&) true
-	@grep -v -E 'periph/jr_(bx_timer|cmd|trig|cfg|cal)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' rtl/jr_rtl.f > $(PERIPH_DIR)/rtl.f
+	@grep -v -P 'periph/jr_(bx_timer|cmd|trig|cfg|cal)(?![a-z_]*_pkg\.sv)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' \
+	  rtl/jr_rtl.f > $(PERIPH_DIR)/rtl.f
 	@grep -v -E 'sva/jr_(cmd|trig|cfg|cal|tmr_reg)_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
 	@printf '%s\n' dv/netlist/cells.vlt $(CELL_MODELS) \
 	  dv/netlist/jr_cfg_shell.sv $(addprefix $(PERIPH_DIR)/,$(addsuffix .v,$(NETLIST_UNITS))) > $(PERIPH_DIR)/netlist.f
@@ -102,10 +107,15 @@ netlist-flow: netlist-prepare
 	@echo "[netlist] building the harness with the periphery netlists"
 	@$(call netlist_result,flow-build,$(call poppy_netlist_build,dv/netlist/jr_top_periph_flow.f,$(PERIPH_DIR)/flow) \
 	  > $(PERIPH_DIR)/flow/build.log 2>&1)
-	@echo "[netlist] scenario $(NETLIST_SCENARIO)"
-	@$(call netlist_result,flow,$(PERIPH_DIR)/flow/obj/sim +seed=$(NETLIST_SEED) +test=$(NETLIST_SCENARIO) \
+	@failed=; echo "[netlist] scenario $(NETLIST_SCENARIO)"; \
+	$(call netlist_result,flow,$(PERIPH_DIR)/flow/obj/sim +seed=$(NETLIST_SEED) +test=$(NETLIST_SCENARIO) \
 	  2>&1 | tee $(PERIPH_DIR)/flow/run.log | grep --line-buffered -E '^===|ERROR|passed'; \
-	  [ $${PIPESTATUS[0]} -eq 0 ])
+	  [ $${PIPESTATUS[0]} -eq 0 ]) || failed=1; \
+	$(foreach scenario,$(NETLIST_STREAM_SCENARIOS),echo "[netlist] streaming scenario $(scenario)"; \
+	  $(call netlist_result,flow-$(scenario),$(PERIPH_DIR)/flow/obj/sim +seed=$(NETLIST_SEED) +test=$(scenario) \
+	  2>&1 | tee $(PERIPH_DIR)/flow/$(scenario).log | grep --line-buffered -E '^===|ERROR|passed'; \
+	  [ $${PIPESTATUS[0]} -eq 0 ]) || failed=1;) \
+	[ -z "$$failed" ]
 
 poppy_netlist_build = $(POPPY) verilate --cc --exe --build --assert -j $(BUILD_JOBS) --timescale 1ns/1ps \
   -f $(1) -f $(PERIPH_DIR)/rtl.f -f $(PERIPH_DIR)/netlist.f --top-module jr_top -Mdir $(2)/obj -o sim
@@ -137,8 +147,21 @@ upset_run = $(call netlist_result,$(1),$(UPSET_DIR)/obj/sim +verilator+seed+$(NE
     echo "  [netlist] $(1): an error before the first upset fails the run"; code=1; fi; \
   [ $$code -eq 0 ])
 
+# The build reaches about 7 GB on a shared machine, so it waits until that much
+# and 3 GB more are available, for at most UPSET_MEMORY_WAIT seconds
+UPSET_BUILD_GB ?= 10
+UPSET_MEMORY_WAIT ?= 3600
+wait_for_memory = waited=0; \
+  while available=$$(awk '/^MemAvailable:/ { print int($$2 / 1048576) }' /proc/meminfo); \
+    [ $$available -lt $(1) ] && [ $$waited -lt $(2) ]; do \
+    [ $$(( waited % 300 )) -eq 0 ] && echo "[netlist] waiting for $(1) GB of memory, $$available GB available"; \
+    sleep 30; waited=$$(( waited + 30 )); \
+  done; \
+  echo "[netlist] $$available GB of memory available after $$waited s, $(1) GB needed"; [ $$available -ge $(1) ]
+
 netlist-upset-build: netlist-prepare
 	@rm -rf $(UPSET_DIR) && mkdir -p $(UPSET_DIR)
+	@$(call wait_for_memory,$(UPSET_BUILD_GB),$(UPSET_MEMORY_WAIT))
 	@echo "[netlist] building the upset test with the periphery netlists"
 	@sed -e '/_SEQ_/d' -e 's#^dv/netlist/cells.vlt$$#&\ndv/netlist/flip_flops.v#' $(PERIPH_DIR)/netlist.f \
 	  > $(UPSET_DIR)/netlist.f
@@ -179,11 +202,28 @@ netlist-upset-double-timestamp: netlist-upset-build
 
 UPSET_CMD_RUNS := netlist-upset-double-timestamp
 
+# Streaming mode: one copy of every streaming register while a stream runs, and
+# two copies of the latency in force and of a running frame's length code
+netlist-upset-stream: netlist-upset-build
+	@echo "[netlist] upset one copy of every streaming register and of a running frame's tag table fields"
+	@$(call upset_run,upset-stream,+upset_copies=1 +upset_site=stream)
+
+netlist-upset-double-stream-latency: netlist-upset-build
+	@echo "[netlist] negative control: upset two copies of a bit of the latency in force while streaming"
+	@$(call upset_run,upset-double-stream-latency,+upset_copies=2 +upset_site=stream_latency)
+
+netlist-upset-double-frame-info: netlist-upset-build
+	@echo "[netlist] negative control: upset two copies of the frame length code of a running frame"
+	@$(call upset_run,upset-double-frame-info,+upset_copies=2 +upset_site=stream_frame_info)
+
+UPSET_STREAM_RUNS := netlist-upset-stream netlist-upset-double-stream-latency netlist-upset-double-frame-info
+
+# The longest runs go first, so that two run side by side to the end
 netlist-upset:
 	@$(NETLIST_MAKE) netlist-upset-build
 	@$(NETLIST_MAKE) -k -j 2 -o netlist-upset-build \
-	  netlist-upset-single netlist-upset-double-latency netlist-upset-double-tag $(UPSET_TRIG_RUNS) \
-	  $(UPSET_CMD_RUNS)
+	  netlist-upset-single netlist-upset-stream netlist-upset-double-latency netlist-upset-double-tag \
+	  $(UPSET_TRIG_RUNS) $(UPSET_CMD_RUNS) netlist-upset-double-stream-latency netlist-upset-double-frame-info
 
 # The same test on the RTL, as a reference for the netlist runs
 netlist-upset-rtl:
@@ -205,12 +245,13 @@ netlist-test:
 	@$(NETLIST_MAKE) netlist-table
 
 netlist-table:
-	@echo; printf '%-22s %-6s %8s\n' step result seconds; \
-	awk '{ printf "%-22s %-6s %8s\n", $$1, $$2, $$3 }' $(RESULTS); \
+	@echo; printf '%-34s %-6s %8s\n' step result seconds; \
+	awk '{ printf "%-34s %-6s %8s\n", $$1, $$2, $$3 }' $(RESULTS); \
 	passed=$$(awk '$$1 !~ /build$$/ && $$2 == "pass"' $(RESULTS) | wc -l); \
 	failed=$$(awk '$$1 !~ /build$$/ && $$2 != "pass"' $(RESULTS) | wc -l); \
-	for step in reset flow upset-single upset-double-latency upset-double-tag \
-	  upset-double-bcid upset-double-queue upset-double-start upset-double-timestamp; do \
+	for step in reset flow $(addprefix flow-,$(NETLIST_STREAM_SCENARIOS)) upset-single upset-double-latency \
+	  upset-double-tag upset-double-bcid upset-double-queue upset-double-start upset-double-timestamp \
+	  upset-stream upset-double-stream-latency upset-double-frame-info; do \
 	  grep -q "^$$step " $(RESULTS) || { echo "[netlist] $$step did not run"; failed=$$(( failed + 1 )); }; \
 	done; \
 	echo "netlist: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
