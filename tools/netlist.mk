@@ -147,9 +147,9 @@ upset_run = $(call netlist_result,$(1),$(UPSET_DIR)/obj/sim +verilator+seed+$(NE
     echo "  [netlist] $(1): an error before the first upset fails the run"; code=1; fi; \
   [ $$code -eq 0 ])
 
-# The build reaches about 7 GB on a shared machine, so it waits until that much
+# The build reaches about 11 GB, so on a shared machine it waits until that much
 # and 3 GB more are available, for at most UPSET_MEMORY_WAIT seconds
-UPSET_BUILD_GB ?= 10
+UPSET_BUILD_GB ?= 14
 UPSET_MEMORY_WAIT ?= 3600
 wait_for_memory = waited=0; \
   while available=$$(awk '/^MemAvailable:/ { print int($$2 / 1048576) }' /proc/meminfo); \
