@@ -28,11 +28,11 @@ Results, logs and netlists go to ``build/netlist/``.
    * - ``netlist-reset``
      - the reset test on the slice netlist
    * - ``netlist-flow``
-     - one top-level scenario with the periphery netlists
+     - one triggered and two streaming top-level scenarios with the periphery netlists
    * - ``netlist-upset``
-     - the forced upsets with the periphery netlists, one copy of every site and the six negative controls
+     - the forced upsets with the periphery netlists, one copy of every site in triggered and in streaming mode, and the eight negative controls
    * - ``netlist-upset-rtl``
-     - the same forced upsets on the RTL
+     - the one-copy upsets of the default sites (triggered mode) on the RTL
    * - ``netlist-synth``
      - synthesis of ``jr_bx_timer``, ``jr_cmd``, ``jr_trig``, ``jr_cfg`` and ``jr_cal`` at the slice size
    * - ``netlist-synth-slice``
@@ -55,7 +55,16 @@ You can set these variables on the command line.
      - ``synth`` synthesizes the periphery units again from the current RTL. ``routed`` takes ``6_final.v`` of ``make pnr``.
    * - ``NETLIST_SCENARIO``
      - ``e2e_low_rate_4_lanes``
-     - Scenario of the top-level harness for ``netlist-flow``.
+     - Triggered scenario of the top-level harness for ``netlist-flow``.
+   * - ``NETLIST_STREAM_SCENARIOS``
+     - ``stream_frame16_4_lanes stream_last_window_frame16``
+     - Streaming scenarios for ``netlist-flow``, each a step of its own.
+   * - ``UPSET_BUILD_GB``
+     - 14
+     - Memory in GB that must be available before the upset build starts.
+   * - ``UPSET_MEMORY_WAIT``
+     - 3600
+     - Seconds that the upset build waits for that memory before it fails.
    * - ``NETLIST_SEED``
      - 1
      - Seed of every run.
@@ -79,12 +88,12 @@ The simulator of ``make test`` runs every test it can, and Verilator 5.052 runs 
    * - reset from X
      - the simulator, four states
      - The test must start from X, which a two-state simulator cannot do.
-   * - top-level scenario
+   * - top-level scenarios
      - the simulator, C++ harness
-     - It is the simulator of ``make test``, and it builds the harness in about 30 s.
+     - It is the simulator of ``make test``, and it builds the harness in under a minute.
    * - forced upsets
      - Verilator, C++ harness with VPI
-     - Since each register copy has a voter of its own, the simulator stops with a segmentation fault (exit code 139) at the first force, in every upset run on the synthesized netlists.
+     - Since each register copy has a voter of its own, the simulator stopped with a segmentation fault (exit code 139) at the first force, in every earlier upset run on the synthesized netlists.
 
 Both build the same harness from the same file lists, so you can compare their logs line by line.
 The Verilator build differs in its flip-flop models, which are described under `Forced upsets`_.
@@ -105,31 +114,44 @@ A watchdog stops the run after 400 BCs.
 Synthesis leaves the block queue RAM of ``jr_out`` as a black box when it has no macro mapping, so ``dv/netlist/box_models.py`` writes a model of each black box around ``jr_ram_1r1w_sync``, sized from the connections in the netlist.
 A netlist that instantiates ``fakeregfile_128x64`` takes the model in ``dv/netlist/fakeregfile_128x64.sv``, because the platform model of that macro has a single port.
 
-A top-level scenario
---------------------
+Top-level scenarios
+-------------------
 
-The full slice netlist (about 670,000 cells) runs in the four-state simulator, but its build for the C++ harness took over 7 GB within two minutes and was stopped.
+The full slice netlist runs in the four-state simulator, but an earlier build of it for the C++ harness (then about 670,000 cells) took over 7 GB within two minutes and was stopped.
 The harness tests therefore replace only the five periphery units that hold triplicated registers, ``jr_bx_timer``, ``jr_cmd``, ``jr_trig``, ``jr_cfg`` and ``jr_cal``, by their netlists, in an otherwise RTL top.
 The bound checkers of those units are left out, as their signals no longer exist.
 
 ``tools/netlist.mk`` synthesizes the five units at the slice size with the script of ``make synth``, which also checks that every copy bit is a flip-flop of its own.
 ``dv/netlist/prepare_netlist.py`` renames the modules of each netlist apart.
+The RTL of the five units leaves the file list, but their packages (``jr_trig_pkg``) stay, because ``jr_top`` and the shell below use their types.
 The ``jr_cfg`` netlist sits inside ``dv/netlist/jr_cfg_shell.sv``, because its column ports are unpacked arrays in the RTL and flat vectors in the netlist.
 Synthesis places element 0 of such an array in the most significant bits, as a bit-stream cast does.
 
-``netlist-flow`` runs one scenario of ``dv/top/main.cpp`` (``+test=NAME``) on this top.
-The scenario checks every event, hit and counter against the reference model, as it does on the RTL.
-Like the RTL runs of the harness, it starts from a random two-state value in every flip-flop rather than from X.
+``netlist-flow`` runs scenarios of ``dv/top/main.cpp`` (``+test=NAME``) on this top, each as a step of its own.
 
-The upset test reaches the copies through VPI, and with VPI the simulator builds a slower program.
-The same scenario then takes about 30 times as long on the periphery netlists, about 150 s of processor time instead of 5 s.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - scenario
+     - stimulus
+   * - ``e2e_low_rate_4_lanes``
+     - Triggered mode on four lanes with clusters at 10 kHz per pixel and random triggers at 1 MHz (LATENCY 100, reads 40 BCs after their triggers), for 1,500 BCs.
+   * - ``stream_frame16_4_lanes``
+     - Streaming mode with 16-BC frames at LATENCY 36 on four lanes, clusters at 60 kHz per pixel and the monitor on, for 1,200 BCs. The stream is then left and read out, and every region must be empty at the end.
+   * - ``stream_last_window_frame16``
+     - Streaming mode with 16-BC frames at LATENCY 16. In four frames, hits are placed in the last four windows, in every pixel of one region in the last window, and in the first window. The regions must hold exactly those six triggered entries before the frame's read and none after it, and the frame event must carry every hit of the last window.
+
+Each scenario checks every event, hit and counter against the reference model, as it does on the RTL.
+Like the RTL runs of the harness, it starts from a random two-state value in every flip-flop rather than from X.
+The region check reads the checker of every region through VPI, so the harness is built with VPI, and the simulator then builds a slower program, about 30 times slower on the periphery netlists than without VPI.
 
 Forced upsets
 -------------
 
 ``dv/top/upset_test.cpp`` runs on the RTL (``dv/top/jr_top_upset.f``) and on the periphery netlists (``dv/netlist/jr_top_periph_upset.f``).
 It finds every copy of a triplicated register through VPI, either the ``value_q`` register of a ``jr_tmr_copy`` or the flip-flop cell named ``value_q[bit]`` (``value_q`` alone in a copy of one bit) below a ``u_copy_a``, ``u_copy_b`` or ``u_copy_c`` scope.
-It writes LATENCY = 200, runs triggers at one per 40 BCs with clusters at 50 kHz per pixel, and upsets the sites below in turn while the traffic runs, with 600 BCs of traffic after each.
+For the triggered-mode sites it writes LATENCY = 200, runs triggers at one per 40 BCs with clusters at 50 kHz per pixel, and upsets the sites below in turn while the traffic runs, with 600 BCs of traffic after each.
 When the tag start time is a site, it also writes TAG_TIMEOUT = 300.
 
 .. list-table::
@@ -155,7 +177,7 @@ When the tag start time is a site, it also writes TAG_TIMEOUT = 300.
      - ``u_trig.u_table.u_start``, the highest set bit from 9 to 15 of the start time of the newest tag that waits for its read, after BC 700.
      - The start time moves 512 BCs or more into the past, so the tag times out before its read arrives, and the event and the TAG_TIMEOUTS counter differ from the model.
    * - every trigger register
-     - One random bit of each of the 18 triplicated registers and arrays of ``jr_trig``, 40 BCs apart, in one copy only.
+     - One random bit of each of the 18 triplicated registers and arrays of ``jr_trig`` that triggered mode uses, 40 BCs apart, in one copy only. The seven streaming registers of ``jr_trig`` are upset in a stream (`Streaming sites`_).
      - No negative control, because many of these bits are rewritten before they are read.
    * - timestamp
      - ``u_bx_timer.u_ts``, bit 4.
@@ -185,167 +207,185 @@ The harness, the file lists and ``cells.vlt`` are those of the simulator, with t
   Verilator runs the kit's table-based models as blocking code at the clock edge, so one flip-flop can take the new value of another.
   With the kit's models, the trigger netlist issued a tag that was still being read (``desc_tag_unique_a`` of ``jr_evb_chk``) about 100 BCs before the first upset.
   A netlist that holds any other sequential cell does not build, which ``netlist-table`` reports.
-* The model is compiled at ``-O0``, which kept the build of about 280 MB of generated C++ near 8 minutes on two threads before the trigger state was triplicated, and near 20 minutes since.
+* The model is compiled at ``-O0``, which kept the build of about 280 MB of generated C++ near 8 minutes on two threads before the trigger state was triplicated, and near 20 minutes since on an idle machine. With streaming mode the build took 35 minutes on a loaded machine, and Verilator and its two compiler processes held about 11 GB together.
 
 An error before the first upset fails the run, whatever the test reports, because a negative control would otherwise pass on that error.
 
 Each site is upset in the following two ways.
 
 * One copy (``+upset_copies=1``): the copy must be repaired at the next edge, LATENCY must still read 200, and every event, hit and counter must match the model. The test passes with no error.
-* Two copies (``+upset_copies=2``, with ``+upset_site=`` ``latency``, ``tag_state``, ``bcid``, ``queue_entry``, ``tag_start`` or ``timestamp``): the vote takes the flipped value into all three copies at the next edge. This is the negative control, which shows that the test can see a change. It passes only if the harness reports errors.
+* Two copies (``+upset_copies=2``, with ``+upset_site=`` ``latency``, ``tag_state``, ``bcid``, ``queue_entry``, ``tag_start``, ``timestamp``, ``stream_latency`` or ``stream_frame_info``): the vote takes the flipped value into all three copies at the next edge. This is the negative control, which shows that the test can see a change. It passes only if the harness reports errors.
 
 ``+upset_site=all``, the default, takes every site, ``+upset_site=both`` only the first two, and ``+upset_site=command`` only the command, timer and calibration registers.
 In the RTL runs the bound checker of ``jr_trig`` can also fail after a double upset (a read of a tag not in reading, for example), and such an assertion counts among the errors.
 The runs on the periphery netlists have no checker in these units, so their errors come from the events and counters alone.
 
-Results
--------
+Streaming sites
+~~~~~~~~~~~~~~~
 
-The runs below used seed 1 on a machine shared with other jobs, so the times are only a guide.
-With the trigger state triplicated, the Verilator build of the upset test takes 18 to 20 minutes, the run of one copy of every site 20 to 27 minutes, and each negative control 6 to 11 minutes, two runs at a time.
-The reset and scenario runs take under a minute together.
+``+upset_site=stream``, ``stream_latency`` and ``stream_frame_info`` run a stream instead of triggers.
+The test writes LATENCY = 32 and FRAME_LENGTH.code = 2 (32-BC frames) on four lanes, sends a BC reset, starts clusters at 50 kHz per pixel and sets STREAM_CTRL.enable.
+100 BCs later STATUS.streaming must be set, and the STREAM_CTRL.enable and FRAME_LENGTH.code fields of every copy of ``u_cfg.u_global`` must read 1 and 2, which also checks the field positions that the test relies on.
+The upsets follow, 40 BCs apart, and then 600 BCs of traffic.
+The test then clears STREAM_CTRL.enable, reads every frame out, and checks that LATENCY, FRAME_LENGTH and STREAM_CTRL read 32, 2 and 0, that at least one frame event arrived, and that every event, hit and counter equals the model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 22 14 18 16
+   :widths: 24 36 40
 
-   * - run
-     - netlist
-     - simulator
+   * - site
+     - bit
+     - effect of an upset in two copies
+   * - latency in force
+     - ``u_trig.u_stream.u_force``, bit 3 of the latency that the entry latched. The test first checks that the field reads 32 in all copies.
+     - The latency in force becomes 40, so the stream names windows eight BCs earlier than the model, and the frames hold other hits.
+   * - frame length in force
+     - ``u_trig.u_stream.u_force``, bit 1 of the latched frame length code.
+     - Not run.
+   * - STREAM_CTRL and FRAME_LENGTH
+     - ``u_cfg.u_global``, the enable bit and bit 1 of the frame length code.
+     - Not run.
+   * - mode latch
+     - ``u_trig.u_stream.u_mode``, the streaming bit and the enable-seen bit.
+     - Not run.
+   * - tag search and choice
+     - ``u_trig.u_stream.u_search``, one bit drawn from the seed, and the found bit and tag bit 0 of ``u_trig.u_stream.u_choice``.
+     - Not run.
+   * - tag rotation
+     - ``u_trig.u_stream.u_frame``, the accepted bit, bit 0 of the running frame's tag and bit 0 of the last accepted tag.
+     - Not run.
+   * - tag table fields of a running frame
+     - For the tag of a frame that took it two BCs before, one frame each: bit 2 of the trigger time (``u_trig.u_table.u_start``), bit 4 of the first BCID (``u_table.u_bcid``), bit 1 of the first timestamp (``u_table.u_first_ts``), the stream mark and bit 1 of the frame length code (``u_table.u_frame_info``).
+     - Two copies of bit 0 of the frame length code (``stream_frame_info``) make it 3, so the frame event carries the length code of 64-BC frames.
+
+The latency and frame length in force and the ``u_cfg.u_global`` fields hold their value while streaming, so they must be repaired to the value that copy c held.
+The other streaming registers change at frame boundaries, and for them the flipped copy must stand alone after the flip and agree with the others one edge later.
+
+Results
+-------
+
+The results below come from one ``make netlist-test`` with seed 1 on the current RTL, which holds streaming mode, the packer change of ``jr_enc`` and the monitor word change of ``jr_mon``.
+The run synthesized the five periphery units itself from that RTL.
+The slice netlist of the reset test came from ``make netlist-synth-slice`` on the same RTL just before the run (821,672 cells, 134,559 of them registers, the block queue RAM as a ``fakeregfile_128x64`` macro, 489 s).
+The machine was shared with other jobs, so the times are only a guide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - netlist
+     - cells (registers)
+     - copy bits, all separate flip-flops
+   * - ``jr_bx_timer``
+     - 275 (54)
+     - 48 in 2 registers
+   * - ``jr_cmd``
+     - 2,583 (454)
+     - 363 in 8 registers
+   * - ``jr_trig``
+     - 105,696 (19,203)
+     - 18,603 in 25 registers
+   * - ``jr_cfg``, two core columns
+     - 4,076 (861)
+     - 480 in 2 registers
+   * - ``jr_cal``
+     - 1,207 (211)
+     - 189 in 4 registers
+
+The upset test found all 41 triplicated registers of the five netlists, three copies each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - step
      - result
      - time (s)
-   * - reset from X
-     - slice, 669,114 cells, queue RAM as macro
-     - the simulator
+   * - reset from X, slice netlist
+     - pass, every output known for 64 BCs after reset
+     - 16
+   * - harness build with the periphery netlists
      - pass
-     - 30
-   * - reset from X
-     - slice of ``make synth``, 676,515 cells, queue RAM as black box
-     - the simulator
-     - pass
-     - 24
-   * - reset from X, one scrambler flip-flop without its set
-     - slice of ``make synth``, one pin tied off
-     - the simulator
-     - fail, as it must
-     - 23
+     - 43
    * - ``e2e_low_rate_4_lanes``
-     - periphery, synthesized
-     - the simulator
+     - pass, 2,290 BCs
+     - 427
+   * - ``stream_frame16_4_lanes``
+     - pass, 77 frame events with 1,028 hits equal to the model, every region empty at the end
+     - 538
+   * - ``stream_last_window_frame16``
+     - pass, six triggered entries held before each of the four reads and none after
+     - 471
+   * - upset test build
      - pass
-     - 21 build, 4 run
-   * - upset, one copy and both negative controls
-     - periphery, synthesized
-     - the simulator
-     - crash at the first force (exit code 139)
-     - 28 build, 16 to 21 each
-   * - upset, one copy of each site
-     - periphery, synthesized
-     - Verilator, kit flip-flops
-     - fail, ``desc_tag_unique_a`` at BC 235, before the upset
-     - about 800 build
-   * - upset, one copy of each site
-     - periphery, synthesized
-     - Verilator
-     - pass, both copies repaired at the next edge
-     - 466 build, 237 run
-   * - upset, two copies of LATENCY
-     - periphery, synthesized
-     - Verilator
-     - change seen (24 errors)
-     - 193
-   * - upset, two copies of a tag state
-     - periphery, synthesized
-     - Verilator
-     - change seen (2 errors)
-     - 158
-   * - upset, one copy of each site and of every trigger register (23 upsets)
-     - periphery, synthesized, trigger state triplicated
-     - Verilator
-     - pass, every copy repaired at the next edge
-     - 1069 build, 1213 run
-   * - upset, two copies of LATENCY
-     - periphery, synthesized, trigger state triplicated
-     - Verilator
-     - change seen (24 errors)
-     - 496
-   * - upset, two copies of a tag state
-     - periphery, synthesized, trigger state triplicated
-     - Verilator
-     - change seen (2 errors)
-     - 535
-   * - upset, two copies of a BCID counter bit
-     - periphery, synthesized, trigger state triplicated
-     - Verilator
-     - change seen (16 errors)
-     - 455
-   * - upset, two copies of the tag of a queued read
-     - periphery, synthesized, trigger state triplicated
-     - Verilator
-     - change seen (4 errors)
-     - 352
-   * - upset, two copies of a tag start time bit
-     - periphery, synthesized, trigger state triplicated
-     - Verilator
-     - change seen (3 errors)
-     - 452
-   * - ``e2e_low_rate_4_lanes``
-     - periphery, routed
-     - the simulator
-     - pass
-     - 32 build, 5 run
-   * - upset, one copy of each site
-     - periphery, routed
-     - the simulator
-     - crash
-     - 29 build
-   * - upset, one copy and both negative controls
-     - RTL
-     - the simulator
-     - pass, change seen
-     - 7 each
-   * - upset, one copy of 14 registers
-     - RTL
-     - the simulator
-     - pass on seeds 1 and 2, every copy repaired at the next edge
-     - 46 build
-   * - upset, two copies of a timestamp bit
-     - RTL
-     - the simulator
-     - change seen (2 errors)
-     - under 10
-   * - ``e2e_low_rate_4_lanes``
-     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
-     - the simulator
-     - pass
-     - 20 build, 3 run
-   * - upset, one copy of 14 registers
-     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
-     - Verilator
-     - pass, every copy repaired at the next edge
-     - 460 build, 570 run
-   * - upset, two copies of LATENCY
-     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
-     - Verilator
-     - change seen (24 errors)
-     - 268
-   * - upset, two copies of a tag state
-     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
-     - Verilator
-     - change seen (2 errors)
-     - 298
-   * - upset, two copies of a timestamp bit
-     - periphery with ``jr_bx_timer`` and ``jr_cal``, synthesized
-     - Verilator
-     - change seen (2 errors)
-     - 184
+     - 2,094
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
 
-The mutated netlist of the third row reported unknown bits on lane 0 in every cycle after reset, while the lanes still sent zeros in reset.
-The runs with the trigger state triplicated found 22 triplicated registers in the three netlists, 18 of them in ``jr_trig``.
-The one-copy run and the three trigger negative controls come from ``make netlist-upset-build`` and then ``make netlist-upset-single netlist-upset-double-bcid netlist-upset-double-queue netlist-upset-double-start`` on the final RTL.
-The two older negative controls (LATENCY and tag state) come from ``make netlist-upset`` on the RTL just before the scan group of the tag timeout was held one-hot, a change that leaves every triplicated register as it was, and that run also passed the other four rows (1,605 s for one copy of every site, 533 s, 582 s and 676 s for the trigger controls, with the same error counts).
-The last seven rows come from ``make test TESTS=top/jr_top_upset``, the test program of that build run by hand with ``+upset_copies=2 +upset_site=timestamp`` and with ``+seed=2``, ``make netlist-flow`` and ``make netlist-upset`` after the command, timer and calibration state was triplicated, before the trigger sites joined the test, so their single-copy runs upset 14 registers: LATENCY, a tag state and the 12 command, timer and calibration sites.
-In both timestamp controls the timestamp checker of every region fails at the next BC, because the broadcast timestamp jumps by 16, and the next event arrives without its four hits.
-After the trigger sites joined the test, ``make netlist-upset`` on the synthesized periphery netlists built in 1,111 s, and the single-copy run of every site (35 registers and arrays repaired at the next edge, with every event and counter equal to the model) passed in 1,467 s.
-The negative controls of LATENCY, a tag state, the BCID counter and a queued read saw the change (377 s, 410 s, 425 s and 441 s), and the tag start time and timestamp controls had not finished when these results were taken.
-The routed netlists of ``make pnr`` predate the current ``jr_cfg`` and the voter in each copy, so the test found five triplicated registers in them instead of six.
+   * - upset run on the periphery netlists
+     - result
+     - time (s)
+   * - one copy of every triggered-mode site (``upset-single``)
+     - pass, 35 upsets (LATENCY, a tag state, the BCID counter, a queued read, a tag start time, 18 trigger registers and 12 command, timer and calibration registers), each copy repaired at the next edge, 132 events and every counter equal to the model over 6,145 BCs
+     - 2,725
+   * - one copy of every streaming register (``upset-stream``)
+     - pass, 17 upsets, each copy repaired at the next edge, 43 frame events with 900 hits and every counter equal to the model over 2,281 BCs
+     - 1,400
+   * - two copies of a running frame's length code (``upset-double-frame-info``)
+     - change seen (1 error): the frame event carries length code 3 where the model expects 2
+     - 592
+   * - two copies of LATENCY bit 3 (``upset-double-latency``)
+     - change seen (2 errors): LATENCY reads 192, both in the compared register read and in the final check. No event differed (the run had 12 events with 4 hits).
+     - 573
+   * - two copies of a tag state bit (``upset-double-tag``)
+     - change seen (2 errors): the event of the freed tag carries TAG_UNKNOWN, and READ_UNKNOWN reads 1
+     - 587
+   * - two copies of BCID counter bit 4 (``upset-double-bcid``)
+     - change seen (16 errors): later event headers carry a BCID 16 above the model's
+     - 599
+   * - two copies of the tag of a queued read (``upset-double-queue``)
+     - change seen (4 errors): the read is issued as tag 7 instead of 6, so the events no longer follow the host reads
+     - 620
+   * - two copies of a tag start time bit (``upset-double-start``)
+     - change seen (3 errors): the tag times out before its read, so the read finds no tag (TAG_UNKNOWN), and TAG_TIMEOUTS and READ_UNKNOWN read 1
+     - 792
+   * - two copies of timestamp bit 4 (``upset-double-timestamp``)
+     - stopped for lack of time at BC 1,229, while the counters were read. By then it had 2 errors: the timestamp checker of the regions fired at BC 347 and the next event arrived without its 4 hits. The table counts the step as not run.
+     - about 630
+   * - two copies of the latency in force (``upset-double-stream-latency``)
+     - stopped for lack of time at BC 779, after 13 errors: from the first frame event after the upset on, each event differs from the model in BCID and hits, as in the RTL run below. The table counts the step as not run.
+     - about 280
+
+So every run that ended passed, and every negative control that was stopped had already seen its change.
+
+The RTL reference of the streaming sites was run by hand on the build of ``netlist-upset-rtl`` (``+upset_site=stream``, ``stream_latency`` and ``stream_frame_info``), because ``netlist-upset-rtl`` runs the default sites only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - RTL run
+     - result
+   * - one copy of every site, triggered mode (the default)
+     - pass, 6,145 BCs, 132 events with every counter equal to the model
+   * - one copy of every streaming register
+     - pass, 2,281 BCs, 43 frame events with 900 hits equal to the model
+   * - two copies of the latency in force
+     - change seen (25 errors): the checker of ``jr_trig`` fires at the upset (``stream_latency_a`` and ``stream_window_step_a``), one more frame is made, so every later frame event carries the BCID and hits of the frame before the one that the model expects, and TRIG_ACCEPTED and EVENTS_SENT read one more than the model
+   * - two copies of a running frame's length code
+     - change seen (1 error): the frame event carries length code 3 where the model expects 2
+
+The upset build started at once, with 11 GB available against the 10 GB that the make then asked for.
+``make netlist-test`` ran the reset test, the three scenarios and the upset build in that order, and then started the upset runs two at a time in the order of ``netlist-upset``.
+On the loaded machine the netlist runs managed about 2.7 BCs per second, so that order would have left both streaming negative controls to the end, after the time that was left for the run.
+The make of the upset runs was therefore stopped after the two one-copy runs had started, and ``netlist-test`` printed its table with the upset steps missing and failed.
+The two one-copy runs went on to their end, and the negative controls were then run from the same build by ``make -o netlist-upset-build`` with one target each, two at a time, the control of a running frame's length code first.
+``make netlist-table`` then printed the table over every step, with 12 steps passed and 2 failed, the two runs that were stopped for lack of time.
+
+Earlier runs
+~~~~~~~~~~~~
+
+Earlier runs on netlists of the RTL before streaming mode are not repeated here, and neither are runs on the routed netlists of ``make pnr`` (``NETLIST_STAGE=routed``).
+They found the simulator crash and the flip-flop race described under `Simulators`_ and `Forced upsets`_.
+One of them also ran the reset test on a slice netlist in which the set pin of one scrambler flip-flop was tied off, and that test failed as it must, with unknown bits on lane 0 in every cycle after reset.
