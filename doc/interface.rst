@@ -1303,6 +1303,8 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
      - Phase 10 of BC *f* + 4 for a frame in phase (`Trigger command`_).
    * - owner read to the columns
      - In the broadcast of BC *d* + 2 or later for a read released in BC *d*, and of BC *c* + *K* + 2 or later for its trigger at command BC *c*; the conditions are checked in phase 10 of the BC before.
+   * - non-owner read to the builder
+     - A non-owner read released in cycle *d* leaves the read queue in cycle *d* + 3 or later, and no earlier than three cycles after the read before it left. It leaves only while the event builder has room, and the builder can take it from two cycles after it left. An owner read behind it can leave no earlier than five cycles after it, so it misses the phase 10 of a BC in which the non-owner read left after phase 5.
    * - beat into the FIFO
      - Phase 1 of the BC after the column sent it.
    * - credits
