@@ -382,6 +382,8 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   stream = StreamState{};
   stream_ranges.clear();
   read_queue.clear();
+  read_queue_leave_edge = 0;
+  read_queue_owner_edge = 0;
   evb_reads.clear();
   owner_places = non_owner_places = 0;
   evb = EventBuilder{};

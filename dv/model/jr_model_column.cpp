@@ -122,6 +122,7 @@ void Model::Impl::dispatch_reads(int64_t edge) {
 
   Read& read = read_queue.front();
   if (read.kind == kReadNonOwner) return;
+  if (edge < read_queue_owner_edge) return;
   if (bc < read.decode_edge / timing::kEdgesPerBc + timing::kReadReleaseToBroadcastBcs) return;
   if (bc < read.command_bc + timing::kTriggerDelay + timing::kReadHoldMargin) return;
   for (const Column& column : columns) {
@@ -137,6 +138,8 @@ void Model::Impl::dispatch_reads(int64_t edge) {
   read.available_edge = edge + timing::kEvbReadEdges;
   evb_reads.push_back(read);
   read_queue.pop_front();
+  read_queue_leave_edge = edge + timing::kReadLeaveGapEdges;
+  read_queue_owner_edge = edge + timing::kOwnerLeaveGapEdges;
 }
 
 }  // namespace jr

@@ -442,6 +442,8 @@ struct Model::Impl {
 
   // Read queue and event builder
   std::deque<Read> read_queue;
+  int64_t read_queue_leave_edge = 0;
+  int64_t read_queue_owner_edge = 0;
   std::deque<Read> evb_reads;
   int owner_places = 0;
   int non_owner_places = 0;

@@ -233,14 +233,18 @@ void Model::Impl::update_busy() {
 // Read queue to event builder
 
 void Model::Impl::move_non_owner_reads(int64_t edge) {
-  while (!read_queue.empty() && read_queue.front().kind == kReadNonOwner && read_queue.front().decode_edge <= edge &&
-         static_cast<int>(evb_reads.size()) < timing::kEvbWaitingReads) {
-    Read read = read_queue.front();
-    read_queue.pop_front();
-    if (!timing::kNonOwnerPlaceUntilEventEnd) --non_owner_places;
-    read.available_edge = edge + timing::kEvbReadEdges;
-    evb_reads.push_back(read);
-  }
+  if (read_queue.empty() || read_queue.front().kind != kReadNonOwner) return;
+  if (edge < read_queue.front().decode_edge + timing::kNonOwnerLeaveEdges || edge < read_queue_leave_edge) return;
+  if (static_cast<int>(evb_reads.size()) >= timing::kEvbWaitingReads) return;
+
+  // Move one read per cycle at most
+  Read read = read_queue.front();
+  read_queue.pop_front();
+  read_queue_leave_edge = edge + timing::kReadLeaveGapEdges;
+  read_queue_owner_edge = edge + timing::kOwnerLeaveGapEdges;
+  if (!timing::kNonOwnerPlaceUntilEventEnd) --non_owner_places;
+  read.available_edge = edge + timing::kEvbReadEdges;
+  evb_reads.push_back(read);
 }
 
 void Model::Impl::evb_start(const Read& read, int64_t edge) {

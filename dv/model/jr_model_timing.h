@@ -44,6 +44,13 @@ constexpr int kReadDispatchPhase = 10;
 constexpr int kReadReleaseToBroadcastBcs = 2;
 constexpr int kBroadcastToRegionBcs = 8;
 
+// A non-owner read released in cycle d leaves the read queue in cycle d + 3 or later, and no earlier
+// than three cycles after the read before it left; an owner read leaves no earlier than five cycles
+// after the read before it
+constexpr int kNonOwnerLeaveEdges = 3;
+constexpr int kReadLeaveGapEdges = 3;
+constexpr int kOwnerLeaveGapEdges = 5;
+
 // Column flow control: a segment takes a read tag as its head tag from the BC after the tag reached it,
 // and every segment has a hold stage of one beat and a repeater of two
 constexpr int kReadTagToGrantBcs = 1;
