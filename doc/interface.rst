@@ -1081,6 +1081,7 @@ Matrix reset (``rst_bx_ni``)
    No read is sent to the columns while the matrix is in reset.
    The matrix takes reads and triggers again from BC *m* + 2 and records hits from window *m* + 2, in which a pulse that is still high makes a leading edge.
    The discriminators are sampled again from edge 12 (*m* + 2) + 1, so every sample up to and including edge 12 (*m* + 2) reads low.
+   The reset also clears the windows that the regions have sampled but not yet handled, so the samples read low from edge 12 (*m* - 1) - 1, or from the edge at which ``rst_bx_ni`` falls if that is earlier, and no hit is recorded from a window before *m* + 2.
    At WINDOW_PHASE 0 this is the first sample of window *m* + 2, and a pulse that is high in that sample alone makes no hit.
    Such a hit is lost to the reset, and the event of that window carries MATRIX_RESET as stated above.
 

@@ -583,7 +583,8 @@ void Model::matrix_reset(int64_t from_edge, int64_t to_edge) {
   Impl& m = *impl_;
   m.matrix_resets.push_back({from_edge, to_edge});
   int64_t end_bc = floor_div(to_edge, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-  m.dead_samples.push_back({from_edge, timing::kEdgesPerBc * end_bc + timing::kMatrixResetFirstSample});
+  int64_t first_dead = std::min<int64_t>(from_edge, timing::kEdgesPerBc * (end_bc - timing::kWindowLag) - 1);
+  m.dead_samples.push_back({first_dead, timing::kEdgesPerBc * end_bc + timing::kMatrixResetFirstSample});
 }
 
 void Model::periph_reset(int64_t from_edge, int64_t to_edge) {
