@@ -37,9 +37,12 @@ module jr_top
   logic periph_out_of_reset_bx;
   logic periph_running_bx;
   logic periph_released_bx;
+  logic [ColBcastStages-1:0] periph_release_bx_d;
+  logic [ColBcastStages-1:0] periph_release_bx_q;
   logic matrix_in_reset_480;
   logic periph_in_reset_bx;
   logic bx_valid;
+  logic periph_released_480;
 
   jr_reset_sync u_rst_bx_sync (
       .clk_i (clk_bx_i),
@@ -90,20 +93,39 @@ module jr_top
       .data_o(periph_running_bx)
   );
 
-  jr_sync #(
-      .Width (1),
-      .Stages(2 + ColBcastStages)
-  ) u_periph_release_sync (
-      .clk_i (clk_bx_i),
-      .rst_ni(joint_rst_bx_n),
-      .data_i(bx_valid),
-      .data_o(periph_released_bx)
-  );
+  // Clear the whole release chain while the synchronized state shows the periphery in reset. A
+  // plain shift of bx_valid would carry a reset shorter than the delay line through as a second
+  // short pulse, and the matrix would see the periphery running between the two.
+  assign periph_release_bx_d = periph_running_bx ? {periph_release_bx_q[ColBcastStages-2:0], 1'b1}
+      : '0;
+
+  always_ff @(posedge clk_bx_i or negedge joint_rst_bx_n) begin
+    if (!joint_rst_bx_n) begin
+      periph_release_bx_q <= '0;
+    end else begin
+      periph_release_bx_q <= periph_release_bx_d;
+    end
+  end
+
+  assign periph_released_bx = periph_release_bx_q[ColBcastStages-1];
 
   assign periph_out_of_reset_bx = periph_running_bx && periph_released_bx;
 
   assign matrix_in_reset_480 = !matrix_out_of_reset_480;
   assign periph_in_reset_bx = !periph_out_of_reset_bx;
+
+  // Count no column report until the matrix has seen the periphery leave reset. After a reset
+  // shorter than the report path, the reports of hits written before it would otherwise still
+  // arrive once the phase is found again.
+  jr_sync #(
+      .Width (1),
+      .Stages(2)
+  ) u_report_enable_sync (
+      .clk_i (clk_480_i),
+      .rst_ni(rst_480_n),
+      .data_i(periph_released_bx),
+      .data_o(periph_released_480)
+  );
 
   // Periphery signals
   logic          [   PhaseWidth-1:0]                     bx_phase;
@@ -172,6 +194,7 @@ module jr_top
   logic                                                  out_mon_svc_ready;
 
   col_report_t   [NUM_CORE_COLS-1:0]                     col_mon_report;
+  col_report_t   [NUM_CORE_COLS-1:0]                     col_mon_report_counted;
   logic          [NUM_CORE_COLS-1:0][OccupancyWidth-1:0] col_mon_occupancy;
   logic          [NUM_CORE_COLS-1:0][ NumHitOrLines-1:0] col_mon_hit_or;
 
@@ -371,6 +394,9 @@ module jr_top
       .lane_data_o        (lane_data_o)
   );
 
+  // Gate the column reports
+  assign col_mon_report_counted = periph_released_480 ? col_mon_report : '0;
+
   // Counters, histogram and hit-OR
   jr_mon #(
       .NUM_CORE_COLS(NUM_CORE_COLS),
@@ -381,7 +407,7 @@ module jr_top
       .bx_phase_i           (bx_phase),
       .bx_start_i           (bx_start),
       .cfg_i                (cfg_periph),
-      .col_mon_report_i     (col_mon_report),
+      .col_mon_report_i     (col_mon_report_counted),
       .col_mon_occupancy_i  (col_mon_occupancy),
       .col_mon_hit_or_i     (col_mon_hit_or),
       .evb_mon_loss_valid_i (evb_mon_loss_valid),
