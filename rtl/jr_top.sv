@@ -31,7 +31,7 @@ module jr_top
   // Reset synchronizers
   logic rst_bx_n;
   logic rst_480_n;
-  logic rst_480_timer_n_q;
+  logic rst_480_timer_n;
   logic joint_rst_n;
   logic joint_rst_bx_n;
   logic matrix_out_of_reset_480;
@@ -61,13 +61,13 @@ module jr_top
   // synchronizer then restarts the toggle at the same clk_bx edge whatever the phase in which
   // rst_480_ni rises, so a rise in phase 11 does not delay the matrix by one BC. The timer
   // re-times the reset for its own clk_480 flops.
-  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
-    if (!rst_480_ni) begin
-      rst_480_timer_n_q <= 1'b0;
-    end else begin
-      rst_480_timer_n_q <= 1'b1;
-    end
-  end
+  jr_reset_sync #(
+      .Stages(1)
+  ) u_rst_480_timer_sync (
+      .clk_i (clk_480_i),
+      .rst_ni(rst_480_ni),
+      .rst_no(rst_480_timer_n)
+  );
 
   // Show each domain the reset state of the other
   jr_sync #(
@@ -215,7 +215,7 @@ module jr_top
   jr_bx_timer u_bx_timer (
       .clk_bx_i  (clk_bx_i),
       .clk_480_i (clk_480_i),
-      .rst_480_ni(rst_480_timer_n_q),
+      .rst_480_ni(rst_480_timer_n),
       .bx_valid_o(bx_valid),
       .bx_phase_o(bx_phase),
       .bx_start_o(bx_start),

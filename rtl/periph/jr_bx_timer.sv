@@ -26,7 +26,7 @@ module jr_bx_timer
   localparam int unsigned PhaseStateWidth = $bits(phase_state_t);
 
   logic                       bx_rst_n;
-  logic                       fast_rst_n_q;
+  logic                       fast_rst_n;
   logic                       bx_toggle_q;
   logic                       toggle_sample_q;
   logic                       toggle_last_q;
@@ -46,13 +46,13 @@ module jr_bx_timer
 
   // Release the fast-clock flops one cycle after the toggle's synchronizer. The top level
   // releases rst_480_ni one cycle ahead of the periphery, so these flops leave reset with it.
-  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
-    if (!rst_480_ni) begin
-      fast_rst_n_q <= 1'b0;
-    end else begin
-      fast_rst_n_q <= 1'b1;
-    end
-  end
+  jr_reset_sync #(
+      .Stages(1)
+  ) u_fast_reset_sync (
+      .clk_i (clk_480_i),
+      .rst_ni(rst_480_ni),
+      .rst_no(fast_rst_n)
+  );
 
   // Toggle once per BC
   always_ff @(posedge clk_bx_i or negedge bx_rst_n) begin
@@ -64,8 +64,8 @@ module jr_bx_timer
   end
 
   // Sample the toggle on the fast clock, a timed single-cycle crossing
-  always_ff @(posedge clk_480_i or negedge fast_rst_n_q) begin
-    if (!fast_rst_n_q) begin
+  always_ff @(posedge clk_480_i or negedge fast_rst_n) begin
+    if (!fast_rst_n) begin
       toggle_sample_q <= 1'b0;
       toggle_last_q   <= 1'b0;
     end else begin
@@ -94,14 +94,14 @@ module jr_bx_timer
       .ResetValue('0)
   ) u_phase (
       .clk_i   (clk_480_i),
-      .rst_ni  (fast_rst_n_q),
+      .rst_ni  (fast_rst_n),
       .enable_i(1'b1),
       .data_i  (phase_state_d),
       .data_o  (phase_state)
   );
 
-  always_ff @(posedge clk_480_i or negedge fast_rst_n_q) begin
-    if (!fast_rst_n_q) begin
+  always_ff @(posedge clk_480_i or negedge fast_rst_n) begin
+    if (!fast_rst_n) begin
       start_q <= 1'b0;
     end else begin
       start_q <= ts_enable;
@@ -116,7 +116,7 @@ module jr_bx_timer
       .ResetValue('0)
   ) u_ts (
       .clk_i   (clk_480_i),
-      .rst_ni  (fast_rst_n_q),
+      .rst_ni  (fast_rst_n),
       .enable_i(ts_enable),
       .data_i  (ts + 1'b1),
       .data_o  (ts)
