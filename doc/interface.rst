@@ -896,7 +896,7 @@ The registers that are not triplicated are rewritten within one BC, or are read 
    * - Timestamp counter (``u_bx_timer.u_ts``)
      - BC timer
      - Triplicated.
-   * - BC toggle on clk_bx, its reset synchronizer and its two samples on clk_480
+   * - BC toggle on clk_bx, its reset synchronizers and its two samples on clk_480
      - BC timer
      - Single. The toggle is rewritten every BC and the samples every cycle, and they are read only until the phase is found after a periphery reset.
    * - BC start strobe
@@ -1026,6 +1026,7 @@ Monitoring
 Every core column has six 32-bit wrapping counters: 0 hits written, 1 STAGING_FULL, 2 BUFFER_FULL, 3 TAG_REFUSED, 4 TAG_TIMEOUT and 5 TRUNCATED.
 They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared by MON_CLEAR and by a periphery reset.
 The reports of hits written, STAGING_FULL, BUFFER_FULL and TAG_REFUSED reach the periphery through the column like the occupancy samples below, and a matrix reset clears every such report that the periphery has not captured when ``rst_bx_ni`` falls.
+A periphery reset clears them likewise: no report of a hit written before the matrix sees the periphery leave reset is counted.
 These counts are lost with the reset, and the events of the windows involved carry MATRIX_RESET (`Resets`_).
 
 Each BC, every column samples the occupancy (entries in use) of one of its regions, taking the regions in turn in ascending *q*.

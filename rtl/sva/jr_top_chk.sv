@@ -3,17 +3,17 @@
 module jr_top_chk
   import jr_pkg::*;
 (
-    input logic       clk_bx_i,
-    input logic       clk_480_i,
-    input logic       rst_bx_ni,
-    input logic       rst_480_ni,
-    input logic       rst_bx_n,
-    input logic       bx_valid,
-    input logic       periph_in_reset_bx,
-    input logic       trig_col_read_valid,
-    input logic       trig_evb_desc_valid,
-    input read_desc_t trig_evb_desc,
-    input logic       evb_trig_desc_ready
+    input logic clk_bx_i,
+    input logic clk_480_i,
+    input logic rst_bx_ni,
+    input logic rst_480_ni,
+    input logic rst_bx_n,
+    input logic bx_valid,
+    input logic periph_in_reset_bx,
+    input logic trig_col_read_valid,
+    input logic trig_evb_desc_valid,
+    input logic trig_evb_desc_owner,
+    input logic evb_trig_desc_ready
 );
 
   localparam int unsigned ReleaseBcs = 2 + ColBcastStages;
@@ -51,7 +51,7 @@ module jr_top_chk
   // cycle it is offered. A later hand-over can make two owner reads meet in one BC.
   owner_read_taken_a :
   assert property (@(posedge clk_480_i) disable iff (!rst_480_ni)
-      trig_evb_desc_valid && trig_evb_desc.owner |-> evb_trig_desc_ready);
+      trig_evb_desc_valid && trig_evb_desc_owner |-> evb_trig_desc_ready);
 
 endmodule
 
@@ -65,6 +65,6 @@ bind jr_top jr_top_chk u_jr_top_chk (
     .periph_in_reset_bx (periph_in_reset_bx),
     .trig_col_read_valid(trig_col_bcast.read_valid),
     .trig_evb_desc_valid(trig_evb_desc_valid),
-    .trig_evb_desc      (trig_evb_desc),
+    .trig_evb_desc_owner(trig_evb_desc.owner),
     .evb_trig_desc_ready(evb_trig_desc_ready)
 );
