@@ -1093,13 +1093,29 @@ void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& len
       h.write("FRAME_LENGTH", 1);
       h.wait_commands();
       send_bcr(h, kLatencyMin);
-      if (stream) enter_stream(h);
+      if (stream) {
+        enter_stream(h);
+      } else {
+        h.commands().set_read_delay(kLatencyMin + 8);
+        h.commands().set_trigger_rate(1.0 / 40.0);
+      }
       run_stream(h, 40);
+      h.commands().set_trigger_rate(0.0);
       h.progress("periphery reset of " + std::to_string(length) + " cycles from phase " + std::to_string(phase) +
                  (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
     }
   }
-  conclude_stream(h);
+
+  // Close the triggered variant on its events, as it makes no frames
+  if (stream) {
+    conclude_stream(h);
+  } else {
+    h.stop_clusters();
+    h.drain();
+    h.check_counters();
+    h.check_pixel_config();
+    h.check(!h.scoreboard().received().empty(), "no event was received");
+  }
 }
 
 // ---------------------------------------------------------------------------
