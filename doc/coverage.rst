@@ -135,38 +135,9 @@ Keep exclusions to code that cannot run in simulation, never to code that the te
 Results
 -------
 
-The figures below come from ``make coverage`` on the RTL with streaming mode, with ``JOBS=2`` and ``BUILD_JOBS=2`` on a shared 8-core machine whose memory other jobs kept close to full.
-The run did not go through as one call.
-In the first call, over all 17 tests with the two top-level tests apart so that their builds could not overlap, the kernel's out-of-memory killer stopped a compile of ``unit/core_col/tb_core_col``.
-That call was stopped once the top-level test had been built, the top-level test ran on to its end, and the other tests were run by further calls of ``make coverage`` with ``COVERAGE_TESTS`` (two calls side by side, one test at a time each), in the same build folder.
-Every build used the same RTL and checkers, and the 16-row column test was built again after its cases were split into two parts, a change that touches no other test.
-``make coverage-report`` over all 17 tests then gave the report, which fails because two tests have no result.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 18 36
-
-   * - test
-     - build
-     - runs
-   * - ``top/jr_top_ci``
-     - 39 min
-     - seed 1 in eight parts, 141 scenarios passed
-   * - ``unit/core_col/tb_core_col``
-     - 20 min
-     - seeds 1 and 2 passed, each as two parts
-   * - ``unit/core_col/tb_core_col_stream``
-     - 58 min
-     - seeds 1 and 2 passed
-   * - ``unit/pix_region/tb_pix_region``, ``formal/pix_region/tb_pix_region_formal_sim``
-     - 4 min, 1 min
-     - seeds 1 to 3 passed
-   * - ``unit/enc/tb_enc``, ``unit/evb/tb_evb``, ``unit/trig/tb_jr_trig``, ``unit/cmd/tb_jr_cmd``, ``unit/cfg/tb_jr_cfg``, ``unit/out/tb_jr_out``, ``unit/mon/tb_jr_mon``, ``unit/mon/tb_jr_mon_small``, ``unit/lib/tb_jr_lib``, ``unit/lib/tb_jr_fifo_cpp``
-     - 0.5 to 5 min
-     - every default seed passed
-   * - ``unit/core_col/tb_core_col_8``, ``top/jr_top_upset``
-     - not run
-     - stopped before their builds, so that the run could end in the time it had
+The figures below come from the coverage step of one ``.ci/run`` (``make ci JOBS=8``) on a clean checkout of the final tree with an empty home folder, on an 8-core machine with little other load.
+All 17 tests were built and run, 8 at a time, and the step took 24 minutes from the first build to the report.
+The top-level test ran all 144 scenarios of seed 1 in its eight suites, and every test passed.
 
 .. list-table::
    :header-rows: 1
@@ -182,14 +153,14 @@ Every build used the same RTL and checkers, and the 16-row column test was built
      - 2,081 of 2,081 (100%)
      - 888 of 890 (99.7%)
    * - ``rtl/lib``
-     - 67 of 67 (100%)
+     - 69 of 69 (100%)
      - 34 of 34 (100%)
    * - ``rtl/jr_top.sv`` and ``rtl/pkg``
-     - no counted code
-     - no counted code
+     - 8 of 8 (100%)
+     - 6 of 6 (100%)
    * - total
-     - 2,736 of 2,736 (100%)
-     - 1,123 of 1,125 (99.8%)
+     - 2,746 of 2,746 (100%)
+     - 1,129 of 1,131 (99.8%)
 
 Both figures meet the goal of 90%.
 The same two branch arms as in release 1.0 are left, both in ``jr_enc_pack.sv``.
@@ -207,25 +178,17 @@ The same two branch arms as in release 1.0 are left, both in ``jr_enc_pack.sv``.
 
 Both need an event of more than 65,535 hits or blocks, far more than the slices that the tests build can produce, so only a directed test of the encoder alone can reach them.
 
-All eleven cover properties of the checkers are required now, and every one was hit.
-The three that had been optional until this run, the repeated region of a frame record in the encoder and in the event builder and a record completing a partly filled payload word, were added to the waiver file as required, with their reasons.
-The streaming properties counted 3,398 further grants of a region for the same read tag (``further_entry_c``) and 103 waits for an older staging row (``older_row_wait_c``).
-
-Every one of the 30 points of the test plan was confirmed, the four streaming points added with this run included (frame tags at small TAG_TIMEOUT values, each reset alone in mid-stream, exit and entry on a saturated lane, and injection during a stream).
-The staging-row trigger match (``staging_match_c``) was reached only by the region unit test, and the wait for an older staging row of the read tag (``older_row_wait_c``) only by the streaming column test and the region unit test, never by the top-level test.
-The two tests that were not run could only add hits, and only the two branch arms above are still missed.
+All eleven cover properties of the checkers are required, and every one was hit.
+The streaming properties counted 4,556 further grants of a region for the same read tag (``further_entry_c``) and 163 waits for an older staging row (``older_row_wait_c``).
+Every one of the 30 points of the test plan was confirmed, the four streaming points of frame tags at small TAG_TIMEOUT values, each reset alone in mid-stream, exit and entry on a saturated lane, and injection during a stream included.
+In an earlier run on a loaded machine the staging-row trigger match (``staging_match_c``) was reached only by the region unit test, and the wait for an older staging row (``older_row_wait_c``) only by the streaming column test and the region unit test, never by the top-level test.
 
 Run time
 --------
 
-In this run the top-level test took 39 minutes to build and 86 minutes of run time over its eight parts, two at a time.
-Its ``resets`` and ``streaming`` parts took 31 and 28 minutes, and the other six 3.4 to 6.6 minutes each, for 329,382 BCs in all.
-Builds waited for memory and CPU time that other jobs held, so the streaming column test took 58 minutes to build.
-
-A run of the 16-row column test gets half a core or less on a loaded machine.
-Before its streaming cases became a test of their own, it passed the 600 s limit in ``make ci``, and in a coverage build of that testbench its seed 1 took 421 s of CPU time and 468 s of wall time.
-In this run its directed part took 335 s and 431 s for seeds 1 and 2, and its random part 188 s and 262 s, sharing the machine with other jobs.
-The streaming test ran its seeds in 91 s and 85 s.
+In that run the top-level test took 14 minutes to build and 36 minutes of run time, summed over its eight parts, which run side by side, and the 16-row column test, built in 13 minutes, ran its two seeds in 12 minutes, each as a directed and a random part.
+Before its streaming cases became a test of their own, the 16-row column test passed the 600 s limit in ``make ci``, and in a coverage build of that testbench its seed 1 took 421 s of CPU time and 468 s of wall time.
+The streaming column test took 13 minutes to build and 3 minutes to run, and every other test less than 15 minutes from build to result.
 
 Mutants
 -------

@@ -44,11 +44,13 @@ In the column and chip runs the input pins of the region and column abstracts ar
 The table comes from one ``make synth SYNTH_JOBS=1 SYNTH_THREADS=2``, one run at a time with two threads each, on the RTL with streaming mode.
 Each time is that of the synthesis step alone.
 Inside the same call, ``make abstract-region`` took 19 s and ``make abstract-col96`` 491 s to write the timing abstracts of the region and the 96-row column.
+The BC timer was then changed to take a periphery reset released one clk_480 cycle early, and ``jr_top`` to hold the matrix in periphery reset through short resets, so the ``jr_bx_timer`` row comes from ``make synth-jr_bx_timer`` after that change.
+The ``slice`` and ``chip`` rows come from ``make synth-slice synth-chip SYNTH_THREADS=3`` after that change, which also synthesized ``region`` and ``col96`` again with the figures of the table. Before it, the same ``make synth`` call gave 821,672 cells and 140 ps on clk_480 for the slice, and 315,979 cells and 83 ps for the chip.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
-``jr_bx_timer`` ``jr_bx_timer``   unit                  275     54        41         1395    24816  1236  pass   0
+``jr_bx_timer`` ``jr_bx_timer``   unit                  277     55        41         1395    24816  1236  pass   0
 ``jr_cmd``      ``jr_cmd``        unit                  2,583   454       372        762     -      1076  pass   1
 ``jr_trig``     ``jr_trig``       unit                  105,696 19,203    15,998     178     -      178   pass   10
 ``jr_cfg``      ``jr_cfg``        50 columns            5,012   957       744        667     -      454   pass   1
@@ -61,8 +63,8 @@ run             module            size                  cells   registers area  
 ``col8``        ``jr_core_col``   8 region rows         3,521   968       45,769     1396    1020   1020  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,725   1,001     91,133     1396    1010   1010  none   2
 ``col96``       ``jr_core_col``   96 region rows        23,328  3,812     545,928    1396    1007   1007  none   21
-``slice``       ``jr_top``        2 x 8, flat           821,672 134,559   114,855    140     1504   1230  pass   494
-``chip``        ``jr_top``        50 x 96, on abstracts 315,979 70,855    27,342,866 83      1396   1229  pass   544
+``slice``       ``jr_top``        2 x 8, flat           809,729 134,561   113,815    -5      1503   1230  pass   274
+``chip``        ``jr_top``        50 x 96, on abstracts 316,830 70,857    27,342,878 57      1396   1229  pass   294
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
@@ -76,20 +78,19 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         315,929     70,855
+``jr_top`` with the periphery 1         316,780     70,857
 ``jr_core_col`` logic         50        23,136      3,812
 ``jr_pix_region``             9,600     20,070      3,259
-full chip                     1         194,144,729 31,547,855
+full chip                     1         194,145,580 31,547,857
 ============================= ========= =========== ==============
 
 Failing paths
 ~~~~~~~~~~~~~
 
-No run of the table misses setup.
-The smallest margins are in the chip run and in ``jr_enc``.
-In the chip the worst clk_480 path, at 83 ps, runs inside the counter update of ``jr_mon``, from an increment register through the 32-bit add (``u_mon.u_counters.g_bank[5].update_word_s2_q[127]``), and the next 19 paths, up to 116 ps, are in the same counters and in the tag age subtraction of ``jr_trig``.
-In ``jr_enc`` the worst path, at 80 ps, runs from the fill count of the payload packer to its size-cap count (``u_pack.fill_q`` to ``u_pack.cap_remaining_q``).
-In the slice the worst clk_480 path, at 140 ps, runs from the BC counter of ``jr_trig`` through an adder to the matrix reset record of its tag table.
+The slice misses clk_480 by 5 ps, from the word-completion flags of the payload packer of ``jr_enc`` (``u_evb.u_enc.u_pack.pack_completes_q[60]``) through the completion decode and the record shift select to the accumulator (``u_pack.acc_q[87]``).
+The flat slice is the only run that misses, and it met with 140 ps before the reset change of ``jr_top`` and ``jr_bx_timer``, which touches none of the cells of that path, so its margin depends on how synthesis of the whole slice structures the packer.
+In the chip the worst clk_480 path, at 57 ps, is the same packer path from the fill count (``u_pack.fill_q[6]`` to ``u_pack.acc_q[99]``), and in ``jr_enc`` alone the worst, at 80 ps, runs from the fill count to the size-cap count (``u_pack.fill_q`` to ``u_pack.cap_remaining_q``).
+Before the reset change the chip's worst path, at 83 ps, ran inside the counter update of ``jr_mon``, and the slice's, at 140 ps, from the BC counter of ``jr_trig`` to the matrix reset record of its tag table.
 The region meets its port path from the read tag through the choice of its oldest entry to the beat with 42 ps in synthesis, and the worst setup path of its layout ends at the same beat outputs, with 482 ps at WC.
 
 Earlier misses were closed in the RTL:
@@ -148,6 +149,7 @@ Setup (``max``) and hold (``min``) slack are the worst over all path groups, rec
 
 The table comes from one ``make pnr BUILD_DIR=build/pnrall PNR_JOBS=2 SYNTH_THREADS=2``, two blocks at a time with two threads each, on the RTL of the synthesis table.
 Earlier calls of ``make pnr`` on the same RTL, with one block at a time, gave the same figures apart from the times.
+The ``jr_bx_timer`` row comes from ``make pnr PNR_BLOCKS=jr_bx_timer`` after the change of its reset above.
 Each time is that of the flow alone, on a loaded machine.
 
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
@@ -155,7 +157,7 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 ``jr_pix_region`` 22,294  3,259  3,036   482      42      1148     9       0      -      proved      216
 ``jr_core_col``   26,490  968    103,428 302      17      921      9       0      -      proved      146
-``jr_bx_timer``   374     54     48      1162     49      1305     10      0      pass   proved      99
+``jr_bx_timer``   379     55     49      1160     49      1303     11      0      pass   proved      41
 ``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      101
 ``jr_trig``       130,374 19,203 17,429  554      46      1032     10      0      pass   proved      648
 ``jr_cfg``        5,094   861    701     481      29      661      20      0      pass   proved      119

@@ -379,10 +379,14 @@ The four saturation scenarios that disagreed before were traced to their first d
 One was a fault of the chip (a monitor word whose slot fell in phase 0 carried the counts of two BCs before), and the others were points that the specification had left open and the model had chosen otherwise: the cycle at which the encoder puts a record's block into the block queue, when a size-cap loss is reported, and when a segment grants while its column is out of credits.
 These rules are now stated in the specification (`Cycle timing of the periphery`, `Column flow control`), and the model follows them.
 
-The 41 scenarios of the ``streaming`` suite run in the same build and add about 100,000 BCs, about five minutes with the team simulator.
-With seeds 1, 2 and 3 all 41 agree with the model.
+The 44 scenarios of the ``streaming`` suite run in the same build and add about 110,000 BCs, about five minutes with the team simulator.
+With seeds 1, 2 and 3 all 44 agree with the model.
 In ``stream_matrix_reset_offset15`` the end of one frame event is due in the cycle in which ``rst_bx_ni`` falls, and the specification now states that such an end is not flagged MATRIX_RESET, as the chip does.
 The region check found all 32 region checkers of the slice in every streaming scenario, and no region held a triggered entry at the end of any of them.
+
+The suite ``streaming_long`` runs outside CI, by name or with ``top-stream-random``: a long random mix of streaming and triggered traffic, register writes, resets, calibration and reads (``stream_random_long_seedN``), sweeps of periphery resets of 2 to 360 clk_480 cycles ending in every phase, matrix resets of 4 to 24 cycles, and monitor words beside non-owner reads on one, two and four lanes.
+It found one fault of the chip, fixed since (a periphery reset shorter than about four BCs reached the matrix as two short pulses, and column reports of hits written before it were still counted), and four faults of the model, also fixed: the windows masked by a configuration shift, the room of the event builder for non-owner reads, the cycles at which reads leave the read queue, and the windows cleared by a matrix reset.
+The disagreements it leaves open are listed in the README's known issues.
 
 To find the first cycle at which chip and model part, run a scenario with ``+trace=FROM:TO`` (clk_480 edges).
 The run then prints, for every cycle in that range, ``busy_o``, ``hit_or_o`` and the lane bytes beside the model's block queue level, busy and event builder step.
