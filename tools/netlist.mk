@@ -193,14 +193,10 @@ netlist-upset-double-start: netlist-upset-build
 	@echo "[netlist] negative control: upset two copies of a tag start time bit"
 	@$(call upset_run,upset-double-start,+upset_copies=2 +upset_site=tag_start)
 
-UPSET_TRIG_RUNS := netlist-upset-double-bcid netlist-upset-double-queue netlist-upset-double-start
-
 # Command path and timer: the timestamp counter
 netlist-upset-double-timestamp: netlist-upset-build
 	@echo "[netlist] negative control: upset two copies of a timestamp bit"
 	@$(call upset_run,upset-double-timestamp,+upset_copies=2 +upset_site=timestamp)
-
-UPSET_CMD_RUNS := netlist-upset-double-timestamp
 
 # Streaming mode: one copy of every streaming register while a stream runs, and
 # two copies of the latency in force and of a running frame's length code
@@ -216,14 +212,16 @@ netlist-upset-double-frame-info: netlist-upset-build
 	@echo "[netlist] negative control: upset two copies of the frame length code of a running frame"
 	@$(call upset_run,upset-double-frame-info,+upset_copies=2 +upset_site=stream_frame_info)
 
-UPSET_STREAM_RUNS := netlist-upset-stream netlist-upset-double-stream-latency netlist-upset-double-frame-info
-
-# The longest runs go first, so that two run side by side to the end
+# The longest runs go first, so that two run side by side to the end. The
+# control of the latency in force is the second longest (about 5,800 BCs),
+# because its drain waits out the scoreboard watchdog on the extra frame event.
 netlist-upset:
 	@$(NETLIST_MAKE) netlist-upset-build
 	@$(NETLIST_MAKE) -k -j 2 -o netlist-upset-build \
-	  netlist-upset-single netlist-upset-stream netlist-upset-double-latency netlist-upset-double-tag \
-	  $(UPSET_TRIG_RUNS) $(UPSET_CMD_RUNS) netlist-upset-double-stream-latency netlist-upset-double-frame-info
+	  netlist-upset-single netlist-upset-double-stream-latency netlist-upset-stream \
+	  netlist-upset-double-start netlist-upset-double-timestamp netlist-upset-double-queue \
+	  netlist-upset-double-bcid netlist-upset-double-tag netlist-upset-double-latency \
+	  netlist-upset-double-frame-info
 
 # The same test on the RTL, as a reference for the netlist runs
 netlist-upset-rtl:
