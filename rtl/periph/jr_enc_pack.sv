@@ -64,6 +64,9 @@ module jr_enc_pack
   logic               [ RecordLenWidth-1:0] pack_length_q;
   logic               [    PayloadBits-1:0] pack_completes_q;
   logic               [    PayloadBits-1:0] pack_completes_d;
+  logic                                     word_complete_q;
+  logic                                     word_complete_d;
+  logic                                     word_complete_enable;
   logic                                     pack_keep_q;
   logic               [EventCountWidth-1:0] pack_hits_q;
   logic                                     pack_truncated_q;
@@ -83,7 +86,6 @@ module jr_enc_pack
   logic               [WordOffsetWidth-1:0] offset_d;
   logic               [       FineBits-1:0] record_fine;
   logic               [   CombinedBits-1:0] record_shifted;
-  logic                                     word_complete;
   logic               [EventCountWidth-1:0] blocks_q;
   logic               [EventCountWidth-1:0] blocks_d;
   logic               [ ValidBitsWidth-1:0] last_valid_q;
@@ -258,11 +260,9 @@ module jr_enc_pack
   assign total = TotalWidth'(fill_q[WordOffsetWidth-1:0]) + TotalWidth'(pack_length_q);
   assign flush_word = !word_pending && pack_valid_q && (pack_kind_q == ITEM_END) && (fill_q != '0);
 
-  // Decide word completion and the shift from registered decodes of the fill. The path
-  // from the count through the fill adder and the shift decode was too slow for clk_480.
-  assign word_complete = |(fill_onehot_q & pack_completes_q);
-
-  // Shift the record by the fill in two one-hot steps, by bits and then by bytes
+  // Shift the record by the fill in two one-hot steps, by bits and then by bytes. The
+  // selects are registered decodes, because the path from the count through the fill
+  // adder and the shift decode was too slow for clk_480.
   always_comb begin
     record_fine = '0;
     for (int step = 0; step < ShiftSteps; step++) begin
@@ -328,7 +328,7 @@ module jr_enc_pack
       unique case (pack_kind_q)
         ITEM_RECORD: begin
           if (pack_keep_q) begin
-            if (word_complete) begin
+            if (word_complete_q) begin
               push = 1'b1;
               push_entry.block.payload = combined[PayloadBits-1:0];
               acc_d = combined[PayloadBits+:PackBits];
@@ -393,6 +393,29 @@ module jr_enc_pack
       fill_onehot_q  <= fill_onehot_d;
       shift_fine_q   <= shift_fine_d;
       shift_coarse_q <= shift_coarse_d;
+    end
+  end
+
+  // Decide word completion a cycle ahead for the fill and the record that follow. The
+  // stall enables only pick among finished decodes, because the completion flag selects
+  // every accumulator bit and missed clk_480 when decoded in the same cycle.
+  assign word_complete_enable = acc_enable || advance;
+
+  always_comb begin
+    if (acc_enable && advance) begin
+      word_complete_d = |(fill_onehot_d & pack_completes_d);
+    end else if (acc_enable) begin
+      word_complete_d = |(fill_onehot_d & pack_completes_q);
+    end else begin
+      word_complete_d = |(fill_onehot_q & pack_completes_d);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_complete_q <= 1'b0;
+    end else if (word_complete_enable) begin
+      word_complete_q <= word_complete_d;
     end
   end
 

@@ -77,5 +77,5 @@ bind jr_enc_pack jr_enc_pack_chk #(
     .pack_length   (pack_length_q),
     .pack_completes(pack_completes_q),
     .word_pending  (word_pending),
-    .word_complete (word_complete)
+    .word_complete (word_complete_q)
 );
