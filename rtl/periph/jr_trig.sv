@@ -139,9 +139,11 @@ module jr_trig
       .stream_cfg_refused_o        (stream_refused)
   );
 
-  assign trig_cfg_latency_o  = stream_latency;  // Frames are counted in phase 2, trigger positions in phase 11
+  assign trig_cfg_latency_o  = stream_latency;
+
+  // Frames are counted in phase 2, trigger positions in phase 11
   assign trig_cfg_accepted_o = table_cfg_accepted + 3'(stream_accepted);
-  assign trig_cfg_refused_o = table_cfg_refused + 3'(stream_refused);
+  assign trig_cfg_refused_o  = table_cfg_refused + 3'(stream_refused);
 
   // Tag table, trigger acceptance and timeouts
   jr_trig_table u_table (

@@ -31,7 +31,9 @@ module jr_trig_stream
   localparam int unsigned GroupWidth = $clog2(NumGroups);
   localparam int unsigned MemberWidth = $clog2(GroupSize);
   localparam int unsigned FrameBitsMin = $clog2(FrameLengthMin);
-  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);  // A frame's tag is applied in this phase of the BC after its first window was named, as soon
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
+
+  // A frame's tag is applied in this phase of the BC after its first window was named, as soon
   // as the search has ended. Only trigger commands in phase 10 make a free tag busy, so the tag
   // that was free in phase 11 is still free.
   localparam logic [PhaseWidth-1:0] ApplyPhase = PhaseWidth'(1);
@@ -293,7 +295,9 @@ module jr_trig_stream
     stream_bcast_trig_o.first = new_frame;
     stream_bcast_trig_o.accepted = !new_frame && frame_q.accepted;
     stream_bcast_trig_o.tag = new_frame ? '0 : frame_q.tag;
-  end  // Give every free tag the trigger time of a new frame's first window, so the timeout scan finds
+  end
+
+  // Give every free tag the trigger time of a new frame's first window, so the timeout scan finds
   // it in whichever tag the search takes
   assign stream_table_start_valid_o = decide && new_frame;
   assign stream_table_refresh_valid_o = decide && trigger && !new_frame && frame_q.accepted;

@@ -62,7 +62,9 @@ module jr_trig_table
 
   // The trigger of command BC c reaches the matrix in BC c + K, and c is the decode BC minus 4
   // plus the position.
-  localparam logic [BcCountWidth-1:0] StartOffset = BcCountWidth'(TrigDelayK - FramePositions);  // A frame's first window and each later one set the start time in their own BC
+  localparam logic [BcCountWidth-1:0] StartOffset = BcCountWidth'(TrigDelayK - FramePositions);
+
+  // A frame's first window and each later one set the start time in their own BC
   localparam logic [BcCountWidth-1:0] RefreshOffset = BcCountWidth'(TrigDelayK);
 
   // Frame data of a tag: the stream mark and the frame length code
