@@ -228,9 +228,12 @@ The queue and the event builder are an environment that may end an owner read at
 
 The queue harness ``tb_trig_queue_formal`` drives ``jr_trig_queue`` alone and takes the table rules as assumptions: a non-owner read is pushed only while its 16 places are not all taken, and an owner read only for a tag that has none out, so never more than 64.
 It checks that a push never lands on a place in use (``push_room_f``) and that the owner read of a freely chosen tag stays in exactly one of the queue places, the head or the event builder until it ends (``owner_once_f``).
+It also checks the way from the event builder to the broadcast word, with the builder free to take an offered read in any cycle.
+An owner read that the builder takes goes on the word loaded in phase 11 of that BC unless the matrix is seen in reset first, and no other read goes on it (``read_word_f``).
+No owner read is taken or started while another waits for its word (``read_once_f``), and an owner read offered across a cycle with the matrix seen in reset carries the MATRIX_RESET flag (``read_flag_f``).
 The helpers ``queue_ok_f``, ``groups_ok_f`` and ``copies_ok_f`` relate the pointers, counts and triplicated copies to the reads in the live places.
 ``copies_ok_f`` covers every triplicated register of the queue: its state, its 80 places, the settle count, the descriptor offered to the event builder and the read waiting for the broadcast word.
-The queue task proves the push check and the helpers.
+The queue task proves the push check, the three read properties and the helpers.
 The owner task proves ``owner_once_f`` with those four as assumptions, which is sound because the queue task proves them for the same harness and environment, so the owner property holds only when both tasks pass.
 A queue fault that keeps an owner read at the head after its hand-over shows why: it passes the owner task, whose assumptions it breaks, and fails the queue task.
 The harness marks a place as live by comparing it with the read and write pointers.
@@ -368,6 +371,15 @@ The properties of reads and frames have their copies in the bound checkers of ``
      - ``jr_core_col_chk``
    * - ``frame_read_owner_f``
      - ``frame_read_owner_a``
+     - ``jr_trig_chk``
+   * - ``read_word_f``
+     - ``read_kept_a``, ``read_only_a``
+     - ``jr_trig_chk``
+   * - ``read_once_f``
+     - ``read_single_a``, ``owner_after_read_a``
+     - ``jr_trig_chk``
+   * - ``read_flag_f``
+     - ``read_flag_a``
      - ``jr_trig_chk``
 
 ``frame_unique_f`` itself is checked by ``frame_unique_a`` of ``jr_trig_tags_sva``, which only the trigger unit test binds.

@@ -65,6 +65,7 @@ module jr_trig_queue
 
   typedef struct packed {
     logic                pending;
+    logic                keep;
     logic [TagWidth-1:0] tag;
   } bcast_read_t;
 
@@ -97,10 +98,12 @@ module jr_trig_queue
   read_desc_t                        desc_q;
   read_desc_t                        desc_d;
   logic                              handshake;
+  logic                              owner_taken;
   logic                              broadcast_now;
   bcast_read_t                       bcast_read_q;
   bcast_read_t                       bcast_read_d;
   logic                              read_pending_q;
+  logic                              read_keep_q;
   logic         [      TagWidth-1:0] read_tag_q;
 
   // ---------------------------------------------------------------------------
@@ -221,7 +224,7 @@ module jr_trig_queue
     end else begin
       start_q        <= table_queue_start_i;
       bcid_q         <= table_queue_bcid_i;
-      matrix_reset_q <= table_queue_matrix_reset_i;
+      matrix_reset_q <= table_queue_matrix_reset_i || matrix_in_reset_i;
       stream_q       <= table_queue_stream_i;
       frame_code_q   <= table_queue_frame_code_i;
       first_ts_q     <= table_queue_first_ts_i;
@@ -242,9 +245,11 @@ module jr_trig_queue
   // ---------------------------------------------------------------------------
   // Issue, in queue order
 
+  // Start no owner read while the one before still waits for its broadcast word, so that a late
+  // hand-over delays the next read rather than meeting it in one BC
   assign owner_go = bx_valid_i && (bx_phase_i == IssuePhase) && state.head_valid
       && state.head.owner && (settle_q == Settled) && !early_q && !matrix_in_reset_i
-      && evb_trig_issue_ok_i && !desc_valid_q;
+      && evb_trig_issue_ok_i && !desc_valid_q && !read_pending_q;
   assign other_go = state.head_valid && !state.head.owner && !desc_valid_q;
 
   always_comb begin
@@ -258,14 +263,19 @@ module jr_trig_queue
     desc_d.first_ts = (state.head.owner && stream_q) ? first_ts_q : '0;
   end
 
-  assign handshake = desc_valid_q && evb_trig_desc_ready_i;
+  assign handshake   = desc_valid_q && evb_trig_desc_ready_i;
+  assign owner_taken = handshake && desc_q.owner;
 
+  // An owner read that the event builder has not taken by the end of a cycle in which the matrix
+  // is seen in reset carries the reset flag, like a read started after the reset
   always_comb begin
     issue_d = issue_q;
     if (owner_go || other_go) begin
       issue_d = '{valid: 1'b1, desc: desc_d};
     end else if (handshake) begin
       issue_d.valid = 1'b0;
+    end else if (issue_q.valid && issue_q.desc.owner && matrix_in_reset_i) begin
+      issue_d.desc.matrix_reset = 1'b1;
     end
   end
 
@@ -283,16 +293,21 @@ module jr_trig_queue
   assign desc_valid_q = issue_q.valid;
   assign desc_q = issue_q.desc;
 
-  // Put an accepted owner read on the next broadcast word
+  // Put an accepted owner read on the next broadcast word. Keep it off that word when the matrix
+  // is seen in reset before the word is loaded, because the event builder then closes it without
+  // data, but let it hold back the next owner read all the same.
   assign broadcast_now = bx_valid_i && (bx_phase_i == LastPhase);
 
   always_comb begin
     bcast_read_d = bcast_read_q;
-    if (broadcast_now || (handshake && desc_q.owner)) begin
+    if (broadcast_now || owner_taken) begin
       bcast_read_d.pending = !broadcast_now;
     end
-    if (handshake && desc_q.owner) begin
+    if (owner_taken) begin
       bcast_read_d.tag = desc_q.tag;
+    end
+    if (owner_taken || matrix_in_reset_i) begin
+      bcast_read_d.keep = !matrix_in_reset_i;
     end
   end
 
@@ -308,11 +323,13 @@ module jr_trig_queue
   );
 
   assign read_pending_q = bcast_read_q.pending;
+  assign read_keep_q = bcast_read_q.keep;
   assign read_tag_q = bcast_read_q.tag;
 
   assign trig_evb_desc_valid_o = desc_valid_q;
   assign trig_evb_desc_o = desc_q;
-  assign queue_bcast_read_valid_o = read_pending_q || (handshake && desc_q.owner);
-  assign queue_bcast_read_tag_o = (handshake && desc_q.owner) ? desc_q.tag : read_tag_q;
+  assign queue_bcast_read_valid_o = ((read_pending_q && read_keep_q) || owner_taken)
+      && !matrix_in_reset_i;
+  assign queue_bcast_read_tag_o = owner_taken ? desc_q.tag : read_tag_q;
 
 endmodule

@@ -24,6 +24,7 @@ module jr_trig_chk
     input logic queue_push_owner_i,
     input logic queue_push_frame_tag_i,
     input logic matrix_in_reset_i,
+    input logic read_hold_i,
     input logic owner_go_i,
     input logic streaming_i,
     input logic [LatencyWidth-1:0] latency_i,
@@ -49,18 +50,25 @@ module jr_trig_chk
 
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
 
-  logic [BcCountWidth-1:0]      read_age;
-  logic                         read_tag_reading;
-  logic                         trig_tag_held;
-  logic                         free_tag_reading;
-  logic [     NumTags-1:0][1:0] state_last_q;
-  logic                         bc_end;
-  logic [       SlotLag:1]      stream_history_q;
-  logic [     NumTags-1:0]      frame_open_q;
-  logic                         current_open_q;
-  logic [HistoryWidth-1:0]      last_window_q;
-  logic                         last_window_valid_q;
-  logic                         frame_read_q;
+  logic       [BcCountWidth-1:0]      read_age;
+  logic                               read_tag_reading;
+  logic                               trig_tag_held;
+  logic                               free_tag_reading;
+  logic       [     NumTags-1:0][1:0] state_last_q;
+  logic                               bc_end;
+  logic       [       SlotLag:1]      stream_history_q;
+  logic       [     NumTags-1:0]      frame_open_q;
+  logic                               current_open_q;
+  logic       [HistoryWidth-1:0]      last_window_q;
+  logic                               last_window_valid_q;
+  logic                               frame_read_q;
+  read_desc_t                         desc_held;
+  logic                               owner_taken;
+  logic                               handed_valid_q;
+  logic                               handed_keep_q;
+  logic       [    TagWidth-1:0]      handed_tag_q;
+  logic                               read_due;
+  logic       [    TagWidth-1:0]      read_due_tag;
 
   // Keep the states of the previous cycle
   always_ff @(posedge clk_i) begin
@@ -72,12 +80,23 @@ module jr_trig_chk
   assign trig_tag_held = (tag_state_e'(state_i[bcast_i.trig_tag]) != TAG_FREE);
   assign free_tag_reading = (tag_state_e'(state_i[tag_free_tag_i]) == TAG_READING);
 
-  // Descriptor handshake
+  // Descriptor handshake. A waiting owner read can only take the matrix-reset flag.
+  always_comb begin
+    desc_held = desc_i;
+    desc_held.matrix_reset = 1'b0;
+  end
+
   desc_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_valid_i && !desc_ready_i |=> desc_valid_i && $stable(
-      desc_i
+      desc_held
   ));
+
+  desc_flag_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_i && !desc_ready_i |=> (desc_i.matrix_reset == $past(
+      desc_i.matrix_reset
+  )) || (desc_i.owner && desc_i.matrix_reset));
 
   // The broadcast word changes only as a BC starts
   bcast_phase_a :
@@ -244,6 +263,54 @@ module jr_trig_chk
   owner_reset_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owner_go_i |-> !matrix_in_reset_i);
 
+  // ---------------------------------------------------------------------------
+  // Owner reads from the hand-over to the broadcast word
+
+  assign owner_taken = desc_valid_i && desc_ready_i && desc_i.owner;
+
+  // Keep the owner read handed over in this BC until its word is loaded. A matrix seen in reset
+  // from the hand-over on keeps it off the word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_valid_q <= 1'b0;
+      handed_keep_q  <= 1'b0;
+      handed_tag_q   <= '0;
+    end else if (bc_end) begin
+      handed_valid_q <= 1'b0;
+    end else if (owner_taken) begin
+      handed_valid_q <= 1'b1;
+      handed_keep_q  <= !read_hold_i;
+      handed_tag_q   <= desc_i.tag;
+    end else if (read_hold_i) begin
+      handed_keep_q <= 1'b0;
+    end
+  end
+
+  assign read_due = !read_hold_i && (owner_taken || (handed_valid_q && handed_keep_q));
+  assign read_due_tag = owner_taken ? desc_i.tag : handed_tag_q;
+
+  // At most one owner read waits for a broadcast word, so no two meet in one BC
+  read_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owner_taken |-> !handed_valid_q);
+
+  owner_after_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owner_go_i |-> !handed_valid_q);
+
+  // Every owner read handed over goes on the next broadcast word, and no other read does
+  read_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bc_end && read_due |=> bcast_i.read_valid && (bcast_i.read_tag == $past(
+      read_due_tag
+  )));
+
+  read_only_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bc_end && !read_due |=> !bcast_i.read_valid);
+
+  // An owner read still offered after a cycle with the matrix seen in reset carries the flag
+  read_flag_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_i && !desc_ready_i && desc_i.owner && read_hold_i |=> desc_i.matrix_reset);
+
 endmodule
 
 bind jr_trig jr_trig_chk u_jr_trig_chk (
@@ -267,6 +334,7 @@ bind jr_trig jr_trig_chk u_jr_trig_chk (
     .queue_push_owner_i    (table_queue_push.owner),
     .queue_push_frame_tag_i(u_table.info_q[table_queue_push.tag].stream),
     .matrix_in_reset_i     (matrix_in_reset_i),
+    .read_hold_i           (matrix_hold),
     .owner_go_i            (u_queue.owner_go),
     .streaming_i           (u_stream.mode_q.streaming),
     .latency_i             (u_stream.force_q.latency),

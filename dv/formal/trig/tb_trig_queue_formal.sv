@@ -67,6 +67,14 @@ module tb_trig_queue_formal
   logic                                                  queue_ok;
   logic                                                  watch_once;
   logic                                                  copies_ok;
+  logic                                                  handed_valid_q;
+  logic                                                  handed_keep_q;
+  logic        [      TagWidth-1:0]                      handed_tag_q;
+  logic                                                  offered_reset_q;
+  logic                                                  read_due;
+  logic                                                  read_ok;
+  logic                                                  word_ok;
+  logic                                                  flag_ok;
 
   // Hold reset for the first cycle, then take resets from the input
   always_ff @(posedge clk_480_i) begin
@@ -283,7 +291,65 @@ module tb_trig_queue_formal
       && (u_queue.u_bcast_read.u_copy_b.value_q == u_queue.u_bcast_read.u_copy_c.value_q);
 
   // ---------------------------------------------------------------------------
+  // Shadow of the owner read between its hand-over and its broadcast word
+
+  // An owner read taken in this BC waits for the word loaded in phase 11, and a matrix seen in
+  // reset from its hand-over on keeps it off that word
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_valid_q <= 1'b0;
+      handed_keep_q  <= 1'b0;
+      handed_tag_q   <= '0;
+    end else if (phase_q == LastPhase) begin
+      handed_valid_q <= 1'b0;
+    end else if (desc_owner_taken) begin
+      handed_valid_q <= 1'b1;
+      handed_keep_q  <= !matrix_in_reset_i;
+      handed_tag_q   <= desc.tag;
+    end else if (matrix_in_reset_i) begin
+      handed_keep_q <= 1'b0;
+    end
+  end
+
+  // An owner read still offered after a cycle with the matrix seen in reset
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_reset_q <= 1'b0;
+    end else begin
+      offered_reset_q <= desc_valid && desc.owner && !desc_ready_i
+          && (offered_reset_q || matrix_in_reset_i);
+    end
+  end
+
+  assign read_due = !matrix_in_reset_i && (desc_owner_taken || (handed_valid_q && handed_keep_q));
+
+  // The word loaded in phase 11 carries exactly the read due, with its tag
+  assign word_ok = (phase_q != LastPhase) || ((read_valid == read_due)
+      && (!read_due || (read_tag == (desc_owner_taken ? desc.tag : handed_tag_q))));
+
+  // No owner read is taken or started while another waits for its word
+  assign read_ok = !(handed_valid_q && (desc_owner_taken || u_queue.owner_go))
+      && (u_queue.read_pending_q == handed_valid_q)
+      && (!handed_valid_q || ((u_queue.read_keep_q == handed_keep_q)
+          && (u_queue.read_tag_q == handed_tag_q)))
+      && !(handed_valid_q && u_queue.desc_valid_q && u_queue.desc_q.owner);
+
+  assign flag_ok = !(desc_valid && desc.owner && offered_reset_q) || desc.matrix_reset;
+
+  // ---------------------------------------------------------------------------
   // Properties
+
+  // Every owner read handed over goes on its broadcast word unless a matrix reset keeps it off,
+  // and no two meet on one word
+  read_word_f :
+  assert property (@(posedge clk_480_i) !rst_ni || word_ok);
+
+  read_once_f :
+  assert property (@(posedge clk_480_i) !rst_ni || read_ok);
+
+  // An owner read offered across a matrix reset carries the flag when it is taken
+  read_flag_f :
+  assert property (@(posedge clk_480_i) !rst_ni || flag_ok);
 
   // A push never lands on a place still in use
   push_room_f :

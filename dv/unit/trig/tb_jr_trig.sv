@@ -321,6 +321,36 @@ module tb_jr_trig;
   bit liveness_on;
   bit valid_last;
 
+  // Owner read handed over and not yet on a broadcast word, and the matrix reset as the design
+  // sampled it in the cycle before
+  bit handed_valid;
+  bit handed_keep;
+  int unsigned handed_tag;
+  int unsigned handed_edge;
+  bit handover_seen;
+  int unsigned handover_bc;
+  logic reset_prev;
+
+  // Hand-over delays of owner reads: off, fixed, alternating with none, or random
+  typedef enum int {
+    DELAY_OFF,
+    DELAY_FIXED,
+    DELAY_ALTERNATE,
+    DELAY_RANDOM
+  } delay_mode_e;
+
+  delay_mode_e delay_mode;
+  int unsigned delay_fixed;
+  int unsigned delay_max;
+  int unsigned delay_now;
+  int unsigned delay_waited;
+  bit delay_start_flag;
+  bit delay_flip;
+  int unsigned late_reads;
+  int unsigned late_flagged;
+  int unsigned dropped_reads;
+  int unsigned close_reads;
+
   // Free scheduling of the event builder stand-in
   int unsigned free_due[$];
   int unsigned free_tags[$];
@@ -383,6 +413,9 @@ module tb_jr_trig;
     free_tags.delete();
     last_owner_bc = 0;
     others_since_owner = 0;
+    handed_valid = 1'b0;
+    handover_seen = 1'b0;
+    handover_bc = 0;
     cal_busy = 1'b0;
     cal_start_edge = 0;
     cal_end_edge = 0;
@@ -684,6 +717,24 @@ module tb_jr_trig;
   // ---------------------------------------------------------------------------
   // Event builder stand-in and model clock
 
+  // Sample the matrix reset as the design takes it, free of the order of the negedge processes
+  always @(posedge clk_480) begin
+    reset_prev <= matrix_in_reset;
+  end
+
+  // Hand-over delay of the owner read offered now
+  function automatic int unsigned next_delay();
+    case (delay_mode)
+      DELAY_FIXED: return delay_fixed;
+      DELAY_ALTERNATE: begin
+        delay_flip = !delay_flip;
+        return delay_flip ? delay_fixed : 0;
+      end
+      DELAY_RANDOM: return ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, delay_max);
+      default: return 0;
+    endcase
+  endfunction
+
   always @(negedge clk_480) begin
     int unsigned bc;
     int unsigned phase;
@@ -691,6 +742,13 @@ module tb_jr_trig;
     bc = bc_now();
     phase = phase_now();
     if (rst_n) begin
+      // Mark the held tags with a matrix reset of the cycle before
+      if (reset_prev) begin
+        for (int unsigned tag = 0; tag < NumTags; tag++) begin
+          if (tags[tag].state != TAG_FREE) tags[tag].matrix_reset = 1'b1;
+        end
+      end
+
       // Timeouts of this BC, then the frames decoded in it
       if (phase == 1) model_timeouts_of_bc(bc);
       if (phase == 10) begin
@@ -731,12 +789,35 @@ module tb_jr_trig;
         mark_window.delete(bc);
       end
 
-      // Descriptor handshake
+      // An owner read handed over goes on the word loaded in phase 11 of its BC, unless the
+      // design saw the matrix in reset from the hand-over on
+      if (handed_valid && handed_keep && reset_prev && (handed_edge < edge_now)) begin
+        handed_keep = 1'b0;
+        dropped_reads++;
+      end
+      if (handed_valid && (phase == 0) && (handed_edge < edge_now)) begin
+        if (handed_keep) read_expect[bc] = handed_tag;
+        handed_valid = 1'b0;
+      end
+
+      // Descriptor handshake, with an owner read held for its hand-over delay
       desc_ready = ($urandom_range(1, 100) <= ready_percent);
       if (desc_valid && !valid_last && desc.owner) begin
         if (!issue_ok_at[bc] || reset_at[bc] || (phase != 11)) begin
           fail($sformatf("owner read of tag %0d started without credit or in reset", desc.tag));
         end
+        if (handover_seen && (bc <= handover_bc)) begin
+          fail($sformatf("owner read of tag %0d started in BC %0d, before the read taken in BC %0d went out",
+                         desc.tag, bc, handover_bc));
+        end
+        if (handover_seen && (bc == handover_bc + 1)) close_reads++;
+        delay_now = next_delay();
+        delay_waited = 0;
+        delay_start_flag = desc.matrix_reset;
+      end
+      if ((delay_mode != DELAY_OFF) && desc_valid && desc.owner) begin
+        desc_ready = (delay_waited >= delay_now);
+        delay_waited++;
       end
       valid_last = desc_valid && !desc_ready;
       if (desc_valid && desc_ready) begin
@@ -818,6 +899,10 @@ module tb_jr_trig;
                      expected_bcid, tags[want.tag].w));
     end
     if (desc.matrix_reset) flagged_reads++;
+    if (delay_waited > 1) begin
+      late_reads++;
+      if (desc.matrix_reset && !delay_start_flag) late_flagged++;
+    end
     if (desc.matrix_reset != tags[want.tag].matrix_reset) begin
       fail($sformatf("tag %0d matrix reset flag %0b, expected %0b", desc.tag, desc.matrix_reset,
                      tags[want.tag].matrix_reset));
@@ -850,7 +935,16 @@ module tb_jr_trig;
     issue_bc_of_tag[want.tag] = issue_bc;
     last_owner_bc = issue_bc;
     others_since_owner = 0;
-    read_expect[issue_bc] = want.tag;
+    if (handed_valid) begin
+      fail($sformatf("read of tag %0d taken while the read of tag %0d waits for its word", want.tag,
+                     handed_tag));
+    end
+    handed_valid = 1'b1;
+    handed_keep = 1'b1;
+    handed_tag = want.tag;
+    handed_edge = edge_now;
+    handover_seen = 1'b1;
+    handover_bc = issue_bc - 1;
     free_due.push_back(edge_now + $urandom_range(free_delay_min, free_delay_max));
     free_tags.push_back(want.tag);
   endtask
@@ -1381,6 +1475,80 @@ module tb_jr_trig;
     free_delay_max = 200;
   endtask
 
+  // Trigger eight consecutive BCs and read their tags at once, so the reads go out close together
+  task automatic send_read_burst(input int unsigned base);
+    send_trigger(4'b1111, base);
+    send_trigger(4'b1111, base + 1);
+    for (int unsigned tag = 4 * base; tag < 4 * base + 8; tag++) send_read(tag);
+    stream_drain();
+  endtask
+
+  // Start a matrix reset in phases 1 to 9, while an owner read waits for its hand-over or at a
+  // random time, and end it a few BCs later. The nonblocking writes keep the change out of this
+  // negedge's model step, and the model takes it from the design's own sample.
+  task automatic reset_during_delay();
+    int unsigned waited = 0;
+    if ($urandom_range(0, 1) == 0) begin
+      do begin
+        @(negedge clk_480);
+        waited++;
+      end while (!(desc_valid && desc.owner && (phase_now() >= 1) && (phase_now() <= 9))
+                 && (waited < 40 * EdgesPerBc));
+    end else begin
+      wait_bcs($urandom_range(12, 40));
+      wait_phase($urandom_range(1, 9));
+    end
+    matrix_in_reset <= 1'b1;
+    wait_bcs($urandom_range(1, 4));
+    wait_phase($urandom_range(1, 9));
+    matrix_in_reset <= 1'b0;
+  endtask
+
+  // Owner reads whose hand-over to the event builder is delayed: fixed delays, fixed delays
+  // alternating with immediate hand-overs, and random delays with matrix resets during them
+  task automatic test_handover_delay();
+    int unsigned fixed_delays[] = '{1, 3, 6, 10, 11, 12, 13, 25};
+    restart("hand-over delay");
+    set_latency(20);
+    issue_ok = 1'b1;
+    liveness_on = 1'b0;
+    free_delay_min = 2 * EdgesPerBc + 1;
+    free_delay_max = 100;
+    late_reads = 0;
+    late_flagged = 0;
+    dropped_reads = 0;
+    close_reads = 0;
+    foreach (fixed_delays[index]) begin
+      delay_mode = DELAY_FIXED;
+      delay_fixed = fixed_delays[index];
+      send_read_burst((4 * index) % 16);
+      drain($sformatf("hand-over delayed by %0d cycles", delay_fixed));
+      delay_mode = DELAY_ALTERNATE;
+      delay_flip = 1'b0;
+      send_read_burst((4 * index + 2) % 16);
+      drain($sformatf("hand-over delayed by %0d cycles and by none, alternately", delay_fixed));
+    end
+
+    delay_mode = DELAY_RANDOM;
+    delay_max  = 30;
+    for (int unsigned round = 0; round < 32; round++) begin
+      fork
+        send_read_burst((2 * round) % 16);
+        if (round % 4 != 3) reset_during_delay();
+      join
+      drain($sformatf("random hand-over delays, round %0d", round));
+    end
+    delay_mode = DELAY_OFF;
+    liveness_on = 1'b1;
+    free_delay_min = 20;
+    free_delay_max = 200;
+    $display("[tb_jr_trig] delayed hand-overs: %0d late, %0d flagged by a reset in the delay, %0d dropped by a reset before the word, %0d started in the BC after the read before",
+             late_reads, late_flagged, dropped_reads, close_reads);
+    if ((late_reads == 0) || (late_flagged == 0) || (dropped_reads == 0) || (close_reads == 0)) begin
+      fail("delayed hand-overs missed a late read, a reset flag, a dropped read or close reads");
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Frame generator
 
@@ -1646,10 +1814,8 @@ module tb_jr_trig;
     stream_restart("stream random");
     tag_timeout = $urandom_range(0, 1) ? 0 : $urandom_range(1, 6);
 
-    // Keep the descriptor handshake in phase 11, as the event builder gives it for an owner read
-    // after issue_ok. A later handshake would let a second owner read go in the same BC, which
-    // frame reads, one every few BCs, would hit often.
-    ready_percent = 100;
+    // Delay hand-overs at random, which frame reads, one every few BCs, meet often
+    ready_percent = 70;
 
     // An event cannot end before its read went out on the broadcast, two BCs after the handshake
     free_delay_min = 2 * EdgesPerBc + 1;
@@ -1734,6 +1900,7 @@ module tb_jr_trig;
     cal_width = 8'd4;
     cal_amp = 10'h155;
     ready_percent = 100;
+    delay_mode = DELAY_OFF;
     liveness_on = 1'b1;
     free_delay_min = 20;
     free_delay_max = 200;
@@ -1768,6 +1935,7 @@ module tb_jr_trig;
       test_periphery_start();
       test_latency_limits();
       test_random();
+      test_handover_delay();
     end
     test_stream_frames();
     test_stream_tags();
