@@ -18,8 +18,21 @@ module jr_top_chk
 
   localparam int unsigned ReleaseBcs = 2 + ColBcastStages;
 
-  logic                  joint_rst_n;
-  logic [ReleaseBcs-1:0] valid_history_q;
+  // The matrix sees the periphery running from BC e + 13, where clk_480 edge 12 e + j first
+  // samples the release, and in reset from the second clk_bx edge after the fall
+  localparam int unsigned HeldBcsAfterRelease = 12;
+  localparam int unsigned HoldCountWidth = $clog2(HeldBcsAfterRelease + 2);
+  localparam logic [HoldCountWidth-1:0] HoldOpen = HoldCountWidth'(HeldBcsAfterRelease + 1);
+
+  logic                      joint_rst_n;
+  logic [    ReleaseBcs-1:0] valid_history_q;
+  logic                      periph_low_since_bx_q;
+  logic                      periph_rst_sampled_q;
+  logic [HoldCountWidth-1:0] hold_count_d;
+  logic [HoldCountWidth-1:0] hold_count_q;
+  logic                      hold_next_d;
+  logic                      hold_next_q;
+  logic                      hold_now_q;
 
   // Sample the periphery state once per BC. Only a reset of both domains clears the history,
   // so a matrix reset alone must not change what the matrix sees of the periphery.
@@ -32,6 +45,60 @@ module jr_top_chk
       valid_history_q <= {valid_history_q[ReleaseBcs-2:0], bx_valid};
     end
   end
+
+  // Note a periphery reset held at any time since the last clk_bx edge
+  always_ff @(posedge clk_bx_i or negedge rst_480_ni) begin
+    if (!rst_480_ni) begin
+      periph_low_since_bx_q <= 1'b1;
+    end else begin
+      periph_low_since_bx_q <= 1'b0;
+    end
+  end
+
+  // Sample the periphery reset on clk_480. Seen from a clk_bx edge this is the value at the
+  // clk_480 edge before, so a release that only the clk_bx edge itself samples has j = 0.
+  always_ff @(posedge clk_480_i or negedge rst_480_ni) begin
+    if (!rst_480_ni) begin
+      periph_rst_sampled_q <= 1'b0;
+    end else begin
+      periph_rst_sampled_q <= 1'b1;
+    end
+  end
+
+  // Count the BCs the matrix must still see the periphery in reset after the next one. At
+  // clk_bx edge x a release sampled at clk_480 edge 12 x gives e = x, and one sampled earlier
+  // in the BC before gives e = x - 1.
+  always_comb begin
+    hold_next_d  = 1'b0;
+    hold_count_d = '0;
+    if (!rst_480_ni) begin
+      hold_next_d  = 1'b1;
+      hold_count_d = HoldOpen;
+    end else if (!periph_rst_sampled_q) begin
+      hold_next_d  = 1'b1;
+      hold_count_d = HoldCountWidth'(HeldBcsAfterRelease - 1);
+    end else if (periph_low_since_bx_q) begin
+      hold_next_d  = 1'b1;
+      hold_count_d = HoldCountWidth'(HeldBcsAfterRelease - 2);
+    end else if (hold_count_q != '0) begin
+      hold_next_d  = 1'b1;
+      hold_count_d = hold_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_bx_i) begin
+    hold_count_q <= hold_count_d;
+    hold_next_q  <= hold_next_d;
+    hold_now_q   <= hold_next_q;
+  end
+
+  // The matrix sees the periphery in reset exactly from the BC after the first clk_bx edge that
+  // samples the fall up to BC e + 12, for a release in any phase
+  periph_reset_held_a :
+  assert property (@(posedge clk_bx_i) !rst_bx_n || !hold_now_q || periph_in_reset_bx);
+
+  periph_reset_released_a :
+  assert property (@(posedge clk_bx_i) !rst_bx_n || hold_now_q || !periph_in_reset_bx);
 
   // The matrix sees a periphery reset within two BCs
   periph_reset_seen_a :
