@@ -27,14 +27,19 @@ Clocks and resets
 ``clk_bx_i`` runs at 40 MHz and ``clk_480_i`` at 480 MHz.
 Every twelfth rising edge of ``clk_480_i`` coincides with a rising edge of ``clk_bx_i``.
 In this document, BC *n* is the clk_bx cycle that starts at clk_bx rising edge *n*, and phase *j* of BC *n* (0 to 11) is the clk_480 cycle that starts at clk_480 edge 12 *n* + *j*.
-The periphery finds phase 0 by itself within four BCs after both resets have ended.
-It finds the phase once after each periphery reset and then keeps counting it, because the two clocks stay aligned.
+Cycle *x* is the clk_480 cycle that starts at clk_480 edge *x*.
 
 Each clock domain has its own asynchronous active-low reset.
 ``rst_bx_ni`` resets the matrix (regions and core columns).
 ``rst_480_ni`` resets the periphery (command decoder, trigger and tag logic, registers, event builder, encoder, output, calibration and monitoring).
-Both are synchronized inside the block, so they can be asserted and released at any time.
-The effects of a reset of one domain alone are given in `Resets`_.
+Both are asserted at once and released through synchronizers inside the block, and each domain sees the reset of the other through a synchronizer of its own.
+A reset input must change between rising edges of ``clk_480_i``, because a change at a clock edge has no defined outcome in silicon, and every rule of this document is stated for such changes.
+A reset input that changes in phase *j* of BC *n* is first sampled by clk_480 at edge 12 *n* + *j* + 1 and by clk_bx at edge *n* + 1, which are the same edge when *j* = 11.
+`Resets`_ states every reset rule from these sample edges, so each rule holds for a change in any phase.
+
+The periphery finds phase 0 by itself after each periphery reset, and then keeps counting the phase, because the two clocks stay aligned.
+When clk_480 edge 12 *e* + *j* first samples the release of ``rst_480_ni``, the periphery knows the phase from phase 2 of BC *e* + 3, for every *j*, and BC *e* + 3 is the first BC that it counts.
+A matrix reset does not touch the phase.
 
 Ports
 -----
@@ -638,7 +643,7 @@ Triggers are checked against the tag table when their frame is released, in phas
 
 Reads go out in queue order.
 An owner read at the head of the queue is put on the column broadcast no earlier than the read hold margin allows (`Trigger timing`_), and no earlier than two BCs after the BC in which it was released.
-It waits while the matrix is in reset, goes at most one per BC, and only while every column has fewer than four read tags outstanding (`Core column readout`_) and the event builder has room for it.
+It waits while the periphery sees the matrix in reset (`Resets`_), goes at most one per BC, and only while every column has fewer than four read tags outstanding (`Core column readout`_) and the event builder has room for it.
 The event builder holds up to eight reads, owner or not, that it has not yet started, and it has room while it holds fewer than eight after the reads handed to it in the same cycle.
 These conditions are sampled in phase 10, and the read goes on the broadcast of the next BC.
 A non-owner read at the head goes to the event builder without the read hold, as soon as the event builder has room for it.
@@ -1025,20 +1030,20 @@ Monitoring
 
 Every core column has six 32-bit wrapping counters: 0 hits written, 1 STAGING_FULL, 2 BUFFER_FULL, 3 TAG_REFUSED, 4 TAG_TIMEOUT and 5 TRUNCATED.
 They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared by MON_CLEAR and by a periphery reset.
-The reports of hits written, STAGING_FULL, BUFFER_FULL and TAG_REFUSED reach the periphery through the column like the occupancy samples below, and a matrix reset clears every such report that the periphery has not captured when ``rst_bx_ni`` falls.
+The reports of hits written, STAGING_FULL, BUFFER_FULL and TAG_REFUSED reach the periphery through the column like the occupancy samples below, and a matrix reset clears every such report that the periphery has not captured at an edge before the clk_480 edge *a* that first samples the fall of ``rst_bx_ni`` (`Resets`_).
 A periphery reset clears them likewise: no report of a hit written before the matrix sees the periphery leave reset is counted.
 These counts are lost with the reset, and the events of the windows involved carry MATRIX_RESET (`Resets`_).
 
 Each BC, every column samples the occupancy (entries in use) of one of its regions, taking the regions in turn in ascending *q*.
 The fill histogram counts these samples over the whole chip, one 32-bit bin per occupancy from 0 to ``NUM_ENTRIES``.
-The sample that a column takes in BC *n* is the occupancy of region *q* = (*n* - *m* - 2) mod (2 x ``NUM_REGION_ROWS``) at the start of BC *n*, where *m* is the BC in which ``rst_bx_ni`` last rose (`Resets`_).
+The sample that a column takes in BC *n* is the occupancy of region *q* = (*n* - *m* - 1) mod (2 x ``NUM_REGION_ROWS``) at the start of BC *n*, where BC *m* starts at the clk_bx edge that first sampled the last rise of ``rst_bx_ni`` (`Resets`_).
 The periphery captures it at the end of phase 0 of BC *n* + 1 and counts it in that BC.
 Only a matrix reset restarts the region pointer, and it keeps stepping through a periphery reset.
 The periphery captures no sample while it is in reset or has not yet found phase 0 (`Clocks and resets`_).
 
 The columns sample in every BC, also while the matrix is in reset.
-A matrix reset turns into a bin-0 sample every sample not yet captured when ``rst_bx_ni`` falls, and every sample taken up to BC *m* + 1.
-So when ``rst_bx_ni`` falls in BC *f* after phase 0, the samples counted in BC *f* + 1 to BC *m* + 2 are all 0, and when it falls in phase 0 of BC *f*, the sample counted in BC *f* is 0 as well.
+A matrix reset turns into a bin-0 sample every sample captured at edge *a* or later, where *a* is the clk_480 edge that first samples the fall of ``rst_bx_ni``, and every sample taken up to BC *m*.
+So every sample counted from the first capture at or after edge *a* up to BC *m* + 1 is 0.
 
 Hit-OR line *h* = 2 x (*r* mod 2) + (*c* mod 2) collects the pixels (*c*, *r*) whose hit-OR enable bit is set.
 ``hit_or_o[h]`` is high during the twelve clk_480 cycles of BC *w* + 6 when one of these pixels, unmasked, has a leading edge in window *w*, and when HITOR_MASK bit *h* is set.
@@ -1074,23 +1079,30 @@ A reset of one domain alone has the effects below.
 No port accepts a transfer while the logic behind it is in reset: discriminator inputs are ignored while either domain is in reset, the command input is ignored while the periphery is in reset, and the lanes send zeros.
 
 Matrix reset (``rst_bx_ni``)
-   All regions and columns are cleared.
-   The periphery sees the matrix in reset.
-   It flushes every column FIFO, and every event whose read was already issued on the broadcast to the columns is closed with the MATRIX_RESET flag in its event end, without further data.
+   All regions and columns are cleared as ``rst_bx_ni`` falls.
+   Let *a* be the clk_480 edge that first samples the fall, and let BC *m* start at the clk_bx edge that first samples the rise.
+   The matrix runs again from BC *m* + 1.
+   The periphery sees the matrix in reset from cycle *a* + 1 up to and including phase 1 of BC *m* + 1, because its synchronizer takes two clk_480 edges each way.
+   It flushes every column FIFO from cycle *a* + 1.
+   An owner read issued in phase 10 of cycle *a* or earlier is already issued: it goes on the broadcast of the next BC, and its event is closed with the MATRIX_RESET flag in its event end only, without further data.
+   This includes a read issued in cycle *a*, after ``rst_bx_ni`` fell.
    A region record cut by the reset after its first beat is dropped whole.
-   Every tag pending at the reset, and every trigger whose window names a BC before BC *m* + 3, where *m* is the BC in which ``rst_bx_ni`` rises, gives an event with the MATRIX_RESET flag in its event start and event end.
-   No read is sent to the columns while the matrix is in reset.
-   The matrix takes reads and triggers again from BC *m* + 2 and records hits from window *m* + 2, in which a pulse that is still high makes a leading edge.
-   The discriminators are sampled again from edge 12 (*m* + 2) + 1, so every sample up to and including edge 12 (*m* + 2) reads low.
-   The reset also clears the windows that the regions have sampled but not yet handled, so the samples read low from edge 12 (*m* - 1) - 1, or from the edge at which ``rst_bx_ni`` falls if that is earlier, and no hit is recorded from a window before *m* + 2.
-   At WINDOW_PHASE 0 this is the first sample of window *m* + 2, and a pulse that is high in that sample alone makes no hit.
+   Every tag that is pending in cycle *a* + 1, every tag whose owner read is still in the read queue then, and every trigger whose window names a BC before BC *m* + 2 gives an event with the MATRIX_RESET flag in its event start and event end.
+   No read is issued while the periphery sees the matrix in reset.
+   The matrix takes reads and triggers again from BC *m* + 1 and records hits from window *m* + 1, in which a pulse that is still high makes a leading edge.
+   The discriminators are sampled again from edge 12 (*m* + 1) + 1, so every sample up to and including edge 12 (*m* + 1) reads low.
+   The reset also clears the windows that the regions have sampled but not yet handled, so the samples read low from edge 12 (*m* - 2) - 1, or from edge *a* if that is earlier, and no hit is recorded from a window before *m* + 1.
+   At WINDOW_PHASE 0 this is the first sample of window *m* + 1, and a pulse that is high in that sample alone makes no hit.
    Such a hit is lost to the reset, and the event of that window carries MATRIX_RESET as stated above.
 
 Periphery reset (``rst_480_ni``)
-   The tag table, the read queue, the registers, the counters, the event builder and the output path are cleared.
+   The tag table, the read queue, the registers, the counters, the event builder and the output path are cleared as ``rst_480_ni`` falls.
    While the matrix sees the periphery in reset, it frees every staging row and entry and clears the segment tag queues, the repeaters, the skid buffers and the column credits, which restart at eight.
    No events are sent for the tags that were in flight.
-   The matrix sees the periphery in reset from within two BCs of the start of the reset until BC *e* + 13, where *e* is the BC in which ``rst_480_ni`` rises, because the first broadcast word with a running timestamp must first pass the column delay line.
+   The matrix sees the periphery in reset from BC *f* + 1, where clk_bx edge *f* is the first to sample the fall, so from within two BCs of the fall.
+   Let clk_480 edge 12 *e* + *j* (*j* from 0 to 11) be the first to sample the rise, so BC *e* is the BC in which ``rst_480_ni`` rises, or the next one when it rises in phase 11.
+   The periphery leaves reset at edge 12 *e* + *j* + 1 and finds the phase in BC *e* + 3 (`Clocks and resets`_).
+   The matrix sees the periphery in reset until BC *e* + 12 and running from BC *e* + 13, for every *j*, because the first broadcast word with a running timestamp must first pass the column delay line.
    It records hits from window *e* + 10, in which a pulse that is still high makes a leading edge.
    A trigger whose window names a BC before BC *e* + 11 gives an event with the MATRIX_RESET flag in its event start and event end, and no read is sent to the columns before BC *e* + 13.
 
@@ -1232,7 +1244,7 @@ Resets during a stream
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A matrix reset alone does not stop the stream.
-The internal triggers go on, and the rules of `Resets`_ apply to each frame as to a trigger: a frame whose tag is pending at the reset, or that holds a window before BC *m* + 3, gives an event with the MATRIX_RESET flag in its event start and event end, and a frame whose read was already issued to the columns is closed with MATRIX_RESET.
+The internal triggers go on, and the rules of `Resets`_ apply to each frame as to a trigger: a frame whose tag is pending, or whose read is still in the read queue, in cycle *a* + 1, or that holds a window before BC *m* + 2, gives an event with the MATRIX_RESET flag in its event start and event end, and a frame whose read was issued in cycle *a* or earlier is closed with MATRIX_RESET in its event end only.
 The hits lost to the reset are the reset exemption of `Loss counting`_.
 
 A periphery reset alone clears STREAM_CTRL and FRAME_LENGTH with every other register, so streaming ends at once without a read of the running frame, and no event is sent for any frame in flight.
@@ -1288,6 +1300,8 @@ Meeting requests
      - Held: register reads return the new value, and it acts at the next entry (`Mode changes`_).
    * - STREAM_CTRL write
      - Acts at the next frame boundary; the running frame is read out in full.
+   * - owner read and matrix reset
+     - A read issued in phase 10 of cycle *a* or earlier, where clk_480 edge *a* first samples the fall of ``rst_bx_ni``, goes out and is closed with MATRIX_RESET in its event end only. A later read waits until the periphery sees the matrix leave reset, and carries MATRIX_RESET in its event start and end (`Resets`_).
 
 Cycle timing of the periphery
 -----------------------------
@@ -1318,7 +1332,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - column beats
      - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat entry takes two cycles.
    * - event end
-     - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs the packer one cycle before the event end block, not the builder. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* sends its end in cycle *r* + 1, with MATRIX_RESET. An owner event whose last beat was taken before cycle *r* keeps its end cycle, and its end carries MATRIX_RESET only when that cycle comes after *r*.
+     - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs the packer one cycle before the event end block, not the builder. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* (cycle *a* + 1 of `Resets`_, or a later cycle of the reset) sends its end in cycle *r* + 1, with MATRIX_RESET. An owner event whose last beat was taken before cycle *r* keeps its end cycle, and its end carries MATRIX_RESET only when that cycle comes after *r*.
    * - encoder
      - The builder makes at most one item per cycle: an event start, a region record (in the cycle its last beat is taken) or an event end. An item made in cycle *x* is held in the builder's output register in cycle *x* + 1, passes a two-item input buffer, four code stages and the packer's input register, and is handled by the packer from cycle *x* + 7. A block that the packer emits in cycle *y* waits in an output buffer of four places and enters the block queue from cycle *y* + 1. So when nothing stalls, the blocks of an item made in cycle *x* enter the queue from cycle *x* + 8, and an event without data whose last marker is taken in cycle *p* + 2 sends its end block to the queue in cycle *p* + 11.
    * - packer
