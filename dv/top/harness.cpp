@@ -27,6 +27,9 @@ constexpr int kLaneZeroSettleEdges = 4;
 constexpr int64_t kReceiverDrainEdges = 3 * kEdgesPerBc;
 constexpr int kResetBcs = 24;
 constexpr int64_t kPicosecondsPerEdge = 2083;
+
+// Rising edge k of clk_480 comes one period after time 0, at which both resets are asserted
+uint64_t edge_time(int64_t edge) { return static_cast<uint64_t>((edge + 1) * kPicosecondsPerEdge); }
 constexpr int kSimulatorErrorLimit = 1000000;
 constexpr uint64_t kSimulatorErrorsShown = 200;
 
@@ -351,8 +354,11 @@ void Harness::release_stimulus(int64_t horizon) {
   }
 }
 
-void Harness::drive_inputs(int64_t edge) {
-  // Resets
+// Resets change a quarter clk_480 period before the rising edge that first samples them, in an
+// evaluation of their own, so that no reset edge coincides with an edge of either clock
+bool Harness::drive_resets(int64_t edge) {
+  if (reset_changes_.empty() || reset_changes_.begin()->first > edge) return false;
+  context_->time(edge_time(edge) - kPicosecondsPerEdge / 4);
   while (!reset_changes_.empty() && reset_changes_.begin()->first <= edge) {
     auto change = reset_changes_.begin()->second;
     reset_changes_.erase(reset_changes_.begin());
@@ -382,7 +388,10 @@ void Harness::drive_inputs(int64_t edge) {
     }
     periphery_reset_active_ = !change.second;
   }
+  return true;
+}
 
+void Harness::drive_inputs(int64_t edge) {
   // Discriminators
   while (!pixel_changes_.empty() && pixel_changes_.begin()->first <= edge) {
     auto change = pixel_changes_.begin()->second;
@@ -444,6 +453,9 @@ void Harness::monitor_outputs(int64_t edge) {
   if (periphery_reset_active_ && edge - periphery_reset_since_ > kLaneZeroSettleEdges && lanes != 0) {
     error("lanes send data while the periphery is in reset");
   }
+
+  // Busy, compared on every cycle once the model has run past it, in resets too
+  if (options_.check_busy) busy_seen_.push_back({edge, static_cast<bool>(dut_->busy_o)});
   if (periphery_reset_active_ || matrix_reset_active_) return;
 
   // Calibration strobe, and analog injection into the front ends
@@ -468,9 +480,6 @@ void Harness::monitor_outputs(int64_t edge) {
       error(text);
     }
   }
-
-  // Busy, compared on every cycle once the model has run past it
-  if (options_.check_busy) busy_seen_.push_back({edge, static_cast<bool>(dut_->busy_o)});
 }
 
 // Report the first cycle of every run of cycles in which busy_o differs from the model
@@ -533,7 +542,7 @@ void Harness::per_bc(int64_t bc) {
 
 void Harness::tick() {
   // Rising edge
-  context_->time(edge_ * kPicosecondsPerEdge);
+  context_->time(edge_time(edge_));
   dut_->clk_480_i = 1;
   if (edge_ % kEdgesPerBc == 0) dut_->clk_bx_i = 1;
   dut_->eval();
@@ -555,7 +564,7 @@ void Harness::tick() {
   // Falling edge, then the inputs of the next edge
   dut_->clk_480_i = 0;
   if (edge_ % kEdgesPerBc == kEdgesPerBc / 2) dut_->clk_bx_i = 0;
-  context_->time(edge_ * kPicosecondsPerEdge + kPicosecondsPerEdge / 2);
+  context_->time(edge_time(edge_) + kPicosecondsPerEdge / 2);
   edge_++;
   bool bc_start = edge_ % kEdgesPerBc == 0;
   if (bc_start) per_bc(edge_ / kEdgesPerBc);
@@ -585,6 +594,7 @@ void Harness::tick() {
   }
   drive_inputs(edge_);
   dut_->eval();
+  if (drive_resets(edge_)) dut_->eval();
 }
 
 void Harness::run_edges(int64_t edges) {
@@ -593,6 +603,7 @@ void Harness::run_edges(int64_t edges) {
     release_stimulus(kReleaseLead);
     drive_inputs(0);
     dut_->eval();
+    if (drive_resets(0)) dut_->eval();
   }
   for (int64_t i = 0; i < edges; i++) tick();
 }

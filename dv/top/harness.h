@@ -146,6 +146,7 @@ class Harness : public CommandSink {
 
   void tick();
   void release_stimulus(int64_t horizon);
+  bool drive_resets(int64_t edge);
   void drive_inputs(int64_t edge);
   void monitor_outputs(int64_t edge);
   void per_bc(int64_t bc);
