@@ -272,22 +272,27 @@ bool Model::Impl::periph_in_reset(int64_t edge) const {
   return false;
 }
 
+// BC from which the matrix runs again after a matrix reset, m + 1 for the BC m that starts at the
+// clk_bx edge that first samples the rise
+int64_t Model::Impl::matrix_run_bc(const Interval& reset) const {
+  return ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
+}
+
 bool Model::Impl::periph_sees_matrix_reset(int64_t edge) const {
   for (const Interval& reset : matrix_resets) {
-    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-    if (edge >= reset.from && edge < timing::kEdgesPerBc * end_bc + timing::kMatrixStateSyncEdges) return true;
+    int64_t seen_from = reset.from + timing::kMatrixResetSeenEdges;
+    int64_t seen_to = timing::kEdgesPerBc * matrix_run_bc(reset) + timing::kMatrixStateSyncEdges;
+    if (edge >= seen_from && edge < seen_to) return true;
   }
   return false;
 }
 
 // A trigger decoded after a reset began names a window that the reset may have cut when the window
-// is no later than the BC in which the periphery sees the matrix leave reset, or, after a periphery
-// reset, earlier than the flag window the specification gives
+// comes before the flag window the specification gives for that reset
 bool Model::Impl::window_in_reset(int64_t window, int64_t edge) const {
   for (const Interval& reset : matrix_resets) {
-    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-    int64_t seen_bc = (timing::kEdgesPerBc * end_bc + timing::kMatrixStateSyncEdges) / timing::kEdgesPerBc;
-    if (reset.from <= edge && window <= seen_bc) return true;
+    int64_t flag_until = ceil_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetFlagWindow;
+    if (reset.from <= edge && window < flag_until) return true;
   }
   for (const Interval& reset : periph_resets) {
     int64_t flag_until = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetFlagWindow;
@@ -300,9 +305,15 @@ bool Model::Impl::window_in_reset(int64_t window, int64_t edge) const {
 // seen_edge does not foresee it
 bool Model::Impl::matrix_dead(int64_t bc, int64_t seen_edge) const {
   for (const Interval& reset : matrix_resets) {
-    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < matrix_run_bc(reset)) {
+      return true;
+    }
   }
+  return periph_holds_matrix(bc, seen_edge);
+}
+
+// The matrix sees the periphery in reset in this BC, so no read is issued for its broadcast
+bool Model::Impl::periph_holds_matrix(int64_t bc, int64_t seen_edge) const {
   for (const Interval& reset : periph_resets) {
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetMatrixRunBcs;
     if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
@@ -312,8 +323,7 @@ bool Model::Impl::matrix_dead(int64_t bc, int64_t seen_edge) const {
 
 bool Model::Impl::matrix_in_reset(int64_t bc) const {
   for (const Interval& reset : matrix_resets) {
-    int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < matrix_run_bc(reset)) return true;
   }
   return false;
 }
@@ -328,12 +338,13 @@ bool Model::Impl::sampler_dead(int64_t bc) const {
   return false;
 }
 
-// A matrix reset clears the column's sample register, so every sample captured from the BC in whose
-// phase 0 or earlier rst_bx_ni falls, up to BC m + 2, is 0
+// A matrix reset clears the column's sample register, so every sample captured at or after edge a, up
+// to BC m + 1, is 0
 bool Model::Impl::occupancy_cleared(int64_t bc) const {
   for (const Interval& reset : matrix_resets) {
-    int64_t last_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
-    if (reset.from <= timing::kEdgesPerBc * bc + timing::kOccupancyCaptureEdge && bc <= last_bc) return true;
+    if (reset.from <= timing::kEdgesPerBc * bc + timing::kOccupancyCaptureEdge && bc <= matrix_run_bc(reset)) {
+      return true;
+    }
   }
   return false;
 }
@@ -347,16 +358,20 @@ bool Model::Impl::columns_sample_in_matrix_reset(int64_t bc) const {
   return true;
 }
 
-void Model::Impl::begin_matrix_reset(int64_t edge) {
-  close_reads_for_matrix_reset(edge);
-
-  // Drop the column reports still on their way to the periphery
-  matrix_reports.clear();
+void Model::Impl::begin_matrix_reset() {
   if (timing::kMatrixResetClearsPixelConfig) {
     for (auto& bits : pixel_cfg) std::fill(bits.begin(), bits.end(), 0);
     for (auto& bits : pixel_view) std::fill(bits.begin(), bits.end(), 0);
     pixcfg_rdata = 0;
   }
+}
+
+// The periphery sees the matrix in reset from this cycle
+void Model::Impl::see_matrix_reset(int64_t edge) {
+  close_reads_for_matrix_reset(edge);
+
+  // Drop the column reports still on their way to the periphery
+  matrix_reports.clear();
 }
 
 void Model::Impl::begin_periph_reset(int64_t edge) {
@@ -445,9 +460,10 @@ void Model::Impl::step_edge(int64_t edge) {
     capture_reports(edge / timing::kEdgesPerBc);
   }
 
-  // Resets starting at this edge also flush what the matrix BC just wrote
+  // Resets sampled first at this edge also flush what the matrix BC just wrote
   for (const Interval& reset : matrix_resets) {
-    if (reset.from == edge) begin_matrix_reset(edge);
+    if (reset.from == edge) begin_matrix_reset();
+    if (reset.from + timing::kMatrixResetSeenEdges == edge) see_matrix_reset(edge);
   }
   for (const Interval& reset : periph_resets) {
     if (reset.from == edge) begin_periph_reset(edge);
@@ -582,7 +598,7 @@ void Model::cmd_frame(int64_t first_bit_edge, uint16_t frame) {
 void Model::matrix_reset(int64_t from_edge, int64_t to_edge) {
   Impl& m = *impl_;
   m.matrix_resets.push_back({from_edge, to_edge});
-  int64_t end_bc = floor_div(to_edge, timing::kEdgesPerBc) + timing::kMatrixResetRunBcs;
+  int64_t end_bc = m.matrix_run_bc(m.matrix_resets.back());
   int64_t first_dead = std::min<int64_t>(from_edge, timing::kEdgesPerBc * (end_bc - timing::kWindowLag) - 1);
   m.dead_samples.push_back({first_dead, timing::kEdgesPerBc * end_bc + timing::kMatrixResetFirstSample});
 }

@@ -87,6 +87,8 @@ class Model {
   void pixel_pulse(int col, int row, int64_t rise_sample, int64_t fall_sample);
   void cmd_bit(int64_t bit_start_edge, int bit);
   void cmd_frame(int64_t first_bit_edge, uint16_t frame);
+  // A reset falls between edges from_edge - 1 and from_edge and rises between to_edge - 1 and to_edge,
+  // so clk_480 first samples each change at the edge given
   void matrix_reset(int64_t from_edge, int64_t to_edge);
   void periph_reset(int64_t from_edge, int64_t to_edge);
 

@@ -116,8 +116,9 @@ void Model::Impl::dispatch_reads(int64_t edge) {
     }
   }
   int64_t bc = edge / timing::kEdgesPerBc + 1;
-  // The conditions are sampled now, so a reset that begins after this cycle does not hold the read
-  if (periph_sees_matrix_reset(edge) || matrix_dead(bc, edge)) return;
+  // The conditions are sampled now, so a reset that begins after this cycle does not hold the read. A
+  // read issued in the cycle that first samples the fall of rst_bx_ni still goes out.
+  if (periph_sees_matrix_reset(edge) || periph_holds_matrix(bc, edge)) return;
   if (read_queue.empty()) return;
 
   Read& read = read_queue.front();

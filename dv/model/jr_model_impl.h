@@ -518,7 +518,9 @@ struct Model::Impl {
   void step_edge(int64_t edge);
   bool periph_in_reset(int64_t edge) const;
   bool periph_sees_matrix_reset(int64_t edge) const;
+  int64_t matrix_run_bc(const Interval& reset) const;
   bool matrix_dead(int64_t bc, int64_t seen_edge = kNever) const;
+  bool periph_holds_matrix(int64_t bc, int64_t seen_edge) const;
   bool sampler_dead(int64_t bc) const;
   bool matrix_in_reset(int64_t bc) const;
   bool occupancy_cleared(int64_t bc) const;
@@ -526,7 +528,8 @@ struct Model::Impl {
   bool window_in_reset(int64_t window, int64_t edge) const;
   void begin_periph_reset(int64_t edge);
   void end_periph_reset(int64_t edge);
-  void begin_matrix_reset(int64_t edge);
+  void begin_matrix_reset();
+  void see_matrix_reset(int64_t edge);
   void clear_matrix();
 
   // Registers

@@ -93,19 +93,31 @@ constexpr int kMonitorOfferPhase = 1;
 // The two pixel configuration steps of a PIXCFG_DATA write released in BC b run in BCs b + 1 and b + 2
 constexpr int kPixcfgFirstStepBcs = 1;
 
-// After rst_bx_ni rises in BC m the matrix runs again, and records hits, from BC and window m + 2, and
-// the windows before m + 3 are flagged
-constexpr int kMatrixResetRunBcs = 2;
+// A reset input that changes between clk_480 edges x - 1 and x is first sampled by clk_480 at edge x
+// and by clk_bx at edge 12 ceil(x / 12). When BC m starts at the clk_bx edge that first samples the
+// rise of rst_bx_ni, the matrix runs again, and records hits, from BC and window m + 1, and the windows
+// before m + 2 are flagged.
+constexpr int kMatrixResetRunBcs = 1;
+constexpr int kMatrixResetFlagWindow = 2;
 
-// The discriminators are sampled again from edge 12 (m + 2) + this, so a pulse high only in the first
-// sample of window m + 2 at WINDOW_PHASE 0 makes no hit
+// The discriminators are sampled again from edge 12 (m + 1) + this, so a pulse high only in the first
+// sample of window m + 1 at WINDOW_PHASE 0 makes no hit
 constexpr int kMatrixResetFirstSample = 1;
 
-// After rst_480_ni rises in BC e the matrix records hits from window e + 10 and runs again from BC
-// e + 13, and the windows before e + 11 are flagged
+// The periphery sees the matrix in reset from the cycle after edge a, the clk_480 edge that first
+// samples the fall of rst_bx_ni, up to and including phase 1 of BC m + 1
+constexpr int kMatrixResetSeenEdges = 1;
+constexpr int kMatrixStateSyncEdges = 2;
+
+// When clk_480 edge 12 e + j first samples the rise of rst_480_ni, the matrix records hits from window
+// e + 10 and runs again from BC e + 13, and the windows before e + 11 are flagged, for every j
 constexpr int kPeriphResetRecordWindow = 10;
 constexpr int kPeriphResetFlagWindow = 11;
 constexpr int kPeriphResetMatrixRunBcs = 13;
+
+// The periphery leaves reset at the edge after the one that first samples the rise of rst_480_ni, so
+// its first update is at the edge after that
+constexpr int kPeriphResetSyncEdges = 2;
 
 // A LATENCY, TOT_CTRL or WINDOW_PHASE write released in BC b is in force in the matrix from BC b + 1,
 // and windows b - 1 and later are sampled with the new phase
@@ -164,12 +176,6 @@ constexpr int kOccupancyCaptureBcs = 2;
 
 // The tag timeout is checked in this phase of every BC (any phase before command release fits)
 constexpr int kTimeoutPhase = 0;
-
-// The periphery sees the matrix leave reset this many cycles after the BC from which the matrix runs
-constexpr int kMatrixStateSyncEdges = 2;
-
-// The periphery leaves reset this many cycles after rst_480_ni rises
-constexpr int kPeriphResetSyncEdges = 2;
 
 // After rst_480_ni rises in BC e the columns sample the occupancy (of their cleared regions) from BC
 // e + this, while the matrix still sees the periphery in reset

@@ -1102,7 +1102,7 @@ void test_stream_matrix_reset(Checker& check) {
   bench.write(64, kStreamCtrl, 1);
   bench.write(120, kStreamCtrl, 0);
 
-  // Frames of windows 60 to 115 on tags 0 to 6; the matrix runs again from BC 92 + 2, exit BC 136
+  // Frames of windows 60 to 115 on tags 0 to 6; the matrix runs again from BC 92 + 1, exit BC 136
   bench.model.matrix_reset(12 * 90 + 3, 12 * 92);
   hit(bench, 0, 0, 70, 12);
   hit(bench, 1, 0, 100, 12);
