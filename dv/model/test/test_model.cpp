@@ -537,6 +537,48 @@ void test_matrix_reset(Checker& check) {
   expect_counters(check, model, 0, {2, 0, 0, 0, 0, 0});
 }
 
+// A read that jr_trig issues in phase 10 of BC 135 meets a matrix reset first sampled at that edge or
+// the edge before. Issued at the sampling edge, it goes out and its end alone is flagged; the reset
+// sampled one edge earlier holds it, and its start is flagged too. The release is first sampled at the
+// clk_bx edge of BC 140, so the matrix runs from BC 141, window 141 is flagged and window 142 is not.
+
+void test_matrix_reset_sample_edges(Checker& check) {
+  for (int phase : {9, 10}) {
+    Bench bench(slice());
+    int64_t bc = bench.start();
+    bench.write(bc, kLatency, 20);
+    hit(bench, 0, 0, 100, 12);
+    trigger(bench, 120, 0);
+    bench.send(124, command::read(0));
+    bench.model.matrix_reset(12 * 135 + phase, 12 * 140);
+    hit(bench, 1, 0, 141, 12);
+    hit(bench, 2, 0, 142, 12);
+    bench.send(160, command::trigger(0x6, 1));
+    bench.send(180, command::read(5));
+    bench.send(184, command::read(6));
+    bench.run_to_bc(400);
+
+    Model& model = bench.model;
+    std::string name = "fall sampled in phase " + std::to_string(phase);
+    check.equal(static_cast<int64_t>(model.events().size()), 3, name + ": three events");
+    if (model.events().size() < 3) continue;
+    const Event& held = model.events()[0];
+    const Event& first = model.events()[1];
+    const Event& second = model.events()[2];
+    if (phase == 10) {
+      check.equal(held.dispatch_bc, 136, name + ": read on the broadcast of BC 136");
+      check.check(!held.matrix_reset_start && held.matrix_reset_end && held.hits.empty(), name + ": end flagged only");
+    } else {
+      check.check(held.dispatch_bc > 141, name + ": read held until the periphery sees the matrix run");
+      check.check(held.matrix_reset_start && held.matrix_reset_end && held.hits.empty(), name + ": start and end flagged");
+    }
+    check.check(first.matrix_reset_start && first.matrix_reset_end && first.hits.size() == 1,
+                name + ": window m + 1 recorded and flagged");
+    check.check(!second.matrix_reset_start && !second.matrix_reset_end && second.hits.size() == 1,
+                name + ": window m + 2 normal");
+  }
+}
+
 // Frames starting at phase 4 are in phase; at phase 5 their commands name BCs one later and are
 // released one BC later
 
@@ -1184,6 +1226,7 @@ int main() {
       {"dual-slope ToT", jr::test::test_dual_slope},
       {"commands and registers", jr::test::test_commands},
       {"matrix reset", jr::test::test_matrix_reset},
+      {"matrix reset sample edges", jr::test::test_matrix_reset_sample_edges},
       {"frame phase", jr::test::test_frame_phase},
       {"periphery reset flag", jr::test::test_periph_reset_flag},
       {"register reads dropped", jr::test::test_register_reads_dropped},
