@@ -961,27 +961,61 @@ void reads_behind_frames(Harness& h) {
 // Matrix reset release phases
 
 // Matrix resets that start and end at every clk_480 phase, with monitor words sent throughout, so the
-// fill histogram shows which occupancy samples each reset clears
+// fill histogram shows which occupancy samples each reset clears. MON_CLEAR after each reset keeps a
+// disagreement with its own reset. Each reset starts one BC later in a 16-BC frame than the one before,
+// so that in streaming mode the starts meet the frame reads at every BC of a frame. In triggered mode
+// three owner reads are due on the broadcast around the start, in phase 10 of BCs s - 1, s and s + 1
+// for a start in BC s, and five triggers name the windows from m - 1 to m + 3 around the BC m that
+// starts at the clk_bx edge that first samples the release.
 void matrix_reset_phases(Harness& h, bool stream) {
   stream_setup(h, kLatencyMin, 1, kLanesFour);
   h.write("MON_CTRL", 1);
   h.wait_commands();
   start_clusters(h, 30.0);
-  if (stream) enter_stream(h);
+  if (stream) {
+    enter_stream(h);
+  } else {
+    h.commands().set_read_delay(4);
+  }
   run_stream(h, 100);
-  for (int start_phase : {0, 5}) {
-    for (int end_phase = 0; end_phase < kEdgesPerBc; end_phase++) {
+  int disagreeing = 0;
+  int index = 0;
+  for (int start_phase = 0; start_phase < kEdgesPerBc; start_phase++) {
+    for (int end_phase = 0; end_phase < kEdgesPerBc; end_phase++, index++) {
       int errors = h.errors();
-      int64_t from = kEdgesPerBc * (h.bc() + 10) + start_phase;
-      int64_t to = kEdgesPerBc * (h.bc() + 20) + end_phase;
+      int64_t frame_bc = frame_start_window(h, h.bc() + 40 - kLatencyMin, 1) + kLatencyMin;
+      int64_t start_bc = frame_bc + index % frame_length(1);
+      int64_t from = kEdgesPerBc * start_bc + start_phase;
+      int64_t to = kEdgesPerBc * (start_bc + 10) + end_phase;
+      int64_t run_bc = (to + kEdgesPerBc - 1) / kEdgesPerBc + 1;
+      if (!stream) {
+        for (int64_t read_bc = start_bc - 1; read_bc <= start_bc + 1; read_bc++) {
+          h.commands().trigger_at(read_bc - kTriggerDelayK - 1, -1);
+        }
+        for (int64_t window = run_bc - 2; window <= run_bc + 2; window++) h.commands().trigger_at(window + kLatencyMin, -1);
+      }
       h.matrix_reset(from, to);
-      run_stream(h, 160);
-      h.progress("matrix reset from phase " + std::to_string(start_phase) + " to phase " + std::to_string(end_phase) +
+      run_to_bc(h, start_bc + 160);
+      h.write("MON_CLEAR", 1);
+      h.wait_commands();
+      disagreeing += h.errors() != errors;
+      h.progress("matrix reset from phase " + std::to_string(start_phase) + " of BC " + std::to_string(start_bc) +
+                 " to phase " + std::to_string(end_phase) + ", running from BC " + std::to_string(run_bc) +
                  (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
     }
   }
+  h.progress(std::to_string(index) + " matrix resets, " + std::to_string(disagreeing) + " with an error");
   h.write("MON_CTRL", 0);
-  conclude_stream(h);
+  if (stream) {
+    conclude_stream(h);
+    return;
+  }
+  h.stop_clusters();
+  h.drain();
+  h.check_counters();
+  h.check_pixel_config();
+  h.check(h.commands().directed_triggers_missed() == 0, "a directed trigger was placed too late");
+  h.check(!h.scoreboard().received().empty(), "no event was received");
 }
 
 // ---------------------------------------------------------------------------
@@ -1072,8 +1106,11 @@ void short_matrix_resets(Harness& h, int length, int phase) {
 // Short periphery resets
 
 // Periphery resets of a few clk_480 cycles to a few BCs, started at the given phases, each followed by
-// lock, a register read and, in streaming mode, a new stream
+// lock, a register read and, in streaming mode, a new stream. In triggered mode six triggers and their
+// reads follow each reset, and at least five of their events must be compared with the model.
 void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& lengths, const std::vector<int>& phases) {
+  constexpr int kTriggersAfterReset = 6;
+  constexpr int kEventsAfterReset = 5;
   stream_setup(h, kLatencyMin, 1, kLanesFour);
   start_clusters(h, 20.0);
   if (stream) enter_stream(h);
@@ -1093,14 +1130,22 @@ void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& len
       h.write("FRAME_LENGTH", 1);
       h.wait_commands();
       send_bcr(h, kLatencyMin);
+      int64_t compared = h.scoreboard().events_compared();
       if (stream) {
         enter_stream(h);
+        run_stream(h, 40);
       } else {
+        // Trigger six BCs spread over two command frames, then wait for their events
         h.commands().set_read_delay(kLatencyMin + 8);
-        h.commands().set_trigger_rate(1.0 / 40.0);
+        int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + 20);
+        for (int i = 0; i < kTriggersAfterReset; i++) h.commands().trigger_at(first + 5 * i, -1);
+        run_stream(h, 40);
+        h.run_until([&h, compared] { return h.scoreboard().events_compared() - compared >= kTriggersAfterReset; }, 400,
+                    "the events of the triggers after the reset");
+        int64_t events = h.scoreboard().events_compared() - compared;
+        h.check(events >= kEventsAfterReset, std::to_string(events) + " events compared after the reset, expected at least " +
+                                                 std::to_string(kEventsAfterReset));
       }
-      run_stream(h, 40);
-      h.commands().set_trigger_rate(0.0);
       h.progress("periphery reset of " + std::to_string(length) + " cycles from phase " + std::to_string(phase) +
                  (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
     }
@@ -1115,6 +1160,7 @@ void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& len
     h.check_counters();
     h.check_pixel_config();
     h.check(!h.scoreboard().received().empty(), "no event was received");
+    h.check(h.commands().directed_triggers_missed() == 0, "a directed trigger was placed too late");
   }
 }
 
@@ -1619,6 +1665,19 @@ std::vector<Scenario> streaming_scenarios() {
   for (uint32_t seed = 1; seed <= kLongRandomSeeds; seed++) {
     list.push_back({"stream_random_long_seed" + std::to_string(seed), "streaming_long",
                     [seed](Harness& h) { random_long(h, seed); }, kLongWatchdogEdges});
+  }
+
+  // Reset phase sweeps in triggered mode, after the long mix so that every earlier scenario keeps its
+  // seed. The periphery resets take the lengths and start phases of the streaming sweep above, so the
+  // release meets every phase of a BC.
+  list.push_back({"matrix_reset_phases_triggered", "streaming_long",
+                  [](Harness& h) { matrix_reset_phases(h, false); }, kLongWatchdogEdges});
+  for (int length : {2, 12, 30, 36, 44, 48, 52, 60, 72, 96, 120, 180, 240, 360}) {
+    for (int phase = 0; phase < kEdgesPerBc; phase++) {
+      list.push_back({"periphery_reset_cycles" + std::to_string(length) + "_triggered_phase" + std::to_string(phase),
+                      "streaming_long", [length, phase](Harness& h) { short_periphery_resets(h, false, {length}, {phase}); },
+                      kLongWatchdogEdges});
+    }
   }
   return list;
 }
