@@ -1083,9 +1083,9 @@ Matrix reset (``rst_bx_ni``)
    Let *a* be the clk_480 edge that first samples the fall, and let BC *m* start at the clk_bx edge that first samples the rise.
    The matrix runs again from BC *m* + 1.
    The periphery sees the matrix in reset from cycle *a* + 1 up to and including phase 1 of BC *m* + 1, because its synchronizer takes two clk_480 edges each way.
-   It flushes every column FIFO from cycle *a* + 1.
-   An owner read issued in phase 10 of cycle *a* or earlier is already issued: it goes on the broadcast of the next BC, and its event is closed with the MATRIX_RESET flag in its event end only, without further data.
-   This includes a read issued in cycle *a*, after ``rst_bx_ni`` fell.
+   It flushes every column FIFO from cycle *a* + 1, so the event builder delivers the beats it took up to cycle *a* and no later beat.
+   Every event whose owner read was issued (in phase 10, `Tags`_) in cycle *a* or earlier is closed with the MATRIX_RESET flag in its event end only.
+   This includes a read issued in cycle *a*, after ``rst_bx_ni`` fell, which still goes on the broadcast of the next BC.
    A region record cut by the reset after its first beat is dropped whole.
    Every tag that is pending in cycle *a* + 1, every tag whose owner read is still in the read queue then, and every trigger whose window names a BC before BC *m* + 2 gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is issued while the periphery sees the matrix in reset.
@@ -1301,7 +1301,7 @@ Meeting requests
    * - STREAM_CTRL write
      - Acts at the next frame boundary; the running frame is read out in full.
    * - owner read and matrix reset
-     - A read issued in phase 10 of cycle *a* or earlier, where clk_480 edge *a* first samples the fall of ``rst_bx_ni``, goes out and is closed with MATRIX_RESET in its event end only. A later read waits until the periphery sees the matrix leave reset, and carries MATRIX_RESET in its event start and end (`Resets`_).
+     - An owner read issued in cycle *a* or earlier, where clk_480 edge *a* first samples the fall of ``rst_bx_ni``, goes out and is closed with MATRIX_RESET in its event end only. A later read waits until the periphery sees the matrix leave reset, and carries MATRIX_RESET in its event start and end (`Resets`_).
 
 Cycle timing of the periphery
 -----------------------------
