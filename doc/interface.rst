@@ -678,7 +678,7 @@ A column with no hits for the tag sends one empty marker instead (a beat with th
 A column then takes its next tag.
 
 Each column sends at most one beat per BC to its own FIFO in the periphery.
-A beat sent in BC *t* is written into the FIFO in phase 1 of BC *t* + 1.
+A beat sent in BC *t* is written into the FIFO in phase 1 of BC *t* + 1, at clk_480 edge 12 (*t* + 1) + 2, which ends that phase.
 The FIFO holds eight beats.
 The column holds eight credits after a reset, spends one per beat, and gets one back for every beat taken out of the FIFO.
 The beats taken during BC *t* are returned during BC *t* + 1, and the column can spend them for beats sent in BC *t* + 2 and later.
@@ -1083,7 +1083,8 @@ Matrix reset (``rst_bx_ni``)
    Let *a* be the clk_480 edge that first samples the fall, and let BC *m* start at the clk_bx edge that first samples the rise.
    The matrix runs again from BC *m* + 1.
    The periphery sees the matrix in reset from cycle *a* + 1 up to and including phase 1 of BC *m* + 1, because its synchronizer takes two clk_480 edges each way.
-   It flushes every column FIFO from cycle *a* + 1, so the event builder delivers the beats it took up to cycle *a* and no later beat.
+   A beat that was not written into its column FIFO at an edge before *a* is lost with the column, so a beat sent in BC *t* is lost when *a* <= 12 (*t* + 1) + 2.
+   The periphery flushes every column FIFO from cycle *a* + 1, so the event builder delivers the beats it took up to cycle *a* and no later beat.
    Every event whose owner read was issued (in phase 10, `Tags`_) in cycle *a* or earlier is closed with the MATRIX_RESET flag in its event end only.
    This includes a read issued in cycle *a*, after ``rst_bx_ni`` fell, which still goes on the broadcast of the next BC.
    A region record cut by the reset after its first beat is dropped whole.
