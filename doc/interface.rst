@@ -1086,7 +1086,7 @@ Matrix reset (``rst_bx_ni``)
    A beat that was not written into its column FIFO at an edge before *a* is lost with the column, so a beat sent in BC *t* is lost when *a* <= 12 (*t* + 1) + 2.
    The periphery flushes every column FIFO from cycle *a* + 1, so the event builder delivers the beats it took up to cycle *a* and no later beat.
    Every event whose owner read was issued (in phase 10, `Tags`_) in cycle *a* or earlier is closed with the MATRIX_RESET flag in its event end only.
-   This includes a read issued in cycle *a*, after ``rst_bx_ni`` fell, which still goes on the broadcast of the next BC.
+   This includes a read issued in cycle *a*, after ``rst_bx_ni`` fell.
    A region record cut by the reset after its first beat is dropped whole.
    Every tag that is pending in cycle *a* + 1, every tag whose owner read is still in the read queue then, and every trigger whose window names a BC before BC *m* + 2 gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is issued while the periphery sees the matrix in reset.
@@ -1301,8 +1301,6 @@ Meeting requests
      - Held: register reads return the new value, and it acts at the next entry (`Mode changes`_).
    * - STREAM_CTRL write
      - Acts at the next frame boundary; the running frame is read out in full.
-   * - owner read and matrix reset
-     - An owner read issued in cycle *a* or earlier, where clk_480 edge *a* first samples the fall of ``rst_bx_ni``, goes out and is closed with MATRIX_RESET in its event end only. A later read waits until the periphery sees the matrix leave reset, and carries MATRIX_RESET in its event start and end (`Resets`_).
 
 Cycle timing of the periphery
 -----------------------------
