@@ -358,7 +358,12 @@ bool Model::Impl::columns_sample_in_matrix_reset(int64_t bc) const {
   return true;
 }
 
-void Model::Impl::begin_matrix_reset() {
+void Model::Impl::begin_matrix_reset(int64_t edge) {
+  // Lose the beats not written into their FIFO before this edge, the first to sample the fall
+  for (Column& column : columns) {
+    while (!column.fifo.empty() && column.fifo.back().visible_edge >= edge) column.fifo.pop_back();
+  }
+
   if (timing::kMatrixResetClearsPixelConfig) {
     for (auto& bits : pixel_cfg) std::fill(bits.begin(), bits.end(), 0);
     for (auto& bits : pixel_view) std::fill(bits.begin(), bits.end(), 0);
@@ -462,7 +467,7 @@ void Model::Impl::step_edge(int64_t edge) {
 
   // Resets sampled first at this edge also flush what the matrix BC just wrote
   for (const Interval& reset : matrix_resets) {
-    if (reset.from == edge) begin_matrix_reset();
+    if (reset.from == edge) begin_matrix_reset(edge);
     if (reset.from + timing::kMatrixResetSeenEdges == edge) see_matrix_reset(edge);
   }
   for (const Interval& reset : periph_resets) {

@@ -528,7 +528,7 @@ struct Model::Impl {
   bool window_in_reset(int64_t window, int64_t edge) const;
   void begin_periph_reset(int64_t edge);
   void end_periph_reset(int64_t edge);
-  void begin_matrix_reset();
+  void begin_matrix_reset(int64_t edge);
   void see_matrix_reset(int64_t edge);
   void clear_matrix();
 

@@ -56,8 +56,9 @@ constexpr int kOwnerLeaveGapEdges = 5;
 constexpr int kReadTagToGrantBcs = 1;
 constexpr int kRepeaterBeats = 2;
 
-// Column FIFO: a beat sent in BC t is written in phase 1 of BC t + 1 and can be taken by the event
-// builder from phase 2; pops of BC t are spent from BC t + 2
+// Column FIFO: a beat sent in BC t is written in phase 1 of BC t + 1, at the edge that ends it, and can
+// be taken by the event builder from phase 2, unless a matrix reset is first sampled at that edge or
+// earlier; pops of BC t are spent from BC t + 2
 constexpr int kFifoWritePhase = 1;
 constexpr int kFifoReadAfterWriteEdges = 1;
 constexpr int kCreditReturnBcs = 2;
