@@ -8,6 +8,7 @@
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random)
 # make -f dv/top/top.mk top-stream-random     long random streaming mix on RANDOM_SEEDS, outside CI
+# make -f dv/top/top.mk top-reset-sweeps      reset phase sweeps of suite streaming_long, outside CI
 # make -f dv/top/top.mk top-full-scenario     every pixel of the full 50 x 96 matrix hit in one triggered BC
 #                                             (FULL_SCENARIO=bottom_band_bc_full_chip: the two lowest region rows)
 # make -f dv/top/top.mk top-wide-scenario     every pixel of a 50 x 8 matrix hit in one BC under 1 MHz random triggers
@@ -142,6 +143,31 @@ top-stream-random:
 	   echo "stream_random_long_seed{}: exit $$? $$(tail -n 1 $(RANDOM_LOG)/seed-{}.log)"' | tee $(RANDOM_LOG)/summary.txt
 	failed=$$(grep -c -v 'exit 0 ' $(RANDOM_LOG)/summary.txt || true); \
 	echo "top-stream-random: $$(( $(words $(RANDOM_SEEDS)) - failed )) passed, $$failed failed"; [ "$$failed" -eq 0 ]
+
+# Reset sweeps of suite streaming_long outside CI, one scenario per process on the CI build,
+# SWEEP_JOBS at a time: matrix resets over every start and release phase in both modes, short matrix
+# resets, and periphery resets of SWEEP_LENGTHS clk_480 cycles from every start phase in both modes.
+# Then a line per scenario and the count of failures.
+SWEEP_JOBS ?= 2
+SWEEP_NICE ?= 10
+SWEEP_LENGTHS ?= 2 12 30 36 44 48 52 60 72 96 120 180 240 360
+SWEEP_PHASES := 0 1 2 3 4 5 6 7 8 9 10 11
+SWEEP_SCENARIOS ?= stream_matrix_reset_phases matrix_reset_phases_triggered \
+  $(foreach length,4 8 12 24,stream_matrix_reset_cycles$(length)) periphery_reset_cycles2_triggered \
+  $(foreach length,$(SWEEP_LENGTHS),stream_periphery_reset_cycles$(length) \
+    $(foreach phase,$(SWEEP_PHASES),stream_periphery_reset_cycles$(length)_phase$(phase) \
+      periphery_reset_cycles$(length)_triggered_phase$(phase)))
+SWEEP_LOG := $(TOP_DIR)/$(SIM)/jr_top_ci/reset-sweeps
+.PHONY: top-reset-sweeps
+top-reset-sweeps:
+	$(call TOP_BUILD,dv/top/jr_top_ci.f,jr_top_ci)
+	@mkdir -p $(SWEEP_LOG)
+	printf '%s\n' $(SWEEP_SCENARIOS) | xargs -P $(SWEEP_JOBS) -I{} sh -c \
+	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(SWEEP_NICE) $(call $(SIM)_run_cpp,,jr_top,$(TOP_DIR)/$(SIM)/jr_top_ci,$(SEED)) \
+	   +test={} > $(SWEEP_LOG)/{}.log 2>&1; \
+	   echo "{}: exit $$? $$(tail -n 1 $(SWEEP_LOG)/{}.log)"' | tee $(SWEEP_LOG)/summary.txt
+	failed=$$(grep -c -v 'exit 0 ' $(SWEEP_LOG)/summary.txt || true); \
+	echo "top-reset-sweeps: $$(( $(words $(SWEEP_SCENARIOS)) - failed )) passed, $$failed failed"; [ "$$failed" -eq 0 ]
 
 # Scenarios of the full suite on the full matrix, at about 1 BC per second
 FULL_SCENARIO ?= whole_matrix_bc_full_chip
