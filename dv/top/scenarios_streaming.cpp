@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <map>
 #include <random>
 #include <set>
 #include <string>
@@ -960,6 +961,40 @@ void reads_behind_frames(Harness& h) {
 // ---------------------------------------------------------------------------
 // Matrix reset release phases
 
+// A read issued in phase 10 up to the edge that first samples the fall of rst_bx_ni is flagged in its
+// end only, and a later one, held through the reset, in its start and end. The reads are those of the
+// triggers that matrix_reset_phases places for phase 10 of BCs s - 1, s and s + 1. Each is issued in
+// the first of these BCs that its release allows, one BC after the read before it at the earliest.
+void check_reads_at_start(Harness& h, int64_t start_bc, int64_t from, const std::map<int, int64_t>& read_sent,
+                          size_t received_before) {
+  constexpr int kReadIssuePhase = 10;
+  constexpr int kInPhaseLast = 4;
+  const auto& received = h.scoreboard().received();
+  int64_t previous_issue_bc = start_bc - 2;
+  for (int64_t read_bc = start_bc - 1; read_bc <= start_bc + 1; read_bc++) {
+    int tag = -1;
+    for (const auto& record : h.commands().trigger_log()) {
+      if (record.command_bc == read_bc - kTriggerDelayK - 1) tag = record.tag;
+    }
+    std::string what = "read due in phase 10 of BC " + std::to_string(read_bc) + " (tag " + std::to_string(tag) + ")";
+    auto sent = read_sent.find(tag);
+    if (!h.check(tag >= 0 && sent != read_sent.end(), what + ": not sent before the reset")) continue;
+
+    // Release in phase 10 of the BC in which the frame's last bit ends, or one later out of phase
+    int64_t release_bc = (sent->second + kEdgesPerBc - 1 - kInPhaseLast) / kEdgesPerBc;
+    int64_t issue_bc = std::max({read_bc, release_bc + 1, previous_issue_bc + 1});
+    previous_issue_bc = issue_bc;
+    bool issued = kEdgesPerBc * issue_bc + kReadIssuePhase <= from;
+
+    auto event = std::find_if(received.begin() + static_cast<std::ptrdiff_t>(received_before), received.end(),
+                              [tag](const ReceivedEvent& item) { return item.tag == tag && !item.tag_unknown; });
+    if (!h.check(event != received.end(), what + ": no event received")) continue;
+    h.check(event->matrix_reset_end && event->matrix_reset_start != issued,
+            what + ", issued in BC " + std::to_string(issue_bc) +
+                (issued ? ": expected MATRIX_RESET in its end only" : ": expected MATRIX_RESET in its start and end"));
+  }
+}
+
 // Matrix resets that start and end at every clk_480 phase, with monitor words sent throughout, so the
 // fill histogram shows which occupancy samples each reset clears. MON_CLEAR after each reset keeps a
 // disagreement with its own reset. Each reset starts one BC later in a 16-BC frame than the one before,
@@ -967,7 +1002,7 @@ void reads_behind_frames(Harness& h) {
 // three owner reads are due on the broadcast around the start, in phase 10 of BCs s - 1, s and s + 1
 // for a start in BC s, and five triggers name the windows from m - 1 to m + 3 around the BC m that
 // starts at the clk_bx edge that first samples the release.
-void matrix_reset_phases(Harness& h, bool stream) {
+void matrix_reset_phases(Harness& h, bool stream, const std::vector<std::pair<int, int>>& phases) {
   stream_setup(h, kLatencyMin, 1, kLanesFour);
   h.write("MON_CTRL", 1);
   h.wait_commands();
@@ -980,29 +1015,37 @@ void matrix_reset_phases(Harness& h, bool stream) {
   run_stream(h, 100);
   int disagreeing = 0;
   int index = 0;
-  for (int start_phase = 0; start_phase < kEdgesPerBc; start_phase++) {
-    for (int end_phase = 0; end_phase < kEdgesPerBc; end_phase++, index++) {
-      int errors = h.errors();
-      int64_t frame_bc = frame_start_window(h, h.bc() + 40 - kLatencyMin, 1) + kLatencyMin;
-      int64_t start_bc = frame_bc + index % frame_length(1);
-      int64_t from = kEdgesPerBc * start_bc + start_phase;
-      int64_t to = kEdgesPerBc * (start_bc + 10) + end_phase;
-      int64_t run_bc = (to + kEdgesPerBc - 1) / kEdgesPerBc + 1;
-      if (!stream) {
-        for (int64_t read_bc = start_bc - 1; read_bc <= start_bc + 1; read_bc++) {
-          h.commands().trigger_at(read_bc - kTriggerDelayK - 1, -1);
-        }
-        for (int64_t window = run_bc - 2; window <= run_bc + 2; window++) h.commands().trigger_at(window + kLatencyMin, -1);
+  for (auto [start_phase, end_phase] : phases) {
+    int errors = h.errors();
+    size_t received_before = h.scoreboard().received().size();
+    int64_t frame_bc = frame_start_window(h, h.bc() + 40 - kLatencyMin, 1) + kLatencyMin;
+    int64_t start_bc = frame_bc + index % frame_length(1);
+    int64_t from = kEdgesPerBc * start_bc + start_phase;
+    int64_t to = kEdgesPerBc * (start_bc + 10) + end_phase;
+    int64_t run_bc = (to + kEdgesPerBc - 1) / kEdgesPerBc + 1;
+    if (!stream) {
+      for (int64_t read_bc = start_bc - 1; read_bc <= start_bc + 1; read_bc++) {
+        h.commands().trigger_at(read_bc - kTriggerDelayK - 1, -1);
       }
-      h.matrix_reset(from, to);
-      run_to_bc(h, start_bc + 160);
-      h.write("MON_CLEAR", 1);
-      h.wait_commands();
-      disagreeing += h.errors() != errors;
-      h.progress("matrix reset from phase " + std::to_string(start_phase) + " of BC " + std::to_string(start_bc) +
-                 " to phase " + std::to_string(end_phase) + ", running from BC " + std::to_string(run_bc) +
-                 (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
+      for (int64_t window = run_bc - 2; window <= run_bc + 2; window++) h.commands().trigger_at(window + kLatencyMin, -1);
     }
+    h.matrix_reset(from, to);
+
+    // Note when the reads around the start were sent, before their events answer them
+    run_to_bc(h, start_bc);
+    std::map<int, int64_t> read_sent;
+    for (const auto& read : h.commands().reads()) read_sent[read.tag] = read.sent_edge;
+    run_to_bc(h, start_bc + 160);
+    if (!stream) check_reads_at_start(h, start_bc, from, read_sent, received_before);
+
+    // Clear the histogram and counters before the next reset
+    h.write("MON_CLEAR", 1);
+    h.wait_commands();
+    disagreeing += h.errors() != errors;
+    index++;
+    h.progress("matrix reset from phase " + std::to_string(start_phase) + " of BC " + std::to_string(start_bc) +
+               " to phase " + std::to_string(end_phase) + ", running from BC " + std::to_string(run_bc) +
+               (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
   }
   h.progress(std::to_string(index) + " matrix resets, " + std::to_string(disagreeing) + " with an error");
   h.write("MON_CTRL", 0);
@@ -1016,6 +1059,25 @@ void matrix_reset_phases(Harness& h, bool stream) {
   h.check_pixel_config();
   h.check(h.commands().directed_triggers_missed() == 0, "a directed trigger was placed too late");
   h.check(!h.scoreboard().received().empty(), "no event was received");
+}
+
+// Every start phase with every release phase
+std::vector<std::pair<int, int>> every_phase_pair() {
+  std::vector<std::pair<int, int>> pairs;
+  for (int start_phase = 0; start_phase < kEdgesPerBc; start_phase++) {
+    for (int end_phase = 0; end_phase < kEdgesPerBc; end_phase++) pairs.push_back({start_phase, end_phase});
+  }
+  return pairs;
+}
+
+// Every start phase with two release phases, so that every release phase comes twice
+std::vector<std::pair<int, int>> crossed_phase_pairs() {
+  std::vector<std::pair<int, int>> pairs;
+  for (int start_phase = 0; start_phase < kEdgesPerBc; start_phase++) {
+    pairs.push_back({start_phase, start_phase});
+    pairs.push_back({start_phase, kEdgesPerBc - 1 - start_phase});
+  }
+  return pairs;
 }
 
 // ---------------------------------------------------------------------------
@@ -1634,7 +1696,7 @@ std::vector<Scenario> streaming_scenarios() {
     }
   }
   list.push_back({"stream_matrix_reset_phases", "streaming_long",
-                  [](Harness& h) { matrix_reset_phases(h, true); }, kLongWatchdogEdges});
+                  [](Harness& h) { matrix_reset_phases(h, true, every_phase_pair()); }, kLongWatchdogEdges});
   for (int ratio : {0, 2, 3, 5, 24}) {
     for (int lanes_code : {kLanesOne, kLanesFour}) {
       list.push_back({"stream_monitor_ratio" + std::to_string(ratio) + "_lanes" + std::to_string(lanes_code),
@@ -1671,7 +1733,11 @@ std::vector<Scenario> streaming_scenarios() {
   // seed. The periphery resets take the lengths and start phases of the streaming sweep above, so the
   // release meets every phase of a BC.
   list.push_back({"matrix_reset_phases_triggered", "streaming_long",
-                  [](Harness& h) { matrix_reset_phases(h, false); }, kLongWatchdogEdges});
+                  [](Harness& h) { matrix_reset_phases(h, false, every_phase_pair()); }, kLongWatchdogEdges});
+
+  // The shorter matrix sweep of CI: every start phase with two release phases, in triggered mode
+  list.push_back({"matrix_reset_release_phases", "resets",
+                  [](Harness& h) { matrix_reset_phases(h, false, crossed_phase_pairs()); }, kLongWatchdogEdges});
   for (int length : {2, 12, 30, 36, 44, 48, 52, 60, 72, 96, 120, 180, 240, 360}) {
     for (int phase = 0; phase < kEdgesPerBc; phase++) {
       list.push_back({"periphery_reset_cycles" + std::to_string(length) + "_triggered_phase" + std::to_string(phase),
