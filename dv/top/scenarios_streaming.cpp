@@ -965,11 +965,13 @@ void reads_behind_frames(Harness& h) {
 // end only, and a later one, held through the reset, in its start and end. The reads are those of the
 // triggers that matrix_reset_phases places for phase 10 of BCs s - 1, s and s + 1. Each is issued in
 // the first of these BCs that its release allows, one BC after the read before it at the earliest.
-void check_reads_at_start(Harness& h, int64_t start_bc, int64_t from, const std::map<int, int64_t>& read_sent,
+// Returns whether one of them was issued at the edge that first samples the fall.
+bool check_reads_at_start(Harness& h, int64_t start_bc, int64_t from, const std::map<int, int64_t>& read_sent,
                           size_t received_before) {
   constexpr int kReadIssuePhase = 10;
   constexpr int kInPhaseLast = 4;
   const auto& received = h.scoreboard().received();
+  bool issued_at_fall = false;
   int64_t previous_issue_bc = start_bc - 2;
   for (int64_t read_bc = start_bc - 1; read_bc <= start_bc + 1; read_bc++) {
     int tag = -1;
@@ -985,6 +987,7 @@ void check_reads_at_start(Harness& h, int64_t start_bc, int64_t from, const std:
     int64_t issue_bc = std::max({read_bc, release_bc + 1, previous_issue_bc + 1});
     previous_issue_bc = issue_bc;
     bool issued = kEdgesPerBc * issue_bc + kReadIssuePhase <= from;
+    issued_at_fall |= kEdgesPerBc * issue_bc + kReadIssuePhase == from;
 
     auto event = std::find_if(received.begin() + static_cast<std::ptrdiff_t>(received_before), received.end(),
                               [tag](const ReceivedEvent& item) { return item.tag == tag && !item.tag_unknown; });
@@ -993,6 +996,7 @@ void check_reads_at_start(Harness& h, int64_t start_bc, int64_t from, const std:
             what + ", issued in BC " + std::to_string(issue_bc) +
                 (issued ? ": expected MATRIX_RESET in its end only" : ": expected MATRIX_RESET in its start and end"));
   }
+  return issued_at_fall;
 }
 
 // Matrix resets that start and end at every clk_480 phase, with monitor words sent throughout, so the
@@ -1015,6 +1019,7 @@ void matrix_reset_phases(Harness& h, bool stream, const std::vector<std::pair<in
   run_stream(h, 100);
   int disagreeing = 0;
   int index = 0;
+  int reads_at_fall = 0;
   for (auto [start_phase, end_phase] : phases) {
     int errors = h.errors();
     size_t received_before = h.scoreboard().received().size();
@@ -1024,6 +1029,8 @@ void matrix_reset_phases(Harness& h, bool stream, const std::vector<std::pair<in
     int64_t to = kEdgesPerBc * (start_bc + 10) + end_phase;
     int64_t run_bc = (to + kEdgesPerBc - 1) / kEdgesPerBc + 1;
     if (!stream) {
+      // Send a sync frame ahead of the triggers, so that the periodic one cannot delay their reads
+      h.commands().place_frame(h.commands().frame_start_bc_at_or_after(start_bc - 24), kFrameSync);
       for (int64_t read_bc = start_bc - 1; read_bc <= start_bc + 1; read_bc++) {
         h.commands().trigger_at(read_bc - kTriggerDelayK - 1, -1);
       }
@@ -1036,7 +1043,7 @@ void matrix_reset_phases(Harness& h, bool stream, const std::vector<std::pair<in
     std::map<int, int64_t> read_sent;
     for (const auto& read : h.commands().reads()) read_sent[read.tag] = read.sent_edge;
     run_to_bc(h, start_bc + 160);
-    if (!stream) check_reads_at_start(h, start_bc, from, read_sent, received_before);
+    if (!stream) reads_at_fall += check_reads_at_start(h, start_bc, from, read_sent, received_before);
 
     // Clear the histogram and counters before the next reset
     h.write("MON_CLEAR", 1);
@@ -1059,6 +1066,8 @@ void matrix_reset_phases(Harness& h, bool stream, const std::vector<std::pair<in
   h.check_pixel_config();
   h.check(h.commands().directed_triggers_missed() == 0, "a directed trigger was placed too late");
   h.check(!h.scoreboard().received().empty(), "no event was received");
+  h.progress(std::to_string(reads_at_fall) + " resets met a read issued at the edge that first samples the fall");
+  h.check(reads_at_fall > 0, "no read was issued at the edge that first samples the fall of a matrix reset");
 }
 
 // Every start phase with every release phase
@@ -1735,9 +1744,13 @@ std::vector<Scenario> streaming_scenarios() {
   list.push_back({"matrix_reset_phases_triggered", "streaming_long",
                   [](Harness& h) { matrix_reset_phases(h, false, every_phase_pair()); }, kLongWatchdogEdges});
 
-  // The shorter matrix sweep of CI: every start phase with two release phases, in triggered mode
+  // The shorter sweeps of CI in triggered mode: every matrix reset start phase with two release phases,
+  // and periphery resets of 44 cycles from every start phase, which end in every phase
   list.push_back({"matrix_reset_release_phases", "resets",
                   [](Harness& h) { matrix_reset_phases(h, false, crossed_phase_pairs()); }, kLongWatchdogEdges});
+  list.push_back({"periphery_reset_release_phases", "resets",
+                  [](Harness& h) { short_periphery_resets(h, false, {44}, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11}); },
+                  kLongWatchdogEdges});
   for (int length : {2, 12, 30, 36, 44, 48, 52, 60, 72, 96, 120, 180, 240, 360}) {
     for (int phase = 0; phase < kEdgesPerBc; phase++) {
       list.push_back({"periphery_reset_cycles" + std::to_string(length) + "_triggered_phase" + std::to_string(phase),
