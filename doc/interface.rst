@@ -1085,7 +1085,7 @@ Matrix reset (``rst_bx_ni``)
    The periphery sees the matrix in reset from cycle *a* + 1 up to and including phase 1 of BC *m* + 1, because its synchronizer takes two clk_480 edges each way.
    A beat that was not written into its column FIFO at an edge before *a* is lost with the column, so a beat sent in BC *t* is lost when *a* <= 12 (*t* + 1) + 2.
    The periphery flushes every column FIFO from cycle *a* + 1, so the event builder delivers the beats it took up to cycle *a* and no later beat.
-   Every event whose owner read was issued (in phase 10, `Tags`_) in cycle *a* or earlier is closed with the MATRIX_RESET flag in its event end only.
+   An event whose owner read was issued (in phase 10, `Tags`_) in cycle *a* or earlier carries the MATRIX_RESET flag in its event end when its end is sent after cycle *a* + 1 (`Cycle timing of the periphery`_, event end), and the reset does not flag its event start.
    This includes a read issued in cycle *a*, after ``rst_bx_ni`` fell.
    A region record cut by the reset after its first beat is dropped whole.
    Every tag that is pending in cycle *a* + 1, every tag whose owner read is still in the read queue then, and every trigger whose window names a BC before BC *m* + 2 gives an event with the MATRIX_RESET flag in its event start and event end.
