@@ -1119,6 +1119,51 @@ void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& len
 }
 
 // ---------------------------------------------------------------------------
+// Event counter reads beside frame ends
+
+// Reads of EVENTS_SENT at drifting distances from the ends of short frames on two lanes, so that some
+// reads are released between the end of an event and the entry of its end block into the block queue
+void events_sent_reads(Harness& h) {
+  stream_setup(h, kLatencyMin, 0, kLanesTwo);
+  start_clusters(h, 60.0);
+  enter_stream(h);
+  run_stream(h, 40);
+  int address = h.registers().address("EVENTS_SENT");
+  for (int i = 0; i < 200; i++) {
+    h.read_async(address);
+    h.run_bcs(9 + i % 7);
+  }
+  run_stream(h, 40);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Matrix reset at the column beats of a frame event
+
+// One frame pattern, hits at offset 6 in core column 0 and at offset 11 in two regions of column 1,
+// repeated with a matrix reset that falls one clk_480 edge later each time. The falls cover the cycles
+// in which the event builder takes the last beat of column 0 and the two beats of column 1.
+void matrix_reset_at_beats(Harness& h) {
+  constexpr int kCode = 1;
+  constexpr int kResetBcs = 3;
+  constexpr int kFirstFallEdge = 730;
+  constexpr int kFalls = 10;
+  stream_setup(h, kLatencyMin, kCode, kLanesFour);
+  enter_stream(h);
+  run_stream(h, 40);
+  for (int step = 0; step < kFalls; step++) {
+    int64_t first = frame_start_window(h, h.bc() + 20, kCode);
+    for (int row = 9; row <= 12; row++) h.hit(0, row, first + 6, 1);
+    for (int row : {22, 23, 30, 31}) h.hit(10, row, first + 11, 1);
+    int64_t from = kEdgesPerBc * first + kFirstFallEdge + step;
+    h.matrix_reset(from, from + kEdgesPerBc * kResetBcs);
+    h.progress("frame from window " + std::to_string(first) + ", matrix reset from edge " + std::to_string(from));
+    run_to_bc(h, first + 120);
+  }
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
 // Long random mix, outside CI
 
 constexpr int64_t kLongRandomBcs = 16000;
@@ -1620,6 +1665,10 @@ std::vector<Scenario> streaming_scenarios() {
     list.push_back({"stream_random_long_seed" + std::to_string(seed), "streaming_long",
                     [seed](Harness& h) { random_long(h, seed); }, kLongWatchdogEdges});
   }
+
+  // Later scenarios go last, so every scenario above keeps its seed
+  list.push_back({"stream_events_sent_reads", "streaming", events_sent_reads, kLongWatchdogEdges});
+  list.push_back({"stream_matrix_reset_at_beats", "streaming", matrix_reset_at_beats, kLongWatchdogEdges});
   return list;
 }
 
