@@ -1332,7 +1332,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - slots
      - Each stripe is decided one lane per cycle, lane 0 first; a block leaves the queue in the cycle its slot is decided and reaches its lane four cycles later. At most two stripes are decided ahead of the gearboxes, which start in the cycle after every lane holds the first stripe.
    * - counters
-     - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record is held in the packer's input register, and counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports.
+     - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record is held in the packer's input register, and counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports. EVENTS_SENT counts an event in the cycle in which its event end block enters the block queue, as the tag is freed, so a register read released in a later cycle includes it. A discard read sends no end block and is not counted.
    * - MON_DATA
      - The selected counter is sampled in phase 11 of every BC.
    * - streaming mode

@@ -155,6 +155,9 @@ bool Model::Impl::packer_edge(int64_t edge) {
     if (head.marker || static_cast<int>(block_queue.size()) < timing::kBlockQueueDepth) {
       if (!head.marker) block_queue.push_back({edge, head.event_serial, head.event_end});
 
+      // Count the event once its end block is in the block queue; a read released later sees it
+      if (head.event_end) ++events_sent;
+
       // Free the tag once its event end is in the block queue, or its discard marker has left
       if (head.free_tag >= 0) {
         tags[head.free_tag].state = kTagFree;
@@ -398,7 +401,6 @@ void Model::Impl::evb_finish(int64_t edge) {
     event.end_edge = edge;
     events.push_back(event);
     event_sent.push_back({evb.serial, kNever});
-    ++events_sent;
   }
 
   // Give back the read's place
