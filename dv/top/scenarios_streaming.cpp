@@ -1270,10 +1270,9 @@ void long_leave(Harness& h, LongState& state) {
 void long_periphery_reset(Harness& h, LongState& state, int frame_code) {
   h.commands().set_trigger_rate(0.0);
   h.wait_commands();
-  // Keep resets to four BCs or more and off phase 0 at their end: shorter ones trip the region
-  // checkers' timestamp assertion (stream_periphery_reset_cycles30), and both are left to their sweeps
+  // Draw a share of resets of a few clk_480 cycles, the others up to 40 BCs, ending at any phase
   int64_t from = kEdgesPerBc * (h.bc() + state.draw(6, 30)) + state.draw(0, 11);
-  int64_t to = kEdgesPerBc * (from / kEdgesPerBc + state.draw(5, 40)) + state.draw(1, 11);
+  int64_t to = state.chance(30) ? from + state.draw(2, 48) : from + kEdgesPerBc * state.draw(2, 40) + state.draw(0, 11);
   h.periphery_reset(from, to);
   h.progress("periphery reset from edge " + std::to_string(from) + " to edge " + std::to_string(to));
   h.run_edges(from + 1 - h.edge());
@@ -1474,10 +1473,8 @@ void long_stream_action(Harness& h, LongState& state, int& frame_code) {
     h.write("SIZE_CAP", static_cast<uint16_t>(cap));
     h.write("BUSY_HIGH", static_cast<uint16_t>(high));
     h.write("BUSY_LOW", static_cast<uint16_t>(low));
-    // Keep monitor words off: beside non-owner events on one or two lanes their slots differ between
-    // the chip and the model (monitor_ratio16_lanes0_reads), which would hide everything after it
     int ratio = state.draw(0, 24);
-    int monitor = 0;
+    int monitor = state.draw(0, 1);
     h.write("SERVICE_RATIO", static_cast<uint16_t>(ratio));
     h.write("MON_CTRL", static_cast<uint16_t>(monitor));
     what = "SIZE_CAP " + std::to_string(cap) + ", busy " + std::to_string(high) + " to " + std::to_string(low) +
