@@ -73,6 +73,15 @@ int main(int argc, char** argv) {
   std::vector<harness::Scenario> all = harness::scenarios();
   for (const auto& scenario : harness::streaming_scenarios()) all.push_back(scenario);
 
+  // List the scenarios of the suite by name and stop (+list=1)
+  if (plusarg(argc, argv, "list", "0") == "1") {
+    for (const auto& scenario : all) {
+      bool in_suite = scenario.suite == suite || (suite == "ci" && ci_suites.count(scenario.suite) > 0);
+      if (in_suite) std::printf("scenario %s\n", scenario.name.c_str());
+    }
+    return 0;
+  }
+
   int passed = 0;
   int failed = 0;
   int index = 0;

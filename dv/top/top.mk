@@ -8,6 +8,7 @@
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random)
 # make -f dv/top/top.mk top-stream-random     long random streaming mix on RANDOM_SEEDS, outside CI
+# make -f dv/top/top.mk top-stream-sweeps      the other scenarios of suite streaming_long, outside CI
 # make -f dv/top/top.mk top-full-scenario     every pixel of the full 50 x 96 matrix hit in one triggered BC
 #                                             (FULL_SCENARIO=bottom_band_bc_full_chip: the two lowest region rows)
 # make -f dv/top/top.mk top-wide-scenario     every pixel of a 50 x 8 matrix hit in one BC under 1 MHz random triggers
@@ -127,21 +128,39 @@ top-suite:
 	$(call TOP_RUN,dv/top/jr_top_ci.f,jr_top_ci) +suite=$(SUITE) 2>&1 | tee $(TOP_DIR)/$(SIM)/jr_top_ci/run-$(SUITE)-$(SEED).log
 
 # Long random streaming mix outside CI, one scenario per seed of RANDOM_SEEDS on the CI build,
-# RANDOM_JOBS at a time, then a line per seed and the count of failures
-RANDOM_SEEDS ?= 1 2 3 4
+# RANDOM_JOBS at a time, then a line per seed and the count of failures. STREAM_BUILD=0 reuses the
+# build, so that the mix and the sweeps can run side by side on one build.
+RANDOM_SEEDS ?= $(shell seq 1 100)
 RANDOM_JOBS ?= 2
 RANDOM_NICE ?= 10
+STREAM_BUILD ?= 1
 RANDOM_LOG := $(TOP_DIR)/$(SIM)/jr_top_ci/stream-random
-.PHONY: top-stream-random
+.PHONY: top-stream-random top-stream-sweeps
 top-stream-random:
-	$(call TOP_BUILD,dv/top/jr_top_ci.f,jr_top_ci)
+	$(if $(filter 0,$(STREAM_BUILD)),@echo "using the build in $(TOP_DIR)/$(SIM)/jr_top_ci",$(call TOP_BUILD,dv/top/jr_top_ci.f,jr_top_ci))
 	@mkdir -p $(RANDOM_LOG)
 	printf '%s\n' $(RANDOM_SEEDS) | xargs -P $(RANDOM_JOBS) -I{} sh -c \
 	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(RANDOM_NICE) $(call $(SIM)_run_cpp,,jr_top,$(TOP_DIR)/$(SIM)/jr_top_ci,$(SEED)) \
 	   +test=stream_random_long_seed{} > $(RANDOM_LOG)/seed-{}.log 2>&1; \
 	   echo "stream_random_long_seed{}: exit $$? $$(tail -n 1 $(RANDOM_LOG)/seed-{}.log)"' | tee $(RANDOM_LOG)/summary.txt
-	failed=$$(grep -c -v 'exit 0 ' $(RANDOM_LOG)/summary.txt || true); \
-	echo "top-stream-random: $$(( $(words $(RANDOM_SEEDS)) - failed )) passed, $$failed failed"; [ "$$failed" -eq 0 ]
+	passed=$$(grep -c 'exit 0 ' $(RANDOM_LOG)/summary.txt || true); \
+	echo "top-stream-random: $$passed passed, $$(( $(words $(RANDOM_SEEDS)) - passed )) failed"; \
+	[ "$$passed" -eq $(words $(RANDOM_SEEDS)) ]
+
+# Every other scenario of suite streaming_long (the reset, monitor and timeout sweeps), RANDOM_JOBS at a
+# time on the same build, then a line per scenario and the count of failures
+SWEEP_LOG := $(TOP_DIR)/$(SIM)/jr_top_ci/stream-sweeps
+top-stream-sweeps:
+	$(if $(filter 0,$(STREAM_BUILD)),@echo "using the build in $(TOP_DIR)/$(SIM)/jr_top_ci",$(call TOP_BUILD,dv/top/jr_top_ci.f,jr_top_ci))
+	@mkdir -p $(SWEEP_LOG)
+	$(call $(SIM)_run_cpp,,jr_top,$(TOP_DIR)/$(SIM)/jr_top_ci,$(SEED)) +suite=streaming_long +list=1 | \
+	  awk '$$1 == "scenario" && $$2 !~ /^stream_random_long_seed/ { print $$2 }' > $(SWEEP_LOG)/names.txt
+	xargs -P $(RANDOM_JOBS) -I{} sh -c \
+	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(RANDOM_NICE) $(call $(SIM)_run_cpp,,jr_top,$(TOP_DIR)/$(SIM)/jr_top_ci,$(SEED)) \
+	   +test={} > $(SWEEP_LOG)/{}.log 2>&1; echo "{}: exit $$? $$(tail -n 1 $(SWEEP_LOG)/{}.log)"' \
+	  < $(SWEEP_LOG)/names.txt | tee $(SWEEP_LOG)/summary.txt
+	total=$$(wc -l < $(SWEEP_LOG)/names.txt); passed=$$(grep -c 'exit 0 ' $(SWEEP_LOG)/summary.txt || true); \
+	echo "top-stream-sweeps: $$passed passed, $$(( total - passed )) failed"; [ "$$passed" -eq "$$total" ] && [ "$$total" -gt 0 ]
 
 # Scenarios of the full suite on the full matrix, at about 1 BC per second
 FULL_SCENARIO ?= whole_matrix_bc_full_chip
