@@ -245,6 +245,10 @@ The checks that the table names (a register value, an event that must hold given
      - Poisson trigger commands with their reads across the entry, the stream and the exit, and read commands of the tags that open frames hold. TRIG_IGNORED must count ignored positions, and at least one read must give a TAG_UNKNOWN event.
    * - ``stream_random_seed1``, ``_seed2``, ``_seed3``
      - 3,000 BCs of random steps on a fixed seed each: cluster rates of 5 to 95 kHz, STREAM_CTRL, FRAME_LENGTH and LATENCY writes, BC resets, read commands of random tags and register reads.
+   * - ``stream_events_sent_reads``
+     - 8-BC frames on two lanes at 60 kHz per pixel with 200 reads of EVENTS_SENT, 9 to 15 BCs apart, so that many reads are released after the end of a frame event but before its end block enters the block queue. Every read must return the count of the model, which counts an event when its end block enters the queue.
+   * - ``stream_matrix_reset_at_beats``
+     - Ten 16-BC frames, each with four hits at offset 6 in core column 0 and two regions of two hits at offset 11 in column 1, and a matrix reset of three BCs whose fall moves one clk_480 edge later from frame to frame. The falls cover the cycles in which the event builder takes the last beat of column 0 and each beat of column 1, so a beat taken in the cycle that starts at the edge that first samples the fall must be delivered, and the periphery must see the reset only from the next cycle.
 
 The forced upset of one register copy is a separate test (``top/jr_top_upset``, ``dv/top/upset_test.cpp``), because it reaches the copy flip-flops through the simulator's access interface. It flips one copy of a LATENCY bit, of a pending tag's state bit, of a BCID counter bit, of the tag of a queued read, of a pending tag's start time, of a random bit of every triplicated register and array of the trigger unit, and of one bit of every triplicated register of the command decoder, the BC timer and the calibration unit. It checks that each copy is repaired at the next edge and that every event and counter still matches the model, and with two copies of one of the first five bits or of a timestamp bit it checks that the change is seen. ``make netlist-test`` runs the same test on the synthesized periphery netlists (``doc/gate_level.rst``).
 
