@@ -1552,6 +1552,9 @@ void random_long(Harness& h, uint32_t seed) {
     long_stream_action(h, state, frame_code);
     run_stream(h, state.draw(20, 300));
   }
+  // Stop monitor words, so that none is still on its way when the run ends
+  h.write("MON_CTRL", 0);
+
   // Let every command tag that the host lost track of time out, and read the others
   h.commands().set_trigger_rate(0.0);
   h.write("TAG_TIMEOUT", 64);
