@@ -247,6 +247,8 @@ The checks that the table names (a register value, an event that must hold given
      - 3,000 BCs of random steps on a fixed seed each: cluster rates of 5 to 95 kHz, STREAM_CTRL, FRAME_LENGTH and LATENCY writes, BC resets, read commands of random tags and register reads.
    * - ``stream_events_sent_reads``
      - 8-BC frames on two lanes at 60 kHz per pixel with 200 reads of EVENTS_SENT, 9 to 15 BCs apart, so that many reads are released after the end of a frame event but before its end block enters the block queue. Every read must return the count of the model, which counts an event when its end block enters the queue.
+   * - ``discard_read_timing``
+     - Triggered mode on one lane with BUSY_HIGH = 1 and BUSY_LOW = 0, so that ``busy_o`` shows every block entering the queue. Command triggers of tags 0, 28, 32 and 60 are left unread with TAG_TIMEOUT = 1 and 5, and a read command of a free tag is released in the first BC after each timeout. The non-owner event waits for the discard read ahead of it, so the cycles of ``busy_o`` show the BC in which each discard read went to the columns, which must be two BCs after its timeout for a tag of either half of the table.
    * - ``stream_matrix_reset_at_beats``
      - Ten 16-BC frames, each with four hits at offset 6 in core column 0 and two regions of two hits at offset 11 in column 1, and a matrix reset of three BCs whose fall moves one clk_480 edge later from frame to frame. The falls cover the cycles in which the event builder takes the last beat of column 0 and each beat of column 1, so a beat taken in the cycle that starts at the edge that first samples the fall must be delivered, and the periphery must see the reset only from the next cycle.
 

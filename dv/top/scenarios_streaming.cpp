@@ -1164,6 +1164,43 @@ void matrix_reset_at_beats(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------
+// Discard reads ahead of a non-owner read
+
+// Command triggers of tags in each half of the tag table are left unread and time out, and a read
+// command of a free tag is released one BC after each timeout. BUSY_HIGH = 1 on one lane makes busy_o
+// show the cycle in which the non-owner event enters the block queue, which follows the end of the
+// discard read ahead of it, and so the BC in which the discard read went to the columns.
+void discard_read_timing(Harness& h) {
+  constexpr int kProbeTag = 63;
+  stream_setup(h, kLatencyMin, 1, kLanesOne);
+  h.write("BUSY_HIGH", 1);
+  h.write("BUSY_LOW", 0);
+  h.wait_commands();
+  h.commands().set_auto_reads(false);
+  for (int timeout : {1, 5}) {
+    h.write("TAG_TIMEOUT", static_cast<uint16_t>(timeout));
+    h.wait_commands();
+    for (int tag : {0, 28, 32, 60}) {
+      int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + 20);
+      h.hit(0, tag % h.pixel_rows(), first - kLatencyMin, 1);
+      h.commands().trigger_at(first, tag / kBcsPerFrame);
+
+      // Release the read in the first BC after the timeout that a frame start allows
+      int64_t timeout_bc = first + kTriggerDelayK + timeout;
+      int64_t read_bc = h.commands().frame_start_bc_at_or_after(timeout_bc + 1 - kBcsPerFrame);
+      h.commands().place_frame(read_bc, read_frame(kProbeTag));
+      h.progress("tag " + std::to_string(tag) + " times out in BC " + std::to_string(timeout_bc) +
+                 ", read command released in BC " + std::to_string(read_bc + kBcsPerFrame));
+      run_to_bc(h, first + 100);
+    }
+  }
+  h.commands().set_auto_reads(true);
+  h.write("TAG_TIMEOUT", 0);
+  h.drain();
+  h.check_counters();
+}
+
+// ---------------------------------------------------------------------------
 // Long random mix, outside CI
 
 constexpr int64_t kLongRandomBcs = 16000;
@@ -1669,6 +1706,7 @@ std::vector<Scenario> streaming_scenarios() {
   // Later scenarios go last, so every scenario above keeps its seed
   list.push_back({"stream_events_sent_reads", "streaming", events_sent_reads, kLongWatchdogEdges});
   list.push_back({"stream_matrix_reset_at_beats", "streaming", matrix_reset_at_beats, kLongWatchdogEdges});
+  list.push_back({"discard_read_timing", "streaming", discard_read_timing, kLongWatchdogEdges});
   return list;
 }
 
