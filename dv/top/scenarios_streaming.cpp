@@ -1236,6 +1236,88 @@ void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& len
 }
 
 // ---------------------------------------------------------------------------
+// Event counter reads beside frame ends
+
+// Reads of EVENTS_SENT at drifting distances from the ends of short frames on two lanes, so that some
+// reads are released between the end of an event and the entry of its end block into the block queue
+void events_sent_reads(Harness& h) {
+  stream_setup(h, kLatencyMin, 0, kLanesTwo);
+  start_clusters(h, 60.0);
+  enter_stream(h);
+  run_stream(h, 40);
+  int address = h.registers().address("EVENTS_SENT");
+  for (int i = 0; i < 200; i++) {
+    h.read_async(address);
+    h.run_bcs(9 + i % 7);
+  }
+  run_stream(h, 40);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Matrix reset at the column beats of a frame event
+
+// One frame pattern, hits at offset 6 in core column 0 and at offset 11 in two regions of column 1,
+// repeated with a matrix reset that falls one clk_480 edge later each time. The falls cover the cycles
+// in which the event builder takes the last beat of column 0 and the two beats of column 1.
+void matrix_reset_at_beats(Harness& h) {
+  constexpr int kCode = 1;
+  constexpr int kResetBcs = 3;
+  constexpr int kFirstFallEdge = 730;
+  constexpr int kFalls = 10;
+  stream_setup(h, kLatencyMin, kCode, kLanesFour);
+  enter_stream(h);
+  run_stream(h, 40);
+  for (int step = 0; step < kFalls; step++) {
+    int64_t first = frame_start_window(h, h.bc() + 20, kCode);
+    for (int row = 9; row <= 12; row++) h.hit(0, row, first + 6, 1);
+    for (int row : {22, 23, 30, 31}) h.hit(10, row, first + 11, 1);
+    int64_t from = kEdgesPerBc * first + kFirstFallEdge + step;
+    h.matrix_reset(from, from + kEdgesPerBc * kResetBcs);
+    h.progress("frame from window " + std::to_string(first) + ", matrix reset from edge " + std::to_string(from));
+    run_to_bc(h, first + 120);
+  }
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Discard reads ahead of a non-owner read
+
+// Command triggers of tags in each half of the tag table are left unread and time out, and a read
+// command of a free tag is released one BC after each timeout. BUSY_HIGH = 1 on one lane makes busy_o
+// show the cycle in which the non-owner event enters the block queue, which follows the end of the
+// discard read ahead of it, and so the BC in which the discard read went to the columns.
+void discard_read_timing(Harness& h) {
+  constexpr int kProbeTag = 63;
+  stream_setup(h, kLatencyMin, 1, kLanesOne);
+  h.write("BUSY_HIGH", 1);
+  h.write("BUSY_LOW", 0);
+  h.wait_commands();
+  h.commands().set_auto_reads(false);
+  for (int timeout : {1, 5}) {
+    h.write("TAG_TIMEOUT", static_cast<uint16_t>(timeout));
+    h.wait_commands();
+    for (int tag : {0, 28, 32, 60}) {
+      int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + 20);
+      h.hit(0, tag % h.pixel_rows(), first - kLatencyMin, 1);
+      h.commands().trigger_at(first, tag / kBcsPerFrame);
+
+      // Release the read in the first BC after the timeout that a frame start allows
+      int64_t timeout_bc = first + kTriggerDelayK + timeout;
+      int64_t read_bc = h.commands().frame_start_bc_at_or_after(timeout_bc + 1 - kBcsPerFrame);
+      h.commands().place_frame(read_bc, read_frame(kProbeTag));
+      h.progress("tag " + std::to_string(tag) + " times out in BC " + std::to_string(timeout_bc) +
+                 ", read command released in BC " + std::to_string(read_bc + kBcsPerFrame));
+      run_to_bc(h, first + 100);
+    }
+  }
+  h.commands().set_auto_reads(true);
+  h.write("TAG_TIMEOUT", 0);
+  h.drain();
+  h.check_counters();
+}
+
+// ---------------------------------------------------------------------------
 // Long random mix, outside CI
 
 constexpr int64_t kLongRandomBcs = 16000;
@@ -1342,10 +1424,9 @@ void long_leave(Harness& h, LongState& state) {
 void long_periphery_reset(Harness& h, LongState& state, int frame_code) {
   h.commands().set_trigger_rate(0.0);
   h.wait_commands();
-  // Keep resets to four BCs or more and off phase 0 at their end: shorter ones trip the region
-  // checkers' timestamp assertion (stream_periphery_reset_cycles30), and both are left to their sweeps
+  // Draw a share of resets of a few clk_480 cycles, the others up to 40 BCs, ending at any phase
   int64_t from = kEdgesPerBc * (h.bc() + state.draw(6, 30)) + state.draw(0, 11);
-  int64_t to = kEdgesPerBc * (from / kEdgesPerBc + state.draw(5, 40)) + state.draw(1, 11);
+  int64_t to = state.chance(30) ? from + state.draw(2, 48) : from + kEdgesPerBc * state.draw(2, 40) + state.draw(0, 11);
   h.periphery_reset(from, to);
   h.progress("periphery reset from edge " + std::to_string(from) + " to edge " + std::to_string(to));
   h.run_edges(from + 1 - h.edge());
@@ -1546,10 +1627,8 @@ void long_stream_action(Harness& h, LongState& state, int& frame_code) {
     h.write("SIZE_CAP", static_cast<uint16_t>(cap));
     h.write("BUSY_HIGH", static_cast<uint16_t>(high));
     h.write("BUSY_LOW", static_cast<uint16_t>(low));
-    // Keep monitor words off: beside non-owner events on one or two lanes their slots differ between
-    // the chip and the model (monitor_ratio16_lanes0_reads), which would hide everything after it
     int ratio = state.draw(0, 24);
-    int monitor = 0;
+    int monitor = state.draw(0, 1);
     h.write("SERVICE_RATIO", static_cast<uint16_t>(ratio));
     h.write("MON_CTRL", static_cast<uint16_t>(monitor));
     what = "SIZE_CAP " + std::to_string(cap) + ", busy " + std::to_string(high) + " to " + std::to_string(low) +
@@ -1627,6 +1706,9 @@ void random_long(Harness& h, uint32_t seed) {
     long_stream_action(h, state, frame_code);
     run_stream(h, state.draw(20, 300));
   }
+  // Stop monitor words, so that none is still on its way when the run ends
+  h.write("MON_CTRL", 0);
+
   // Let every command tag that the host lost track of time out, and read the others
   h.commands().set_trigger_rate(0.0);
   h.write("TAG_TIMEOUT", 64);
@@ -1758,6 +1840,11 @@ std::vector<Scenario> streaming_scenarios() {
                       kLongWatchdogEdges});
     }
   }
+
+  // Later scenarios go last, so every scenario above keeps its seed
+  list.push_back({"stream_events_sent_reads", "streaming", events_sent_reads, kLongWatchdogEdges});
+  list.push_back({"stream_matrix_reset_at_beats", "streaming", matrix_reset_at_beats, kLongWatchdogEdges});
+  list.push_back({"discard_read_timing", "streaming", discard_read_timing, kLongWatchdogEdges});
   return list;
 }
 
