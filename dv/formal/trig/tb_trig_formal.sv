@@ -28,13 +28,11 @@ module tb_trig_formal
 );
 
   localparam logic [PhaseWidth-1:0] CommandPhase = PhaseWidth'(10);
-  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
   localparam int unsigned AddressWidth = $clog2(ReadQueueDepth);
   localparam int unsigned CountWidth = $clog2(ReadQueueDepth + 1);
 
-  logic                               started_q = 1'b0;
   logic                               rst_ni;
-  logic          [    PhaseWidth-1:0] phase_q;
+  logic          [    PhaseWidth-1:0] phase;
   logic          [      TagWidth-1:0] watch_tag_q;
   cmd_trig_t                          trigger;
   bcast_t                             bcast;
@@ -52,8 +50,8 @@ module tb_trig_formal
   logic          [       NumTags-1:0] accept;
   logic          [       NumTags-1:0] reading;
   logic          [       NumTags-1:0] busy;
-  logic          [       NumTags-1:0] handed_q;
-  logic          [       NumTags-1:0] held_q;
+  logic          [       NumTags-1:0] handed;
+  logic          [       NumTags-1:0] held;
   logic          [  AddressWidth-1:0] queue_read;
   logic          [    CountWidth-1:0] queue_count;
   logic                               queue_head_valid;
@@ -66,20 +64,14 @@ module tb_trig_formal
   logic                               watch_twice;
   logic                               owners_ok;
 
-  // Hold reset for the first cycle, then take resets from the input
-  always_ff @(posedge clk_480_i) begin
-    started_q <= 1'b1;
-  end
-
-  assign rst_ni = started_q && !reset_i;
-
-  // Count phases from an arbitrary start; the BC timer keeps running through a reset
-  always_ff @(posedge clk_480_i) begin
-    phase_q <= (phase_q == LastPhase) ? '0 : phase_q + 1'b1;
-  end
-
-  phase_range_m :
-  assume property (@(posedge clk_480_i) phase_q <= LastPhase);
+  // Reset for the first cycle and from the input, and phases from an arbitrary start
+  jr_trig_formal_clock u_clock (
+      .clk_480_i(clk_480_i),
+      .reset_i  (reset_i),
+      .started_o(),
+      .rst_no   (rst_ni),
+      .phase_o  (phase)
+  );
 
   // Watch one tag, chosen freely and held, so that its properties hold for every tag
   always_ff @(posedge clk_480_i) begin
@@ -92,11 +84,11 @@ module tb_trig_formal
   // Decoded commands arrive in their release phase, one per BC, and not in reset
   command_phase_m :
   assume property (@(posedge clk_480_i) !(trig_valid_i || read_valid_i)
-      || ((phase_q == CommandPhase) && rst_ni && !(trig_valid_i && read_valid_i)));
+      || ((phase == CommandPhase) && rst_ni && !(trig_valid_i && read_valid_i)));
 
   // The event builder frees a tag only at the end of an owner read it was handed
   free_owner_m :
-  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && handed_q[free_tag_i]));
+  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && handed[free_tag_i]));
 
   assign trigger = '{valid: trig_valid_i, pattern: trig_pattern_i, tag_base: trig_base_i};
 
@@ -115,7 +107,7 @@ module tb_trig_formal
       .clk_480_i                (clk_480_i),
       .rst_480_ni               (rst_ni),
       .bx_valid_i               (1'b1),
-      .bx_phase_i               (phase_q),
+      .bx_phase_i               (phase),
       .bx_ts_i                  (ts_i),
       .cfg_trig_stream_enable_i (stream_enable_i),
       .cfg_trig_stream_write_i  (stream_write),
@@ -152,32 +144,29 @@ module tb_trig_formal
 
   // Owner reads handed to the event builder, and tags issued to a trigger, until the owner read
   // ends
-  always_ff @(posedge clk_480_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      handed_q <= '0;
-      held_q   <= '0;
-    end else begin
-      for (int unsigned tag = 0; tag < NumTags; tag++) begin
-        if (desc_owner_taken && (desc.tag == TagWidth'(tag))) begin
-          handed_q[tag] <= 1'b1;
-        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
-          handed_q[tag] <= 1'b0;
-        end
-        if (accept[tag]) begin
-          held_q[tag] <= 1'b1;
-        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
-          held_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
+  jr_trig_tag_flags u_handed (
+      .clk_480_i   (clk_480_i),
+      .rst_ni      (rst_ni),
+      .set_i       (desc_owner_taken ? (NumTags'(1) << desc.tag) : '0),
+      .free_valid_i(free_valid_i),
+      .free_tag_i  (free_tag_i),
+      .flags_o     (handed)
+  );
 
-  always_comb begin
-    for (int unsigned tag = 0; tag < NumTags; tag++) begin
-      reading[tag] = (tag_state_e'(u_trig.u_table.state_flat[tag]) == TAG_READING);
-      busy[tag]    = (tag_state_e'(u_trig.u_table.state_flat[tag]) != TAG_FREE);
-    end
-  end
+  jr_trig_tag_flags u_held (
+      .clk_480_i   (clk_480_i),
+      .rst_ni      (rst_ni),
+      .set_i       (accept),
+      .free_valid_i(free_valid_i),
+      .free_tag_i  (free_tag_i),
+      .flags_o     (held)
+  );
+
+  jr_trig_tag_states u_states (
+      .state_i  (u_trig.u_table.state_flat),
+      .reading_o(reading),
+      .busy_o   (busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Read queue contents
@@ -207,10 +196,10 @@ module tb_trig_formal
   // Every owner read on its way belongs to a tag in reading, and the watched tag has at most one
   always_comb begin
     logic entry_watched;
-    owners_ok = ((handed_q & ~reading) == '0)
+    owners_ok = ((handed & ~reading) == '0)
         && (!push_valid || !push_entry.owner || reading[push_entry.tag])
         && (!queue_head_valid || !queue_head.owner || reading[queue_head.tag]);
-    watch_seen = handed_q[watch_tag_q];
+    watch_seen = handed[watch_tag_q];
     watch_twice = 1'b0;
     entry_watched = push_valid && push_entry.owner && (push_entry.tag == watch_tag_q);
     watch_twice |= watch_seen && entry_watched;
@@ -233,11 +222,11 @@ module tb_trig_formal
 
   // A tag is never given to a second trigger while pending or reading
   accept_free_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((accept & held_q) == '0));
+  assert property (@(posedge clk_480_i) !rst_ni || ((accept & held) == '0));
 
   // A tag leaves pending or reading only when its owner read ends
   held_state_f :
-  assert property (@(posedge clk_480_i) !rst_ni || (busy == held_q));
+  assert property (@(posedge clk_480_i) !rst_ni || (busy == held));
 
   // At most one owner read per tag, from the table push to the event builder
   owner_once_f :

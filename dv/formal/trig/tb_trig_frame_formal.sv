@@ -47,9 +47,9 @@ module tb_trig_frame_formal
   // A frame's trigger time runs this many BCs ahead of the BC count while the frame is open
   localparam logic [BcCountWidth-1:0] FrameLead = BcCountWidth'(TrigDelayK - 1);
 
-  logic                                started_q = 1'b0;
+  logic                                started;
   logic                                rst_ni;
-  logic           [    PhaseWidth-1:0] phase_q;
+  logic           [    PhaseWidth-1:0] phase;
   cmd_trig_t                           trigger;
   stream_write_t                       stream_write;
   logic                                push_valid;
@@ -93,34 +93,28 @@ module tb_trig_frame_formal
   logic           [       NumTags-1:0] frame_accept;
   logic           [       NumTags-1:0] reading;
   logic           [       NumTags-1:0] busy;
-  logic           [       NumTags-1:0] held_q;
-  logic           [       NumTags-1:0] owner_out_q;
+  logic           [       NumTags-1:0] held;
+  logic           [       NumTags-1:0] owner_out;
   logic           [       NumTags-1:0] owner_pushed;
   logic                                scan_ok;
   logic                                search_ok;
   logic                                frame_ok;
   logic                                copies_ok;
 
-  // Hold reset for the first cycle, then take resets from the input
-  always_ff @(posedge clk_480_i) begin
-    started_q <= 1'b1;
-  end
-
-  assign rst_ni = started_q && !reset_i;
-
-  // Count phases from an arbitrary start; the BC timer keeps running through a reset
-  always_ff @(posedge clk_480_i) begin
-    phase_q <= (phase_q == LastPhase) ? '0 : phase_q + 1'b1;
-  end
-
-  phase_range_m :
-  assume property (@(posedge clk_480_i) phase_q <= LastPhase);
+  // Reset for the first cycle and from the input, and phases from an arbitrary start
+  jr_trig_formal_clock u_clock (
+      .clk_480_i(clk_480_i),
+      .reset_i  (reset_i),
+      .started_o(started),
+      .rst_no   (rst_ni),
+      .phase_o  (phase)
+  );
 
   // Count BCs from an arbitrary start, as the BC timer does at the end of every BC
   always_ff @(posedge clk_480_i) begin
-    if (!started_q) begin
+    if (!started) begin
       bc_count_q <= bc_count_i;
-    end else if (phase_q == LastPhase) begin
+    end else if (phase == LastPhase) begin
       bc_count_q <= bc_count_q + 1'b1;
     end
   end
@@ -134,12 +128,12 @@ module tb_trig_frame_formal
   // Decoded commands arrive in their release phase, one per BC, and not in reset
   command_phase_m :
   assume property (@(posedge clk_480_i) !(trig_valid_i || read_valid_i || latency_write_i
-      || entry_write_i) || ((phase_q == CommandPhase) && rst_ni && !(trig_valid_i && read_valid_i)));
+      || entry_write_i) || ((phase == CommandPhase) && rst_ni && !(trig_valid_i && read_valid_i)));
 
   // The event builder frees a tag only at the end of an owner read that the table pushed; the
   // queue and the event builder may take any time, or none, to get there
   free_owner_m :
-  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && owner_out_q[free_tag_i]));
+  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && owner_out[free_tag_i]));
 
   assign trigger = '{valid: trig_valid_i, pattern: trig_pattern_i, tag_base: trig_base_i};
 
@@ -158,7 +152,7 @@ module tb_trig_frame_formal
       .clk_i                       (clk_480_i),
       .rst_ni                      (rst_ni),
       .bx_valid_i                  (1'b1),
-      .bx_phase_i                  (phase_q),
+      .bx_phase_i                  (phase),
       .cfg_stream_enable_i         (stream_enable_i),
       .cfg_stream_write_i          (stream_write),
       .bcast_stream_bcid_i         (stream_bcid_i),
@@ -180,7 +174,7 @@ module tb_trig_frame_formal
       .clk_i                        (clk_480_i),
       .rst_ni                       (rst_ni),
       .bx_valid_i                   (1'b1),
-      .bx_phase_i                   (phase_q),
+      .bx_phase_i                   (phase),
       .bcast_table_bc_count_i       (bc_count),
       .cfg_table_tag_timeout_i      (tag_timeout),
       .matrix_in_reset_i            (matrix_in_reset_i),
@@ -229,53 +223,38 @@ module tb_trig_frame_formal
 
   assign accept = u_table.accept;
   assign frame_accept = u_table.frame_accept;
-  assign owner_pushed = (push_valid && push.owner) ? (NumTags'(1) << push.tag) : '0;
 
-  // Tags issued to a trigger or a frame, and owner reads pushed, until the owner read ends
-  always_ff @(posedge clk_480_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q      <= '0;
-      owner_out_q <= '0;
-    end else begin
-      for (int unsigned tag = 0; tag < NumTags; tag++) begin
-        if (accept[tag]) begin
-          held_q[tag] <= 1'b1;
-        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
-          held_q[tag] <= 1'b0;
-        end
-        if (owner_pushed[tag]) begin
-          owner_out_q[tag] <= 1'b1;
-        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
-          owner_out_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned tag = 0; tag < NumTags; tag++) begin
-      reading[tag] = (tag_state_e'(u_table.state_flat[tag]) == TAG_READING);
-      busy[tag]    = (tag_state_e'(u_table.state_flat[tag]) != TAG_FREE);
-    end
-  end
-
-  // Timeout scan stages run in their own phases, away from the command phase, and only a read
-  // decoded in that phase pushes a non-owner entry
-  assign scan_ok = (!push_valid || push.owner || (phase_q == LastPhase))
-      && (!u_table.age_valid_q || ((phase_q >= PhaseWidth'(1)) && (phase_q <= PhaseWidth'(8))))
-      && (!u_table.expired_valid_q || ((phase_q >= PhaseWidth'(2)) && (phase_q <= PhaseWidth'(9))));
+  jr_trig_table_shadow u_shadow (
+      .clk_480_i      (clk_480_i),
+      .rst_ni         (rst_ni),
+      .phase_i        (phase),
+      .accept_i       (accept),
+      .push_valid_i   (push_valid),
+      .push_i         (push),
+      .free_valid_i   (free_valid_i),
+      .free_tag_i     (free_tag_i),
+      .state_i        (u_table.state_flat),
+      .age_valid_i    (u_table.age_valid_q),
+      .expired_valid_i(u_table.expired_valid_q),
+      .owner_pushed_o (owner_pushed),
+      .held_o         (held),
+      .owner_out_o    (owner_out),
+      .reading_o      (reading),
+      .busy_o         (busy),
+      .scan_ok_o      (scan_ok)
+  );
 
   // A pending search lives from phase 0 to its apply in phase 1, every tag it found free is still
   // free, and so is its choice once made
   always_comb begin
-    search_ok = !u_stream.search_q.pending || (phase_q <= PhaseWidth'(1));
+    search_ok = !u_stream.search_q.pending || (phase <= PhaseWidth'(1));
     for (int unsigned group = 0; group < NumGroups; group++) begin
       search_ok &= !u_stream.search_q.pending || !u_stream.search_q.groups[group].any
           || !busy[{group[TagWidth-MemberWidth-1:0], u_stream.search_q.groups[group].first}];
       search_ok &= !u_stream.search_q.pending || !u_stream.search_q.groups[group].any_after
           || !busy[{group[TagWidth-MemberWidth-1:0], u_stream.search_q.groups[group].first_after}];
     end
-    search_ok &= !u_stream.search_q.pending || (phase_q != PhaseWidth'(1))
+    search_ok &= !u_stream.search_q.pending || (phase != PhaseWidth'(1))
         || !u_stream.choice_q.found || !busy[u_stream.choice_q.tag];
   end
 
@@ -327,7 +306,7 @@ module tb_trig_frame_formal
           lead_tags[{group[GroupWidth-1:0], u_stream.search_q.groups[group].first_after}] = 1'b1;
         end
       end
-      if ((phase_q == PhaseWidth'(1)) && u_stream.choice_q.found) begin
+      if ((phase == PhaseWidth'(1)) && u_stream.choice_q.found) begin
         lead_tags[u_stream.choice_q.tag] = 1'b1;
       end
     end
@@ -358,23 +337,23 @@ module tb_trig_frame_formal
 
   // A tag is not given to a new frame until the read of its last frame or trigger has ended
   frame_unique_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((frame_accept & held_q) == '0));
+  assert property (@(posedge clk_480_i) !rst_ni || ((frame_accept & held) == '0));
 
   // A tag is never given to a second trigger or frame while pending or reading
   accept_free_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((accept & held_q) == '0));
+  assert property (@(posedge clk_480_i) !rst_ni || ((accept & held) == '0));
 
   // A tag leaves pending or reading only when its owner read ends
   held_state_f :
-  assert property (@(posedge clk_480_i) !rst_ni || (busy == held_q));
+  assert property (@(posedge clk_480_i) !rst_ni || (busy == held));
 
   // A tag gets a second owner read only after the first has ended
   owner_push_once_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((owner_pushed & owner_out_q) == '0));
+  assert property (@(posedge clk_480_i) !rst_ni || ((owner_pushed & owner_out) == '0));
 
   // A tag is in reading exactly while its one owner read is on its way or at the event builder
   owner_reading_f :
-  assert property (@(posedge clk_480_i) !rst_ni || (reading == (owner_out_q | owner_pushed)));
+  assert property (@(posedge clk_480_i) !rst_ni || (reading == (owner_out | owner_pushed)));
 
   // An owner read of a frame's tag comes from the frame, never from a read command or a timeout
   frame_read_owner_f :

@@ -19,7 +19,6 @@ module tb_trig_queue_formal
     input logic        [    TagWidth-1:0] free_tag_i
 );
 
-  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
   localparam int unsigned AddressWidth = $clog2(ReadQueueDepth);
   localparam int unsigned CountWidth = $clog2(ReadQueueDepth + 1);
   localparam int unsigned OtherWidth = $clog2(ReadQueueOtherPlaces + 1);
@@ -32,9 +31,8 @@ module tb_trig_queue_formal
   localparam logic [AddressWidth-1:0] PlaceHead = PlaceNone - 1'b1;
   localparam logic [AddressWidth-1:0] PlaceHanded = PlaceNone - 2'd2;
 
-  logic                                                  started_q = 1'b0;
   logic                                                  rst_ni;
-  logic        [    PhaseWidth-1:0]                      phase_q;
+  logic        [    PhaseWidth-1:0]                      phase;
   logic                                                  other_full;
   logic        [      TagWidth-1:0]                      lookup_tag;
   logic                                                  desc_valid;
@@ -56,8 +54,8 @@ module tb_trig_queue_formal
 
   logic        [      TagWidth-1:0]                      watch_tag_q;
   logic        [  AddressWidth-1:0]                      watch_place_q;
-  logic        [       NumTags-1:0]                      owner_out_q;
-  logic        [       NumTags-1:0]                      handed_q;
+  logic        [       NumTags-1:0]                      owner_out;
+  logic        [       NumTags-1:0]                      handed;
   logic        [    CountWidth-1:0]                      owners_out_q;
   logic        [    CountWidth-1:0]                      queued_owners_q;
   logic        [    CountWidth-1:0]                      handed_count_q;
@@ -68,20 +66,14 @@ module tb_trig_queue_formal
   logic                                                  watch_once;
   logic                                                  copies_ok;
 
-  // Hold reset for the first cycle, then take resets from the input
-  always_ff @(posedge clk_480_i) begin
-    started_q <= 1'b1;
-  end
-
-  assign rst_ni = started_q && !reset_i;
-
-  // Count phases from an arbitrary start; the BC timer keeps running through a reset
-  always_ff @(posedge clk_480_i) begin
-    phase_q <= (phase_q == LastPhase) ? '0 : phase_q + 1'b1;
-  end
-
-  phase_range_m :
-  assume property (@(posedge clk_480_i) phase_q <= LastPhase);
+  // Reset for the first cycle and from the input, and phases from an arbitrary start
+  jr_trig_formal_clock u_clock (
+      .clk_480_i(clk_480_i),
+      .reset_i  (reset_i),
+      .started_o(),
+      .rst_no   (rst_ni),
+      .phase_o  (phase)
+  );
 
   // Watch one tag, chosen freely and held, so that its properties hold for every tag
   always_ff @(posedge clk_480_i) begin
@@ -95,11 +87,11 @@ module tb_trig_queue_formal
   // for a tag without one, so never more than one per tag
   push_rule_m :
   assume property (@(posedge clk_480_i) !push_valid_i || (rst_ni && (push_i.owner ?
-      (!owner_out_q[push_i.tag] && (32'(owners_out_q) < NumTags)) : !other_full)));
+      (!owner_out[push_i.tag] && (32'(owners_out_q) < NumTags)) : !other_full)));
 
   // The event builder frees a tag only at the end of an owner read it was handed
   free_owner_m :
-  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && handed_q[free_tag_i]
+  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && handed[free_tag_i]
       && (handed_count_q != '0)));
 
   // ---------------------------------------------------------------------------
@@ -109,7 +101,7 @@ module tb_trig_queue_formal
       .clk_i                     (clk_480_i),
       .rst_ni                    (rst_ni),
       .bx_valid_i                (1'b1),
-      .bx_phase_i                (phase_q),
+      .bx_phase_i                (phase),
       .bcast_queue_bc_count_i    (bc_count_i),
       .matrix_in_reset_i         (matrix_in_reset_i),
       .table_queue_push_valid_i  (push_valid_i),
@@ -162,25 +154,23 @@ module tb_trig_queue_formal
   // Shadow of the owner reads
 
   // Owner reads pushed, and handed to the event builder, until their end
-  always_ff @(posedge clk_480_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_out_q <= '0;
-      handed_q    <= '0;
-    end else begin
-      for (int unsigned tag = 0; tag < NumTags; tag++) begin
-        if (push && push_i.owner && (push_i.tag == TagWidth'(tag))) begin
-          owner_out_q[tag] <= 1'b1;
-        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
-          owner_out_q[tag] <= 1'b0;
-        end
-        if (desc_owner_taken && (desc.tag == TagWidth'(tag))) begin
-          handed_q[tag] <= 1'b1;
-        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
-          handed_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
+  jr_trig_tag_flags u_owner_out (
+      .clk_480_i   (clk_480_i),
+      .rst_ni      (rst_ni),
+      .set_i       ((push && push_i.owner) ? (NumTags'(1) << push_i.tag) : '0),
+      .free_valid_i(free_valid_i),
+      .free_tag_i  (free_tag_i),
+      .flags_o     (owner_out)
+  );
+
+  jr_trig_tag_flags u_handed (
+      .clk_480_i   (clk_480_i),
+      .rst_ni      (rst_ni),
+      .set_i       (desc_owner_taken ? (NumTags'(1) << desc.tag) : '0),
+      .free_valid_i(free_valid_i),
+      .free_tag_i  (free_tag_i),
+      .flags_o     (handed)
+  );
 
   // Count owner reads out, queued and handed over, and per group of places the non-owner reads,
   // as they enter and leave
@@ -237,8 +227,8 @@ module tb_trig_queue_formal
 
   // The watched tag's owner read is where the shadow says, and nowhere else
   always_comb begin
-    watch_once = ((watch_place_q != PlaceNone) == owner_out_q[watch_tag_q])
-        && ((watch_place_q == PlaceHanded) == handed_q[watch_tag_q])
+    watch_once = ((watch_place_q != PlaceNone) == owner_out[watch_tag_q])
+        && ((watch_place_q == PlaceHanded) == handed[watch_tag_q])
         && ((watch_place_q == PlaceHead) == (queue_head_valid && queue_head.owner
             && (queue_head.tag == watch_tag_q)));
     for (int unsigned place = 0; place < ReadQueueDepth; place++) begin

@@ -25,11 +25,9 @@ module tb_trig_table_formal
 );
 
   localparam logic [PhaseWidth-1:0] CommandPhase = PhaseWidth'(10);
-  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
 
-  logic                                started_q = 1'b0;
   logic                                rst_ni;
-  logic           [    PhaseWidth-1:0] phase_q;
+  logic           [    PhaseWidth-1:0] phase;
   cmd_trig_t                           trigger;
   logic                                push_valid;
   read_entry_t                         push;
@@ -48,26 +46,20 @@ module tb_trig_table_formal
   logic           [       NumTags-1:0] accept;
   logic           [       NumTags-1:0] reading;
   logic           [       NumTags-1:0] busy;
-  logic           [       NumTags-1:0] held_q;
-  logic           [       NumTags-1:0] owner_out_q;
+  logic           [       NumTags-1:0] held;
+  logic           [       NumTags-1:0] owner_out;
   logic           [       NumTags-1:0] owner_pushed;
   logic                                scan_ok;
   logic                                copies_ok;
 
-  // Hold reset for the first cycle, then take resets from the input
-  always_ff @(posedge clk_480_i) begin
-    started_q <= 1'b1;
-  end
-
-  assign rst_ni = started_q && !reset_i;
-
-  // Count phases from an arbitrary start; the BC timer keeps running through a reset
-  always_ff @(posedge clk_480_i) begin
-    phase_q <= (phase_q == LastPhase) ? '0 : phase_q + 1'b1;
-  end
-
-  phase_range_m :
-  assume property (@(posedge clk_480_i) phase_q <= LastPhase);
+  // Reset for the first cycle and from the input, and phases from an arbitrary start
+  jr_trig_formal_clock u_clock (
+      .clk_480_i(clk_480_i),
+      .reset_i  (reset_i),
+      .started_o(),
+      .rst_no   (rst_ni),
+      .phase_o  (phase)
+  );
 
   // ---------------------------------------------------------------------------
   // Environment
@@ -75,12 +67,12 @@ module tb_trig_table_formal
   // Decoded commands arrive in their release phase, one per BC, and not in reset
   command_phase_m :
   assume property (@(posedge clk_480_i) !(trig_valid_i || read_valid_i)
-      || ((phase_q == CommandPhase) && rst_ni && !(trig_valid_i && read_valid_i)));
+      || ((phase == CommandPhase) && rst_ni && !(trig_valid_i && read_valid_i)));
 
   // The event builder frees a tag only at the end of an owner read that the table pushed; the
   // queue and the event builder may take any time, or none, to get there
   free_owner_m :
-  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && owner_out_q[free_tag_i]));
+  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && owner_out[free_tag_i]));
 
   assign trigger = '{valid: trig_valid_i, pattern: trig_pattern_i, tag_base: trig_base_i};
 
@@ -91,7 +83,7 @@ module tb_trig_table_formal
       .clk_i                        (clk_480_i),
       .rst_ni                       (rst_ni),
       .bx_valid_i                   (1'b1),
-      .bx_phase_i                   (phase_q),
+      .bx_phase_i                   (phase),
       .bcast_table_bc_count_i       (bc_count_i),
       .cfg_table_tag_timeout_i      (tag_timeout_i),
       .matrix_in_reset_i            (matrix_in_reset_i),
@@ -139,41 +131,26 @@ module tb_trig_table_formal
   // Shadow of tag ownership from the ports
 
   assign accept = u_table.accept;
-  assign owner_pushed = (push_valid && push.owner) ? (NumTags'(1) << push.tag) : '0;
 
-  // Tags issued to a trigger, and owner reads pushed, until the owner read ends
-  always_ff @(posedge clk_480_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q      <= '0;
-      owner_out_q <= '0;
-    end else begin
-      for (int unsigned tag = 0; tag < NumTags; tag++) begin
-        if (accept[tag]) begin
-          held_q[tag] <= 1'b1;
-        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
-          held_q[tag] <= 1'b0;
-        end
-        if (owner_pushed[tag]) begin
-          owner_out_q[tag] <= 1'b1;
-        end else if (free_valid_i && (free_tag_i == TagWidth'(tag))) begin
-          owner_out_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned tag = 0; tag < NumTags; tag++) begin
-      reading[tag] = (tag_state_e'(u_table.state_flat[tag]) == TAG_READING);
-      busy[tag]    = (tag_state_e'(u_table.state_flat[tag]) != TAG_FREE);
-    end
-  end
-
-  // Timeout scan stages run in their own phases, away from the command phase, and only a read
-  // decoded in that phase pushes a non-owner entry
-  assign scan_ok = (!push_valid || push.owner || (phase_q == LastPhase))
-      && (!u_table.age_valid_q || ((phase_q >= PhaseWidth'(1)) && (phase_q <= PhaseWidth'(8))))
-      && (!u_table.expired_valid_q || ((phase_q >= PhaseWidth'(2)) && (phase_q <= PhaseWidth'(9))));
+  jr_trig_table_shadow u_shadow (
+      .clk_480_i      (clk_480_i),
+      .rst_ni         (rst_ni),
+      .phase_i        (phase),
+      .accept_i       (accept),
+      .push_valid_i   (push_valid),
+      .push_i         (push),
+      .free_valid_i   (free_valid_i),
+      .free_tag_i     (free_tag_i),
+      .state_i        (u_table.state_flat),
+      .age_valid_i    (u_table.age_valid_q),
+      .expired_valid_i(u_table.expired_valid_q),
+      .owner_pushed_o (owner_pushed),
+      .held_o         (held),
+      .owner_out_o    (owner_out),
+      .reading_o      (reading),
+      .busy_o         (busy),
+      .scan_ok_o      (scan_ok)
+  );
 
   // Triplicated copies agree
   assign copies_ok = (u_table.u_state.u_copy_a.value_q == u_table.u_state.u_copy_b.value_q)
@@ -184,19 +161,19 @@ module tb_trig_table_formal
 
   // A tag is never given to a second trigger while pending or reading
   accept_free_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((accept & held_q) == '0));
+  assert property (@(posedge clk_480_i) !rst_ni || ((accept & held) == '0));
 
   // A tag leaves pending or reading only when its owner read ends
   held_state_f :
-  assert property (@(posedge clk_480_i) !rst_ni || (busy == held_q));
+  assert property (@(posedge clk_480_i) !rst_ni || (busy == held));
 
   // A tag gets a second owner read only after the first has ended
   owner_push_once_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((owner_pushed & owner_out_q) == '0));
+  assert property (@(posedge clk_480_i) !rst_ni || ((owner_pushed & owner_out) == '0));
 
   // A tag is in reading exactly while its one owner read is on its way or at the event builder
   owner_reading_f :
-  assert property (@(posedge clk_480_i) !rst_ni || (reading == (owner_out_q | owner_pushed)));
+  assert property (@(posedge clk_480_i) !rst_ni || (reading == (owner_out | owner_pushed)));
 
   // Invariants that make the proof inductive
   scan_ok_f :

@@ -47,19 +47,19 @@ owner: smtbmc bitwuzla
 bmc: abc bmc3
 
 [script]
-table: read_slang --top tb_trig_table_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv tb_trig_table_formal.sv
+table: read_slang --top tb_trig_table_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv jr_trig_formal_clock.sv jr_trig_tag_flags.sv jr_trig_tag_states.sv jr_trig_table_shadow.sv tb_trig_table_formal.sv
 table: prep -top tb_trig_table_formal
-frame: read_slang --top tb_trig_frame_formal jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv jr_trig_stream.sv tb_trig_frame_formal.sv
+frame: read_slang --top tb_trig_frame_formal jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv jr_trig_stream.sv jr_trig_formal_clock.sv jr_trig_tag_flags.sv jr_trig_tag_states.sv jr_trig_table_shadow.sv tb_trig_frame_formal.sv
 frame: prep -top tb_trig_frame_formal
-frame_timeout: read_slang --top tb_trig_frame_formal -G TIMEOUT=1 jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv jr_trig_stream.sv tb_trig_frame_formal.sv
+frame_timeout: read_slang --top tb_trig_frame_formal -G TIMEOUT=1 jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_trig_table.sv jr_trig_stream.sv jr_trig_formal_clock.sv jr_trig_tag_flags.sv jr_trig_tag_states.sv jr_trig_table_shadow.sv tb_trig_frame_formal.sv
 frame_timeout: prep -top tb_trig_frame_formal
-queue: read_slang --no-implicit-memories --top tb_trig_queue_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_queue.sv tb_trig_queue_formal.sv
+queue: read_slang --no-implicit-memories --top tb_trig_queue_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_queue.sv jr_trig_formal_clock.sv jr_trig_tag_flags.sv tb_trig_queue_formal.sv
 queue: prep -top tb_trig_queue_formal
 queue: chformal -remove tb_trig_queue_formal/owner_once_f
-owner: read_slang --no-implicit-memories --top tb_trig_queue_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_queue.sv tb_trig_queue_formal.sv
+owner: read_slang --no-implicit-memories --top tb_trig_queue_formal jr_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_queue.sv jr_trig_formal_clock.sv jr_trig_tag_flags.sv tb_trig_queue_formal.sv
 owner: prep -top tb_trig_queue_formal
 owner: chformal -assert -assert2assume tb_trig_queue_formal/push_room_f tb_trig_queue_formal/queue_ok_f tb_trig_queue_formal/groups_ok_f tb_trig_queue_formal/copies_ok_f
-bmc: read_slang --no-implicit-memories --blackboxed-module jr_trig_bcast --top tb_trig_formal jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_table.sv jr_trig_queue.sv jr_trig_lookup.sv jr_trig_bcast.sv jr_trig_stream.sv jr_trig.sv tb_trig_formal.sv
+bmc: read_slang --no-implicit-memories --blackboxed-module jr_trig_bcast --top tb_trig_formal jr_pkg.sv jr_regs_pkg.sv jr_trig_pkg.sv jr_tmr_copy.sv jr_tmr_reg.sv jr_ram_1r1w.sv jr_trig_table.sv jr_trig_queue.sv jr_trig_lookup.sv jr_trig_bcast.sv jr_trig_stream.sv jr_trig.sv jr_trig_formal_clock.sv jr_trig_tag_flags.sv jr_trig_tag_states.sv tb_trig_formal.sv
 bmc: prep -top tb_trig_formal
 bmc: cutpoint -blackbox
 
@@ -76,6 +76,10 @@ bmc: cutpoint -blackbox
 ../../../rtl/periph/jr_trig_bcast.sv
 ../../../rtl/periph/jr_trig_stream.sv
 ../../../rtl/periph/jr_trig.sv
+jr_trig_formal_clock.sv
+jr_trig_tag_flags.sv
+jr_trig_tag_states.sv
+jr_trig_table_shadow.sv
 tb_trig_formal.sv
 tb_trig_table_formal.sv
 tb_trig_frame_formal.sv
