@@ -5,7 +5,6 @@
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
-#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
@@ -13,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "../../top/build_options.h"
 #include "../../top/cluster_generator.h"
 #include "../../top/command_source.h"
 #include "../../top/front_end.h"
@@ -24,6 +24,8 @@
 namespace {
 
 using harness::kEdgesPerBc;
+using harness::plusarg;
+using stats::kNsPerEdge;
 
 constexpr int kLanesFour = 2;
 constexpr int kActiveLanes = 4;
@@ -37,7 +39,6 @@ constexpr int kReadDelayBcs = 40;
 constexpr double kTriggerMhz = 1.0;
 constexpr int64_t kProgressBcs = 1000;
 constexpr int64_t kWarmupMarginBcs = 64;
-constexpr double kNsPerEdge = 1000.0 / 480.0;
 
 // Latencies are taken over events whose window is this many BCs after the clusters start
 constexpr int64_t kLoadedAfterBcs = 10;
@@ -54,14 +55,6 @@ constexpr int64_t kEncoderEdges = 8;
 constexpr double kEdgesPerBlock = 66.0 / 8.0;
 constexpr int kAlignPeriodStripes = 64;
 constexpr int64_t kSlotToLaneEdges = 4;
-
-std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
-  std::string prefix = std::string("+") + name + "=";
-  for (int i = 1; i < argc; i++) {
-    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
-  }
-  return fallback;
-}
 
 // Command line items, handed to the model in time order with the pixel pulses
 class Line : public harness::CommandSink {
@@ -318,6 +311,18 @@ int main(int argc, char** argv) {
     int64_t done = commands.cursor_edge() + harness::kEdgesPerFrame;
     run_until([&] { return edge >= done; }, 20000);
   };
+  auto start_clusters = [&]() {
+    harness::ClusterConfig cluster_config;
+    cluster_config.pixel_rate_hz = rate_khz * 1e3;
+    cluster_config.threshold_electrons = front_end.config().threshold_electrons;
+    clusters = std::make_unique<harness::ClusterGenerator>(pixel_cols, pixel_rows, cluster_config, seed * 15485863u + 5u);
+    thresholds.assign(static_cast<size_t>(pixel_cols * pixel_rows), 0.0);
+    for (int col = 0; col < pixel_cols; col++) {
+      for (int row = 0; row < pixel_rows; row++) thresholds[static_cast<size_t>(col * pixel_rows + row)] = front_end.threshold(col, row);
+    }
+    std::printf("[%s] clusters: %.3f tracks per BC, %.2f pixels per track\n", name.c_str(), clusters->tracks_per_bc(),
+                clusters->mean_pixels_per_track());
+  };
   auto write = [&](const char* register_name, uint16_t value) {
     commands.write_register(registers.address(register_name), value);
     if (std::string(register_name) == "LATENCY") commands.set_latency(std::max<int>(harness::kLatencyMin, value & 0x3FF));
@@ -348,16 +353,7 @@ int main(int argc, char** argv) {
     run_edges(int64_t{kEdgesPerBc} * (frame_bcs + latency));
 
     // Clusters for the traffic, then a tail in which their last hits are named
-    harness::ClusterConfig cluster_config;
-    cluster_config.pixel_rate_hz = rate_khz * 1e3;
-    cluster_config.threshold_electrons = front_end.config().threshold_electrons;
-    clusters = std::make_unique<harness::ClusterGenerator>(pixel_cols, pixel_rows, cluster_config, seed * 15485863u + 5u);
-    thresholds.assign(static_cast<size_t>(pixel_cols * pixel_rows), 0.0);
-    for (int col = 0; col < pixel_cols; col++) {
-      for (int row = 0; row < pixel_rows; row++) thresholds[static_cast<size_t>(col * pixel_rows + row)] = front_end.threshold(col, row);
-    }
-    std::printf("[%s] clusters: %.3f tracks per BC, %.2f pixels per track\n", name.c_str(), clusters->tracks_per_bc(),
-                clusters->mean_pixels_per_track());
+    start_clusters();
     loaded_from_window = edge / kEdgesPerBc + kLoadedAfterBcs;
     measure_tags = true;
     run_bcs(bcs, "traffic");
@@ -378,14 +374,11 @@ int main(int argc, char** argv) {
     int64_t generated = model.leading_edges();
     int64_t triggered = model.triggered_leading_edges();
     double efficiency = generated > 0 ? static_cast<double>(frame_hits) / static_cast<double>(generated) : 0.0;
-    const char* counter_names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
-    std::string losses;
+    std::vector<uint64_t> counter_totals = stats::column_totals(model, core_cols);
+    std::string losses = stats::counter_list(counter_totals);
     std::string totals;
-    for (int counter = 0; counter < jr::kNumColumnCounters; counter++) {
-      uint64_t total = 0;
-      for (int col = 0; col < core_cols; col++) total += model.column_counter(col, counter);
-      losses += std::string(counter ? ", " : "") + counter_names[counter] + " " + std::to_string(total);
-      totals += std::string(" counter") + std::to_string(counter) + "=" + std::to_string(total);
+    for (size_t counter = 0; counter < counter_totals.size(); counter++) {
+      totals += std::string(" counter") + std::to_string(counter) + "=" + std::to_string(counter_totals[counter]);
     }
     uint32_t refused = model.reg_value(registers.address("TRIG_REFUSED"));
     std::printf("[%s] prediction: efficiency %.5f (%" PRId64 " of %" PRId64 " leading edges in %" PRId64
@@ -394,25 +387,17 @@ int main(int argc, char** argv) {
                 tag_samples ? static_cast<double>(chip_tags_sum) / tag_samples : 0.0);
     std::printf("[%s] prediction: column counters %s\n", name.c_str(), losses.c_str());
     auto line = [&](const char* what, const std::vector<int64_t>& values) {
-      std::printf("[%s] prediction: frames with clusters, end of frame to %s p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, "
-                  "max %.0f ns (%zu events)\n", name.c_str(), what, stats::percentile(values, 0.5) * kNsPerEdge,
-                  stats::percentile(values, 0.9) * kNsPerEdge, stats::percentile(values, 0.99) * kNsPerEdge,
-                  stats::percentile(values, 1.0) * kNsPerEdge, values.size());
+      std::printf("[%s] prediction: frames with clusters, end of frame to %s %s (%zu events)\n", name.c_str(), what,
+                  stats::percentiles_ns(values).c_str(), values.size());
     };
     line("event end", frame_end_latencies);
     line("last block (lane estimate)", frame_block_latencies);
-    std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), edge / kEdgesPerBc, seconds,
-                static_cast<double>(edge / kEdgesPerBc) / seconds);
+    stats::print_speed(name, edge / kEdgesPerBc, seconds);
     bool written = true;
     if (!events_file.empty()) {
-      std::FILE* file = std::fopen(events_file.c_str(), "w");
-      written = file != nullptr;
-      if (file) {
-        std::fprintf(file, "index,tag,bcid,hits,data_blocks,frame_end_edge,event_end_edge,last_block_edge,loaded\n%s",
-                     event_lines.c_str());
-        std::fclose(file);
-        std::printf("[%s] events written to %s\n", name.c_str(), events_file.c_str());
-      }
+      written = stats::write_events(events_file, "index,tag,bcid,hits,data_blocks,frame_end_edge,event_end_edge,last_block_edge,loaded",
+                                    event_lines);
+      if (written) std::printf("[%s] events written to %s\n", name.c_str(), events_file.c_str());
     }
     std::printf("RESULT stream=1 frame=%d latency=%d rate_khz=%g delivered=%" PRId64 " generated=%" PRId64
                 " efficiency=%.5f frames=%" PRId64 " loaded_frames=%zu p99_end_ns=%.0f p99_block_ns=%.0f%s"
@@ -435,16 +420,7 @@ int main(int argc, char** argv) {
   wait_commands();
 
   // Clusters and triggers
-  harness::ClusterConfig cluster_config;
-  cluster_config.pixel_rate_hz = rate_khz * 1e3;
-  cluster_config.threshold_electrons = front_end.config().threshold_electrons;
-  clusters = std::make_unique<harness::ClusterGenerator>(pixel_cols, pixel_rows, cluster_config, seed * 15485863u + 5u);
-  thresholds.assign(static_cast<size_t>(pixel_cols * pixel_rows), 0.0);
-  for (int col = 0; col < pixel_cols; col++) {
-    for (int row = 0; row < pixel_rows; row++) thresholds[static_cast<size_t>(col * pixel_rows + row)] = front_end.threshold(col, row);
-  }
-  std::printf("[%s] clusters: %.3f tracks per BC, %.2f pixels per track\n", name.c_str(), clusters->tracks_per_bc(),
-              clusters->mean_pixels_per_track());
+  start_clusters();
   commands.set_trigger_rate(kTriggerMhz / 40.0);
   commands.set_read_delay(kReadDelayBcs);
   loaded_from_window = edge / kEdgesPerBc + kLoadedAfterBcs;
@@ -471,13 +447,7 @@ int main(int argc, char** argv) {
   // Efficiency and losses
   int64_t triggered = model.triggered_leading_edges();
   double efficiency = triggered > 0 ? static_cast<double>(delivered) / static_cast<double>(triggered) : 0.0;
-  const char* counter_names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
-  std::string losses;
-  for (int counter = 0; counter < jr::kNumColumnCounters; counter++) {
-    uint64_t total = 0;
-    for (int col = 0; col < core_cols; col++) total += model.column_counter(col, counter);
-    losses += std::string(counter ? ", " : "") + counter_names[counter] + " " + std::to_string(total);
-  }
+  std::string losses = stats::counter_list(stats::column_totals(model, core_cols));
   uint32_t refused = model.reg_value(registers.address("TRIG_REFUSED"));
   std::printf("[%s] prediction: efficiency %.4f (%" PRId64 " of %" PRId64 " leading edges on triggered BCs), %zu triggers, "
               "%" PRId64 " events, %" PRId64 " unknown tags, %zu reads unanswered\n", name.c_str(), efficiency, delivered,
@@ -486,16 +456,10 @@ int main(int argc, char** argv) {
               losses.c_str(), refused, commands.host_tag_overflows());
   std::printf("[%s] prediction: tags in use by the host max %d, pending max %d, mean %.1f, of 64\n", name.c_str(),
               host_tags_max, chip_tags_max, tag_samples ? static_cast<double>(chip_tags_sum) / tag_samples : 0.0);
-  std::printf("[%s] prediction: events with clusters, read to event end p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, "
-              "max %.0f ns (%zu events)\n", name.c_str(),
-              stats::percentile(event_end_latencies, 0.5) * kNsPerEdge, stats::percentile(event_end_latencies, 0.9) * kNsPerEdge,
-              stats::percentile(event_end_latencies, 0.99) * kNsPerEdge, stats::percentile(event_end_latencies, 1.0) * kNsPerEdge,
-              event_end_latencies.size());
-  std::printf("[%s] prediction: events with clusters, read to last block (lane estimate) p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, "
-              "max %.0f ns\n",
-              name.c_str(), stats::percentile(last_block_latencies, 0.5) * kNsPerEdge,
-              stats::percentile(last_block_latencies, 0.9) * kNsPerEdge,
-              stats::percentile(last_block_latencies, 0.99) * kNsPerEdge, stats::percentile(last_block_latencies, 1.0) * kNsPerEdge);
+  std::printf("[%s] prediction: events with clusters, read to event end %s (%zu events)\n", name.c_str(),
+              stats::percentiles_ns(event_end_latencies).c_str(), event_end_latencies.size());
+  std::printf("[%s] prediction: events with clusters, read to last block (lane estimate) %s\n", name.c_str(),
+              stats::percentiles_ns(last_block_latencies).c_str());
 
   // Fill histogram of the model against the Poisson prediction
   std::vector<uint64_t> counts(first.size());
@@ -503,25 +467,17 @@ int main(int argc, char** argv) {
   std::vector<double> predicted = stats::predicted_fill(rates, hold, 24);
   stats::HistogramTolerance tolerance;
   stats::HistogramComparison fill = stats::compare_fill(counts, predicted, tolerance);
-  double offered = rates.mean_hit_bcs_per_bc() * hold;
-  std::printf("[%s] regions see %.4f hit BCs per BC (%.2f million per second), A = %.2f entries, B(24, A) = %.2e\n",
-              name.c_str(), rates.mean_hit_bcs_per_bc(), rates.mean_hit_bcs_per_bc() * 40.0, offered,
-              stats::erlang_loss(offered, 24));
+  stats::print_offered_load(name, rates, hold, 24);
   stats::print_fill(name, counts, predicted);
   std::printf("[%s] fill histogram: %" PRId64 " samples, mean %.3f model, %.3f Poisson, total variation %.4f (limits %.0f%% and %.2f)\n",
               name.c_str(), fill.samples, fill.measured_mean, fill.predicted_mean, fill.total_variation,
               100.0 * tolerance.mean_relative, tolerance.total_variation);
-  std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), edge / kEdgesPerBc, seconds,
-              static_cast<double>(edge / kEdgesPerBc) / seconds);
+  stats::print_speed(name, edge / kEdgesPerBc, seconds);
 
-  if (!events_file.empty()) {
-    std::FILE* file = std::fopen(events_file.c_str(), "w");
-    if (file) {
-      std::fprintf(file, "index,tag,hits,data_blocks,read_sent_edge,event_end_edge,last_block_edge,loaded\n%s",
-                   event_lines.c_str());
-      std::fclose(file);
-      std::printf("[%s] events written to %s\n", name.c_str(), events_file.c_str());
-    }
+  if (!events_file.empty() &&
+      stats::write_events(events_file, "index,tag,hits,data_blocks,read_sent_edge,event_end_edge,last_block_edge,loaded",
+                          event_lines)) {
+    std::printf("[%s] events written to %s\n", name.c_str(), events_file.c_str());
   }
 
   // Design-point targets of the prediction

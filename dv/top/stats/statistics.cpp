@@ -6,6 +6,7 @@
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
+#include <string>
 
 #include "../spec_constants.h"
 
@@ -108,6 +109,50 @@ double percentile(std::vector<int64_t> samples, double fraction) {
   std::sort(samples.begin(), samples.end());
   size_t index = static_cast<size_t>(fraction * static_cast<double>(samples.size() - 1) + 0.5);
   return static_cast<double>(samples[index]);
+}
+
+std::string percentiles_ns(const std::vector<int64_t>& edges) {
+  char text[120];
+  std::snprintf(text, sizeof(text), "p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, max %.0f ns", percentile(edges, 0.5) * kNsPerEdge,
+                percentile(edges, 0.9) * kNsPerEdge, percentile(edges, 0.99) * kNsPerEdge, percentile(edges, 1.0) * kNsPerEdge);
+  return text;
+}
+
+std::vector<uint64_t> column_totals(const jr::Model& model, int core_cols) {
+  std::vector<uint64_t> totals(jr::kNumColumnCounters, 0);
+  for (int counter = 0; counter < jr::kNumColumnCounters; counter++) {
+    for (int col = 0; col < core_cols; col++) totals[static_cast<size_t>(counter)] += model.column_counter(col, counter);
+  }
+  return totals;
+}
+
+std::string counter_list(const std::vector<uint64_t>& totals) {
+  const char* names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
+  std::string list;
+  for (size_t counter = 0; counter < totals.size(); counter++) {
+    list += std::string(counter ? ", " : "") + names[counter] + " " + std::to_string(totals[counter]);
+  }
+  return list;
+}
+
+void print_offered_load(const std::string& name, const RegionRates& rates, double hold_bcs, int entries) {
+  double offered = rates.mean_hit_bcs_per_bc() * hold_bcs;
+  std::printf("[%s] regions see %.4f hit BCs per BC (%.2f million per second), A = %.2f entries, B(%d, A) = %.2e\n",
+              name.c_str(), rates.mean_hit_bcs_per_bc(), rates.mean_hit_bcs_per_bc() * 40.0, offered, entries,
+              erlang_loss(offered, entries));
+}
+
+void print_speed(const std::string& name, int64_t bcs, double seconds) {
+  std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), bcs, seconds,
+              seconds > 0 ? static_cast<double>(bcs) / seconds : 0.0);
+}
+
+bool write_events(const std::string& path, const char* header, const std::string& lines) {
+  std::FILE* file = std::fopen(path.c_str(), "w");
+  if (file == nullptr) return false;
+  std::fprintf(file, "%s\n%s", header, lines.c_str());
+  std::fclose(file);
+  return true;
 }
 
 }  // namespace stats

@@ -6,9 +6,12 @@
 #include <string>
 #include <vector>
 
+#include "../../model/jr_model.h"
 #include "../cluster_generator.h"
 
 namespace stats {
+
+constexpr double kNsPerEdge = 1000.0 / 480.0;
 
 // Limits of the fill-histogram check against the Poisson prediction
 struct HistogramTolerance {
@@ -58,5 +61,21 @@ void print_fill(const std::string& name, const std::vector<uint64_t>& counts, co
 
 // Percentile of samples, nearest rank as the harness takes it
 double percentile(std::vector<int64_t> samples, double fraction);
+
+// Median, 90th and 99th percentile and maximum of clk_480 edge counts, in ns
+std::string percentiles_ns(const std::vector<int64_t>& edges);
+
+// Column counters of the model summed over the columns, and their names and totals as one list
+std::vector<uint64_t> column_totals(const jr::Model& model, int core_cols);
+std::string counter_list(const std::vector<uint64_t>& totals);
+
+// Offered load of the regions against their latency buffer of the given entries
+void print_offered_load(const std::string& name, const RegionRates& rates, double hold_bcs, int entries);
+
+// Simulation speed of a run
+void print_speed(const std::string& name, int64_t bcs, double seconds);
+
+// Event lines under their header line; false when the file cannot be written
+bool write_events(const std::string& path, const char* header, const std::string& lines);
 
 }  // namespace stats

@@ -5,7 +5,6 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <fstream>
 #include <map>
 #include <sstream>
@@ -34,9 +33,14 @@ int receiver_selftest();
 #define JR_NUM_SLOT_ROWS 24
 #endif
 
+// Included after the defaults above, which are those of the statistical slice
+#include "../build_options.h"
+
 namespace {
 
 using harness::Harness;
+using harness::plusarg;
+using stats::kNsPerEdge;
 
 constexpr int kLanesFour = 2;
 constexpr double kTriggerMhz = 1.0;
@@ -46,7 +50,6 @@ constexpr double kDesignRateKhz = 95.0;
 constexpr int64_t kProgressBcs = 1000;
 constexpr int kTagTableSize = 64;
 constexpr int kDefaultKnee = 8;
-constexpr double kNsPerEdge = 1000.0 / 480.0;
 
 // Streaming mode: the target's frame length, latency and rate
 constexpr int kStreamFrameBcs = 16;
@@ -80,14 +83,6 @@ struct Point {
   int frame_bcs = kStreamFrameBcs;
   std::string events_file;
 };
-
-std::string plusarg(int argc, char** argv, const char* name, const std::string& fallback) {
-  std::string prefix = std::string("+") + name + "=";
-  for (int i = 1; i < argc; i++) {
-    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
-  }
-  return fallback;
-}
 
 std::string repository_path(const std::string& relative) {
   const char* root = std::getenv("JR_REPO_ROOT");
@@ -300,6 +295,16 @@ void run_traffic(Harness& h, int64_t bcs, const std::string& what) {
 
 const char* mode_name(int mode) { return mode == harness::kTotDualSlope ? "dual_slope" : "linear"; }
 
+// Clusters at the point's pixel rate, on the chip and in the observer's twin generator
+void start_clusters(Harness& h, Observer& observer, const Point& point, uint32_t seed) {
+  harness::ClusterConfig clusters;
+  clusters.pixel_rate_hz = point.rate_khz * 1e3;
+  clusters.threshold_electrons = h.front_end().config().threshold_electrons;
+  observer.start_clusters(clusters, seed * 15485863u + 5u);
+  observer.set_loaded_from_window(h.bc() + kLoadedAfterBcs);
+  h.use_clusters(clusters);
+}
+
 // One operating point on a fresh chip; returns its error count
 int run_point(const harness::HarnessOptions& options, const Point& point) {
   auto begin = std::chrono::steady_clock::now();
@@ -318,12 +323,7 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   h.wait_commands();
 
   // Clusters at the pixel rate, Poisson triggers at 1 MHz, reads 1 us after each trigger
-  harness::ClusterConfig clusters;
-  clusters.pixel_rate_hz = point.rate_khz * 1e3;
-  clusters.threshold_electrons = h.front_end().config().threshold_electrons;
-  observer.start_clusters(clusters, options.seed * 15485863u + 5u);
-  observer.set_loaded_from_window(h.bc() + kLoadedAfterBcs);
-  h.use_clusters(clusters);
+  start_clusters(h, observer, point, options.seed);
   h.commands().set_trigger_rate(kTriggerMhz / 40.0);
   h.commands().set_read_delay(kReadDelayBcs);
   observer.measure_tags(true);
@@ -359,22 +359,13 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   // Efficiency, latency and losses
   harness::Metrics metrics = h.metrics();
   h.print_metrics(metrics);
-  const char* counter_names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
-  std::string losses;
-  for (int counter = 0; counter < harness::kCountersPerColumn; counter++) {
-    uint64_t total = 0;
-    for (int col = 0; col < h.core_cols(); col++) total += h.model().column_counter(col, counter);
-    losses += std::string(counter ? ", " : "") + counter_names[counter] + " " + std::to_string(total);
-  }
+  std::string losses = stats::counter_list(stats::column_totals(h.model(), h.core_cols()));
   h.progress("column counters (model, equal to the chip when no error is reported): " + losses);
 
   // Read to last block over the events with clusters
   const std::vector<int64_t>& chip_latencies = observer.chip_loaded_latencies();
-  std::printf("[%s] metrics: events with clusters, chip read to last block p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, "
-              "max %.0f ns (%zu events)\n",
-              name.c_str(), stats::percentile(chip_latencies, 0.50) * kNsPerEdge,
-              stats::percentile(chip_latencies, 0.90) * kNsPerEdge, stats::percentile(chip_latencies, 0.99) * kNsPerEdge,
-              stats::percentile(chip_latencies, 1.0) * kNsPerEdge, chip_latencies.size());
+  std::printf("[%s] metrics: events with clusters, chip read to last block %s (%zu events)\n", name.c_str(),
+              stats::percentiles_ns(chip_latencies).c_str(), chip_latencies.size());
   std::printf("[%s] metrics: tags in use by the host max %d, pending in the model max %d, mean %.1f, of %d\n", name.c_str(),
               observer.host_tags_max(), observer.chip_tags_max(), observer.chip_tags_mean(), kTagTableSize);
   h.check(metrics.host_tag_overflows == 0, "the host ran out of free tags");
@@ -386,10 +377,7 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   std::vector<double> predicted = stats::predicted_fill(rates, hold_bcs(point.latency), h.num_entries());
   stats::HistogramTolerance tolerance;
   stats::HistogramComparison fill = stats::compare_fill(counts, predicted, tolerance);
-  double offered = rates.mean_hit_bcs_per_bc() * hold_bcs(point.latency);
-  std::printf("[%s] regions see %.4f hit BCs per BC (%.2f million per second), A = %.2f entries, B(%d, A) = %.2e\n",
-              name.c_str(), rates.mean_hit_bcs_per_bc(), rates.mean_hit_bcs_per_bc() * 40.0, offered, h.num_entries(),
-              stats::erlang_loss(offered, h.num_entries()));
+  stats::print_offered_load(name, rates, hold_bcs(point.latency), h.num_entries());
   stats::print_fill(name, counts, predicted);
   std::printf("[%s] fill histogram: %" PRId64 " samples from %" PRId64 " monitor words, mean %.3f measured, %.3f predicted, "
               "total variation %.4f (limits %.0f%% and %.2f)\n",
@@ -400,13 +388,11 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
     h.check(fill.samples > 0, "the fill histogram counted no samples");
     h.check(fill.passed, "the fill histogram departs from the Poisson prediction beyond its limits");
   }
-  if (!point.events_file.empty()) {
-    std::FILE* file = std::fopen(point.events_file.c_str(), "w");
-    if (h.check(file != nullptr, "cannot write " + point.events_file)) {
-      std::fprintf(file, "index,tag,hits,data_blocks,read_sent_edge,end_edge,loaded\n%s", observer.event_lines().c_str());
-      std::fclose(file);
-      h.progress("events written to " + point.events_file);
-    }
+  if (!point.events_file.empty() &&
+      h.check(stats::write_events(point.events_file, "index,tag,hits,data_blocks,read_sent_edge,end_edge,loaded",
+                                  observer.event_lines()),
+              "cannot write " + point.events_file)) {
+    h.progress("events written to " + point.events_file);
   }
   h.check(!chip_latencies.empty(), "no event with clusters arrived");
   h.check(stats::percentile(chip_latencies, 0.99) * kNsPerEdge < 10000.0, "read to last block is 10 us or more at p99");
@@ -423,8 +409,7 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
               stats::percentile(chip_latencies, 0.99) * kNsPerEdge, observer.chip_tags_max(), fill.measured_mean,
               fill.predicted_mean, fill.total_variation, h.bc(), h.errors());
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-  std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), h.bc(), seconds,
-              seconds > 0 ? static_cast<double>(h.bc()) / seconds : 0.0);
+  stats::print_speed(name, h.bc(), seconds);
   return h.finish();
 }
 
@@ -457,12 +442,7 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
   h.progress("streaming mode entered");
 
   // Clusters at the pixel rate
-  harness::ClusterConfig clusters;
-  clusters.pixel_rate_hz = point.rate_khz * 1e3;
-  clusters.threshold_electrons = h.front_end().config().threshold_electrons;
-  observer.start_clusters(clusters, options.seed * 15485863u + 5u);
-  observer.set_loaded_from_window(h.bc() + kLoadedAfterBcs);
-  h.use_clusters(clusters);
+  start_clusters(h, observer, point, options.seed);
   observer.measure_tags(true);
   run_traffic(h, point.bcs, "traffic");
 
@@ -494,36 +474,29 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
   int64_t ignored = h.read("TRIG_IGNORED");
 
   // Column counters as sent, against the model's own
-  const char* counter_names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
   const std::map<int, uint32_t>& words = observer.counter_words();
   int counters_seen = 0;
   int counters_equal = 0;
-  std::string chip_totals;
-  std::string model_totals;
+  std::vector<uint64_t> chip_totals(harness::kCountersPerColumn, 0);
   for (int counter = 0; counter < harness::kCountersPerColumn; counter++) {
-    uint64_t chip_total = 0;
-    uint64_t model_total = 0;
     for (int col = 0; col < h.core_cols(); col++) {
       uint64_t expected = h.model().column_counter(col, counter);
-      model_total += expected;
       auto word = words.find(col * 8 + counter);
       if (!h.check(word != words.end(), "no monitor word of column " + std::to_string(col) + " counter " +
                                             std::to_string(counter) + " arrived after the stream")) {
         continue;
       }
       counters_seen++;
-      chip_total += word->second;
+      chip_totals[static_cast<size_t>(counter)] += word->second;
       if (h.check(word->second == expected, "column " + std::to_string(col) + " counter " + std::to_string(counter) +
                                                  " sent " + std::to_string(word->second) + ", the model holds " +
                                                  std::to_string(expected))) {
         counters_equal++;
       }
     }
-    chip_totals += std::string(counter ? ", " : "") + counter_names[counter] + " " + std::to_string(chip_total);
-    model_totals += std::string(counter ? ", " : "") + counter_names[counter] + " " + std::to_string(model_total);
   }
-  h.progress("column counters of the chip: " + chip_totals);
-  h.progress("column counters of the model: " + model_totals);
+  h.progress("column counters of the chip: " + stats::counter_list(chip_totals));
+  h.progress("column counters of the model: " + stats::counter_list(stats::column_totals(h.model(), h.core_cols())));
 
   // Efficiency over every leading edge of the run, all of which lie in windows of the stream
   int64_t generated = h.model().leading_edges();
@@ -541,22 +514,17 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
   // End of frame to last block over the frames with clusters
   const std::vector<int64_t>& latencies = observer.frame_latencies();
   double p99_ns = stats::percentile(latencies, 0.99) * kNsPerEdge;
-  std::printf("[%s] metrics: frames with clusters, end of frame to last block p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, "
-              "max %.0f ns (%zu events)\n",
-              name.c_str(), stats::percentile(latencies, 0.50) * kNsPerEdge, stats::percentile(latencies, 0.90) * kNsPerEdge,
-              p99_ns, stats::percentile(latencies, 1.0) * kNsPerEdge, latencies.size());
+  std::printf("[%s] metrics: frames with clusters, end of frame to last block %s (%zu events)\n", name.c_str(),
+              stats::percentiles_ns(latencies).c_str(), latencies.size());
   std::printf("[%s] metrics: tags pending in the model max %d, mean %.1f, of %d\n", name.c_str(), observer.chip_tags_max(),
               observer.chip_tags_mean(), kTagTableSize);
   h.check(!latencies.empty(), "no frame event with clusters arrived");
 
-  if (!point.events_file.empty()) {
-    std::FILE* file = std::fopen(point.events_file.c_str(), "w");
-    if (h.check(file != nullptr, "cannot write " + point.events_file)) {
-      std::fprintf(file, "index,tag,bcid,hits,data_blocks,frame_end_edge,end_edge,loaded\n%s",
-                   observer.event_lines().c_str());
-      std::fclose(file);
-      h.progress("events written to " + point.events_file);
-    }
+  if (!point.events_file.empty() &&
+      h.check(stats::write_events(point.events_file, "index,tag,bcid,hits,data_blocks,frame_end_edge,end_edge,loaded",
+                                  observer.event_lines()),
+              "cannot write " + point.events_file)) {
+    h.progress("events written to " + point.events_file);
   }
 
   // One line for the report
@@ -569,8 +537,7 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
               latencies.size(), p99_ns, counters_seen, counters_equal, h.core_cols() * harness::kCountersPerColumn,
               refused, observer.chip_tags_max(), point.bcs, h.bc(), errors);
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
-  std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), h.bc(), seconds,
-              seconds > 0 ? static_cast<double>(h.bc()) / seconds : 0.0);
+  stats::print_speed(name, h.bc(), seconds);
   return errors;
 }
 
@@ -627,19 +594,13 @@ int main(int argc, char** argv) {
   int failed = 0;
   for (size_t i = 0; i < points.size(); i++) {
     const Point& point = points[i];
-    harness::HarnessOptions options;
     char name[96];
     if (point.stream) {
       std::snprintf(name, sizeof(name), "stream F%d L%d %gkHz", point.frame_bcs, point.latency, point.rate_khz);
     } else {
       std::snprintf(name, sizeof(name), "L%d %.0fkHz %s", point.latency, point.rate_khz, mode_name(point.tot_mode));
     }
-    options.name = name;
-    options.seed = seed * 1000u + static_cast<uint32_t>(numbers[i]);
-    options.core_cols = JR_CORE_COLS;
-    options.region_rows = JR_REGION_ROWS;
-    options.num_entries = JR_NUM_ENTRIES;
-    options.num_slot_rows = JR_NUM_SLOT_ROWS;
+    harness::HarnessOptions options = harness::build_options(name, seed * 1000u + static_cast<uint32_t>(numbers[i]));
     options.watchdog_edges = 200000;
 
     std::printf("=== %s (seed %u)\n", name, options.seed);
