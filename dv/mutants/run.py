@@ -7,7 +7,8 @@ kills the mutant. A build error is no kill (no-build), nor is a wall-clock timeo
 A row whose old text is no longer in its file is reported as line-gone. The killing test must
 pass unchanged first, or the rows of that test are not run. The run fails unless every row run
 is killed or its note starts with waived: or equivalent:. Unless --timeout is given, a mutant
-run may take four times as long as the unchanged test, and at least 60 s.
+run may take four times as long as the unchanged test, and at least 60 s. Under a make that
+shares its job slots through a named pipe, every test run takes one of those slots.
 """
 
 import argparse
@@ -17,10 +18,44 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 SKIPPED = {"build", ".git"}
 ACCEPTED_NOTES = ("waived:", "equivalent:")
+
+
+class JobSlots:
+    """Job slots of the calling make, the first of them its own, or none to wait for."""
+
+    def __init__(self):
+        self.pipe = None
+        self.own = 1
+        self.lock = threading.Lock()
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                try:
+                    self.pipe = os.open(word.split(":", 1)[1], os.O_RDWR)
+                except OSError:
+                    self.pipe = None
+
+    def take(self):
+        if self.pipe is None:
+            return None
+        with self.lock:
+            if self.own:
+                self.own = 0
+                return None
+        return os.read(self.pipe, 1)
+
+    def give(self, token):
+        if self.pipe is None:
+            return
+        if token is None:
+            with self.lock:
+                self.own = 1
+        else:
+            os.write(self.pipe, token)
 
 
 def read_units(path):
@@ -90,6 +125,22 @@ def run_test(copy, test, arguments, timeout=0):
     return open(result_path, encoding="utf-8").read().strip()
 
 
+def with_slot(arguments, work, *items):
+    token = arguments.slots.take()
+    try:
+        return work(*items)
+    finally:
+        arguments.slots.give(token)
+
+
+def run_baseline(root, test, index, arguments):
+    copy = os.path.join(arguments.build_dir, f"baseline-{index}")
+    copy_tree(root, copy)
+    start = time.time()
+    result = run_test(copy, test, arguments)
+    return test, result, time.time() - start
+
+
 def run_row(root, row, arguments):
     copy = os.path.join(arguments.build_dir, row["id"])
     start = time.time()
@@ -129,17 +180,19 @@ def main():
         print(f"mutants: no row of {arguments.table} belongs to a unit enabled in {arguments.units}")
         return 0
 
-    # Each killing test must pass on the unchanged tree
+    # Each killing test must pass on the unchanged tree, each in a copy of its own
+    arguments.slots = JobSlots()
     baseline = {}
     arguments.limits = {}
-    for test in sorted({row["killing test"] for row in rows}):
-        copy = os.path.join(arguments.build_dir, "baseline")
-        copy_tree(root, copy)
-        start = time.time()
-        baseline[test] = run_test(copy, test, arguments)
-        seconds = time.time() - start
-        arguments.limits[test] = max(60, int(4 * seconds))
-        print(f"[mutants] baseline {test}: {baseline[test]} in {seconds:.0f} s", flush=True)
+    tests = sorted({row["killing test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = [pool.submit(with_slot, arguments, run_baseline, root, test, index, arguments)
+                   for index, test in enumerate(tests)]
+        for future in concurrent.futures.as_completed(futures):
+            test, result, seconds = future.result()
+            baseline[test] = result
+            arguments.limits[test] = max(60, int(4 * seconds))
+            print(f"[mutants] baseline {test}: {result} in {seconds:.0f} s", flush=True)
 
     results = []
     runnable = [row for row in rows if baseline[row["killing test"]] == "pass"]
@@ -148,7 +201,7 @@ def main():
             results.append((row, "not-run", 0.0))
     print(f"[mutants] {len(runnable)} rows, {arguments.jobs} at a time", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = [pool.submit(run_row, root, row, arguments) for row in runnable]
+        futures = [pool.submit(with_slot, arguments, run_row, root, row, arguments) for row in runnable]
         for future in concurrent.futures.as_completed(futures):
             row, status, seconds = future.result()
             results.append((row, status, seconds))
