@@ -1,7 +1,7 @@
 # Jigsaw-ROC build and checks
 #
-# make ci runs lint, test, elab and mutants. Team tool commands live in
-# tools/tools.mk, the test list in dv/tests.mk.
+# make ci runs lint, test, elab, formal, coverage and mutants. Team tool
+# commands live in tools/tools.mk, the test list in dv/tests.mk.
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
@@ -12,12 +12,27 @@ BUILD_DIR ?= build
 JOBS ?= 2
 BUILD_JOBS ?= 2
 
+# A step's own make runs JOBS jobs at a time, except under make ci, where every
+# make below it shares the job slots of make ci
+SUBMAKE_JOBS = $(if $(CI_SHARED_JOBS),,-j $(JOBS))
+
+# Make the targets $(2) with the options $(1). Under make ci, those that match
+# $(3), the longest chains of the run, go ahead: the rest run CI_NICE steps lower
+# and take the cores that the lead leaves.
+CI_NICE ?= 5
+CI_LEAD_TESTS ?= top/%
+define make_lead_first
+$(if $(CI_SHARED_JOBS),code=0; \
+  $(if $(filter $(3),$(2)),$(MAKE) $(1) $(filter $(3),$(2)) & lead=$$!;) \
+  $(if $(filter-out $(3),$(2)),nice -n $(CI_NICE) $(MAKE) $(1) $(filter-out $(3),$(2)) || code=$$?;) \
+  $(if $(filter $(3),$(2)),wait $$lead || code=$$?;) exit $$code,$(MAKE) $(1) $(SUBMAKE_JOBS) $(2))
+endef
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/netlist.mk
 include dv/tests.mk
 include dv/formal/formal.mk
-include dv/coverage/coverage.mk
 
 RTL_LIST ?= rtl/jr_rtl.f
 SVA_LIST ?= rtl/jr_sva.f
@@ -37,7 +52,7 @@ PYTHON ?= python3
   coverage model clean print-team-tools
 
 help:
-	@echo "make ci        lint, test, elab and mutants, as CI runs them"
+	@echo "make ci        lint, test, elab, formal, coverage and mutants side by side, as CI runs them"
 	@echo "make lint      open linters on every shipped build (LINT_TOP=module lints another top)"
 	@echo "make test      every test of dv/tests.mk (SIM=$(TEAM_SIM) or SIM=verilator, SEEDS=...)"
 	@echo "               SEED=n runs every test with that seed alone, TESTS=name one test"
@@ -75,7 +90,7 @@ LINT_TARGETS := $(foreach b,$(LINT_BUILDS),lint-slang-$(b)) \
   lint-verilator-sva lint-slang-sva
 
 lint:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(LINT_TARGETS)
+	@$(MAKE) --no-print-directory -k $(SUBMAKE_JOBS) --output-sync=target $(LINT_TARGETS)
 	@echo "lint: $(LINT_TOP) clean under slang in builds $(LINT_BUILDS), under Verilator in $(VERILATOR_LINT_BUILDS), and with checkers"
 
 # Refuse to lint a design that is not all there
@@ -164,7 +179,7 @@ test_kind = $(if $(filter %.cpp,$(call test_sources,$(1))),cpp,sv)
 test_build = $(call $(SIM)_build_$(call test_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(TEST_DIR)/$(1))
 test_run = $(call $(SIM)_run_$(call test_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(TEST_DIR)/$(1),$(2))
 
-VERILATOR_SIM := $(VERILATOR) --assert --timescale 1ns/1ps -Wno-fatal -j $(BUILD_JOBS)
+VERILATOR_SIM = $(VERILATOR) --assert --timescale 1ns/1ps -Wno-fatal -j $(BUILD_JOBS)
 verilator_build_sv = $(VERILATOR_SIM) --binary --timing -f $(1) --top-module $(2) \
   -Mdir $(3)/obj -o sim
 verilator_build_cpp = $(VERILATOR_SIM) --cc --exe --build -f $(1) --top-module $(2) \
@@ -172,7 +187,8 @@ verilator_build_cpp = $(VERILATOR_SIM) --cc --exe --build -f $(1) --top-module $
 verilator_run_sv = $(3)/obj/sim +verilator+seed+$(4) +verilator+rand+reset+2 +seed=$(4)
 verilator_run_cpp = $(verilator_run_sv)
 
-TEST_RESULTS := $(foreach t,$(TESTS),$(TEST_DIR)/$(t).result)
+# Top-level tests first, as they take longest
+TEST_RESULTS := $(foreach t,$(filter top/%,$(TESTS)) $(filter-out top/%,$(TESTS)),$(TEST_DIR)/$(t).result)
 
 # Build once, run every seed, and leave pass, fail, no-build or timeout
 $(TEST_DIR)/%.result: FORCE
@@ -251,13 +267,16 @@ endef
 test:
 	@echo "[test] $(words $(TESTS)) tests with $(SIM), default seeds $(SEEDS), $(JOBS) at a time"
 	@mkdir -p $(TEST_DIR); rm -f $(TEST_RESULTS)
-	@$(MAKE) --no-print-directory -j $(JOBS) $(TEST_RESULTS)
+	@$(call make_lead_first,--no-print-directory,$(TEST_RESULTS),$(addprefix $(TEST_DIR)/,$(CI_LEAD_TESTS)))
 	@$(summarize_tests)
 
 # One test by name, as the mutant runner calls it: make run-test TEST=unit/x/tb_x
 run-test:
 	@[ -n "$(TEST)" ] || { echo "run-test: set TEST"; exit 1; }
 	@$(MAKE) --no-print-directory $(TEST_DIR)/$(TEST).result
+
+# Coverage reruns the tests above, so it comes after them
+include dv/coverage/coverage.mk
 
 # ------------------------------------------------------------------------------
 # Mutants
@@ -293,16 +312,44 @@ model:
 
 # ------------------------------------------------------------------------------
 # CI: every step runs, and any failure fails the whole
+#
+# The steps run side by side and share the JOBS job slots of make ci, which the
+# makes below them and the mutant runner draw from. Coverage starts first, as its
+# top-level build followed by its suites is the longest chain. The top-level tests
+# of coverage and test run ahead, and all other work CI_NICE steps lower. Each
+# step writes its log to $(CI_DIR) and prints it whole when it ends.
+
+CI_DIR := $(BUILD_DIR)/ci
+CI_STEPS ?= coverage test formal mutants lint elab
 
 ci:
-	@failed=""; \
-	for step in lint test elab formal coverage mutants; do \
-	  echo "=== make $$step"; \
-	  $(MAKE) --no-print-directory --keep-going $$step FORMAL_PARALLEL=4 || failed="$$failed $$step"; \
+	@rm -rf $(CI_DIR); mkdir -p $(CI_DIR)
+	@echo "=== make ci: $(CI_STEPS) side by side, $(JOBS) jobs at a time, logs in $(CI_DIR)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) CI_SHARED_JOBS=1 \
+	  $(addprefix ci-,$(CI_STEPS)) || true; \
+	failed=""; \
+	for step in $(CI_STEPS); do \
+	  read code seconds 2>/dev/null < $(CI_DIR)/$$step.status || { code=missing; seconds=-; }; \
+	  [ "$$code" = 0 ] && verdict=passed || { verdict=FAILED; failed="$$failed $$step"; }; \
+	  printf '=== %-8s %-6s in %5s s\n' $$step $$verdict $$seconds; \
 	done; \
+	echo "=== all steps ended after $$(( $$(date +%s) - start )) s"; \
 	if [ -n "$$failed" ]; then echo "=== ci failed:$$failed"; else echo "=== ci passed"; fi; \
 	echo "=== tests"; cat $(TEST_DIR)/summary.txt 2>/dev/null || echo "no test summary"; \
 	[ -z "$$failed" ]
+
+# One step, its exit code and time in its status file. The lock keeps the logs of
+# two steps that end together apart.
+ci-%:
+	@start=$$(date +%s); code=0; \
+	$(if $(filter coverage test,$*),,nice -n $(CI_NICE)) $(MAKE) --no-print-directory --keep-going \
+	  --output-sync=target $* > $(CI_DIR)/$*.log 2>&1 || code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$$code $$seconds" > $(CI_DIR)/$*.status; \
+	{ echo "=== make $*"; cat $(CI_DIR)/$*.log; \
+	  echo "=== make $* ended with exit code $$code after $$seconds s"; } > $(CI_DIR)/$*.out; \
+	flock $(CI_DIR)/print.lock cat $(CI_DIR)/$*.out
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -14,11 +14,7 @@ Work folders and logs go to ``$(BUILD_DIR)/formal/``, one line per job reports i
 A job passes only when its proof completes.
 A counterexample, an induction that does not close, or a run past ``FORMAL_TIMEOUT`` seconds (600 by default) fails the job.
 ``FORMAL_PARALLEL`` sets how many jobs run at once (2 by default).
-In CI, run the jobs four at a time:
-
-.. code-block:: text
-
-   make formal FORMAL_PARALLEL=4
+Under ``make ci`` the jobs instead take their turns in the job slots that ``make ci`` shares among its steps.
 
 To rerun one job by hand, start SymbiYosys from the job folder, because the paths of its files section are relative to it:
 

@@ -9,6 +9,9 @@ FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
 FORMAL_PARALLEL ?= 2
 FORMAL_TIMEOUT ?= 600
 
+# Under make ci the jobs take their slots from those of make ci
+FORMAL_MAKE_JOBS = $(if $(CI_SHARED_JOBS),,-j $(FORMAL_PARALLEL))
+
 # Start the long jobs first, so that the short ones fill in behind them
 FORMAL_JOBS := \
   pix_region/pix_region:cover \
@@ -31,10 +34,10 @@ FORMAL_RESULTS := $(foreach j,$(FORMAL_JOBS),$(FORMAL_DIR)/$(call formal_name,$(
 .PHONY: formal formal-results
 
 formal:
-	@echo "[formal] $(words $(FORMAL_JOBS)) jobs, $(FORMAL_PARALLEL) at a time," \
+	@echo "[formal] $(words $(FORMAL_JOBS)) jobs, $(if $(CI_SHARED_JOBS),in the job slots of make ci,$(FORMAL_PARALLEL) at a time)," \
 	  "each stopped after $(FORMAL_TIMEOUT) s"
 	@mkdir -p $(FORMAL_DIR); rm -f $(FORMAL_RESULTS)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(FORMAL_PARALLEL) \
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(FORMAL_MAKE_JOBS) \
 	  formal-results || true
 	@passed=0; failed=0; \
 	for job in $(FORMAL_JOBS); do \
