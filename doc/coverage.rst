@@ -11,6 +11,8 @@ Running
 
 ``make coverage`` builds and runs every test, then prints the report.
 The build and run of each test report their progress as they go, and the report ends with one line per figure that says MET or MISSED.
+Each seed of a test, and each part where a test is split into parts, runs as a job of its own once the test is built.
+The top-level test is built first and compiles with ``JOBS`` jobs, as its build followed by its eight parts takes longest.
 
 .. list-table::
    :header-rows: 1
@@ -25,9 +27,7 @@ The build and run of each test report their progress as they go, and the report 
    * - ``make coverage COVERAGE_TESTS="unit/lib/tb_jr_lib"``
      - measures the tests named only, which is handy while you close a hole in one unit
    * - ``JOBS=n``, ``BUILD_JOBS=n``
-     - tests built at a time, and compile jobs per build, as for ``make test``
-   * - ``COVERAGE_RUN_JOBS=n``
-     - seeds and parts of one test run at a time (``JOBS`` by default)
+     - builds and runs at a time, and compile jobs per build, as for ``make test``
    * - ``COVERAGE_GOAL=n``
      - the goal in percent (90 by default)
 

@@ -4,7 +4,6 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_WAIVERS ?= dv/coverage/waivers.txt
 COVERAGE_GOAL ?= 90
 COVERAGE_OPTIONS := --coverage-line --coverage-user
-COVERAGE_RUN_JOBS ?= $(JOBS)
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # Tests that the waiver file skips, with the top-level tests first, as they take longest to build
@@ -18,6 +17,11 @@ COVERAGE_RESULTS = $(foreach t,$(COVERAGE_TESTS),$(COVERAGE_DIR)/$(t).result)
 # runs exactly the scenarios of the ci suite, with the same seeds.
 top/jr_top_ci.coverage_parts := +suite=flow +suite=commands +suite=corners +suite=stress \
   +suite=resets +suite=matrix +suite=random +suite=streaming
+
+# The top-level builds, and then the suites, are the longest chains of the run, so
+# they are built first and compile with as many jobs as the whole run
+top/jr_top_ci.coverage_build_jobs = $(JOBS)
+top/jr_top_upset.coverage_build_jobs = $(JOBS)
 
 # Split the 16-row column test into its directed and random cases. With its
 # streaming cases it took 420 s of CPU a seed under coverage, and a loaded
@@ -36,12 +40,24 @@ coverage_kind = $(call test_kind,$(1))
 coverage_build = $(call coverage_build_$(call coverage_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(COVERAGE_DIR)/$(1))
 coverage_run = $(call coverage_run_$(call coverage_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(COVERAGE_DIR)/$(1),$(2),$(3))
 
+# Each run of a test is a target of its own: seed, and part where the test has parts
+coverage_parts = $(or $($(1).coverage_parts),all)
+coverage_runs = $(foreach seed,$(call test_seeds,$(1)),$(foreach part,$(call coverage_parts,$(1)),run-$(seed)-$(lastword $(subst =, ,$(part)))))
+coverage_option = $(filter %=$(1),$(call coverage_parts,$(2)))
+
+$(foreach t,$(COVERAGE_TESTS),$(eval $(COVERAGE_DIR)/$(t).result: \
+  $(foreach r,$(call coverage_runs,$(t)),$(COVERAGE_DIR)/$(t)/$(r).code)))
+$(foreach t,$(COVERAGE_TESTS),$(foreach r,$(call coverage_runs,$(t)),$(eval \
+  $(COVERAGE_DIR)/$(t)/$(r).code: $(COVERAGE_DIR)/$(t)/build.code)))
+$(foreach t,$(COVERAGE_TESTS),$(if $($(t).coverage_build_jobs),$(eval \
+  $(COVERAGE_DIR)/$(t)/build.code: BUILD_JOBS = $($(t).coverage_build_jobs))))
+
 .PHONY: coverage coverage-report
 
 coverage:
-	@echo "[coverage] $(words $(COVERAGE_TESTS)) tests under Verilator, $(JOBS) at a time, goal $(COVERAGE_GOAL)%"
+	@echo "[coverage] $(words $(COVERAGE_TESTS)) tests under Verilator, $(JOBS) runs at a time, goal $(COVERAGE_GOAL)%"
 	@mkdir -p $(COVERAGE_DIR); rm -f $(COVERAGE_RESULTS); date +%s > $(COVERAGE_DIR)/start
-	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j $(JOBS) $(COVERAGE_RESULTS) || true
+	@( $(call make_lead_first,-f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k,$(COVERAGE_RESULTS),$(addprefix $(COVERAGE_DIR)/,$(CI_LEAD_TESTS))) ) || true
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory coverage-report
 
 # Report again from the data of the last run
@@ -50,32 +66,33 @@ coverage-report:
 	  --waivers $(COVERAGE_WAIVERS) --goal $(COVERAGE_GOAL) --merge-tool $(VERILATOR_COVERAGE) \
 	  --known-issues $(KNOWN_ISSUES) --tests $(COVERAGE_TESTS)
 
-# Build once, then run every seed even after a failure and keep each exit code.
-# Seeds and parts run side by side, up to COVERAGE_RUN_JOBS at a time, and the
-# report decides what fails the target.
-$(COVERAGE_DIR)/%.result: FORCE
+# Build once, then run every seed and part even after a failure and keep each exit
+# code, as a line of the test's result. The report decides what fails the target.
+$(COVERAGE_DIR)/%/build.code: FORCE
 	@name=$*; dir=$(COVERAGE_DIR)/$*; start=$$(date +%s); \
-	rm -rf $$dir; mkdir -p $$dir; rm -f $@; \
+	rm -rf $$dir; mkdir -p $$dir; echo $$start > $$dir/start; \
 	echo "[coverage] $$name: build"; \
 	if [ ! -f $(call test_list,$*) ]; then \
-	  echo "missing $(call test_list,$*)" > $$dir/build.log; echo "build no-build" > $@.part; \
+	  echo "missing $(call test_list,$*)" > $$dir/build.log; echo "build no-build" > $@; \
 	elif ! { $(call coverage_build,$*); } > $$dir/build.log 2>&1; then \
-	  echo "build no-build" > $@.part; \
+	  echo "build no-build" > $@; \
 	else \
-	  echo "build $$(( $$(date +%s) - start ))" > $@.part; \
-	  for seed in $(call test_seeds,$*); do \
-	    for part in $(or $($*.coverage_parts),all); do \
-	      label=$${part##*=}; \
-	      option=$$([ "$$part" = all ] || echo "$$part"); \
-	      echo "[coverage] $$name: seed $$seed, $$label"; \
-	      ( code=0; run_start=$$(date +%s); \
-	        timeout --kill-after=10 $(call test_timeout,$*) $(call coverage_run,$*,$$seed,$$label) $$option \
-	          > $$dir/run-$$seed-$$label.log 2>&1 || code=$$?; \
-	        echo "seed $$seed $$code $$(( $$(date +%s) - run_start )) $$label" >> $@.part ) & \
-	      while [ "$$(jobs -rp | wc -l)" -ge $(COVERAGE_RUN_JOBS) ]; do wait -n || true; done; \
-	    done; \
-	  done; \
-	  wait; \
+	  echo "build $$(( $$(date +%s) - start ))" > $@; \
 	fi; \
-	mv $@.part $@; \
-	printf '[coverage] %-44s %4ss  %s\n' "$$name" "$$(( $$(date +%s) - start ))" "$$dir"
+	echo "[coverage] $$name: build ended after $$(( $$(date +%s) - start )) s"
+
+$(COVERAGE_DIR)/%.code: FORCE
+	@test=$(patsubst %/,%,$(dir $*)); run=$(notdir $*); seed=$$(echo $$run | cut -d- -f2); \
+	label=$$(echo $$run | cut -d- -f3); dir=$(COVERAGE_DIR)/$$test; rm -f $@; \
+	if grep -q no-build $$dir/build.code; then touch $@; exit 0; fi; \
+	echo "[coverage] $$test: seed $$seed, $$label"; \
+	code=0; start=$$(date +%s); \
+	timeout --kill-after=10 $(call test_timeout,$(patsubst %/,%,$(dir $*))) \
+	  $(call coverage_run,$(patsubst %/,%,$(dir $*)),$$seed,$$label) \
+	  $(call coverage_option,$(lastword $(subst -, ,$*)),$(patsubst %/,%,$(dir $*))) \
+	  > $$dir/run-$$seed-$$label.log 2>&1 || code=$$?; \
+	echo "seed $$seed $$code $$(( $$(date +%s) - start )) $$label" > $@
+
+$(COVERAGE_DIR)/%.result: FORCE
+	@cat $(COVERAGE_DIR)/$*/build.code $(filter %.code,$^) > $@; \
+	printf '[coverage] %-44s %4ss  %s\n' "$*" "$$(( $$(date +%s) - $$(cat $(COVERAGE_DIR)/$*/start) ))" "$(COVERAGE_DIR)/$*"
