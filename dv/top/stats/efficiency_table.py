@@ -38,21 +38,33 @@ def clopper_pearson_lower(k, n, confidence=CONFIDENCE):
     return low
 
 
+def point_key(name):
+    """Grid key of a point from its run name, as in L160 95kHz linear."""
+    match = re.fullmatch(r"L(\d+) (\d+)kHz (\S+)", name)
+    return (int(match.group(1)), float(match.group(2)), match.group(3)) if match else None
+
+
 def main():
     points_file, logs = sys.argv[1], sys.argv[2:]
     results = {}
+    run_failed = set()
     run_errors = 0
     for path in logs:
         with open(path) as log:
             text = log.read()
+        keys = []
         for match in re.finditer(r"^RESULT (.*)$", text, re.M):
             fields = dict(item.split("=") for item in match.group(1).split())
             key = (int(fields["latency"]), float(fields["rate_khz"]), fields["tot"])
             results[key] = fields
+            keys.append(key)
+            if int(fields.get("errors", "0")):
+                run_failed.add(key)
         finished = re.search(r"^statistics: \d+ passed, (\d+) failed$", text, re.M)
         if not finished:
             print(f"{path}: the point did not finish")
             run_errors += 1
+            run_failed.update(keys)
             continue
 
         # Fail a point whose run failed, whatever its efficiency
@@ -61,6 +73,8 @@ def main():
         if int(finished.group(1)) or failed_runs or any(result_errors):
             print(f"{path}: the run failed ({', '.join(failed_runs) or 'errors in its result line'})")
             run_errors += 1
+            named = {point_key(name) for name in failed_runs} - {None}
+            run_failed.update(named if named else keys)
 
         # Name the errors of a point that finished, as they are not efficiency losses
         kinds = re.findall(r'(\d+) errors in all of the kind "([^"]*)"', text)
@@ -103,12 +117,14 @@ def main():
     missing = 0
     failures = 0
     too_few = 0
+    failed = 0
     for latency, rate, mode in grid:
         fields = results.get((latency, rate, mode))
         inside = latency * rate <= DESIGN_PRODUCT
         if not fields:
             print("%7d %5.0f  %-10s  not run" % (latency, rate, mode))
             missing += 1
+            failed += 1
             continue
         efficiency = float(fields["efficiency"])
         triggered = int(fields["triggered"])
@@ -117,16 +133,19 @@ def main():
         if triggered < MIN_TRIGGERED:
             verdict += ", under %d hits" % MIN_TRIGGERED
             too_few += 1
+        if (latency, rate, mode) in run_failed:
+            verdict += ", run failed"
         print("%7d %5.0f  %-10s  %9.2f%%  %8.2f%%  %8s/%-10s  %6s  %6s  %8s/%-8s  %-6s  %s" % (
             latency, rate, mode, 100 * efficiency, 100 * lower, fields["delivered"], fields["triggered"],
             fields["events"], fields["p99_ns"], fields["fill_mean"], fields["fill_predicted"],
             "yes" if inside else "no", verdict))
         if inside and efficiency < 0.99:
             failures += 1
+        if (inside and efficiency < 0.99) or triggered < MIN_TRIGGERED or (latency, rate, mode) in run_failed:
+            failed += 1
     print("95% lower: one-sided Clopper-Pearson bound on the efficiency from the delivered and triggered counts")
     print("%d points with fewer than %d triggered hits" % (too_few, MIN_TRIGGERED))
     print("%d points with other errors, listed above" % run_errors)
-    failed = failures + missing + too_few
     print("efficiency table: %d passed, %d failed" % (len(grid) - failed, failed))
     return 1 if failures or missing or run_errors or too_few else 0
 
