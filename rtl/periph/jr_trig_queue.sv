@@ -52,6 +52,7 @@ module jr_trig_queue
     logic [AddressWidth-1:0] read_pointer;
     logic [CountWidth-1:0]   count;
     logic [OtherWidth-1:0]   other_count;
+    logic [CountWidth-1:0]   earlier;
     logic                    head_valid;
     read_entry_t             head;
   } queue_state_t;
@@ -171,9 +172,16 @@ module jr_trig_queue
     end else if (other_pop && !other_push) begin
       state_d.other_count = state.other_count - 1'b1;
     end
+
+    // Count the reads that entered the queue in an earlier BC, which stand in front of the others
+    if (broadcast_now) begin
+      state_d.earlier = state_d.count + CountWidth'(state_d.head_valid);
+    end else if (pop && (state.earlier != '0)) begin
+      state_d.earlier = state.earlier - 1'b1;
+    end
   end
 
-  assign state_enable = push || load || pop;
+  assign state_enable = push || load || pop || broadcast_now;
 
   jr_tmr_reg #(
       .Width     (QueueStateWidth),
@@ -246,10 +254,11 @@ module jr_trig_queue
   // Issue, in queue order
 
   // Start no owner read while the one before still waits for its broadcast word, so that a late
-  // hand-over delays the next read rather than meeting it in one BC
+  // hand-over delays the next read rather than meeting it in one BC. Start none in the BC in
+  // which it entered the queue either, which a timeout read of a low tag group could otherwise do.
   assign owner_go = bx_valid_i && (bx_phase_i == IssuePhase) && state.head_valid
-      && state.head.owner && (settle_q == Settled) && !early_q && !matrix_in_reset_i
-      && evb_trig_issue_ok_i && !desc_valid_q && !read_pending_q;
+      && state.head.owner && (state.earlier != '0) && (settle_q == Settled) && !early_q
+      && !matrix_in_reset_i && evb_trig_issue_ok_i && !desc_valid_q && !read_pending_q;
   assign other_go = state.head_valid && !state.head.owner && !desc_valid_q;
 
   always_comb begin

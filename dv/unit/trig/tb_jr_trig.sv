@@ -316,6 +316,7 @@ module tb_jr_trig;
 
   // Issue records
   int unsigned issue_bc_of_tag[NumTags];
+  int unsigned timeout_bc[NumTags];
   int unsigned last_owner_bc;
   int unsigned others_since_owner;
   bit liveness_on;
@@ -471,6 +472,7 @@ module tb_jr_trig;
         entry.stream = 1'b0;
         queue_expect.push_back(entry);
         model_timeouts++;
+        timeout_bc[tag] = bc;
       end
     end
   endfunction
@@ -922,6 +924,10 @@ module tb_jr_trig;
     if (issue_bc <= last_owner_bc) begin
       fail($sformatf("second read issued in BC %0d", issue_bc));
     end
+    if (issue_bc < want.decode_bc + 2) begin
+      fail($sformatf("tag %0d read released in BC %0d issued in BC %0d, before BC %0d", want.tag,
+                     want.decode_bc, issue_bc, want.decode_bc + 2));
+    end
     eligible = want.decode_bc + 2;
     if (start + ReadHoldMargin > eligible) eligible = start + ReadHoldMargin;
     if (last_owner_bc + 1 > eligible) eligible = last_owner_bc + 1;
@@ -1250,6 +1256,26 @@ module tb_jr_trig;
     send_read(27);
     drain("read after timeout discard");
     if (model_timeouts != 2) fail("timeout test expected two timeouts");
+    tag_timeout = 0;
+  endtask
+
+  // A timeout read of every tag group goes to the columns two BCs after its timeout fires
+  task automatic test_timeout_groups();
+    restart("timeout in every tag group");
+    set_latency(20);
+    tag_timeout = 3;
+    for (int unsigned group = 0; group < NumTags / 8; group++) begin
+      send_trigger(4'b1000, 2 * group);
+      send_noops(8);
+    end
+    drain("timeout reads of every tag group");
+    for (int unsigned group = 0; group < NumTags / 8; group++) begin
+      int unsigned tag = 8 * group;
+      if (issue_bc_of_tag[tag] != timeout_bc[tag] + 2) begin
+        fail($sformatf("timeout read of tag %0d issued in BC %0d, expected %0d", tag,
+                       issue_bc_of_tag[tag], timeout_bc[tag] + 2));
+      end
+    end
     tag_timeout = 0;
   endtask
 
@@ -1927,6 +1953,7 @@ module tb_jr_trig;
       test_bcr();
       test_unknown_and_duplicate();
       test_timeout();
+      test_timeout_groups();
       test_saturation();
       test_credits();
       test_matrix_reset();
