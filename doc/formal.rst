@@ -37,8 +37,8 @@ The times below are wall-clock times of one ``make -f dv/formal/formal.mk formal
 Every job passed.
 The whole run took 11 minutes 53 seconds, and the longest job took 4.3 minutes of its 10-minute limit.
 An earlier run of the twelve jobs before these additions, four at a time, took 5 minutes 19 seconds.
-After the read properties were added to the queue harness, the six trig jobs were run again by two calls of ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2``, the first with ``FORMAL_JOBS`` set to the queue and owner jobs and the second to the other four.
-All passed, in 84 s (queue), 44 s (owner), 12 s (table), 17 s (frame), 30 s (frame_timeout) and 91 s (bmc).
+After the read properties were added to the queue harness, the six trig jobs were run again by one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` with ``FORMAL_JOBS`` set to them.
+All passed, in 106 s (queue), 84 s (owner), 16 s (table), 42 s (frame), 42 s (frame_timeout) and 171 s (bmc).
 The table keeps the times of the full run.
 
 .. list-table::

@@ -19,6 +19,7 @@ module tb_trig_queue_formal
     input logic        [    TagWidth-1:0] free_tag_i
 );
 
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
   localparam int unsigned AddressWidth = $clog2(ReadQueueDepth);
   localparam int unsigned CountWidth = $clog2(ReadQueueDepth + 1);
   localparam int unsigned OtherWidth = $clog2(ReadQueueOtherPlaces + 1);
@@ -290,7 +291,7 @@ module tb_trig_queue_formal
       handed_valid_q <= 1'b0;
       handed_keep_q  <= 1'b0;
       handed_tag_q   <= '0;
-    end else if (phase_q == LastPhase) begin
+    end else if (phase == LastPhase) begin
       handed_valid_q <= 1'b0;
     end else if (desc_owner_taken) begin
       handed_valid_q <= 1'b1;
@@ -314,7 +315,7 @@ module tb_trig_queue_formal
   assign read_due = !matrix_in_reset_i && (desc_owner_taken || (handed_valid_q && handed_keep_q));
 
   // The word loaded in phase 11 carries exactly the read due, with its tag
-  assign word_ok = (phase_q != LastPhase) || ((read_valid == read_due)
+  assign word_ok = (phase != LastPhase) || ((read_valid == read_due)
       && (!read_due || (read_tag == (desc_owner_taken ? desc.tag : handed_tag_q))));
 
   // No owner read is taken or started while another waits for its word
