@@ -650,6 +650,8 @@ It goes on the broadcast word loaded in phase 11 of the BC in which the event bu
 A read that the builder takes later waits for it, and the next owner read is not started before phase 10 of the BC after the one in which the builder took the read before, so no read is lost and every broadcast word carries at most one.
 An owner read carries MATRIX_RESET in its event start when the periphery saw the matrix in reset, while the read's tag was pending or reading, in any cycle before the cycle in which the builder takes the read.
 An owner read is kept off the broadcast when the periphery sees the matrix in reset in the cycle in which the builder takes it or in a later cycle up to the phase 11 that loads its word, and its event is closed with MATRIX_RESET and no data (`Resets`_).
+The event builder of the chip takes every owner read in the cycle in which it is offered.
+At the ports of the chip the flags therefore follow `Resets`_, and of the two rules above only the second applies, to a read offered in the cycle in which the periphery first sees the matrix in reset.
 A non-owner read at the head goes to the event builder without the read hold, as soon as the event builder has room for it.
 A non-owner read is counted in READ_UNKNOWN, and one dropped for lack of places in READ_DROPPED as well.
 
