@@ -45,7 +45,11 @@ The table comes from one ``make synth SYNTH_JOBS=1 SYNTH_THREADS=2``, one run at
 Each time is that of the synthesis step alone.
 Inside the same call, ``make abstract-region`` took 19 s and ``make abstract-col96`` 491 s to write the timing abstracts of the region and the 96-row column.
 The BC timer was then changed to take a periphery reset released one clk_480 cycle early, and ``jr_top`` to hold the matrix in periphery reset through short resets, so the ``jr_bx_timer`` row comes from ``make synth-jr_bx_timer`` after that change.
-The ``slice`` and ``chip`` rows come from ``make synth-slice synth-chip SYNTH_THREADS=3`` after that change, which also synthesized ``region`` and ``col96`` again with the figures of the table. Before it, the same ``make synth`` call gave 821,672 cells and 140 ps on clk_480 for the slice, and 315,979 cells and 83 ps for the chip.
+Before that change, the same ``make synth`` call gave 821,672 cells and 140 ps on clk_480 for the slice, and 315,979 cells and 83 ps for the chip.
+The payload packer of ``jr_enc`` was changed last, to close the slice miss described below.
+The ``jr_enc``, ``slice`` and ``chip`` rows come from ``make synth-jr_enc``, ``make synth-slice`` and ``make synth-chip`` after both changes, with two threads each.
+``make synth-chip`` also synthesized ``region`` and ``col96`` again with the figures of the table, and wrote their abstracts in 18 s and 308 s.
+The ``jr_evb`` row, whose unit holds the encoder, comes from the RTL before the packer change.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
@@ -56,15 +60,15 @@ run             module            size                  cells   registers area  
 ``jr_cfg``      ``jr_cfg``        50 columns            5,012   957       744        667     -      454   pass   1
 ``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   0
 ``jr_evb``      ``jr_evb``        50 columns            119,075 29,888    17,115     174     -      203   none   13
-``jr_enc``      ``jr_enc``        unit                  8,485   1,869     1,259      80      -      621   none   2
+``jr_enc``      ``jr_enc``        unit                  9,004   1,869     1,283      140     -      629   none   2
 ``jr_out``      ``jr_out``        unit                  7,472   1,906     1,436      107     -      103   none   1
 ``jr_mon``      ``jr_mon``        50 columns            71,173  18,175    10,518     149     -      291   none   7
 ``region``      ``jr_pix_region`` block                 20,070  3,259     2,825      1397    1887   42    none   7
 ``col8``        ``jr_core_col``   8 region rows         3,521   968       45,769     1396    1020   1020  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,725   1,001     91,133     1396    1010   1010  none   2
 ``col96``       ``jr_core_col``   96 region rows        23,328  3,812     545,928    1396    1007   1007  none   21
-``slice``       ``jr_top``        2 x 8, flat           809,729 134,561   113,815    -5      1503   1230  pass   274
-``chip``        ``jr_top``        50 x 96, on abstracts 316,830 70,857    27,342,878 57      1396   1229  pass   294
+``slice``       ``jr_top``        2 x 8, flat           809,700 134,561   113,946    263     1504   1230  pass   441
+``chip``        ``jr_top``        50 x 96, on abstracts 315,488 70,857    27,342,872 50      1396   1229  pass   386
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
@@ -78,18 +82,20 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         316,780     70,857
+``jr_top`` with the periphery 1         315,438     70,857
 ``jr_core_col`` logic         50        23,136      3,812
 ``jr_pix_region``             9,600     20,070      3,259
-full chip                     1         194,145,580 31,547,857
+full chip                     1         194,144,238 31,547,857
 ============================= ========= =========== ==============
 
 Failing paths
 ~~~~~~~~~~~~~
 
-The slice misses clk_480 by 5 ps, from the word-completion flags of the payload packer of ``jr_enc`` (``u_evb.u_enc.u_pack.pack_completes_q[60]``) through the completion decode and the record shift select to the accumulator (``u_pack.acc_q[87]``).
-The flat slice is the only run that misses, and it met with 140 ps before the reset change of ``jr_top`` and ``jr_bx_timer``, which touches none of the cells of that path, so its margin depends on how synthesis of the whole slice structures the packer.
-In the chip the worst clk_480 path, at 57 ps, is the same packer path from the fill count (``u_pack.fill_q[6]`` to ``u_pack.acc_q[99]``), and in ``jr_enc`` alone the worst, at 80 ps, runs from the fill count to the size-cap count (``u_pack.fill_q`` to ``u_pack.cap_remaining_q``).
+Every run meets setup at the slow corner.
+In the slice the worst clk_480 path, at 263 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[0].update_increment_s1_q[36]`` to ``update_word_s2_q[127]``), and in the chip, at 50 ps, inside the same counter update of another bank (``g_bank[5]``, bit 0 to bit 31).
+That chip path was 57 ps or more before the packer change, which touches none of its cells.
+No path into the packer of ``jr_enc`` is among the 20 worst clk_480 endpoints that ``make synth-slice`` and ``make synth-chip`` report, and the 20th of them has 339 ps in the slice and 85 ps in the chip.
+In ``jr_enc`` alone the worst path, at 140 ps, runs from the fill count through the stall of the encoder to the size-cap count (``u_pack.fill_q[2]`` to ``u_pack.cap_remaining_q[7]``), and the worst path into the accumulator has 162 ps.
 Before the reset change the chip's worst path, at 83 ps, ran inside the counter update of ``jr_mon``, and the slice's, at 140 ps, from the BC counter of ``jr_trig`` to the matrix reset record of its tag table.
 The region meets its port path from the read tag through the choice of its oldest entry to the beat with 42 ps in synthesis, and the worst setup path of its layout ends at the same beat outputs, with 482 ps at WC.
 
@@ -100,6 +106,7 @@ Earlier misses were closed in the RTL:
 * ``jr_mon`` missed by 56 ps from the phase decode to the shared counter read port. The register slot, the word slot and the pass cycles are now decoded a cycle ahead into registers.
 * ``jr_trig`` missed by 41 ps from ``bx_phase_i`` to the tag age subtraction, and the slice by 11 ps from the scan group register to the same subtraction. The scan group is now decoded a cycle ahead and held one-hot.
 * The chip missed by 74 ps from the fill count of the payload packer of ``jr_enc`` into its accumulator. The packer now holds the word offset of its fill one-hot, with one-hot selects for a two-step record shift.
+* The slice missed by 5 ps from the word-completion flags of the payload packer of ``jr_enc`` (``u_evb.u_enc.u_pack.pack_completes_q[60]``) through the completion decode and the record shift select to the accumulator (``u_pack.acc_q[87]``), where the chip met with 57 ps and ``jr_enc`` alone with 80 ps. The packer now registers its word-completion flag, decoded a cycle ahead from the fill and the record that it will hold next, so the flag reaches the accumulator from a flip-flop. The encoder keeps its latency and every output cycle.
 * The chip missed by 171 ps from the lane cursor of the output scheduler of ``jr_out`` through the ready of the monitor word to the counter read of the monitor word sequencer of ``jr_mon``. The sequencer now reads the next word in every read slot and settles a load in the cycle after its slot, so the ready reaches only two flip-flops.
 
 Triplicated registers
@@ -140,7 +147,7 @@ Layout
 ------
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
-The slice as a whole holds 821,672 cells, far beyond the 40,000 cells up to which a block is laid out whole.
+The slice as a whole holds 809,700 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
 ``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (see below).
 ``jr_enc`` is laid out alone and also as part of ``jr_evb``, which holds it.
 Each block goes to ``finish``: routed, filled and merged to GDS.
@@ -150,6 +157,7 @@ Setup (``max``) and hold (``min``) slack are the worst over all path groups, rec
 The table comes from one ``make pnr BUILD_DIR=build/pnrall PNR_JOBS=2 SYNTH_THREADS=2``, two blocks at a time with two threads each, on the RTL of the synthesis table.
 Earlier calls of ``make pnr`` on the same RTL, with one block at a time, gave the same figures apart from the times.
 The ``jr_bx_timer`` row comes from ``make pnr PNR_BLOCKS=jr_bx_timer`` after the change of its reset above.
+The ``jr_enc`` row comes from ``make pnr PNR_BLOCKS=jr_enc SYNTH_THREADS=2`` after the packer change, and the ``jr_evb`` row, whose unit holds the encoder, from the RTL before it.
 Each time is that of the flow alone, on a loaded machine.
 
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
@@ -163,7 +171,7 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ``jr_cfg``        5,094   861    701     481      29      661      20      0      pass   proved      119
 ``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      112
 ``jr_evb``        15,500  3,395  2,213   610      26      725      9       0      -      proved      184
-``jr_enc``        9,320   1,869  1,330   622      27      731      11      0      -      proved      170
+``jr_enc``        9,964   1,869  1,363   627      30      733      12      0      -      proved      90
 ``jr_out``        8,500   1,906  1,529   72       32      467      15      0      -      proved      104
 ``jr_mon``        10,775  2,504  1,525   444      44      1100     11      0      -      proved      97
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
@@ -235,18 +243,20 @@ Every unit is proved with the strict setting, in which the netlist must match ev
 ``jr_mon`` and ``jr_trig`` index arrays whose depth is not a power of two (the 7-word banks of the fill histogram and the 80 places of the trigger read queue), and an earlier RTL read x past their end, which the strict setting could not prove within its budget.
 Both now keep every read in range by construction: the register read of the histogram takes word 0 for a bin past the last word of a bank, and the read queue reads and writes its places through a comparison with each place number.
 
-===================================== ============== ================================= ========
-netlist                               target         result                            time (s)
-===================================== ============== ================================= ========
-``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      4
-``jr_trig``, synthesized at full size ``make equiv`` proved equal                      145
-``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 7
-``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      76
-routed blocks of the slice            ``make pnr``   see the layout table
-===================================== ============== ================================= ========
+===================================== ============================== ================================= ========
+netlist                               target                         result                            time (s)
+===================================== ============================== ================================= ========
+``jr_cmd``, synthesized at full size  ``make equiv``                 proved equal                      4
+``jr_trig``, synthesized at full size ``make equiv``                 proved equal                      145
+``jr_out``, synthesized at full size  ``make equiv``                 proved equal, 1 macro at its pins 7
+``jr_mon``, synthesized at full size  ``make equiv``                 proved equal                      76
+``jr_enc``, synthesized at full size  ``make equiv EQ_UNITS=jr_enc`` proved equal                      4
+routed blocks of the slice            ``make pnr``                   see the layout table
+===================================== ============================== ================================= ========
 
-The rows come from one ``make equiv SYNTH_THREADS=2``, which synthesized each unit again with its stages and then ran the proof, one unit at a time, and each time is that of the proof alone.
-Copies of the routed ``jr_mon``, ``jr_enc``, ``jr_trig`` and ``jr_core_col`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 9 s, 8 s, 140 s and 9 s.
+The first four rows come from one ``make equiv SYNTH_THREADS=2``, which synthesized each unit again with its stages and then ran the proof, one unit at a time, and each time is that of the proof alone.
+The ``jr_enc`` row comes from ``make equiv EQ_UNITS=jr_enc SYNTH_THREADS=2`` after the packer change, because the default list of ``make equiv`` leaves the encoder out.
+Copies of the routed ``jr_mon``, ``jr_trig`` and ``jr_core_col`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 9 s, 140 s and 9 s, and so did such a copy of the routed ``jr_enc`` netlist after the packer change, after 6 s.
 
 What was not run
 ----------------
@@ -254,7 +264,7 @@ What was not run
 ==================================================== ==================================================================================================================
 item                                                 reason
 ==================================================== ==================================================================================================================
-Layout of the whole slice                            It holds 821,672 cells, far beyond what a block laid out whole can hold here.
+Layout of the whole slice                            It holds 809,700 cells, far beyond what a block laid out whole can hold here.
 Flat synthesis of the full chip                      Some 195 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
