@@ -16,18 +16,6 @@ BUILD_JOBS ?= 2
 # make below it shares the job slots of make ci
 SUBMAKE_JOBS = $(if $(CI_SHARED_JOBS),,-j $(JOBS))
 
-# Make the targets $(2) with the options $(1). Under make ci, those that match
-# $(3), the longest chains of the run, go ahead: the rest run CI_NICE steps lower
-# and take the cores that the lead leaves.
-CI_NICE ?= 5
-CI_LEAD_TESTS ?= top/%
-define make_lead_first
-$(if $(CI_SHARED_JOBS),code=0; \
-  $(if $(filter $(3),$(2)),$(MAKE) $(1) $(filter $(3),$(2)) & lead=$$!;) \
-  $(if $(filter-out $(3),$(2)),nice -n $(CI_NICE) $(MAKE) $(1) $(filter-out $(3),$(2)) || code=$$?;) \
-  $(if $(filter $(3),$(2)),wait $$lead || code=$$?;) exit $$code,$(MAKE) $(1) $(SUBMAKE_JOBS) $(2))
-endef
-
 include tools/tools.mk
 include tools/synth.mk
 include tools/netlist.mk
@@ -267,7 +255,7 @@ endef
 test:
 	@echo "[test] $(words $(TESTS)) tests with $(SIM), default seeds $(SEEDS), $(JOBS) at a time"
 	@mkdir -p $(TEST_DIR); rm -f $(TEST_RESULTS)
-	@$(call make_lead_first,--no-print-directory,$(TEST_RESULTS),$(addprefix $(TEST_DIR)/,$(CI_LEAD_TESTS)))
+	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) $(TEST_RESULTS)
 	@$(summarize_tests)
 
 # One test by name, as the mutant runner calls it: make run-test TEST=unit/x/tb_x
@@ -314,10 +302,11 @@ model:
 # CI: every step runs, and any failure fails the whole
 #
 # The steps run side by side and share the JOBS job slots of make ci, which the
-# makes below them and the mutant runner draw from. Coverage starts first, as its
-# top-level build followed by its suites is the longest chain. The top-level tests
-# of coverage and test run ahead, and all other work CI_NICE steps lower. Each
-# step writes its log to $(CI_DIR) and prints it whole when it ends.
+# makes below them and the mutant runner draw from, so that no step waits for
+# another and the cores stay busy. Coverage starts first, as its top-level builds
+# followed by its suites are the longest chains, and within a step the top-level
+# tests go first. Each step writes its log to $(CI_DIR) and prints it whole when it
+# ends.
 
 CI_DIR := $(BUILD_DIR)/ci
 CI_STEPS ?= coverage test formal mutants lint elab
@@ -343,8 +332,8 @@ ci:
 # two steps that end together apart.
 ci-%:
 	@start=$$(date +%s); code=0; \
-	$(if $(filter coverage test,$*),,nice -n $(CI_NICE)) $(MAKE) --no-print-directory --keep-going \
-	  --output-sync=target $* > $(CI_DIR)/$*.log 2>&1 || code=$$?; \
+	$(MAKE) --no-print-directory --keep-going --output-sync=target $* > $(CI_DIR)/$*.log 2>&1 \
+	  || code=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	echo "$$code $$seconds" > $(CI_DIR)/$*.status; \
 	{ echo "=== make $*"; cat $(CI_DIR)/$*.log; \

@@ -57,7 +57,7 @@ $(foreach t,$(COVERAGE_TESTS),$(if $($(t).coverage_build_jobs),$(eval \
 coverage:
 	@echo "[coverage] $(words $(COVERAGE_TESTS)) tests under Verilator, $(JOBS) runs at a time, goal $(COVERAGE_GOAL)%"
 	@mkdir -p $(COVERAGE_DIR); rm -f $(COVERAGE_RESULTS); date +%s > $(COVERAGE_DIR)/start
-	@( $(call make_lead_first,-f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k,$(COVERAGE_RESULTS),$(addprefix $(COVERAGE_DIR)/,$(CI_LEAD_TESTS))) ) || true
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(SUBMAKE_JOBS) $(COVERAGE_RESULTS) || true
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory coverage-report
 
 # Report again from the data of the last run
