@@ -1206,10 +1206,13 @@ void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& len
         enter_stream(h);
         run_stream(h, 40);
       } else {
-        // Trigger six BCs spread over two command frames, then wait for their events
+        // Trigger six BCs five apart, each with a hit of its own, then wait for their events
         h.commands().set_read_delay(kLatencyMin + 8);
-        int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + 20);
-        for (int i = 0; i < kTriggersAfterReset; i++) h.commands().trigger_at(first + 5 * i, -1);
+        int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + 24);
+        for (int i = 0; i < kTriggersAfterReset; i++) {
+          h.hit(i, 3 * i, first + 5 * i - kLatencyMin, 1);
+          h.commands().trigger_at(first + 5 * i, -1);
+        }
         run_stream(h, 40);
         h.run_until([&h, compared] { return h.scoreboard().events_compared() - compared >= kTriggersAfterReset; }, 400,
                     "the events of the triggers after the reset");
