@@ -46,10 +46,10 @@ Each time is that of the synthesis step alone.
 Inside the same call, ``make abstract-region`` took 19 s and ``make abstract-col96`` 491 s to write the timing abstracts of the region and the 96-row column.
 The BC timer was then changed to take a periphery reset released one clk_480 cycle early, and ``jr_top`` to hold the matrix in periphery reset through short resets, so the ``jr_bx_timer`` row comes from ``make synth-jr_bx_timer`` after that change.
 Before that change, the same ``make synth`` call gave 821,672 cells and 140 ps on clk_480 for the slice, and 315,979 cells and 83 ps for the chip.
-The payload packer of ``jr_enc`` was changed last, to close the slice miss described below.
-The ``jr_enc``, ``slice`` and ``chip`` rows come from ``make synth-jr_enc``, ``make synth-slice`` and ``make synth-chip`` after both changes, with two threads each.
-``make synth-chip`` also synthesized ``region`` and ``col96`` again with the figures of the table, and wrote their abstracts in 18 s and 308 s.
-The ``jr_evb`` row, whose unit holds the encoder, comes from the RTL before the packer change.
+The payload packer of ``jr_enc`` was then changed to close the slice miss described below, and the read queue of ``jr_trig`` was changed last.
+The ``jr_enc``, ``slice`` and ``chip`` rows come from ``make synth-jr_enc``, ``make synth-slice`` and ``make synth-chip`` on the RTL after all these changes, with two threads each, on a loaded machine.
+``make synth-chip`` also synthesized ``region`` and ``col96`` again with the figures of the table, and kept their abstracts, because their netlists were unchanged.
+The ``jr_evb`` row, whose unit holds the encoder, comes from the RTL before the packer change, and the ``jr_trig`` row from the RTL before the read queue change.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
@@ -67,8 +67,8 @@ run             module            size                  cells   registers area  
 ``col8``        ``jr_core_col``   8 region rows         3,521   968       45,769     1396    1020   1020  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,725   1,001     91,133     1396    1010   1010  none   2
 ``col96``       ``jr_core_col``   96 region rows        23,328  3,812     545,928    1396    1007   1007  none   21
-``slice``       ``jr_top``        2 x 8, flat           809,700 134,561   113,946    263     1504   1230  pass   441
-``chip``        ``jr_top``        50 x 96, on abstracts 315,488 70,857    27,342,872 50      1396   1229  pass   386
+``slice``       ``jr_top``        2 x 8, flat           811,248 134,585   114,101    259     1504   1230  pass   465
+``chip``        ``jr_top``        50 x 96, on abstracts 315,985 70,881    27,342,904 122     1396   1229  pass   471
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
@@ -82,19 +82,18 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         315,438     70,857
+``jr_top`` with the periphery 1         315,935     70,881
 ``jr_core_col`` logic         50        23,136      3,812
 ``jr_pix_region``             9,600     20,070      3,259
-full chip                     1         194,144,238 31,547,857
+full chip                     1         194,144,735 31,547,881
 ============================= ========= =========== ==============
 
 Failing paths
 ~~~~~~~~~~~~~
 
 Every run meets setup at the slow corner.
-In the slice the worst clk_480 path, at 263 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[0].update_increment_s1_q[36]`` to ``update_word_s2_q[127]``), and in the chip, at 50 ps, inside the same counter update of another bank (``g_bank[5]``, bit 0 to bit 31).
-That chip path was 57 ps or more before the packer change, which touches none of its cells.
-No path into the packer of ``jr_enc`` is among the 20 worst clk_480 endpoints that ``make synth-slice`` and ``make synth-chip`` report, and the 20th of them has 339 ps in the slice and 85 ps in the chip.
+In the slice the worst clk_480 path, at 259 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[0].update_increment_s1_q[12]`` to ``update_word_s2_q[63]``), and in the chip, at 122 ps, inside the same counter update of another bank (``g_bank[5].update_old_s1_q[0]`` to ``update_word_s2_q[31]``).
+No path into the packer of ``jr_enc`` is among the 20 worst clk_480 endpoints that ``make synth-slice`` and ``make synth-chip`` report, and the 20th of them has 339 ps in the slice and 185 ps in the chip.
 In ``jr_enc`` alone the worst path, at 140 ps, runs from the fill count through the stall of the encoder to the size-cap count (``u_pack.fill_q[2]`` to ``u_pack.cap_remaining_q[7]``), and the worst path into the accumulator has 162 ps.
 Before the reset change the chip's worst path, at 83 ps, ran inside the counter update of ``jr_mon``, and the slice's, at 140 ps, from the BC counter of ``jr_trig`` to the matrix reset record of its tag table.
 The region meets its port path from the read tag through the choice of its oldest entry to the beat with 42 ps in synthesis, and the worst setup path of its layout ends at the same beat outputs, with 482 ps at WC.
@@ -118,25 +117,25 @@ The check also fails when a register listed for the top in ``syn/tmr_required.tx
 The list holds every triplicated register of the design: the 25 registers and arrays of ``jr_trig`` and the 2, 8, 2 and 4 registers of ``jr_bx_timer``, ``jr_cmd``, ``jr_cfg`` and ``jr_cal``, each for the unit alone and inside ``jr_top``.
 So every one of the 41 instances of the slice and the chip is required.
 
-The synthesis rows come from the ``make synth`` of the synthesis table, and the routed rows from the ``make pnr`` of the layout table.
+The synthesis rows come from the runs of the synthesis table, and the routed rows from the ``make pnr`` of the layout table.
 Copy bits count each bit once in each of its three copies.
 
-====================== ============== ========= ======== ========= ================ ======
-run                    target         instances required copy bits flip-flops found result
-====================== ============== ========= ======== ========= ================ ======
-``jr_bx_timer``        ``make synth`` 2         2        48        48               pass
-``jr_cmd``             ``make synth`` 8         8        363       363              pass
-``jr_trig``            ``make synth`` 25        25       18,603    18,603           pass
-``jr_cfg``             ``make synth`` 2         2        480       480              pass
-``jr_cal``             ``make synth`` 4         4        189       189              pass
-``slice``              ``make synth`` 41        41       19,683    19,683           pass
-``chip``               ``make synth`` 41        41       19,683    19,683           pass
-``jr_bx_timer`` routed ``make pnr``   2         2        48        48               pass
-``jr_cmd`` routed      ``make pnr``   8         8        363       363              pass
-``jr_trig`` routed     ``make pnr``   25        25       18,603    18,603           pass
-``jr_cfg`` routed      ``make pnr``   2         2        480       480              pass
-``jr_cal`` routed      ``make pnr``   4         4        189       189              pass
-====================== ============== ========= ======== ========= ================ ======
+====================== ==================== ========= ======== ========= ================ ======
+run                    target               instances required copy bits flip-flops found result
+====================== ==================== ========= ======== ========= ================ ======
+``jr_bx_timer``        ``make synth``       2         2        48        48               pass
+``jr_cmd``             ``make synth``       8         8        363       363              pass
+``jr_trig``            ``make synth``       25        25       18,603    18,603           pass
+``jr_cfg``             ``make synth``       2         2        480       480              pass
+``jr_cal``             ``make synth``       4         4        189       189              pass
+``slice``              ``make synth-slice`` 41        41       19,707    19,707           pass
+``chip``               ``make synth-chip``  41        41       19,707    19,707           pass
+``jr_bx_timer`` routed ``make pnr``         2         2        48        48               pass
+``jr_cmd`` routed      ``make pnr``         8         8        363       363              pass
+``jr_trig`` routed     ``make pnr``         25        25       18,603    18,603           pass
+``jr_cfg`` routed      ``make pnr``         2         2        480       480              pass
+``jr_cal`` routed      ``make pnr``         4         4        189       189              pass
+====================== ==================== ========= ======== ========= ================ ======
 
 The check fails when a copy flip-flop is missing.
 On this RTL, the routed ``jr_cfg`` netlist with the flip-flop of ``u_global.u_copy_c`` bit 5 deleted failed it with that bit named, and the synthesized ``jr_cfg`` netlist checked against a record of the source without ``u_matrix`` failed the required list with that register named.
@@ -147,7 +146,7 @@ Layout
 ------
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
-The slice as a whole holds 809,700 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
+The slice as a whole holds 811,248 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
 ``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (see below).
 ``jr_enc`` is laid out alone and also as part of ``jr_evb``, which holds it.
 Each block goes to ``finish``: routed, filled and merged to GDS.
@@ -264,7 +263,7 @@ What was not run
 ==================================================== ==================================================================================================================
 item                                                 reason
 ==================================================== ==================================================================================================================
-Layout of the whole slice                            It holds 809,700 cells, far beyond what a block laid out whole can hold here.
+Layout of the whole slice                            It holds 811,248 cells, far beyond what a block laid out whole can hold here.
 Flat synthesis of the full chip                      Some 195 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
