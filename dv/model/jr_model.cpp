@@ -382,11 +382,11 @@ void Model::Impl::see_matrix_reset(int64_t edge) {
 void Model::Impl::begin_periph_reset(int64_t edge) {
   // Drop events, monitor words and register reads that have not left the lanes
   size_t unsent = 0;
-  for (const auto& sent : event_sent) unsent += sent.second >= edge ? 1 : 0;
+  for (const auto& sent : event_sent) unsent += sent.second + timing::kGearboxToLaneEdges >= edge ? 1 : 0;
   for (; unsent > 0 && !events.empty(); --unsent) events.pop_back();
   event_sent.clear();
   size_t unsent_words = 0;
-  for (int64_t last_byte : monitor_sent) unsent_words += last_byte >= edge ? 1 : 0;
+  for (int64_t last_byte : monitor_sent) unsent_words += last_byte + timing::kGearboxToLaneEdges >= edge ? 1 : 0;
   for (; unsent_words > 0 && !monitor_words.empty(); --unsent_words) monitor_words.pop_back();
   monitor_sent.clear();
   size_t unsent_reads = register_read_serial - register_read_sent;

@@ -158,6 +158,10 @@ constexpr int kQueueToSlotEdges = 1;
 // G + floor(66 (s - 2) / 8), G being the first gearbox cycle
 constexpr int kStripeDecideAfterStartEdges = 1;
 
+// The lanes show the byte of gearbox cycle x in cycle x + this, so a periphery reset first sampled at
+// that edge cuts the byte
+constexpr int kGearboxToLaneEdges = 1;
+
 // The first stripe after a periphery reset is decided this many cycles after the periphery leaves reset
 constexpr int kFirstStripeEdges = 0;
 
