@@ -247,6 +247,8 @@ The checks that the table names (a register value, an event that must hold given
      - 3,000 BCs of random steps on a fixed seed each: cluster rates of 5 to 95 kHz, STREAM_CTRL, FRAME_LENGTH and LATENCY writes, BC resets, read commands of random tags and register reads.
    * - ``stream_events_sent_reads``
      - 8-BC frames on two lanes at 60 kHz per pixel with 200 reads of EVENTS_SENT, 9 to 15 BCs apart, so that many reads are released after the end of a frame event but before its end block enters the block queue. Every read must return the count of the model, which counts an event when its end block enters the queue.
+   * - ``stream_periphery_reset_at_last_byte``
+     - 16-BC frames on one lane, one frame with hits in both core columns after each periphery reset, and a periphery reset of about three BCs whose start moves one clk_480 edge later from round to round across the last bytes of that frame's event end block. Every command after the sync frames is placed in a fixed slot, so each round is timed from the end of the reset before it. An event whose last byte is not on the lanes before the reset is first sampled must not be predicted, and one whose last byte was sent must arrive.
    * - ``discard_read_timing``
      - Triggered mode on one lane with BUSY_HIGH = 1 and BUSY_LOW = 0, so that ``busy_o`` shows every block entering the queue. Command triggers of tags 0, 28, 32 and 60 are left unread with TAG_TIMEOUT = 1 and 5, and a read command of a free tag is released in the first BC after each timeout. The non-owner event waits for the discard read ahead of it, so the cycles of ``busy_o`` show the BC in which each discard read went to the columns, which must be two BCs after its timeout for a tag of either half of the table.
    * - ``stream_matrix_reset_at_beats``

@@ -1281,6 +1281,67 @@ void matrix_reset_at_beats(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------
+// Periphery reset at the last byte of a frame event
+
+// Periphery reset of a few cycles that ends in phase 5 of a BC on the command frame grid, then lock, set
+// up and stream again on one lane. Every command after the sync frames is placed in a fixed slot, so
+// that everything after the reset is timed from its end alone.
+int64_t periphery_reset_and_restart(Harness& h, int64_t from, int frame_code) {
+  constexpr int kResetEdges = 30;
+  constexpr int kEndPhase = 5;
+  int64_t end_bc = ((from + kResetEdges) / kEdgesPerBc / kBcsPerFrame + 1) * kBcsPerFrame;
+  int64_t to = kEdgesPerBc * end_bc + kEndPhase;
+  h.periphery_reset(from, to);
+  h.run_edges(from + 1 - h.edge());
+  int64_t cursor = h.commands().cursor_edge();
+  int64_t frames_before = std::max<int64_t>(0, (to + kEdgesPerBc - cursor + kEdgesPerFrame - 1) / kEdgesPerFrame);
+  h.commands().send_sync_frames(static_cast<int>(frames_before) + kSyncFramesAfterReset);
+
+  // Read STREAM_CTRL, set the stream up, zero the BCID and enter the stream, each in its own slot
+  int64_t slot = cursor / kEdgesPerBc + kBcsPerFrame * (frames_before + kSyncFramesAfterReset);
+  int address = h.registers().address("STREAM_CTRL");
+  h.scoreboard().expect_register_read(address);
+  for (uint16_t frame : read_register_frames(address)) {
+    h.commands().place_frame(slot, frame);
+    slot += kBcsPerFrame;
+  }
+  place_write(h, "LATENCY", kLatencyMin, slot);
+  place_write(h, "FRAME_LENGTH", static_cast<uint16_t>(frame_code), slot + 3 * kBcsPerFrame);
+  place_write(h, "LANES", kLanesOne, slot + 6 * kBcsPerFrame);
+  h.commands().place_frame(slot + 9 * kBcsPerFrame, kFrameBcr);
+  int64_t entry = h.commands().frame_start_bc_at_or_after(slot + 10 * kBcsPerFrame + kLatencyMin + 2 * kBcsPerFrame);
+  place_write(h, "STREAM_CTRL", 1, entry);
+  run_to_bc(h, entry + 4 * kBcsPerFrame);
+  return to;
+}
+
+// One frame pattern on one lane after a periphery reset, with a second periphery reset that starts one
+// clk_480 edge later from round to round, across the cycles in which the lane sends the last bytes of
+// the frame event. Each round is timed from the end of the reset before it, so the event ends in the
+// same cycle every round. An event whose last byte is cut must not be predicted, and one whose last
+// byte was sent must arrive.
+void periphery_reset_at_last_byte(Harness& h) {
+  constexpr int kCode = 1;
+  constexpr int kFrameAfterResetBcs = 150;
+  constexpr int kFirstFallEdges = 2604;
+  constexpr int kFalls = 10;
+  stream_setup(h, kLatencyMin, kCode, kLanesOne);
+  int64_t end = periphery_reset_and_restart(h, kEdgesPerBc * (h.bc() + 8), kCode);
+  for (int fall = 0; fall < kFalls; fall++) {
+    int64_t first = frame_start_window(h, end / kEdgesPerBc + kFrameAfterResetBcs, kCode);
+    h.check(first > h.bc() + kBcsPerFrame, "the frame after the reset is already due");
+    for (int row = 9; row <= 12; row++) h.hit(0, row, first + 6, 1);
+    for (int row : {22, 23, 30, 31}) h.hit(10, row, first + 11, 1);
+    int64_t from = end + kFirstFallEdges + fall;
+    h.progress("frame from window " + std::to_string(first) + " after a reset ending at edge " + std::to_string(end) +
+               ", periphery reset from edge " + std::to_string(from));
+    end = periphery_reset_and_restart(h, from, kCode);
+  }
+  run_stream(h, 40);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
 // Discard reads ahead of a non-owner read
 
 // Command triggers of tags in each half of the tag table are left unread and time out, and a read
@@ -1845,6 +1906,7 @@ std::vector<Scenario> streaming_scenarios() {
   list.push_back({"stream_events_sent_reads", "streaming", events_sent_reads, kLongWatchdogEdges});
   list.push_back({"stream_matrix_reset_at_beats", "streaming", matrix_reset_at_beats, kLongWatchdogEdges});
   list.push_back({"discard_read_timing", "streaming", discard_read_timing, kLongWatchdogEdges});
+  list.push_back({"stream_periphery_reset_at_last_byte", "streaming", periphery_reset_at_last_byte, kLongWatchdogEdges});
   return list;
 }
 
