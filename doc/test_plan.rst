@@ -12,6 +12,7 @@ Harness
 The harness holds one chip, one reference model and the parts below.
 All stimulus goes to the chip and to the model together, in time order, a few BCs ahead of the chip.
 Inputs change between clk_480 edges, so sample *k* of a pixel or of ``cmd_i`` is the value at edge *k* without doubt.
+Pixel and command inputs change with the falling edge of ``clk_480_i``, and the two resets a quarter period before the rising edge that first samples them, so that no reset edge meets an edge of either clock.
 ``clk_bx_i`` rises with every twelfth rising edge of ``clk_480_i``.
 
 .. list-table::
@@ -33,7 +34,7 @@ Inputs change between clk_480 edges, so sample *k* of a pixel or of ``cmd_i`` is
    * - region check
      - Reads ``chk_triggered_count`` of the bound checker of every region (the number of its entries and staging rows that hold a trigger tag) through the simulator's public access, made public by ``dv/top/region_check.vlt``. The instances are found by iterating the scopes of the design, and the check fails when any region holds a triggered entry, or when the signal is missing from any of the slice's regions.
    * - pin monitors
-     - Compare ``hit_or_o`` with the model at every edge, ``busy_o`` with the model in every clk_480 cycle, ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
+     - Compare ``hit_or_o`` with the model at every edge, ``busy_o`` with the model in every clk_480 cycle (also while either domain is in reset), ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
 
 At the end of a test, triggers and clusters stop, every host read is answered, and the untriggered hits expire.
 The test then reads the status registers and every per-column counter through MON_SEL and MON_DATA, and compares each with the model.
@@ -57,6 +58,8 @@ The run prints a PASS or FAIL line per scenario and ends with the counts of both
      - ``top/jr_top_ci`` with the other tests
    * - ``make -f dv/top/top.mk top-suite SUITE=flow``
      - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random`` or ``streaming``), outside the test runner
+   * - ``make -f dv/top/top.mk top-reset-sweeps``
+     - the reset sweeps of suite ``streaming_long`` (`Reset sweeps`_), one process per scenario on the CI build, outside CI
    * - ``make -f dv/top/top.mk top-full-scenario``
      - ``whole_matrix_bc_full_chip``, every pixel of the full 50 x 96 matrix hit in one triggered BC on four lanes, outside CI, without reading the column counters back. By the column readout rules its event drains one beat per BC from each column in column order, which takes about 19,000 BCs, or two to five hours at the full matrix's 1 to 3 BCs per second. ``FULL_SCENARIO=bottom_band_bc_full_chip`` runs the same with only the two lowest region rows hit, eight beats per column, which the column FIFOs hold.
    * - ``make -f dv/top/top.mk top-efficiency``
@@ -182,6 +185,12 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``periphery_reset_offsetN_phaseP``
      - resets
      - ``periphery_reset_under_backpressure`` with the reset started N = 0 to 12 BCs after the reference start, at clk_480 phase P = 8 and 2, then 400 BCs of design-point traffic on one lane.
+   * - ``matrix_reset_release_phases``
+     - resets
+     - 24 matrix resets of ten BCs under 30 kHz clusters at L = 16, each first sampled at one of the 12 clk_480 phases and released at the same phase and at the mirrored one (11 minus it), so every release phase comes twice. Around each start, three owner reads are due on the broadcast in phase 10 of the BC before, the BC of and the BC after the start, and five triggers name the windows from *m* - 1 to *m* + 3 around the BC *m* that starts at the clk_bx edge first sampling the release. The event of each of these reads must carry MATRIX_RESET in its end only when the read is issued up to the edge that first samples the fall, counting from the release of its read command, and in its start and end otherwise. Monitor words run throughout and MON_CLEAR follows each reset. Every event, monitor word, counter and cycle of ``busy_o`` must equal the model.
+   * - ``periphery_reset_release_phases``
+     - resets
+     - Twelve periphery resets of 44 clk_480 cycles under 20 kHz clusters, one from each clk_480 phase, so they end in every phase. After each, the host locks again, reads STREAM_CTRL, sets L = 16, sends a BC reset and triggers six BCs five apart, each with a hit, and at least five of their events must reach the host and equal the model.
    * - ``whole_matrix_bc_1_lane``, ``_4_lanes``
      - matrix
      - Every pixel of the slice hit in one triggered BC, then eight lone hits on later triggers while the big event drains. Each trigger gives one owner event, and the whole-matrix event holds every pixel.
@@ -252,6 +261,30 @@ The checks that the table names (a register value, an event that must hold given
    * - ``stream_matrix_reset_at_beats``
      - Ten 16-BC frames, each with four hits at offset 6 in core column 0 and two regions of two hits at offset 11 in column 1, and a matrix reset of three BCs whose fall moves one clk_480 edge later from frame to frame. The falls cover the cycles in which the event builder takes the last beat of column 0 and each beat of column 1, so a beat taken in the cycle that starts at the edge that first samples the fall must be delivered, and the periphery must see the reset only from the next cycle.
 
+Reset sweeps
+~~~~~~~~~~~~
+
+The reset sweeps belong to suite ``streaming_long`` and run outside CI, by name or with ``top-reset-sweeps``.
+Each reset is placed at a clk_480 phase as the specification counts it, from the edge that first samples the change.
+Every event, register read, monitor word, counter and cycle of ``busy_o`` is compared with the model, as in the other suites.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - scenario
+     - what it covers
+   * - ``stream_matrix_reset_phases``
+     - 144 matrix resets of ten BCs in a stream of 16-BC frames under 30 kHz clusters, every start phase with every release phase. Each reset starts one BC later in a frame than the one before, so the starts meet the frame reads at every BC of a frame. Monitor words run throughout and MON_CLEAR follows each reset, so a disagreement in the fill histogram stays with its reset.
+   * - ``matrix_reset_phases_triggered``
+     - The same 144 resets in triggered mode, with the reads and triggers of ``matrix_reset_release_phases`` around every reset.
+   * - ``stream_matrix_reset_cyclesN``
+     - Eight matrix resets of N = 4, 8, 12 and 24 clk_480 cycles from phase 5 in a stream under 60 kHz clusters.
+   * - ``stream_periphery_reset_cyclesN``, ``stream_periphery_reset_cyclesN_phaseP``
+     - Periphery resets of N = 2, 12, 30, 36, 44, 48, 52, 60, 72, 96, 120, 180, 240 and 360 clk_480 cycles in a stream, started at phases 0, 4 and 8, and at each phase P = 0 to 11 alone, so the release meets every phase of a BC for every length. Each is followed by lock, a register read of STREAM_CTRL and a new stream.
+   * - ``periphery_reset_cyclesN_triggered_phaseP``, ``periphery_reset_cycles2_triggered``
+     - The same lengths and phases in triggered mode, and a 2-cycle reset from phase 0. Six triggers five BCs apart, each naming a window with a hit of its own, follow each reset, and at least five of their events must reach the host and equal the model.
+
 The forced upset of one register copy is a separate test (``top/jr_top_upset``, ``dv/top/upset_test.cpp``), because it reaches the copy flip-flops through the simulator's access interface. It flips one copy of a LATENCY bit, of a pending tag's state bit, of a BCID counter bit, of the tag of a queued read, of a pending tag's start time, of a random bit of every triplicated register and array of the trigger unit, and of one bit of every triplicated register of the command decoder, the BC timer and the calibration unit. It checks that each copy is repaired at the next edge and that every event and counter still matches the model, and with two copies of one of the first five bits or of a timestamp bit it checks that the change is seen. ``make netlist-test`` runs the same test on the synthesized periphery netlists (``doc/gate_level.rst``).
 
 Cover points
@@ -299,6 +332,10 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
      - ``periphery_reset_under_backpressure``, ``matrix_reset_in_flight``, ``matrix_reset_stages``
    * - a hit in each BC around the end of each reset
      - ``matrix_reset_release``, ``periphery_reset_release``
+   * - a matrix reset first sampled at each clk_480 phase and released at each, with a read issued at the edge that first samples it
+     - ``matrix_reset_release_phases``
+   * - a periphery reset released at each clk_480 phase, and events after it
+     - ``periphery_reset_release_phases``
    * - frame events of 8, 16, 32 and 64 BCs on 1, 2 and 4 lanes
      - ``stream_frame*_*lane*``
    * - hits in the last window of a frame at L = 16, and regions empty after every frame
@@ -387,12 +424,16 @@ These rules are now stated in the specification (`Cycle timing of the periphery`
 
 The 44 scenarios of the ``streaming`` suite run in the same build and add about 110,000 BCs, about five minutes with the team simulator.
 With seeds 1, 2 and 3 all 44 agree with the model.
-In ``stream_matrix_reset_offset15`` the end of one frame event is due in the cycle in which ``rst_bx_ni`` falls, and the specification now states that such an end is not flagged MATRIX_RESET, as the chip does.
+In ``stream_matrix_reset_offset15`` the end of one frame event is due in the cycle in which ``rst_bx_ni`` falls, before the edge that first samples the fall, and the specification states that such an end is not flagged MATRIX_RESET, as the chip does.
 The region check found all 32 region checkers of the slice in every streaming scenario, and no region held a triggered entry at the end of any of them.
 
 The suite ``streaming_long`` runs outside CI, by name or with ``top-stream-random``: a long random mix of streaming and triggered traffic, register writes, resets, calibration and reads (``stream_random_long_seedN``), sweeps of periphery resets of 2 to 360 clk_480 cycles ending in every phase, matrix resets of 4 to 24 cycles, and monitor words beside non-owner reads on one, two and four lanes.
 It found one fault of the chip, fixed since (a periphery reset shorter than about four BCs reached the matrix as two short pulses, and column reports of hits written before it were still counted), and four faults of the model, also fixed: the windows masked by a configuration shift, the room of the event builder for non-owner reads, the cycles at which reads leave the read queue, and the windows cleared by a matrix reset.
 The disagreements it leaves open are listed in the README's known issues.
+
+The reset sweeps of ``streaming_long`` (`Reset sweeps`_, 357 scenarios, ``top-reset-sweeps``) place every reset from the edges that first sample it, as the specification states the reset rules.
+On main with the restated rules (seed 1) all 357 agree with the model on every event, register read, monitor word, counter and cycle of ``busy_o``, and so do ``matrix_reset_release_phases`` and ``periphery_reset_release_phases`` of the ``resets`` suite.
+The first run of the matrix sweep found one point that the specification had left open, the clk_480 edge at which a column beat is written into its FIFO: a beat sent in the BC before a matrix reset is first sampled at that edge is lost, which the chip does and the specification now states, and the model follows it.
 
 To find the first cycle at which chip and model part, run a scenario with ``+trace=FROM:TO`` (clk_480 edges).
 The run then prints, for every cycle in that range, ``busy_o``, ``hit_or_o`` and the lane bytes beside the model's block queue level, busy and event builder step.
