@@ -19,7 +19,7 @@ top/jr_top_ci.coverage_parts := +suite=flow +suite=commands +suite=corners +suit
   +suite=resets +suite=matrix +suite=random +suite=streaming
 
 # The top-level builds, and then the suites, are the longest chains of the run, so
-# they are built first and compile with as many jobs as the whole run
+# they are built first and split into as many compile jobs as the whole run has
 top/jr_top_ci.coverage_build_jobs = $(JOBS)
 top/jr_top_upset.coverage_build_jobs = $(JOBS)
 
@@ -28,11 +28,18 @@ top/jr_top_upset.coverage_build_jobs = $(JOBS)
 # machine gives a run half a core, so even the rest would pass the test limit.
 unit/core_col/tb_core_col.coverage_parts := +group=directed +group=random
 
+# Verilate into as many files as there are compile jobs, then compile with a make
+# of its own. Under make ci that make takes its compile jobs from the job slots of
+# make ci, so that a build uses idle cores without crowding the runs.
+coverage_verilate = $(VERILATOR_SIM) --output-groups $(BUILD_JOBS) -f $(1) --top-module $(2) \
+  -Mdir $(3)/obj -o sim $(COVERAGE_OPTIONS)
+coverage_compile = $(MAKE) --no-print-directory -C $(3)/obj -f V$(2).mk $(if $(CI_SHARED_JOBS),,-j $(BUILD_JOBS))
+
 # A C++ harness never writes the counts itself, so a bound writer does it from each model's final step
 coverage_writer = dv/coverage/jr_coverage_writer.sv $(3)/coverage_bind.sv dv/coverage/jr_coverage_writer.cpp
-coverage_build_sv = $(call verilator_build_sv,$(1),$(2),$(3)) $(COVERAGE_OPTIONS)
+coverage_build_sv = $(call coverage_verilate,$(1),$(2),$(3)) --main --exe --timing && $(call coverage_compile,$(1),$(2),$(3))
 coverage_build_cpp = echo "bind $(2) jr_coverage_writer u_coverage_writer ();" > $(3)/coverage_bind.sv && \
-  $(call verilator_build_cpp,$(1),$(2),$(3)) $(COVERAGE_OPTIONS) $(coverage_writer)
+  $(call coverage_verilate,$(1),$(2),$(3)) --cc --exe $(coverage_writer) && $(call coverage_compile,$(1),$(2),$(3))
 coverage_run_sv = $(call verilator_run_sv,$(1),$(2),$(3),$(4)) +verilator+coverage+file+$(3)/seed-$(4)-$(5).dat
 coverage_run_cpp = env COVERAGE_PREFIX=$(3)/seed-$(4)-$(5) $(call verilator_run_cpp,$(1),$(2),$(3),$(4))
 
