@@ -12,7 +12,8 @@ Running
 ``make coverage`` builds and runs every test, then prints the report.
 The build and run of each test report their progress as they go, and the report ends with one line per figure that says MET or MISSED.
 Each seed of a test, and each part where a test is split into parts, runs as a job of its own once the test is built.
-The top-level test is built first and compiles with ``JOBS`` jobs, as its build followed by its eight parts takes longest.
+The two top-level tests are built first, each split into ``JOBS`` compile jobs, as a top-level build followed by its runs takes longest.
+Under ``make ci`` the compile jobs of every build take their turns in the job slots of ``make ci``.
 
 .. list-table::
    :header-rows: 1
