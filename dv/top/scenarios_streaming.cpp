@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <map>
 #include <random>
 #include <set>
 #include <string>
@@ -960,28 +961,132 @@ void reads_behind_frames(Harness& h) {
 // ---------------------------------------------------------------------------
 // Matrix reset release phases
 
+// A read issued in phase 10 up to the edge that first samples the fall of rst_bx_ni is flagged in its
+// end only, and a later one, held through the reset, in its start and end. The reads are those of the
+// triggers that matrix_reset_phases places for phase 10 of BCs s - 1, s and s + 1. Each is issued in
+// the first of these BCs that its release allows, one BC after the read before it at the earliest.
+// Returns whether one of them was issued at the edge that first samples the fall.
+bool check_reads_at_start(Harness& h, int64_t start_bc, int64_t from, const std::map<int, int64_t>& read_sent,
+                          size_t received_before) {
+  constexpr int kReadIssuePhase = 10;
+  constexpr int kInPhaseLast = 4;
+  const auto& received = h.scoreboard().received();
+  bool issued_at_fall = false;
+  int64_t previous_issue_bc = start_bc - 2;
+  for (int64_t read_bc = start_bc - 1; read_bc <= start_bc + 1; read_bc++) {
+    int tag = -1;
+    for (const auto& record : h.commands().trigger_log()) {
+      if (record.command_bc == read_bc - kTriggerDelayK - 1) tag = record.tag;
+    }
+    std::string what = "read due in phase 10 of BC " + std::to_string(read_bc) + " (tag " + std::to_string(tag) + ")";
+    auto sent = read_sent.find(tag);
+    if (!h.check(tag >= 0 && sent != read_sent.end(), what + ": not sent before the reset")) continue;
+
+    // Release in phase 10 of the BC in which the frame's last bit ends, or one later out of phase
+    int64_t release_bc = (sent->second + kEdgesPerBc - 1 - kInPhaseLast) / kEdgesPerBc;
+    int64_t issue_bc = std::max({read_bc, release_bc + 1, previous_issue_bc + 1});
+    previous_issue_bc = issue_bc;
+    bool issued = kEdgesPerBc * issue_bc + kReadIssuePhase <= from;
+    issued_at_fall |= kEdgesPerBc * issue_bc + kReadIssuePhase == from;
+
+    auto event = std::find_if(received.begin() + static_cast<std::ptrdiff_t>(received_before), received.end(),
+                              [tag](const ReceivedEvent& item) { return item.tag == tag && !item.tag_unknown; });
+    if (!h.check(event != received.end(), what + ": no event received")) continue;
+    h.check(event->matrix_reset_end && event->matrix_reset_start != issued,
+            what + ", issued in BC " + std::to_string(issue_bc) +
+                (issued ? ": expected MATRIX_RESET in its end only" : ": expected MATRIX_RESET in its start and end"));
+  }
+  return issued_at_fall;
+}
+
 // Matrix resets that start and end at every clk_480 phase, with monitor words sent throughout, so the
-// fill histogram shows which occupancy samples each reset clears
-void matrix_reset_phases(Harness& h, bool stream) {
+// fill histogram shows which occupancy samples each reset clears. MON_CLEAR after each reset keeps a
+// disagreement with its own reset. Each reset starts one BC later in a 16-BC frame than the one before,
+// so that in streaming mode the starts meet the frame reads at every BC of a frame. In triggered mode
+// three owner reads are due on the broadcast around the start, in phase 10 of BCs s - 1, s and s + 1
+// for a start in BC s, and five triggers name the windows from m - 1 to m + 3 around the BC m that
+// starts at the clk_bx edge that first samples the release.
+void matrix_reset_phases(Harness& h, bool stream, const std::vector<std::pair<int, int>>& phases) {
   stream_setup(h, kLatencyMin, 1, kLanesFour);
   h.write("MON_CTRL", 1);
   h.wait_commands();
   start_clusters(h, 30.0);
-  if (stream) enter_stream(h);
-  run_stream(h, 100);
-  for (int start_phase : {0, 5}) {
-    for (int end_phase = 0; end_phase < kEdgesPerBc; end_phase++) {
-      int errors = h.errors();
-      int64_t from = kEdgesPerBc * (h.bc() + 10) + start_phase;
-      int64_t to = kEdgesPerBc * (h.bc() + 20) + end_phase;
-      h.matrix_reset(from, to);
-      run_stream(h, 160);
-      h.progress("matrix reset from phase " + std::to_string(start_phase) + " to phase " + std::to_string(end_phase) +
-                 (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
-    }
+  if (stream) {
+    enter_stream(h);
+  } else {
+    h.commands().set_read_delay(4);
   }
+  run_stream(h, 100);
+  int disagreeing = 0;
+  int index = 0;
+  int reads_at_fall = 0;
+  for (auto [start_phase, end_phase] : phases) {
+    int errors = h.errors();
+    size_t received_before = h.scoreboard().received().size();
+    int64_t frame_bc = frame_start_window(h, h.bc() + 40 - kLatencyMin, 1) + kLatencyMin;
+    int64_t start_bc = frame_bc + index % frame_length(1);
+    int64_t from = kEdgesPerBc * start_bc + start_phase;
+    int64_t to = kEdgesPerBc * (start_bc + 10) + end_phase;
+    int64_t run_bc = (to + kEdgesPerBc - 1) / kEdgesPerBc + 1;
+    if (!stream) {
+      // Send a sync frame ahead of the triggers, so that the periodic one cannot delay their reads
+      h.commands().place_frame(h.commands().frame_start_bc_at_or_after(start_bc - 24), kFrameSync);
+      for (int64_t read_bc = start_bc - 1; read_bc <= start_bc + 1; read_bc++) {
+        h.commands().trigger_at(read_bc - kTriggerDelayK - 1, -1);
+      }
+      for (int64_t window = run_bc - 2; window <= run_bc + 2; window++) h.commands().trigger_at(window + kLatencyMin, -1);
+    }
+    h.matrix_reset(from, to);
+
+    // Note when the reads around the start were sent, before their events answer them
+    run_to_bc(h, start_bc);
+    std::map<int, int64_t> read_sent;
+    for (const auto& read : h.commands().reads()) read_sent[read.tag] = read.sent_edge;
+    run_to_bc(h, start_bc + 160);
+    if (!stream) reads_at_fall += check_reads_at_start(h, start_bc, from, read_sent, received_before);
+
+    // Clear the histogram and counters before the next reset
+    h.write("MON_CLEAR", 1);
+    h.wait_commands();
+    disagreeing += h.errors() != errors;
+    index++;
+    h.progress("matrix reset from phase " + std::to_string(start_phase) + " of BC " + std::to_string(start_bc) +
+               " to phase " + std::to_string(end_phase) + ", running from BC " + std::to_string(run_bc) +
+               (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
+  }
+  h.progress(std::to_string(index) + " matrix resets, " + std::to_string(disagreeing) + " with an error");
   h.write("MON_CTRL", 0);
-  conclude_stream(h);
+  if (stream) {
+    conclude_stream(h);
+    return;
+  }
+  h.stop_clusters();
+  h.drain();
+  h.check_counters();
+  h.check_pixel_config();
+  h.check(h.commands().directed_triggers_missed() == 0, "a directed trigger was placed too late");
+  h.check(!h.scoreboard().received().empty(), "no event was received");
+  h.progress(std::to_string(reads_at_fall) + " resets met a read issued at the edge that first samples the fall");
+  h.check(reads_at_fall > 0, "no read was issued at the edge that first samples the fall of a matrix reset");
+}
+
+// Every start phase with every release phase
+std::vector<std::pair<int, int>> every_phase_pair() {
+  std::vector<std::pair<int, int>> pairs;
+  for (int start_phase = 0; start_phase < kEdgesPerBc; start_phase++) {
+    for (int end_phase = 0; end_phase < kEdgesPerBc; end_phase++) pairs.push_back({start_phase, end_phase});
+  }
+  return pairs;
+}
+
+// Every start phase with two release phases, so that every release phase comes twice
+std::vector<std::pair<int, int>> crossed_phase_pairs() {
+  std::vector<std::pair<int, int>> pairs;
+  for (int start_phase = 0; start_phase < kEdgesPerBc; start_phase++) {
+    pairs.push_back({start_phase, start_phase});
+    pairs.push_back({start_phase, kEdgesPerBc - 1 - start_phase});
+  }
+  return pairs;
 }
 
 // ---------------------------------------------------------------------------
@@ -1072,8 +1177,11 @@ void short_matrix_resets(Harness& h, int length, int phase) {
 // Short periphery resets
 
 // Periphery resets of a few clk_480 cycles to a few BCs, started at the given phases, each followed by
-// lock, a register read and, in streaming mode, a new stream
+// lock, a register read and, in streaming mode, a new stream. In triggered mode six triggers and their
+// reads follow each reset, and at least five of their events must be compared with the model.
 void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& lengths, const std::vector<int>& phases) {
+  constexpr int kTriggersAfterReset = 6;
+  constexpr int kEventsAfterReset = 5;
   stream_setup(h, kLatencyMin, 1, kLanesFour);
   start_clusters(h, 20.0);
   if (stream) enter_stream(h);
@@ -1093,14 +1201,25 @@ void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& len
       h.write("FRAME_LENGTH", 1);
       h.wait_commands();
       send_bcr(h, kLatencyMin);
+      int64_t compared = h.scoreboard().events_compared();
       if (stream) {
         enter_stream(h);
+        run_stream(h, 40);
       } else {
+        // Trigger six BCs five apart, each with a hit of its own, then wait for their events
         h.commands().set_read_delay(kLatencyMin + 8);
-        h.commands().set_trigger_rate(1.0 / 40.0);
+        int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + 24);
+        for (int i = 0; i < kTriggersAfterReset; i++) {
+          h.hit(i, 3 * i, first + 5 * i - kLatencyMin, 1);
+          h.commands().trigger_at(first + 5 * i, -1);
+        }
+        run_stream(h, 40);
+        h.run_until([&h, compared] { return h.scoreboard().events_compared() - compared >= kTriggersAfterReset; }, 400,
+                    "the events of the triggers after the reset");
+        int64_t events = h.scoreboard().events_compared() - compared;
+        h.check(events >= kEventsAfterReset, std::to_string(events) + " events compared after the reset, expected at least " +
+                                                 std::to_string(kEventsAfterReset));
       }
-      run_stream(h, 40);
-      h.commands().set_trigger_rate(0.0);
       h.progress("periphery reset of " + std::to_string(length) + " cycles from phase " + std::to_string(phase) +
                  (h.errors() == errors ? ": no error" : ": " + std::to_string(h.errors() - errors) + " errors"));
     }
@@ -1115,7 +1234,90 @@ void short_periphery_resets(Harness& h, bool stream, const std::vector<int>& len
     h.check_counters();
     h.check_pixel_config();
     h.check(!h.scoreboard().received().empty(), "no event was received");
+    h.check(h.commands().directed_triggers_missed() == 0, "a directed trigger was placed too late");
   }
+}
+
+// ---------------------------------------------------------------------------
+// Event counter reads beside frame ends
+
+// Reads of EVENTS_SENT at drifting distances from the ends of short frames on two lanes, so that some
+// reads are released between the end of an event and the entry of its end block into the block queue
+void events_sent_reads(Harness& h) {
+  stream_setup(h, kLatencyMin, 0, kLanesTwo);
+  start_clusters(h, 60.0);
+  enter_stream(h);
+  run_stream(h, 40);
+  int address = h.registers().address("EVENTS_SENT");
+  for (int i = 0; i < 200; i++) {
+    h.read_async(address);
+    h.run_bcs(9 + i % 7);
+  }
+  run_stream(h, 40);
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Matrix reset at the column beats of a frame event
+
+// One frame pattern, hits at offset 6 in core column 0 and at offset 11 in two regions of column 1,
+// repeated with a matrix reset that falls one clk_480 edge later each time. The falls cover the cycles
+// in which the event builder takes the last beat of column 0 and the two beats of column 1.
+void matrix_reset_at_beats(Harness& h) {
+  constexpr int kCode = 1;
+  constexpr int kResetBcs = 3;
+  constexpr int kFirstFallEdge = 730;
+  constexpr int kFalls = 10;
+  stream_setup(h, kLatencyMin, kCode, kLanesFour);
+  enter_stream(h);
+  run_stream(h, 40);
+  for (int step = 0; step < kFalls; step++) {
+    int64_t first = frame_start_window(h, h.bc() + 20, kCode);
+    for (int row = 9; row <= 12; row++) h.hit(0, row, first + 6, 1);
+    for (int row : {22, 23, 30, 31}) h.hit(10, row, first + 11, 1);
+    int64_t from = kEdgesPerBc * first + kFirstFallEdge + step;
+    h.matrix_reset(from, from + kEdgesPerBc * kResetBcs);
+    h.progress("frame from window " + std::to_string(first) + ", matrix reset from edge " + std::to_string(from));
+    run_to_bc(h, first + 120);
+  }
+  conclude_stream(h);
+}
+
+// ---------------------------------------------------------------------------
+// Discard reads ahead of a non-owner read
+
+// Command triggers of tags in each half of the tag table are left unread and time out, and a read
+// command of a free tag is released one BC after each timeout. BUSY_HIGH = 1 on one lane makes busy_o
+// show the cycle in which the non-owner event enters the block queue, which follows the end of the
+// discard read ahead of it, and so the BC in which the discard read went to the columns.
+void discard_read_timing(Harness& h) {
+  constexpr int kProbeTag = 63;
+  stream_setup(h, kLatencyMin, 1, kLanesOne);
+  h.write("BUSY_HIGH", 1);
+  h.write("BUSY_LOW", 0);
+  h.wait_commands();
+  h.commands().set_auto_reads(false);
+  for (int timeout : {1, 5}) {
+    h.write("TAG_TIMEOUT", static_cast<uint16_t>(timeout));
+    h.wait_commands();
+    for (int tag : {0, 28, 32, 60}) {
+      int64_t first = h.commands().frame_start_bc_at_or_after(h.bc() + 20);
+      h.hit(0, tag % h.pixel_rows(), first - kLatencyMin, 1);
+      h.commands().trigger_at(first, tag / kBcsPerFrame);
+
+      // Release the read in the first BC after the timeout that a frame start allows
+      int64_t timeout_bc = first + kTriggerDelayK + timeout;
+      int64_t read_bc = h.commands().frame_start_bc_at_or_after(timeout_bc + 1 - kBcsPerFrame);
+      h.commands().place_frame(read_bc, read_frame(kProbeTag));
+      h.progress("tag " + std::to_string(tag) + " times out in BC " + std::to_string(timeout_bc) +
+                 ", read command released in BC " + std::to_string(read_bc + kBcsPerFrame));
+      run_to_bc(h, first + 100);
+    }
+  }
+  h.commands().set_auto_reads(true);
+  h.write("TAG_TIMEOUT", 0);
+  h.drain();
+  h.check_counters();
 }
 
 // ---------------------------------------------------------------------------
@@ -1225,10 +1427,9 @@ void long_leave(Harness& h, LongState& state) {
 void long_periphery_reset(Harness& h, LongState& state, int frame_code) {
   h.commands().set_trigger_rate(0.0);
   h.wait_commands();
-  // Keep resets to four BCs or more and off phase 0 at their end: shorter ones trip the region
-  // checkers' timestamp assertion (stream_periphery_reset_cycles30), and both are left to their sweeps
+  // Draw a share of resets of a few clk_480 cycles, the others up to 40 BCs, ending at any phase
   int64_t from = kEdgesPerBc * (h.bc() + state.draw(6, 30)) + state.draw(0, 11);
-  int64_t to = kEdgesPerBc * (from / kEdgesPerBc + state.draw(5, 40)) + state.draw(1, 11);
+  int64_t to = state.chance(30) ? from + state.draw(2, 48) : from + kEdgesPerBc * state.draw(2, 40) + state.draw(0, 11);
   h.periphery_reset(from, to);
   h.progress("periphery reset from edge " + std::to_string(from) + " to edge " + std::to_string(to));
   h.run_edges(from + 1 - h.edge());
@@ -1429,10 +1630,8 @@ void long_stream_action(Harness& h, LongState& state, int& frame_code) {
     h.write("SIZE_CAP", static_cast<uint16_t>(cap));
     h.write("BUSY_HIGH", static_cast<uint16_t>(high));
     h.write("BUSY_LOW", static_cast<uint16_t>(low));
-    // Keep monitor words off: beside non-owner events on one or two lanes their slots differ between
-    // the chip and the model (monitor_ratio16_lanes0_reads), which would hide everything after it
     int ratio = state.draw(0, 24);
-    int monitor = 0;
+    int monitor = state.draw(0, 1);
     h.write("SERVICE_RATIO", static_cast<uint16_t>(ratio));
     h.write("MON_CTRL", static_cast<uint16_t>(monitor));
     what = "SIZE_CAP " + std::to_string(cap) + ", busy " + std::to_string(high) + " to " + std::to_string(low) +
@@ -1510,6 +1709,9 @@ void random_long(Harness& h, uint32_t seed) {
     long_stream_action(h, state, frame_code);
     run_stream(h, state.draw(20, 300));
   }
+  // Stop monitor words, so that none is still on its way when the run ends
+  h.write("MON_CTRL", 0);
+
   // Let every command tag that the host lost track of time out, and read the others
   h.commands().set_trigger_rate(0.0);
   h.write("TAG_TIMEOUT", 64);
@@ -1588,7 +1790,7 @@ std::vector<Scenario> streaming_scenarios() {
     }
   }
   list.push_back({"stream_matrix_reset_phases", "streaming_long",
-                  [](Harness& h) { matrix_reset_phases(h, true); }, kLongWatchdogEdges});
+                  [](Harness& h) { matrix_reset_phases(h, true, every_phase_pair()); }, kLongWatchdogEdges});
   for (int ratio : {0, 2, 3, 5, 24}) {
     for (int lanes_code : {kLanesOne, kLanesFour}) {
       list.push_back({"stream_monitor_ratio" + std::to_string(ratio) + "_lanes" + std::to_string(lanes_code),
@@ -1620,6 +1822,32 @@ std::vector<Scenario> streaming_scenarios() {
     list.push_back({"stream_random_long_seed" + std::to_string(seed), "streaming_long",
                     [seed](Harness& h) { random_long(h, seed); }, kLongWatchdogEdges});
   }
+
+  // Reset phase sweeps in triggered mode, after the long mix so that every earlier scenario keeps its
+  // seed. The periphery resets take the lengths and start phases of the streaming sweep above, so the
+  // release meets every phase of a BC.
+  list.push_back({"matrix_reset_phases_triggered", "streaming_long",
+                  [](Harness& h) { matrix_reset_phases(h, false, every_phase_pair()); }, kLongWatchdogEdges});
+
+  // The shorter sweeps of CI in triggered mode: every matrix reset start phase with two release phases,
+  // and periphery resets of 44 cycles from every start phase, which end in every phase
+  list.push_back({"matrix_reset_release_phases", "resets",
+                  [](Harness& h) { matrix_reset_phases(h, false, crossed_phase_pairs()); }, kLongWatchdogEdges});
+  list.push_back({"periphery_reset_release_phases", "resets",
+                  [](Harness& h) { short_periphery_resets(h, false, {44}, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11}); },
+                  kLongWatchdogEdges});
+  for (int length : {2, 12, 30, 36, 44, 48, 52, 60, 72, 96, 120, 180, 240, 360}) {
+    for (int phase = 0; phase < kEdgesPerBc; phase++) {
+      list.push_back({"periphery_reset_cycles" + std::to_string(length) + "_triggered_phase" + std::to_string(phase),
+                      "streaming_long", [length, phase](Harness& h) { short_periphery_resets(h, false, {length}, {phase}); },
+                      kLongWatchdogEdges});
+    }
+  }
+
+  // Later scenarios go last, so every scenario above keeps its seed
+  list.push_back({"stream_events_sent_reads", "streaming", events_sent_reads, kLongWatchdogEdges});
+  list.push_back({"stream_matrix_reset_at_beats", "streaming", matrix_reset_at_beats, kLongWatchdogEdges});
+  list.push_back({"discard_read_timing", "streaming", discard_read_timing, kLongWatchdogEdges});
   return list;
 }
 

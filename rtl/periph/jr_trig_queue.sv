@@ -52,6 +52,7 @@ module jr_trig_queue
     logic [AddressWidth-1:0] read_pointer;
     logic [CountWidth-1:0]   count;
     logic [OtherWidth-1:0]   other_count;
+    logic [CountWidth-1:0]   earlier;
     logic                    head_valid;
     read_entry_t             head;
   } queue_state_t;
@@ -65,6 +66,7 @@ module jr_trig_queue
 
   typedef struct packed {
     logic                pending;
+    logic                keep;
     logic [TagWidth-1:0] tag;
   } bcast_read_t;
 
@@ -97,10 +99,12 @@ module jr_trig_queue
   read_desc_t                        desc_q;
   read_desc_t                        desc_d;
   logic                              handshake;
+  logic                              owner_taken;
   logic                              broadcast_now;
   bcast_read_t                       bcast_read_q;
   bcast_read_t                       bcast_read_d;
   logic                              read_pending_q;
+  logic                              read_keep_q;
   logic         [      TagWidth-1:0] read_tag_q;
 
   // ---------------------------------------------------------------------------
@@ -168,9 +172,16 @@ module jr_trig_queue
     end else if (other_pop && !other_push) begin
       state_d.other_count = state.other_count - 1'b1;
     end
+
+    // Count the reads that entered the queue in an earlier BC, which stand in front of the others
+    if (broadcast_now) begin
+      state_d.earlier = state_d.count + CountWidth'(state_d.head_valid);
+    end else if (pop && (state.earlier != '0)) begin
+      state_d.earlier = state.earlier - 1'b1;
+    end
   end
 
-  assign state_enable = push || load || pop;
+  assign state_enable = push || load || pop || broadcast_now;
 
   jr_tmr_reg #(
       .Width     (QueueStateWidth),
@@ -221,7 +232,7 @@ module jr_trig_queue
     end else begin
       start_q        <= table_queue_start_i;
       bcid_q         <= table_queue_bcid_i;
-      matrix_reset_q <= table_queue_matrix_reset_i;
+      matrix_reset_q <= table_queue_matrix_reset_i || matrix_in_reset_i;
       stream_q       <= table_queue_stream_i;
       frame_code_q   <= table_queue_frame_code_i;
       first_ts_q     <= table_queue_first_ts_i;
@@ -242,9 +253,12 @@ module jr_trig_queue
   // ---------------------------------------------------------------------------
   // Issue, in queue order
 
+  // Start no owner read while the one before still waits for its broadcast word, so that a late
+  // hand-over delays the next read rather than meeting it in one BC. Start none in the BC in
+  // which it entered the queue either, which a timeout read of a low tag group could otherwise do.
   assign owner_go = bx_valid_i && (bx_phase_i == IssuePhase) && state.head_valid
-      && state.head.owner && (settle_q == Settled) && !early_q && !matrix_in_reset_i
-      && evb_trig_issue_ok_i && !desc_valid_q;
+      && state.head.owner && (state.earlier != '0) && (settle_q == Settled) && !early_q
+      && !matrix_in_reset_i && evb_trig_issue_ok_i && !desc_valid_q && !read_pending_q;
   assign other_go = state.head_valid && !state.head.owner && !desc_valid_q;
 
   always_comb begin
@@ -258,14 +272,19 @@ module jr_trig_queue
     desc_d.first_ts = (state.head.owner && stream_q) ? first_ts_q : '0;
   end
 
-  assign handshake = desc_valid_q && evb_trig_desc_ready_i;
+  assign handshake   = desc_valid_q && evb_trig_desc_ready_i;
+  assign owner_taken = handshake && desc_q.owner;
 
+  // An owner read that the event builder has not taken by the end of a cycle in which the matrix
+  // is seen in reset carries the reset flag, like a read started after the reset
   always_comb begin
     issue_d = issue_q;
     if (owner_go || other_go) begin
       issue_d = '{valid: 1'b1, desc: desc_d};
     end else if (handshake) begin
       issue_d.valid = 1'b0;
+    end else if (issue_q.valid && issue_q.desc.owner && matrix_in_reset_i) begin
+      issue_d.desc.matrix_reset = 1'b1;
     end
   end
 
@@ -283,16 +302,21 @@ module jr_trig_queue
   assign desc_valid_q = issue_q.valid;
   assign desc_q = issue_q.desc;
 
-  // Put an accepted owner read on the next broadcast word
+  // Put an accepted owner read on the next broadcast word. Keep it off that word when the matrix
+  // is seen in reset before the word is loaded, because the event builder then closes it without
+  // data, but let it hold back the next owner read all the same.
   assign broadcast_now = bx_valid_i && (bx_phase_i == LastPhase);
 
   always_comb begin
     bcast_read_d = bcast_read_q;
-    if (broadcast_now || (handshake && desc_q.owner)) begin
+    if (broadcast_now || owner_taken) begin
       bcast_read_d.pending = !broadcast_now;
     end
-    if (handshake && desc_q.owner) begin
+    if (owner_taken) begin
       bcast_read_d.tag = desc_q.tag;
+    end
+    if (owner_taken || matrix_in_reset_i) begin
+      bcast_read_d.keep = !matrix_in_reset_i;
     end
   end
 
@@ -308,11 +332,13 @@ module jr_trig_queue
   );
 
   assign read_pending_q = bcast_read_q.pending;
+  assign read_keep_q = bcast_read_q.keep;
   assign read_tag_q = bcast_read_q.tag;
 
   assign trig_evb_desc_valid_o = desc_valid_q;
   assign trig_evb_desc_o = desc_q;
-  assign queue_bcast_read_valid_o = read_pending_q || (handshake && desc_q.owner);
-  assign queue_bcast_read_tag_o = (handshake && desc_q.owner) ? desc_q.tag : read_tag_q;
+  assign queue_bcast_read_valid_o = ((read_pending_q && read_keep_q) || owner_taken)
+      && !matrix_in_reset_i;
+  assign queue_bcast_read_tag_o = owner_taken ? desc_q.tag : read_tag_q;
 
 endmodule
