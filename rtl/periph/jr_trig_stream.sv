@@ -38,6 +38,12 @@ module jr_trig_stream
   // that was free in phase 11 is still free.
   localparam logic [PhaseWidth-1:0] ApplyPhase = PhaseWidth'(1);
 
+  // Phase marks of the decision and of the tag, set one cycle ahead
+  typedef struct packed {
+    logic decide;
+    logic apply;
+  } phase_marks_t;
+
   typedef struct packed {
     logic [LatencyWidth-1:0]   latency;
     logic [FrameCodeWidth-1:0] frame_code;
@@ -78,36 +84,54 @@ module jr_trig_stream
     logic [TagWidth-1:0] tag;
   } choice_t;
 
-  force_t                   force_q;
-  force_t                   force_d;
-  logic                     force_enable;
-  mode_t                    mode_q;
-  mode_t                    mode_d;
-  frame_t                   frame_q;
-  frame_t                   frame_d;
-  logic                     frame_enable;
-  search_t                  search_q;
-  search_t                  search_d;
-  logic                     search_enable;
-  choice_t                  choice_q;
-  choice_t                  choice_d;
-  logic                     decide;
-  logic                     apply;
-  logic                     frame_start;
-  logic                     entry;
-  logic                     boundary;
-  logic                     leave;
-  logic                     new_frame;
-  logic                     trigger;
-  logic    [   NumTags-1:0] after;
-  logic    [   NumTags-1:0] free_after;
-  logic    [ NumGroups-1:0] group_after;
-  logic    [ NumGroups-1:0] group_any;
-  logic    [GroupWidth-1:0] pick_group;
-  logic                     accepted_q;
-  logic                     refused_q;
+  force_t                        force_q;
+  force_t                        force_d;
+  logic                          force_enable;
+  mode_t                         mode_q;
+  mode_t                         mode_d;
+  frame_t                        frame_q;
+  frame_t                        frame_d;
+  logic                          frame_enable;
+  search_t                       search_q;
+  search_t                       search_d;
+  logic                          search_enable;
+  choice_t                       choice_q;
+  choice_t                       choice_d;
+  phase_marks_t                  marks_q;
+  phase_marks_t                  marks_d;
+  logic                          decide;
+  logic                          apply;
+  logic                          frame_start;
+  logic                          entry;
+  logic                          boundary;
+  logic                          leave;
+  logic                          new_frame;
+  logic                          trigger;
+  logic         [   NumTags-1:0] after;
+  logic         [   NumTags-1:0] free_after;
+  logic         [ NumGroups-1:0] group_after;
+  logic         [ NumGroups-1:0] group_any;
+  logic         [GroupWidth-1:0] pick_group;
+  logic                          accepted_q;
+  logic                          refused_q;
 
-  assign decide = bx_valid_i && (bx_phase_i == LastPhase);
+  // Decode the phases a cycle ahead, because the phase input arrives too late to select the 64
+  // start times of the tag table. The phase runs on by one in every cycle once it is found.
+  assign marks_d.decide = bx_valid_i && (bx_phase_i == LastPhase - 1'b1);
+  assign marks_d.apply  = bx_valid_i && (bx_phase_i == ApplyPhase - 1'b1);
+
+  jr_tmr_reg #(
+      .Width     ($bits(phase_marks_t)),
+      .ResetValue('0)
+  ) u_marks (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(1'b1),
+      .data_i  (marks_d),
+      .data_o  (marks_q)
+  );
+
+  assign decide = marks_q.decide;
 
   // ---------------------------------------------------------------------------
   // Latency and frame length in force
@@ -263,7 +287,7 @@ module jr_trig_stream
   // ---------------------------------------------------------------------------
   // Running frame
 
-  assign apply = search_q.pending && bx_valid_i && (bx_phase_i == ApplyPhase);
+  assign apply = search_q.pending && marks_q.apply;
 
   always_comb begin
     frame_d = frame_q;
