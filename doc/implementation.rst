@@ -45,6 +45,7 @@ The table comes from one ``make synth SYNTH_JOBS=1 SYNTH_THREADS=2``, one run at
 Each time is that of the synthesis step alone.
 Inside the same call, ``make abstract-region`` took 19 s and ``make abstract-col96`` 491 s to write the timing abstracts of the region and the 96-row column.
 The BC timer was then changed to take a periphery reset released one clk_480 cycle early, and ``jr_top`` to hold the matrix in periphery reset through short resets, so the ``jr_bx_timer`` row comes from ``make synth-jr_bx_timer`` after that change.
+The ``jr_trig`` row comes from ``make synth-jr_trig SYNTH_THREADS=2`` after the later changes of its read queue and of the phase decode of its stream (see below), which the ``slice`` and ``chip`` rows predate.
 The ``slice`` and ``chip`` rows come from ``make synth-slice synth-chip SYNTH_THREADS=3`` after that change, which also synthesized ``region`` and ``col96`` again with the figures of the table. Before it, the same ``make synth`` call gave 821,672 cells and 140 ps on clk_480 for the slice, and 315,979 cells and 83 ps for the chip.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
@@ -52,7 +53,7 @@ run             module            size                  cells   registers area  
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 ``jr_bx_timer`` ``jr_bx_timer``   unit                  277     55        41         1395    24816  1236  pass   0
 ``jr_cmd``      ``jr_cmd``        unit                  2,583   454       372        762     -      1076  pass   1
-``jr_trig``     ``jr_trig``       unit                  105,696 19,203    15,998     178     -      178   pass   10
+``jr_trig``     ``jr_trig``       unit                  105,731 19,233    16,003     94      -      228   pass   16
 ``jr_cfg``      ``jr_cfg``        50 columns            5,012   957       744        667     -      454   pass   1
 ``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   0
 ``jr_evb``      ``jr_evb``        50 columns            119,075 29,888    17,115     174     -      203   none   13
@@ -99,6 +100,7 @@ Earlier misses were closed in the RTL:
 * The pixel configuration step register of each column drove the clock-gate enables of its 192 regions and its own enable loop (-1,264 ps on the chip). Hold registers now keep the loop, and drive registers, reloaded every cycle from the hold value, drive the columns.
 * ``jr_mon`` missed by 56 ps from the phase decode to the shared counter read port. The register slot, the word slot and the pass cycles are now decoded a cycle ahead into registers.
 * ``jr_trig`` missed by 41 ps from ``bx_phase_i`` to the tag age subtraction, and the slice by 11 ps from the scan group register to the same subtraction. The scan group is now decoded a cycle ahead and held one-hot.
+* ``jr_trig`` missed by 148 ps from ``bx_phase_i`` through the frame decision of its stream to the 64 tag start times (``make synth-jr_trig``, after the read queue changes, which touch none of that path; the same path had 178 ps and 26 ps in earlier runs). The stream now decodes its decision and tag phases a cycle ahead into a triplicated register.
 * The chip missed by 74 ps from the fill count of the payload packer of ``jr_enc`` into its accumulator. The packer now holds the word offset of its fill one-hot, with one-hot selects for a two-step record shift.
 * The chip missed by 171 ps from the lane cursor of the output scheduler of ``jr_out`` through the ready of the monitor word to the counter read of the monitor word sequencer of ``jr_mon``. The sequencer now reads the next word in every read slot and settles a load in the cycle after its slot, so the ready reaches only two flip-flops.
 
@@ -108,10 +110,12 @@ Triplicated registers
 ``make synth`` checks that every bit of the three copies of each ``jr_tmr_reg`` remains a flip-flop of its own, first in the register record of synthesis and then by name in the written netlist.
 ``make pnr`` repeats the netlist check on the routed netlist of each block that holds copies.
 The check also fails when a register listed for the top in ``syn/tmr_required.txt`` is not a ``jr_tmr_reg`` of the source, so a register that loses its triplication in the RTL is caught as well.
-The list holds every triplicated register of the design: the 25 registers and arrays of ``jr_trig`` and the 2, 8, 2 and 4 registers of ``jr_bx_timer``, ``jr_cmd``, ``jr_cfg`` and ``jr_cal``, each for the unit alone and inside ``jr_top``.
-So every one of the 41 instances of the slice and the chip is required.
+The list holds every triplicated register of the design: the 26 registers and arrays of ``jr_trig`` and the 2, 8, 2 and 4 registers of ``jr_bx_timer``, ``jr_cmd``, ``jr_cfg`` and ``jr_cal``, each for the unit alone and inside ``jr_top``.
+So every one of the 42 instances of the slice and the chip is required.
 
 The synthesis rows come from the ``make synth`` of the synthesis table, and the routed rows from the ``make pnr`` of the layout table.
+The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr PNR_BLOCKS=jr_trig`` on the final RTL, which added 30 copy bits (3 for the broadcast read, 21 for the count of reads that entered the read queue in an earlier BC and 6 for the phase marks of the stream).
+The ``slice`` and ``chip`` rows predate these changes and list 41 instances.
 Copy bits count each bit once in each of its three copies.
 
 ====================== ============== ========= ======== ========= ================ ======
@@ -119,14 +123,14 @@ run                    target         instances required copy bits flip-flops fo
 ====================== ============== ========= ======== ========= ================ ======
 ``jr_bx_timer``        ``make synth`` 2         2        48        48               pass
 ``jr_cmd``             ``make synth`` 8         8        363       363              pass
-``jr_trig``            ``make synth`` 25        25       18,603    18,603           pass
+``jr_trig``            ``make synth`` 26        26       18,633    18,633           pass
 ``jr_cfg``             ``make synth`` 2         2        480       480              pass
 ``jr_cal``             ``make synth`` 4         4        189       189              pass
 ``slice``              ``make synth`` 41        41       19,683    19,683           pass
 ``chip``               ``make synth`` 41        41       19,683    19,683           pass
 ``jr_bx_timer`` routed ``make pnr``   2         2        48        48               pass
 ``jr_cmd`` routed      ``make pnr``   8         8        363       363              pass
-``jr_trig`` routed     ``make pnr``   25        25       18,603    18,603           pass
+``jr_trig`` routed     ``make pnr``   26        26       18,633    18,633           pass
 ``jr_cfg`` routed      ``make pnr``   2         2        480       480              pass
 ``jr_cal`` routed      ``make pnr``   4         4        189       189              pass
 ====================== ============== ========= ======== ========= ================ ======
@@ -150,6 +154,7 @@ Setup (``max``) and hold (``min``) slack are the worst over all path groups, rec
 The table comes from one ``make pnr BUILD_DIR=build/pnrall PNR_JOBS=2 SYNTH_THREADS=2``, two blocks at a time with two threads each, on the RTL of the synthesis table.
 Earlier calls of ``make pnr`` on the same RTL, with one block at a time, gave the same figures apart from the times.
 The ``jr_bx_timer`` row comes from ``make pnr PNR_BLOCKS=jr_bx_timer`` after the change of its reset above.
+The ``jr_trig`` row comes from ``make pnr PNR_BLOCKS=jr_trig SYNTH_THREADS=2`` on the final RTL of the unit, at a load average of about 23.
 Each time is that of the flow alone, on a loaded machine.
 
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
@@ -159,7 +164,7 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ``jr_core_col``   26,490  968    103,428 302      17      921      9       0      -      proved      146
 ``jr_bx_timer``   379     55     49      1160     49      1303     11      0      pass   proved      41
 ``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      101
-``jr_trig``       130,374 19,203 17,429  554      46      1032     10      0      pass   proved      648
+``jr_trig``       129,969 19,233 17,422  558      47      1025     12      0      pass   proved      717
 ``jr_cfg``        5,094   861    701     481      29      661      20      0      pass   proved      119
 ``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      112
 ``jr_evb``        15,500  3,395  2,213   610      26      725      9       0      -      proved      184
@@ -239,13 +244,14 @@ Both now keep every read in range by construction: the register read of the hist
 netlist                               target         result                            time (s)
 ===================================== ============== ================================= ========
 ``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      4
-``jr_trig``, synthesized at full size ``make equiv`` proved equal                      145
+``jr_trig``, synthesized at full size ``make equiv`` proved equal                      211
 ``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 7
 ``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      76
 routed blocks of the slice            ``make pnr``   see the layout table
 ===================================== ============== ================================= ========
 
 The rows come from one ``make equiv SYNTH_THREADS=2``, which synthesized each unit again with its stages and then ran the proof, one unit at a time, and each time is that of the proof alone.
+The ``jr_trig`` row comes from ``make equiv-jr_trig SYNTH_THREADS=2`` on the final RTL of the unit, on a loaded machine.
 Copies of the routed ``jr_mon``, ``jr_enc``, ``jr_trig`` and ``jr_core_col`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 9 s, 8 s, 140 s and 9 s.
 
 What was not run
