@@ -39,6 +39,7 @@ The whole run took 11 minutes 53 seconds, and the longest job took 4.3 minutes o
 An earlier run of the twelve jobs before these additions, four at a time, took 5 minutes 19 seconds.
 After the read properties were added to the queue harness, the six trig jobs were run again by one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` with ``FORMAL_JOBS`` set to them.
 All passed, in 106 s (queue), 84 s (owner), 16 s (table), 42 s (frame), 42 s (frame_timeout) and 171 s (bmc).
+The three jobs that read ``jr_trig_stream`` (frame, frame_timeout and bmc) passed again, one at a time, after its phase decode changed.
 The table keeps the times of the full run.
 
 .. list-table::
