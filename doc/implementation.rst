@@ -47,7 +47,7 @@ Inside the same call, ``make abstract-region`` took 19 s and ``make abstract-col
 The BC timer was then changed to take a periphery reset released one clk_480 cycle early, and ``jr_top`` to hold the matrix in periphery reset through short resets, so the ``jr_bx_timer`` row comes from ``make synth-jr_bx_timer`` after that change.
 Before that change, the same ``make synth`` call gave 821,672 cells and 140 ps on clk_480 for the slice, and 315,979 cells and 83 ps for the chip.
 The payload packer of ``jr_enc`` was then changed to close the slice miss described below, and the read queue and the phase decode of the stream of ``jr_trig`` were changed last.
-The ``jr_enc``, ``slice`` and ``chip`` rows come from ``make synth-jr_enc``, ``make synth-slice`` and ``make synth-chip`` after the packer and read queue changes and before the phase decode change of the stream, with two threads each, on a loaded machine.
+The ``jr_enc`` row comes from ``make synth-jr_enc`` after the packer change, and the ``slice`` and ``chip`` rows from ``make synth-slice SYNTH_THREADS=3`` and ``make synth-chip SYNTH_THREADS=3`` on the final RTL, after all these changes, on a loaded machine.
 ``make synth-chip`` also synthesized ``region`` and ``col96`` again with the figures of the table, and kept their abstracts, because their netlists were unchanged.
 The ``jr_evb`` row, whose unit holds the encoder, comes from the RTL before the packer change, and the ``jr_trig`` row from ``make synth-jr_trig SYNTH_THREADS=2`` on the final RTL.
 
@@ -67,8 +67,8 @@ run             module            size                  cells   registers area  
 ``col8``        ``jr_core_col``   8 region rows         3,521   968       45,769     1396    1020   1020  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,725   1,001     91,133     1396    1010   1010  none   2
 ``col96``       ``jr_core_col``   96 region rows        23,328  3,812     545,928    1396    1007   1007  none   21
-``slice``       ``jr_top``        2 x 8, flat           811,248 134,585   114,101    259     1504   1230  pass   465
-``chip``        ``jr_top``        50 x 96, on abstracts 315,985 70,881    27,342,904 122     1396   1229  pass   471
+``slice``       ``jr_top``        2 x 8, flat           812,807 134,591   114,265    94      1497   1230  pass   332
+``chip``        ``jr_top``        50 x 96, on abstracts 315,948 70,887    27,342,920 64      1396   1229  pass   328
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
@@ -82,18 +82,20 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         315,935     70,881
+``jr_top`` with the periphery 1         315,898     70,887
 ``jr_core_col`` logic         50        23,136      3,812
 ``jr_pix_region``             9,600     20,070      3,259
-full chip                     1         194,144,735 31,547,881
+full chip                     1         194,144,698 31,547,887
 ============================= ========= =========== ==============
 
 Failing paths
 ~~~~~~~~~~~~~
 
 Every run meets setup at the slow corner.
-In the slice the worst clk_480 path, at 259 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[0].update_increment_s1_q[12]`` to ``update_word_s2_q[63]``), and in the chip, at 122 ps, inside the same counter update of another bank (``g_bank[5].update_old_s1_q[0]`` to ``update_word_s2_q[31]``).
-No path into the packer of ``jr_enc`` is among the 20 worst clk_480 endpoints that ``make synth-slice`` and ``make synth-chip`` report, and the 20th of them has 339 ps in the slice and 185 ps in the chip.
+In the slice the worst clk_480 path, at 94 ps, runs from the BC counter of ``jr_trig`` to the tag age subtraction of its tag table (``u_trig.u_bcast.u_bc_count.u_copy_a/value_q[0]`` to ``u_trig.u_table.age_q[50]``).
+In the chip the worst, at 64 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[4].update_old_s1_q[0]`` to ``update_word_s2_q[31]``).
+The worst path of that counter update had 50 ps, 122 ps and 64 ps in the three ``make synth-chip`` runs after the packer change, whose synthesized RTL differed only in ``jr_trig``, so its margin depends on how synthesis structures the whole chip.
+No path into the packer of ``jr_enc`` is among the 20 worst clk_480 endpoints that ``make synth-slice`` and ``make synth-chip`` report, and the 20th of them has 200 ps in the slice and 138 ps in the chip.
 In ``jr_enc`` alone the worst path, at 140 ps, runs from the fill count through the stall of the encoder to the size-cap count (``u_pack.fill_q[2]`` to ``u_pack.cap_remaining_q[7]``), and the worst path into the accumulator has 162 ps.
 Before the reset change the chip's worst path, at 83 ps, ran inside the counter update of ``jr_mon``, and the slice's, at 140 ps, from the BC counter of ``jr_trig`` to the matrix reset record of its tag table.
 The region meets its port path from the read tag through the choice of its oldest entry to the beat with 42 ps in synthesis, and the worst setup path of its layout ends at the same beat outputs, with 482 ps at WC.
@@ -130,8 +132,8 @@ run                    target               instances required copy bits flip-fl
 ``jr_trig``            ``make synth``       26        26       18,633    18,633           pass
 ``jr_cfg``             ``make synth``       2         2        480       480              pass
 ``jr_cal``             ``make synth``       4         4        189       189              pass
-``slice``              ``make synth-slice`` 41        41       19,707    19,707           pass
-``chip``               ``make synth-chip``  41        41       19,707    19,707           pass
+``slice``              ``make synth-slice`` 42        42       19,713    19,713           pass
+``chip``               ``make synth-chip``  42        42       19,713    19,713           pass
 ``jr_bx_timer`` routed ``make pnr``         2         2        48        48               pass
 ``jr_cmd`` routed      ``make pnr``         8         8        363       363              pass
 ``jr_trig`` routed     ``make pnr``         26        26       18,633    18,633           pass
@@ -148,7 +150,7 @@ Layout
 ------
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
-The slice as a whole holds 811,248 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
+The slice as a whole holds 812,807 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
 ``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (see below).
 ``jr_enc`` is laid out alone and also as part of ``jr_evb``, which holds it.
 Each block goes to ``finish``: routed, filled and merged to GDS.
@@ -267,7 +269,7 @@ What was not run
 ==================================================== ==================================================================================================================
 item                                                 reason
 ==================================================== ==================================================================================================================
-Layout of the whole slice                            It holds 811,248 cells, far beyond what a block laid out whole can hold here.
+Layout of the whole slice                            It holds 812,807 cells, far beyond what a block laid out whole can hold here.
 Flat synthesis of the full chip                      Some 195 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
