@@ -46,17 +46,17 @@ Each time is that of the synthesis step alone.
 Inside the same call, ``make abstract-region`` took 19 s and ``make abstract-col96`` 491 s to write the timing abstracts of the region and the 96-row column.
 The BC timer was then changed to take a periphery reset released one clk_480 cycle early, and ``jr_top`` to hold the matrix in periphery reset through short resets, so the ``jr_bx_timer`` row comes from ``make synth-jr_bx_timer`` after that change.
 Before that change, the same ``make synth`` call gave 821,672 cells and 140 ps on clk_480 for the slice, and 315,979 cells and 83 ps for the chip.
-The payload packer of ``jr_enc`` was then changed to close the slice miss described below, and the read queue of ``jr_trig`` was changed last.
-The ``jr_enc``, ``slice`` and ``chip`` rows come from ``make synth-jr_enc``, ``make synth-slice`` and ``make synth-chip`` on the RTL after all these changes, with two threads each, on a loaded machine.
+The payload packer of ``jr_enc`` was then changed to close the slice miss described below, and the read queue and the phase decode of the stream of ``jr_trig`` were changed last.
+The ``jr_enc`` row comes from ``make synth-jr_enc`` after the packer change, and the ``slice`` and ``chip`` rows from ``make synth-slice SYNTH_THREADS=3`` and ``make synth-chip SYNTH_THREADS=3`` on the final RTL, after all these changes, on a loaded machine.
 ``make synth-chip`` also synthesized ``region`` and ``col96`` again with the figures of the table, and kept their abstracts, because their netlists were unchanged.
-The ``jr_evb`` row, whose unit holds the encoder, comes from the RTL before the packer change, and the ``jr_trig`` row from the RTL before the read queue change.
+The ``jr_evb`` row, whose unit holds the encoder, comes from the RTL before the packer change, and the ``jr_trig`` row from ``make synth-jr_trig SYNTH_THREADS=2`` on the final RTL.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 ``jr_bx_timer`` ``jr_bx_timer``   unit                  277     55        41         1395    24816  1236  pass   0
 ``jr_cmd``      ``jr_cmd``        unit                  2,583   454       372        762     -      1076  pass   1
-``jr_trig``     ``jr_trig``       unit                  105,696 19,203    15,998     178     -      178   pass   10
+``jr_trig``     ``jr_trig``       unit                  105,731 19,233    16,003     94      -      228   pass   16
 ``jr_cfg``      ``jr_cfg``        50 columns            5,012   957       744        667     -      454   pass   1
 ``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   0
 ``jr_evb``      ``jr_evb``        50 columns            119,075 29,888    17,115     174     -      203   none   13
@@ -67,8 +67,8 @@ run             module            size                  cells   registers area  
 ``col8``        ``jr_core_col``   8 region rows         3,521   968       45,769     1396    1020   1020  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,725   1,001     91,133     1396    1010   1010  none   2
 ``col96``       ``jr_core_col``   96 region rows        23,328  3,812     545,928    1396    1007   1007  none   21
-``slice``       ``jr_top``        2 x 8, flat           811,248 134,585   114,101    259     1504   1230  pass   465
-``chip``        ``jr_top``        50 x 96, on abstracts 315,985 70,881    27,342,904 122     1396   1229  pass   471
+``slice``       ``jr_top``        2 x 8, flat           812,807 134,591   114,265    94      1497   1230  pass   332
+``chip``        ``jr_top``        50 x 96, on abstracts 315,948 70,887    27,342,920 64      1396   1229  pass   328
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
@@ -82,18 +82,20 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         315,935     70,881
+``jr_top`` with the periphery 1         315,898     70,887
 ``jr_core_col`` logic         50        23,136      3,812
 ``jr_pix_region``             9,600     20,070      3,259
-full chip                     1         194,144,735 31,547,881
+full chip                     1         194,144,698 31,547,887
 ============================= ========= =========== ==============
 
 Failing paths
 ~~~~~~~~~~~~~
 
 Every run meets setup at the slow corner.
-In the slice the worst clk_480 path, at 259 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[0].update_increment_s1_q[12]`` to ``update_word_s2_q[63]``), and in the chip, at 122 ps, inside the same counter update of another bank (``g_bank[5].update_old_s1_q[0]`` to ``update_word_s2_q[31]``).
-No path into the packer of ``jr_enc`` is among the 20 worst clk_480 endpoints that ``make synth-slice`` and ``make synth-chip`` report, and the 20th of them has 339 ps in the slice and 185 ps in the chip.
+In the slice the worst clk_480 path, at 94 ps, runs from the BC counter of ``jr_trig`` to the tag age subtraction of its tag table (``u_trig.u_bcast.u_bc_count.u_copy_a/value_q[0]`` to ``u_trig.u_table.age_q[50]``).
+In the chip the worst, at 64 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[4].update_old_s1_q[0]`` to ``update_word_s2_q[31]``).
+The worst path of that counter update had 50 ps, 122 ps and 64 ps in the three ``make synth-chip`` runs after the packer change, whose synthesized RTL differed only in ``jr_trig``, so its margin depends on how synthesis structures the whole chip.
+No path into the packer of ``jr_enc`` is among the 20 worst clk_480 endpoints that ``make synth-slice`` and ``make synth-chip`` report, and the 20th of them has 200 ps in the slice and 138 ps in the chip.
 In ``jr_enc`` alone the worst path, at 140 ps, runs from the fill count through the stall of the encoder to the size-cap count (``u_pack.fill_q[2]`` to ``u_pack.cap_remaining_q[7]``), and the worst path into the accumulator has 162 ps.
 Before the reset change the chip's worst path, at 83 ps, ran inside the counter update of ``jr_mon``, and the slice's, at 140 ps, from the BC counter of ``jr_trig`` to the matrix reset record of its tag table.
 The region meets its port path from the read tag through the choice of its oldest entry to the beat with 42 ps in synthesis, and the worst setup path of its layout ends at the same beat outputs, with 482 ps at WC.
@@ -104,6 +106,7 @@ Earlier misses were closed in the RTL:
 * The pixel configuration step register of each column drove the clock-gate enables of its 192 regions and its own enable loop (-1,264 ps on the chip). Hold registers now keep the loop, and drive registers, reloaded every cycle from the hold value, drive the columns.
 * ``jr_mon`` missed by 56 ps from the phase decode to the shared counter read port. The register slot, the word slot and the pass cycles are now decoded a cycle ahead into registers.
 * ``jr_trig`` missed by 41 ps from ``bx_phase_i`` to the tag age subtraction, and the slice by 11 ps from the scan group register to the same subtraction. The scan group is now decoded a cycle ahead and held one-hot.
+* ``jr_trig`` missed by 148 ps from ``bx_phase_i`` through the frame decision of its stream to the 64 tag start times (``make synth-jr_trig``, after the read queue changes, which touch none of that path; the same path had 178 ps and 26 ps in earlier runs). The stream now decodes its decision and tag phases a cycle ahead into a triplicated register.
 * The chip missed by 74 ps from the fill count of the payload packer of ``jr_enc`` into its accumulator. The packer now holds the word offset of its fill one-hot, with one-hot selects for a two-step record shift.
 * The slice missed by 5 ps from the word-completion flags of the payload packer of ``jr_enc`` (``u_evb.u_enc.u_pack.pack_completes_q[60]``) through the completion decode and the record shift select to the accumulator (``u_pack.acc_q[87]``), where the chip met with 57 ps and ``jr_enc`` alone with 80 ps. The packer now registers its word-completion flag, decoded a cycle ahead from the fill and the record that it will hold next, so the flag reaches the accumulator from a flip-flop. The encoder keeps its latency and every output cycle.
 * The chip missed by 171 ps from the lane cursor of the output scheduler of ``jr_out`` through the ready of the monitor word to the counter read of the monitor word sequencer of ``jr_mon``. The sequencer now reads the next word in every read slot and settles a load in the cycle after its slot, so the ready reaches only two flip-flops.
@@ -114,10 +117,11 @@ Triplicated registers
 ``make synth`` checks that every bit of the three copies of each ``jr_tmr_reg`` remains a flip-flop of its own, first in the register record of synthesis and then by name in the written netlist.
 ``make pnr`` repeats the netlist check on the routed netlist of each block that holds copies.
 The check also fails when a register listed for the top in ``syn/tmr_required.txt`` is not a ``jr_tmr_reg`` of the source, so a register that loses its triplication in the RTL is caught as well.
-The list holds every triplicated register of the design: the 25 registers and arrays of ``jr_trig`` and the 2, 8, 2 and 4 registers of ``jr_bx_timer``, ``jr_cmd``, ``jr_cfg`` and ``jr_cal``, each for the unit alone and inside ``jr_top``.
-So every one of the 41 instances of the slice and the chip is required.
+The list holds every triplicated register of the design: the 26 registers and arrays of ``jr_trig`` and the 2, 8, 2 and 4 registers of ``jr_bx_timer``, ``jr_cmd``, ``jr_cfg`` and ``jr_cal``, each for the unit alone and inside ``jr_top``.
+So every one of the 42 instances of the slice and the chip is required.
 
 The synthesis rows come from the runs of the synthesis table, and the routed rows from the ``make pnr`` of the layout table.
+The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr PNR_BLOCKS=jr_trig`` on the final RTL, whose stream holds its phase marks in a 26th triplicated register of 6 copy bits, which the ``slice`` and ``chip`` rows predate.
 Copy bits count each bit once in each of its three copies.
 
 ====================== ==================== ========= ======== ========= ================ ======
@@ -125,14 +129,14 @@ run                    target               instances required copy bits flip-fl
 ====================== ==================== ========= ======== ========= ================ ======
 ``jr_bx_timer``        ``make synth``       2         2        48        48               pass
 ``jr_cmd``             ``make synth``       8         8        363       363              pass
-``jr_trig``            ``make synth``       25        25       18,603    18,603           pass
+``jr_trig``            ``make synth``       26        26       18,633    18,633           pass
 ``jr_cfg``             ``make synth``       2         2        480       480              pass
 ``jr_cal``             ``make synth``       4         4        189       189              pass
-``slice``              ``make synth-slice`` 41        41       19,707    19,707           pass
-``chip``               ``make synth-chip``  41        41       19,707    19,707           pass
+``slice``              ``make synth-slice`` 42        42       19,713    19,713           pass
+``chip``               ``make synth-chip``  42        42       19,713    19,713           pass
 ``jr_bx_timer`` routed ``make pnr``         2         2        48        48               pass
 ``jr_cmd`` routed      ``make pnr``         8         8        363       363              pass
-``jr_trig`` routed     ``make pnr``         25        25       18,603    18,603           pass
+``jr_trig`` routed     ``make pnr``         26        26       18,633    18,633           pass
 ``jr_cfg`` routed      ``make pnr``         2         2        480       480              pass
 ``jr_cal`` routed      ``make pnr``         4         4        189       189              pass
 ====================== ==================== ========= ======== ========= ================ ======
@@ -146,7 +150,7 @@ Layout
 ------
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
-The slice as a whole holds 811,248 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
+The slice as a whole holds 812,807 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
 ``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (see below).
 ``jr_enc`` is laid out alone and also as part of ``jr_evb``, which holds it.
 Each block goes to ``finish``: routed, filled and merged to GDS.
@@ -157,6 +161,7 @@ The table comes from one ``make pnr BUILD_DIR=build/pnrall PNR_JOBS=2 SYNTH_THRE
 Earlier calls of ``make pnr`` on the same RTL, with one block at a time, gave the same figures apart from the times.
 The ``jr_bx_timer`` row comes from ``make pnr PNR_BLOCKS=jr_bx_timer`` after the change of its reset above.
 The ``jr_enc`` row comes from ``make pnr PNR_BLOCKS=jr_enc SYNTH_THREADS=2`` after the packer change, and the ``jr_evb`` row, whose unit holds the encoder, from the RTL before it.
+The ``jr_trig`` row comes from ``make pnr PNR_BLOCKS=jr_trig SYNTH_THREADS=2`` on the final RTL of the unit, at a load average of about 23.
 Each time is that of the flow alone, on a loaded machine.
 
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
@@ -166,7 +171,7 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ``jr_core_col``   26,490  968    103,428 302      17      921      9       0      -      proved      146
 ``jr_bx_timer``   379     55     49      1160     49      1303     11      0      pass   proved      41
 ``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      101
-``jr_trig``       130,374 19,203 17,429  554      46      1032     10      0      pass   proved      648
+``jr_trig``       129,969 19,233 17,422  558      47      1025     12      0      pass   proved      717
 ``jr_cfg``        5,094   861    701     481      29      661      20      0      pass   proved      119
 ``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      112
 ``jr_evb``        15,500  3,395  2,213   610      26      725      9       0      -      proved      184
@@ -246,14 +251,15 @@ Both now keep every read in range by construction: the register read of the hist
 netlist                               target                         result                            time (s)
 ===================================== ============================== ================================= ========
 ``jr_cmd``, synthesized at full size  ``make equiv``                 proved equal                      4
-``jr_trig``, synthesized at full size ``make equiv``                 proved equal                      145
+``jr_trig``, synthesized at full size ``make equiv``                 proved equal                      211
 ``jr_out``, synthesized at full size  ``make equiv``                 proved equal, 1 macro at its pins 7
 ``jr_mon``, synthesized at full size  ``make equiv``                 proved equal                      76
 ``jr_enc``, synthesized at full size  ``make equiv EQ_UNITS=jr_enc`` proved equal                      4
 routed blocks of the slice            ``make pnr``                   see the layout table
 ===================================== ============================== ================================= ========
 
-The first four rows come from one ``make equiv SYNTH_THREADS=2``, which synthesized each unit again with its stages and then ran the proof, one unit at a time, and each time is that of the proof alone.
+The other rows come from one ``make equiv SYNTH_THREADS=2``, which synthesized each unit again with its stages and then ran the proof, one unit at a time, and each time is that of the proof alone.
+The ``jr_trig`` row comes from ``make equiv-jr_trig SYNTH_THREADS=2`` on the final RTL of the unit, on a loaded machine.
 The ``jr_enc`` row comes from ``make equiv EQ_UNITS=jr_enc SYNTH_THREADS=2`` after the packer change, because the default list of ``make equiv`` leaves the encoder out.
 Copies of the routed ``jr_mon``, ``jr_trig`` and ``jr_core_col`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 9 s, 140 s and 9 s, and so did such a copy of the routed ``jr_enc`` netlist after the packer change, after 6 s.
 
@@ -263,7 +269,7 @@ What was not run
 ==================================================== ==================================================================================================================
 item                                                 reason
 ==================================================== ==================================================================================================================
-Layout of the whole slice                            It holds 811,248 cells, far beyond what a block laid out whole can hold here.
+Layout of the whole slice                            It holds 812,807 cells, far beyond what a block laid out whole can hold here.
 Flat synthesis of the full chip                      Some 195 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
