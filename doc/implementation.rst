@@ -121,7 +121,7 @@ The list holds every triplicated register of the design: the 26 registers and ar
 So every one of the 42 instances of the slice and the chip is required.
 
 The synthesis rows come from the runs of the synthesis table, and the routed rows from the ``make pnr`` of the layout table.
-The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr PNR_BLOCKS=jr_trig`` on the final RTL, whose stream holds its phase marks in a 26th triplicated register of 6 copy bits, which the ``slice`` and ``chip`` rows predate.
+The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr PNR_BLOCKS=jr_trig`` on the final RTL, whose stream holds its phase marks in a 26th triplicated register of 6 copy bits.
 Copy bits count each bit once in each of its three copies.
 
 ====================== ==================== ========= ======== ========= ================ ======
