@@ -49,7 +49,7 @@ Before that change, the same ``make synth`` call gave 821,672 cells and 140 ps o
 The payload packer of ``jr_enc`` was then changed to close the slice miss described below, and the read queue and the phase decode of the stream of ``jr_trig`` were changed last.
 The ``jr_enc`` row comes from ``make synth-jr_enc`` after the packer change, and the ``slice`` and ``chip`` rows from ``make synth-slice SYNTH_THREADS=3`` and ``make synth-chip SYNTH_THREADS=3`` on the final RTL, after all these changes, on a loaded machine.
 ``make synth-chip`` also synthesized ``region`` and ``col96`` again with the figures of the table, and kept their abstracts, because their netlists were unchanged.
-The ``jr_evb`` row, whose unit holds the encoder, comes from the RTL before the packer change, and the ``jr_trig`` row from ``make synth-jr_trig SYNTH_THREADS=2`` on the final RTL.
+The ``jr_evb`` row, whose unit holds the encoder, comes from ``make synth-jr_evb SYNTH_THREADS=2`` and the ``jr_trig`` row from ``make synth-jr_trig SYNTH_THREADS=2``, both on the final RTL.
 
 =============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
@@ -59,7 +59,7 @@ run             module            size                  cells   registers area  
 ``jr_trig``     ``jr_trig``       unit                  105,731 19,233    16,003     94      -      228   pass   16
 ``jr_cfg``      ``jr_cfg``        50 columns            5,012   957       744        667     -      454   pass   1
 ``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   0
-``jr_evb``      ``jr_evb``        50 columns            119,075 29,888    17,115     174     -      203   none   13
+``jr_evb``      ``jr_evb``        50 columns            119,447 29,888    17,140     179     -      247   none   78
 ``jr_enc``      ``jr_enc``        unit                  9,004   1,869     1,283      140     -      629   none   2
 ``jr_out``      ``jr_out``        unit                  7,472   1,906     1,436      107     -      103   none   1
 ``jr_mon``      ``jr_mon``        50 columns            71,173  18,175    10,518     149     -      291   none   7
@@ -160,7 +160,7 @@ Setup (``max``) and hold (``min``) slack are the worst over all path groups, rec
 The table comes from one ``make pnr BUILD_DIR=build/pnrall PNR_JOBS=2 SYNTH_THREADS=2``, two blocks at a time with two threads each, on the RTL of the synthesis table.
 Earlier calls of ``make pnr`` on the same RTL, with one block at a time, gave the same figures apart from the times.
 The ``jr_bx_timer`` row comes from ``make pnr PNR_BLOCKS=jr_bx_timer`` after the change of its reset above.
-The ``jr_enc`` row comes from ``make pnr PNR_BLOCKS=jr_enc SYNTH_THREADS=2`` after the packer change, and the ``jr_evb`` row, whose unit holds the encoder, from the RTL before it.
+The ``jr_enc`` row comes from ``make pnr PNR_BLOCKS=jr_enc SYNTH_THREADS=2`` after the packer change, and the ``jr_evb`` row, whose unit holds the encoder, from ``make pnr PNR_BLOCKS=jr_evb SYNTH_THREADS=2`` on the final RTL.
 The ``jr_trig`` row comes from ``make pnr PNR_BLOCKS=jr_trig SYNTH_THREADS=2`` on the final RTL of the unit, at a load average of about 23.
 Each time is that of the flow alone, on a loaded machine.
 
@@ -174,7 +174,7 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ``jr_trig``       129,969 19,233 17,422  558      47      1025     12      0      pass   proved      717
 ``jr_cfg``        5,094   861    701     481      29      661      20      0      pass   proved      119
 ``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      112
-``jr_evb``        15,500  3,395  2,213   610      26      725      9       0      -      proved      184
+``jr_evb``        15,917  3,395  2,232   599      29      720      11      0      -      proved      438
 ``jr_enc``        9,964   1,869  1,363   627      30      733      12      0      -      proved      90
 ``jr_out``        8,500   1,906  1,529   72       32      467      15      0      -      proved      104
 ``jr_mon``        10,775  2,504  1,525   444      44      1100     11      0      -      proved      97
