@@ -207,7 +207,7 @@ The harness, the file lists and ``cells.vlt`` are those of the simulator, with t
   Verilator runs the kit's table-based models as blocking code at the clock edge, so one flip-flop can take the new value of another.
   With the kit's models, the trigger netlist issued a tag that was still being read (``desc_tag_unique_a`` of ``jr_evb_chk``) about 100 BCs before the first upset.
   A netlist that holds any other sequential cell does not build, which ``netlist-table`` reports.
-* The model is compiled at ``-O0``, which kept the build of about 280 MB of generated C++ near 8 minutes on two threads before the trigger state was triplicated, and near 20 minutes since on an idle machine. With streaming mode the build took 35 minutes on a loaded machine, and Verilator and its two compiler processes held about 11 GB together.
+* The model is compiled at ``-O0``, which kept the build of about 280 MB of generated C++ near 8 minutes on two threads before the trigger state was triplicated, and near 20 minutes since on an idle machine. With streaming mode the build took 28 to 35 minutes on a loaded machine, and Verilator and its two compiler processes held about 11.7 GB together (4.4 GB and 3.7 GB each).
 
 An error before the first upset fails the run, whatever the test reports, because a negative control would otherwise pass on that error.
 
@@ -261,13 +261,55 @@ The test then clears STREAM_CTRL.enable, reads every frame out, and checks that 
 The latency and frame length in force and the ``u_cfg.u_global`` fields hold their value while streaming, so they must be repaired to the value that copy c held.
 The other streaming registers change at frame boundaries, and for them the flipped copy must stand alone after the flip and agree with the others one edge later.
 
+Run lengths
+~~~~~~~~~~~
+
+Each upset run has a fixed stimulus, so it ends at the same BC on the RTL and on the netlists.
+The lengths below come from the RTL build of ``netlist-upset-rtl`` with seed 1, each run by hand with its ``+upset_copies`` and ``+upset_site``.
+On the periphery netlists the runs manage 2 to 3 BCs per second on a loaded machine, against several hundred on the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run
+     - options
+     - ends at BC
+   * - ``upset-single``
+     - ``1``, ``all``
+     - 6,145
+   * - ``upset-double-stream-latency``
+     - ``2``, ``stream_latency``
+     - 5,788
+   * - ``upset-stream``
+     - ``1``, ``stream``
+     - 2,281
+   * - ``upset-double-start``
+     - ``2``, ``tag_start``
+     - 2,029
+   * - ``upset-double-queue``
+     - ``2``, ``queue_entry``
+     - 1,709
+   * - ``upset-double-timestamp``, ``-bcid``, ``-tag``, ``-latency``
+     - ``2``, ``timestamp``, ``bcid``, ``tag_state``, ``latency``
+     - 1,681
+   * - ``upset-double-frame-info``
+     - ``2``, ``stream_frame_info``
+     - 1,669
+
+The control of the latency in force is long because the chip makes one frame more than the model after the upset.
+The drain at the end of the stream waits for that event until the scoreboard watchdog (50,000 clk_480 edges, about 4,170 BCs) reports it as unexpected, which takes BC 1,033 to BC 5,187 of the run.
+``netlist-upset`` therefore starts the runs two at a time, longest first, so that no long run is left to the end.
+
 Results
 -------
 
-The results below come from one ``make netlist-test`` with seed 1 on the current RTL, which holds streaming mode, the packer change of ``jr_enc`` and the monitor word change of ``jr_mon``.
-The run synthesized the five periphery units itself from that RTL.
-The slice netlist of the reset test came from ``make netlist-synth-slice`` on the same RTL just before the run (821,672 cells, 134,559 of them registers, the block queue RAM as a ``fakeregfile_128x64`` macro, 489 s).
-The machine was shared with other jobs, so the times are only a guide.
+The results below come from seed 1 on the current RTL, which holds the read queue change of ``jr_trig_queue`` (an owner read starts no earlier than the BC after it entered the queue) and the packer completion change of ``jr_enc_pack``.
+The netlists were synthesized before the last change of ``jr_trig_stream``, which moves the stream's phase decode for timing and changes no behaviour, so the ``jr_trig`` netlist predates it.
+The steps of ``make netlist-test`` were started one at a time on a machine shared with other jobs, so that the upset build started only once enough memory was free.
+They were ``make netlist-prepare``, ``make -o netlist-prepare netlist-flow``, ``make netlist-synth-slice``, ``make netlist-reset`` and ``make -o netlist-prepare netlist-upset-build``, and then the ten upset runs of ``netlist-upset`` four at a time (``make -k -j 4 -o netlist-upset-build``), the two controls that were stopped in the run before first.
+``make netlist-table`` prints the table over every step.
+The times are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -277,14 +319,14 @@ The machine was shared with other jobs, so the times are only a guide.
      - cells (registers)
      - copy bits, all separate flip-flops
    * - ``jr_bx_timer``
-     - 275 (54)
+     - 277 (55)
      - 48 in 2 registers
    * - ``jr_cmd``
      - 2,583 (454)
      - 363 in 8 registers
    * - ``jr_trig``
-     - 105,696 (19,203)
-     - 18,603 in 25 registers
+     - 105,587 (19,227)
+     - 18,627 in 25 registers
    * - ``jr_cfg``, two core columns
      - 4,076 (861)
      - 480 in 2 registers
@@ -292,6 +334,7 @@ The machine was shared with other jobs, so the times are only a guide.
      - 1,207 (211)
      - 189 in 4 registers
 
+The slice netlist of the reset test has 811,248 cells, 134,585 of them registers, with the block queue RAM as a ``fakeregfile_128x64`` macro (``netlist-synth-slice``, 345 s).
 The upset test found all 41 triplicated registers of the five netlists, three copies each.
 
 .. list-table::
@@ -303,22 +346,23 @@ The upset test found all 41 triplicated registers of the five netlists, three co
      - time (s)
    * - reset from X, slice netlist
      - pass, every output known for 64 BCs after reset
-     - 16
+     - 39
    * - harness build with the periphery netlists
      - pass
-     - 43
+     - 56
    * - ``e2e_low_rate_4_lanes``
-     - pass, 2,290 BCs
-     - 427
+     - pass, 45 events equal to the model over 2,290 BCs
+     - 643
    * - ``stream_frame16_4_lanes``
-     - pass, 77 frame events with 1,028 hits equal to the model, every region empty at the end
-     - 538
+     - pass, 77 frame events with 1,028 hits and 1,238 monitor words equal to the model, every region empty at the end
+     - 500
    * - ``stream_last_window_frame16``
-     - pass, six triggered entries held before each of the four reads and none after
-     - 471
+     - pass, six triggered entries held before each of the four reads and none after, 52 frame events with 84 hits equal to the model
+     - 301
    * - upset test build
      - pass
-     - 2,094
+     - 1,710
+
 .. list-table::
    :header-rows: 1
    :widths: 34 46 20
@@ -326,40 +370,48 @@ The upset test found all 41 triplicated registers of the five netlists, three co
    * - upset run on the periphery netlists
      - result
      - time (s)
-   * - one copy of every triggered-mode site (``upset-single``)
-     - pass, 35 upsets (LATENCY, a tag state, the BCID counter, a queued read, a tag start time, 18 trigger registers and 12 command, timer and calibration registers), each copy repaired at the next edge, 132 events and every counter equal to the model over 6,145 BCs
-     - 2,725
+   * - two copies of the latency in force (``upset-double-stream-latency``)
+     - change seen (23 errors), run to its end at BC 5,788: from the first frame event after the upset on, 20 frame events differ from the model in BCID and hits, the chip's extra frame event is reported as unexpected at BC 5,187, and TRIG_ACCEPTED and EVENTS_SENT read 24 where the model gives 23
+     - 2,370
+   * - two copies of timestamp bit 4 (``upset-double-timestamp``)
+     - change seen (2 errors), run to its end at BC 1,681: the timestamp checker of the regions fires at BC 347 and the next event arrives without its 4 hits
+     - 1,123
    * - one copy of every streaming register (``upset-stream``)
      - pass, 17 upsets, each copy repaired at the next edge, 43 frame events with 900 hits and every counter equal to the model over 2,281 BCs
-     - 1,400
-   * - two copies of a running frame's length code (``upset-double-frame-info``)
-     - change seen (1 error): the frame event carries length code 3 where the model expects 2
-     - 592
-   * - two copies of LATENCY bit 3 (``upset-double-latency``)
-     - change seen (2 errors): LATENCY reads 192, both in the compared register read and in the final check. No event differed (the run had 12 events with 4 hits).
-     - 573
-   * - two copies of a tag state bit (``upset-double-tag``)
-     - change seen (2 errors): the event of the freed tag carries TAG_UNKNOWN, and READ_UNKNOWN reads 1
-     - 587
-   * - two copies of BCID counter bit 4 (``upset-double-bcid``)
-     - change seen (16 errors): later event headers carry a BCID 16 above the model's
-     - 599
-   * - two copies of the tag of a queued read (``upset-double-queue``)
-     - change seen (4 errors): the read is issued as tag 7 instead of 6, so the events no longer follow the host reads
-     - 620
+     - 1,766
    * - two copies of a tag start time bit (``upset-double-start``)
      - change seen (3 errors): the tag times out before its read, so the read finds no tag (TAG_UNKNOWN), and TAG_TIMEOUTS and READ_UNKNOWN read 1
-     - 792
-   * - two copies of timestamp bit 4 (``upset-double-timestamp``)
-     - stopped for lack of time at BC 1,229, while the counters were read. By then it had 2 errors: the timestamp checker of the regions fired at BC 347 and the next event arrived without its 4 hits. The table counts the step as not run.
-     - about 630
-   * - two copies of the latency in force (``upset-double-stream-latency``)
-     - stopped for lack of time at BC 779, after 13 errors: from the first frame event after the upset on, each event differs from the model in BCID and hits, as in the RTL run below. The table counts the step as not run.
-     - about 280
+     - 583
+   * - two copies of the tag of a queued read (``upset-double-queue``)
+     - change seen (4 errors): the read is issued as tag 7 instead of 6, so the events no longer follow the host reads, and TAGS_PENDING reads 1 at the end
+     - 546
+   * - two copies of BCID counter bit 4 (``upset-double-bcid``)
+     - change seen (16 errors): later event headers carry a BCID 16 above the model's
+     - 579
+   * - one copy of every triggered-mode site (``upset-single``)
+     - not ended when these results were taken: at BC 4,001 of 6,145, 16 upsets had each been repaired at the next edge, with no error
+     - not ended
+   * - two copies of a tag state bit (``upset-double-tag``)
+     - not ended when these results were taken: at BC 1,300 of 1,681, in its counter reads, with 2 errors (the event of the freed tag carries TAG_UNKNOWN, and READ_UNKNOWN reads 1)
+     - not ended
+   * - two copies of LATENCY bit 3 (``upset-double-latency``)
+     - not ended when these results were taken: in its drain after BC 937 of 1,681, with no error yet, because the first changed read of LATENCY comes after the drain
+     - not ended
+   * - two copies of a running frame's length code (``upset-double-frame-info``)
+     - not ended when these results were taken: in its drain after BC 1,065 of 1,669, with 1 error (the frame event carries length code 3 where the model expects 2)
+     - not ended
 
-So every run that ended passed, and every negative control that was stopped had already seen its change.
+So every upset run that ended passed, and the two controls that were stopped in the run before ran to their end.
+``make netlist-table`` over these steps counts a run that has not ended as not run, and so fails until they end.
 
-The RTL reference of the streaming sites was run by hand on the build of ``netlist-upset-rtl`` (``+upset_site=stream``, ``stream_latency`` and ``stream_frame_info``), because ``netlist-upset-rtl`` runs the default sites only.
+In the run before this one, on the RTL before the read queue change, the controls of a timestamp bit and of the latency in force were stopped by hand at BC 1,229 and BC 779, after each had shown its change (2 and 13 errors), because the time left for the run had run out on a loaded machine.
+Nothing in the harness stopped them.
+The timestamp control was then 452 BCs from its end, in its counter reads, and the control of the latency in force about 5,000 BCs from its end, most of them in the drain that waits out the scoreboard watchdog (`Run lengths`_).
+
+The read queue change added a field of seven bits to the triplicated queue state, which grew from 35 to 42 bits, and the upset test reads the count and read pointer of that state at fixed positions to find a queued read.
+Before its positions were moved with the field, the test failed on the RTL with ``read queue state holds 42 bits, not 35``.
+
+The RTL reference of the upset runs was run by hand on the build of ``netlist-upset-rtl``, one run for each set of options, because ``netlist-upset-rtl`` runs the default sites only.
 
 .. list-table::
    :header-rows: 1
@@ -368,20 +420,17 @@ The RTL reference of the streaming sites was run by hand on the build of ``netli
    * - RTL run
      - result
    * - one copy of every site, triggered mode (the default)
-     - pass, 6,145 BCs, 132 events with every counter equal to the model
+     - pass, 132 events with every counter equal to the model over 6,145 BCs
    * - one copy of every streaming register
-     - pass, 2,281 BCs, 43 frame events with 900 hits equal to the model
+     - pass, 43 frame events with 900 hits equal to the model over 2,281 BCs
+   * - two copies of the tag of a queued read
+     - change seen (6 errors): the checker of ``jr_trig`` fires twice (``read_owner_a``, then ``free_reading_a``), the read is issued as tag 7 instead of 6, so the events no longer follow the host reads, and TAGS_PENDING reads 1 at the end
+   * - two copies of timestamp bit 4
+     - change seen (2 errors): the timestamp checker of the regions fires at BC 347 and the next event arrives without its 4 hits
    * - two copies of the latency in force
      - change seen (25 errors): the checker of ``jr_trig`` fires at the upset (``stream_latency_a`` and ``stream_window_step_a``), one more frame is made, so every later frame event carries the BCID and hits of the frame before the one that the model expects, and TRIG_ACCEPTED and EVENTS_SENT read one more than the model
    * - two copies of a running frame's length code
      - change seen (1 error): the frame event carries length code 3 where the model expects 2
-
-The upset build started at once, with 11 GB available against the 10 GB that the make then asked for.
-``make netlist-test`` ran the reset test, the three scenarios and the upset build in that order, and then started the upset runs two at a time in the order of ``netlist-upset``.
-On the loaded machine the netlist runs managed about 2.7 BCs per second, so that order would have left both streaming negative controls to the end, after the time that was left for the run.
-The make of the upset runs was therefore stopped after the two one-copy runs had started, and ``netlist-test`` printed its table with the upset steps missing and failed.
-The two one-copy runs went on to their end, and the negative controls were then run from the same build by ``make -o netlist-upset-build`` with one target each, two at a time, the control of a running frame's length code first.
-``make netlist-table`` then printed the table over every step, with 12 steps passed and 2 failed, the two runs that were stopped for lack of time.
 
 Earlier runs
 ~~~~~~~~~~~~
