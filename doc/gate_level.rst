@@ -389,20 +389,20 @@ The upset test found all 41 triplicated registers of the five netlists, three co
      - change seen (16 errors): later event headers carry a BCID 16 above the model's
      - 579
    * - one copy of every triggered-mode site (``upset-single``)
-     - not ended when these results were taken: at BC 4,001 of 6,145, 16 upsets had each been repaired at the next edge, with no error
+     - not ended when these results were taken: at BC 4,563 of 6,145, 30 upsets had each been repaired at the next edge, with no error
      - not ended
    * - two copies of a tag state bit (``upset-double-tag``)
-     - not ended when these results were taken: at BC 1,300 of 1,681, in its counter reads, with 2 errors (the event of the freed tag carries TAG_UNKNOWN, and READ_UNKNOWN reads 1)
-     - not ended
+     - change seen (2 errors): the event of the freed tag carries TAG_UNKNOWN, and READ_UNKNOWN reads 1
+     - 764
    * - two copies of LATENCY bit 3 (``upset-double-latency``)
-     - not ended when these results were taken: in its drain after BC 937 of 1,681, with no error yet, because the first changed read of LATENCY comes after the drain
-     - not ended
+     - change seen (2 errors): LATENCY reads 192, both in the compared register read and in the final check
+     - 771
    * - two copies of a running frame's length code (``upset-double-frame-info``)
-     - not ended when these results were taken: in its drain after BC 1,065 of 1,669, with 1 error (the frame event carries length code 3 where the model expects 2)
-     - not ended
+     - change seen (1 error): the frame event carries length code 3 where the model expects 2
+     - 769
 
-So every upset run that ended passed, and the two controls that were stopped in the run before ran to their end.
-``make netlist-table`` over these steps counts a run that has not ended as not run, and so fails until they end.
+So every upset run that ended passed, and every two-copy control, the two that were stopped in the run before included, ran to its end and saw its change.
+``make netlist-table`` over these steps counts the one-copy run of the triggered-mode sites as not run, and so fails until it ends.
 
 In the run before this one, on the RTL before the read queue change, the controls of a timestamp bit and of the latency in force were stopped by hand at BC 1,229 and BC 779, after each had shown its change (2 and 13 errors), because the time left for the run had run out on a loaded machine.
 Nothing in the harness stopped them.
