@@ -1353,6 +1353,8 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
      - Busy in cycle *t* + 1 follows the queue level in cycle *t*, high watermark first. The level in cycle *t* counts the blocks that entered the 128-block queue before cycle *t* and had not left it before cycle *t*, and never the blocks of the encoder's output buffer.
    * - slots
      - Each stripe is decided one lane per cycle, lane 0 first; a block leaves the queue in the cycle its slot is decided and reaches its lane four cycles later. At most two stripes are decided ahead of the gearboxes, which start in the cycle after every lane holds the first stripe. A gearbox registers its output, so the byte that it makes in cycle *x*, the first one in the cycle it starts, is on ``lane_data_o`` in cycle *x* + 1.
+   * - register read word
+     - A register read released in cycle *d* is pending from cycle *d* + 3, so a slot decided in that cycle or later can take its service word. With the release in phase 10, that is phase 1 of the next BC.
    * - counters
      - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record is held in the packer's input register, and counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports. EVENTS_SENT counts an event in the cycle in which its event end block enters the block queue, as the tag is freed, so a register read released in a later cycle includes it. A discard read sends no end block and is not counted.
    * - MON_DATA

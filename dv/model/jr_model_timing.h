@@ -166,7 +166,7 @@ constexpr int kGearboxToLaneEdges = 1;
 constexpr int kFirstStripeEdges = 0;
 
 // A register read service word is pending this many cycles after the RDREG takes effect
-constexpr int kServiceWordEdges = 2;
+constexpr int kServiceWordEdges = 3;
 
 // A slot decided in the cycle of the monitor offer can take the word, and the next word is offered no
 // earlier than the cycle after the last one was taken
