@@ -1344,6 +1344,29 @@ void periphery_reset_at_last_byte(Harness& h) {
   conclude_stream(h);
 }
 
+// Register reads a few BCs apart on one lane while monitor words flow. Each read is released in phase 10,
+// so some of their words are pending just as a slot is decided in phase 0 of the next BC, and a read word
+// sent one slot early or late moves the next monitor word into another BC and changes its value.
+void register_reads_beside_monitor_words(Harness& h) {
+  constexpr int kReads = 150;
+  stream_setup(h, kLatencyMin, 1, kLanesOne);
+  h.write("SERVICE_RATIO", 2);
+  h.write("MON_CTRL", 1);
+  h.wait_commands();
+  start_clusters(h, 20.0);
+  enter_stream(h);
+  run_stream(h, 50);
+  int address = h.registers().address("TAGS_PENDING");
+  for (int i = 0; i < kReads; i++) {
+    h.read_async(address);
+    h.run_bcs(4 + i % 3);
+  }
+  h.progress(std::to_string(kReads) + " register reads sent beside monitor words");
+  run_stream(h, 100);
+  h.write("MON_CTRL", 0);
+  conclude_stream(h);
+}
+
 // ---------------------------------------------------------------------------
 // Discard reads ahead of a non-owner read
 
@@ -1910,6 +1933,8 @@ std::vector<Scenario> streaming_scenarios() {
   list.push_back({"stream_matrix_reset_at_beats", "streaming", matrix_reset_at_beats, kLongWatchdogEdges});
   list.push_back({"discard_read_timing", "streaming", discard_read_timing, kLongWatchdogEdges});
   list.push_back({"stream_periphery_reset_at_last_byte", "streaming", periphery_reset_at_last_byte, kLongWatchdogEdges});
+  list.push_back({"stream_register_reads_beside_monitor_words", "streaming", register_reads_beside_monitor_words,
+                  kLongWatchdogEdges});
   return list;
 }
 
