@@ -136,9 +136,10 @@ Keep exclusions to code that cannot run in simulation, never to code that the te
 Results
 -------
 
-The figures below come from the coverage step of one ``.ci/run`` (``make ci JOBS=8``) on a clean checkout of the final tree with an empty home folder, on an 8-core machine with little other load.
-All 17 tests were built and run, 8 at a time, and the step took 24 minutes from the first build to the report.
-The top-level test ran all 144 scenarios of seed 1 in its eight suites, and every test passed.
+The figures below come from the coverage step of one ``.ci/run`` (``make ci JOBS=8``) on a clean checkout with an empty home folder, on an 8-core machine that was running other long simulations at the same time (load average 15 to 25).
+The checkout held the final RTL, and the reference model and the scenarios before the last model change (the cycle of a register read's reply word) and the scenario added with it.
+All 17 tests were built and run side by side with the other CI steps, and the step took 40 minutes from the first build to the report, 26 of them for the Verilator build of the top-level harness.
+The top-level test ran all 150 scenarios of seed 1 in its eight suites, and every test passed.
 
 .. list-table::
    :header-rows: 1
@@ -151,8 +152,8 @@ The top-level test ran all 144 scenarios of seed 1 in its eight suites, and ever
      - 588 of 588 (100%)
      - 201 of 201 (100%)
    * - ``rtl/periph``
-     - 2,081 of 2,081 (100%)
-     - 888 of 890 (99.7%)
+     - 2,101 of 2,101 (100%)
+     - 900 of 902 (99.7%)
    * - ``rtl/lib``
      - 69 of 69 (100%)
      - 34 of 34 (100%)
@@ -160,8 +161,8 @@ The top-level test ran all 144 scenarios of seed 1 in its eight suites, and ever
      - 8 of 8 (100%)
      - 6 of 6 (100%)
    * - total
-     - 2,746 of 2,746 (100%)
-     - 1,129 of 1,131 (99.8%)
+     - 2,766 of 2,766 (100%)
+     - 1,141 of 1,143 (99.8%)
 
 Both figures meet the goal of 90%.
 The same two branch arms as in release 1.0 are left, both in ``jr_enc_pack.sv``.
@@ -180,14 +181,14 @@ The same two branch arms as in release 1.0 are left, both in ``jr_enc_pack.sv``.
 Both need an event of more than 65,535 hits or blocks, far more than the slices that the tests build can produce, so only a directed test of the encoder alone can reach them.
 
 All eleven cover properties of the checkers are required, and every one was hit.
-The streaming properties counted 4,556 further grants of a region for the same read tag (``further_entry_c``) and 163 waits for an older staging row (``older_row_wait_c``).
-Every one of the 30 points of the test plan was confirmed, the four streaming points of frame tags at small TAG_TIMEOUT values, each reset alone in mid-stream, exit and entry on a saturated lane, and injection during a stream included.
+The streaming properties counted 4,589 further grants of a region for the same read tag (``further_entry_c``) and 163 waits for an older staging row (``older_row_wait_c``).
+Every one of the 32 points of the test plan was confirmed, the two reset phase points (a matrix reset first sampled at each clk_480 phase and released at each, and a periphery reset released at each phase with events after it) included.
 In an earlier run on a loaded machine the staging-row trigger match (``staging_match_c``) was reached only by the region unit test, and the wait for an older staging row (``older_row_wait_c``) only by the streaming column test and the region unit test, never by the top-level test.
 
 Run time
 --------
 
-In that run the top-level test took 14 minutes to build and 36 minutes of run time, summed over its eight parts, which run side by side, and the 16-row column test, built in 13 minutes, ran its two seeds in 12 minutes, each as a directed and a random part.
+In the release 1.0 run with streaming mode, on a lightly loaded machine, the top-level test took 14 minutes to build and 36 minutes of run time, summed over its eight parts, which run side by side, and the 16-row column test, built in 13 minutes, ran its two seeds in 12 minutes, each as a directed and a random part.
 Before its streaming cases became a test of their own, the 16-row column test passed the 600 s limit in ``make ci``, and in a coverage build of that testbench its seed 1 took 421 s of CPU time and 468 s of wall time.
 The streaming column test took 13 minutes to build and 3 minutes to run, and every other test less than 15 minutes from build to result.
 

@@ -262,6 +262,8 @@ The checks that the table names (a register value, an event that must hold given
      - Triggered mode on one lane with BUSY_HIGH = 1 and BUSY_LOW = 0, so that ``busy_o`` shows every block entering the queue. Command triggers of tags 0, 28, 32 and 60 are left unread with TAG_TIMEOUT = 1 and 5, and a read command of a free tag is released in the first BC after each timeout. The non-owner event waits for the discard read ahead of it, so the cycles of ``busy_o`` show the BC in which each discard read went to the columns, which must be two BCs after its timeout for a tag of either half of the table.
    * - ``stream_matrix_reset_at_beats``
      - Ten 16-BC frames, each with four hits at offset 6 in core column 0 and two regions of two hits at offset 11 in column 1, and a matrix reset of three BCs whose fall moves one clk_480 edge later from frame to frame. The falls cover the cycles in which the event builder takes the last beat of column 0 and each beat of column 1, so a beat taken in the cycle that starts at the edge that first samples the fall must be delivered, and the periphery must see the reset only from the next cycle.
+   * - ``stream_register_reads_beside_monitor_words``
+     - 16-BC frames on one lane at 20 kHz per pixel with SERVICE_RATIO = 2 and monitor words on, and 150 reads of TAGS_PENDING released 4 to 6 BCs apart, so that the reply of a read meets the service slots decided in phase 0 and phase 1 of the next BC. The reply may take a slot only from the cycle that the specification gives (`Cycle timing of the periphery`, register read word), and every monitor word must carry the counts of the model.
 
 Reset sweeps
 ~~~~~~~~~~~~
@@ -424,18 +426,18 @@ The four saturation scenarios that disagreed before were traced to their first d
 One was a fault of the chip (a monitor word whose slot fell in phase 0 carried the counts of two BCs before), and the others were points that the specification had left open and the model had chosen otherwise: the cycle at which the encoder puts a record's block into the block queue, when a size-cap loss is reported, and when a segment grants while its column is out of credits.
 These rules are now stated in the specification (`Cycle timing of the periphery`, `Column flow control`), and the model follows them.
 
-The 48 scenarios of the ``streaming`` suite run in the same build and add about 112,000 BCs, about five minutes with the team simulator.
+The 49 scenarios of the ``streaming`` suite run in the same build and add about 112,000 BCs, about five minutes with the team simulator.
 With seeds 1, 2 and 3 the first 44 agree with the model.
-The four added last (``stream_events_sent_reads``, ``stream_matrix_reset_at_beats``, ``discard_read_timing`` and ``stream_periphery_reset_at_last_byte``) were run with seed 1, where all 150 scenarios of ``top/jr_top_ci`` agree with the model on the RTL of main at 14:03.
+The five added last (``stream_events_sent_reads``, ``stream_matrix_reset_at_beats``, ``discard_read_timing``, ``stream_periphery_reset_at_last_byte`` and ``stream_register_reads_beside_monitor_words``) were run with seed 1, where all 151 scenarios of ``top/jr_top_ci`` agree with the model on the final tree.
 Each of the four failed before its fix: the first on the model that counted EVENTS_SENT at the end of the event builder, the second on the model that saw a matrix reset in the cycle of the edge that first samples it, the third on the chip that sent the timeout reads of tags 0 to 31 one BC early, and the last on the model that counted an event as sent one cycle before its last byte was on ``lane_data_o``.
 In ``stream_matrix_reset_offset15`` the end of one frame event is due in the cycle in which ``rst_bx_ni`` falls, before the edge that first samples the fall, and the specification states that such an end is not flagged MATRIX_RESET, as the chip does.
 The region check found all 32 region checkers of the slice in every streaming scenario, and no region held a triggered entry at the end of any of them.
 
 The suite ``streaming_long`` runs outside CI, by name, with ``top-stream-random`` (the long mix on ``RANDOM_SEEDS``, seeds 1 to 100 by default) and with ``top-stream-sweeps`` (every other scenario of the suite): a long random mix of streaming and triggered traffic, register writes, monitor words, matrix and periphery resets (a share of them a few clk_480 cycles long and ending in any phase), calibration and reads (``stream_random_long_seedN``), sweeps of periphery resets of 2 to 360 clk_480 cycles ending in every phase, matrix resets of 4 to 24 cycles, and monitor words beside non-owner reads on one, two and four lanes.
-It found two faults of the chip, fixed since (a periphery reset shorter than about four BCs reached the matrix as two short pulses, and column reports of hits written before it were still counted; the timeout reads of tags 0 to 31 went to the columns one BC early), and seven faults of the model, also fixed: the windows masked by a configuration shift, the room of the event builder for non-owner reads, the cycles at which reads leave the read queue, the windows cleared by a matrix reset, EVENTS_SENT counted at the end of the event builder instead of when the event end block enters the block queue, the cycle from which the periphery sees a matrix reset, and the last byte of an event at a periphery reset.
-On main at 14:03 (seed 1 of the binary) all 395 other scenarios of the suite agree with the model (``top-stream-sweeps``), and 97 of the 100 seeds of the mix do.
-Seeds 76, 83 and 100 do not: in each, about 60 BCs after a read of TAGS_PENDING, monitor words start to differ from the model by one count (seed 100 and 83: fill histogram bin 0 and bin 2 or 1 one above the model; seed 76: the hits-written counter of core column 1 one below).
-This was not reduced to its cause, and it is listed in the README's known issues.
+It found two faults of the chip, fixed since (a periphery reset shorter than about four BCs reached the matrix as two short pulses, and column reports of hits written before it were still counted; the timeout reads of tags 0 to 31 went to the columns one BC early), and eight faults of the model, also fixed: the windows masked by a configuration shift, the room of the event builder for non-owner reads, the cycles at which reads leave the read queue, the windows cleared by a matrix reset, EVENTS_SENT counted at the end of the event builder instead of when the event end block enters the block queue, the cycle from which the periphery sees a matrix reset, the last byte of an event at a periphery reset, and the cycle from which a register read's reply can take a service slot.
+On the final tree (seed 1 of the binary) all 395 other scenarios of the suite agree with the model (``top-stream-sweeps``), and so do all 100 seeds of the mix (``top-stream-random``).
+Before the last model change, seeds 76, 83 and 100 of the mix failed: a register read's reply took a service slot decided in phase 0 of the BC after the read in the model, one cycle before the chip's reply reaches the output unit, so the chip ran one slot behind from then on and a later monitor word carried the counts of the next BC.
+The specification now gives the cycle of the reply (`Cycle timing of the periphery`, register read word), the model follows it, and ``stream_register_reads_beside_monitor_words`` in the ``streaming`` suite fails on the old model and passes on the new one.
 
 The reset sweeps of ``streaming_long`` (`Reset sweeps`_, 357 scenarios, ``top-reset-sweeps``) place every reset from the edges that first sample it, as the specification states the reset rules.
 On main with the restated rules (seed 1) all 357 agree with the model on every event, register read, monitor word, counter and cycle of ``busy_o``, and so do ``matrix_reset_release_phases`` and ``periphery_reset_release_phases`` of the ``resets`` suite.
