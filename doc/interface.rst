@@ -7,7 +7,7 @@ Two region columns form a core column, so the chip has 50 core columns, each 8 p
 The matrix runs on the 40 MHz bunch-crossing clock, and the periphery runs on a 480 MHz clock that is twelve times faster and phase-aligned with it.
 
 A hit is a rising edge of one pixel discriminator.
-The region that owns the pixel assigns the edge to a bunch crossing (BC), measures its time over threshold (ToT), and stores it in its latency buffer.
+The region that owns the pixel assigns the edge to a bunch crossing (BC), measures its time over threshold (ToT) and, when enabled, its time of arrival (ToA) inside the BC, and stores it in its latency buffer.
 A trigger on the command input names a BC and gives it a 6-bit tag.
 Every region marks the hits of that BC with the tag, and frees unmarked hits once no trigger can name them any more.
 A read request on the command input names a tag.
@@ -189,10 +189,24 @@ A pixel whose measurement ended by saturation stays *busy* until a window ends l
 A pulse that rises and falls inside its own window has *n* = 0 and ToT 0.
 A pixel whose leading edge was lost to STAGING_FULL is measured all the same, so it makes no new edge before its pulse has ended.
 
+Time of arrival
+~~~~~~~~~~~~~~~
+
+The *fine phase* of a leading edge in window *w* is the position (0 to 11) in its window of the first sample that is 1 while the sample before it is 0, counted from the window's first sample 12 *w* + *p*.
+The sample before the window's first sample is the last sample of window *w* - 1, read low when that window was seen low.
+It is the first rising step of the window, because a pixel that makes a leading edge in window *w* was not measuring at the end of window *w* - 1.
+A fine phase is 1/12 BC (2.08 ns) wide.
+Digital injection at CAL_PHASE *c* with WINDOW_PHASE *p* gives fine phase (*c* - *p*) mod 12, and the hit belongs to the window that holds sample *e* of `Calibration`_.
+
+The ToA of a hit is its fine phase, a 4-bit value from 0 to 11.
+It is stored only when TOT_CTRL.toa was 1 when the hit's staging row was allocated, because a staging row takes TOT_CTRL.toa with the ToT mode and knee.
+The code 15 stands for a hit stored without ToA, and the codes 12 to 14 are never used.
+
 Region buffering
 ----------------
 
-Each region has three staging rows, a latency buffer of ``NUM_ENTRIES`` entries (24 by default) and a pool of ``NUM_SLOT_ROWS`` ToT slot rows (24 by default) of eight 4-bit slots.
+Each region has three staging rows, a latency buffer of ``NUM_ENTRIES`` entries (24 by default) and a pool of ``NUM_SLOT_ROWS`` slot rows (24 by default) of eight 4-bit slots.
+A staging row holds a hitmap, a ToT and a ToA per pixel, and the ToT mode, knee and ToA enable that it took at allocation.
 All its decisions are made once per BC on clk_bx.
 The rules below are stated for the region's BC *t*, and the region handles the hits of window *w* = *t* - 3 in BC *t*.
 
@@ -210,13 +224,13 @@ The read hold margin keeps every read at least ten BCs after the match of its tr
    The age of a row or entry of BC *w* in the region's BC *t* is *t* - *w*, and the trigger window is *L* + *K* (`Trigger timing`_).
    Expired hits are not triggered and are never counted.
 3. **Drain.** If the column grants the region (`Core column readout`_), it sends one beat of its triggered entry of the current read tag, the oldest one when it holds several (`Region order`_).
-   An entry with one slot row, or none in binary mode, is sent as one beat, and an entry with two slot rows as two beats in two consecutive grants.
-   After its last beat the entry and its slot rows are freed.
+   An entry with *r* slot rows is sent as max(*r*, 1) beats in consecutive grants, beat *k* with slot row *k*, so an entry without slot rows sends one beat.
+   After its last beat the entry and every one of its slot rows are freed.
 4. **Retire.** Of the staging rows that are ready, the oldest one leaves staging.
    A row is ready when the measurement of each of its pixels has ended, and not before the BC after its allocation.
    A row marked to be dropped leaves without writing an entry; if it was marked by a discard trigger, its hits are counted TAG_REFUSED.
-   Otherwise it needs one free entry and ceil(hits / 8) free slot rows (none in binary mode).
-   If they are free it writes the entry, counts its hits as written, and takes the lowest free entry and the lowest free slot rows.
+   Otherwise it needs one free entry and *r* = ceil(hits x fields / 8) free slot rows, where fields is the number of 4-bit fields that the row stores per hit (below).
+   If they are free it writes the entry, counts its hits as written, and takes the lowest free entry and the *r* lowest free slot rows.
    If not, the row is dropped and all its hits are counted BUFFER_FULL.
 5. **Allocate.** The leading edges of window *w* take the lowest free staging row, including a row that left in step 4 of the same BC.
    If no row is free, every one of these edges is lost and counted STAGING_FULL.
@@ -226,7 +240,10 @@ An entry or slot row freed in BC *t* (steps 1 to 3) can be taken again in BC *t*
 A staging row that leaves in BC *t* can be taken in BC *t*.
 A row that is still in staging, or that leaves staging in the BC of a trigger, is matched like an entry, so every trigger finds the hits of its BC wherever they are.
 
-The compressor packs the ToT values of the hit pixels in pixel order into the slot rows: hits 1 to 8 into the first slot row and hits 9 to 16 into the second.
+A row stores a ToT field per hit unless its ToT mode is binary, and a ToA field per hit when its ToA enable was set, so it stores 0, 1 or 2 fields per hit.
+These two bits are the entry's *layout*.
+The compressor packs the fields in the order in which they are sent: the ToT fields of the hits in ascending pixel order, then their ToA fields in ascending pixel order.
+Field *k* of this sequence (from 0) goes into slot *k* mod 8 of the entry's slot row floor(*k* / 8), so an entry takes up to two slot rows without ToA and up to four with it (a region with all 16 pixels hit).
 Pixel *i* of a region (0 to 15) is region pixel row floor(*i* / 4) and region pixel column *i* mod 4, counted from the periphery and from the left.
 
 STAGING_FULL and BUFFER_FULL count every hit lost at that point, triggered or not, because the region cannot know yet whether it will be triggered.
@@ -680,6 +697,7 @@ A region that holds several entries of the tag in streaming mode keeps the tag u
 The column therefore delivers a tag's hits in ascending *q* across the whole column, which the hit format relies on.
 
 The last beat of a column's part of a tag carries the last flag.
+Every beat of an entry carries the region, the hitmap, the layout and the timestamp bits of its entry, its beat index *k* (0 to 3) and slot row *k*, so the first beat tells the number of beats and the coded size of the entry's record.
 A column with no hits for the tag sends one empty marker instead (a beat with the empty and last flags and no hits).
 A column then takes its next tag.
 
@@ -738,6 +756,7 @@ So the first event to carry BUSY is the first whose read is taken in a cycle in 
 An event whose header carries BUSY is truncated at SIZE_CAP data blocks.
 Its region records are coded in order until the first record whose coded bits would end beyond SIZE_CAP x 64 bits of hit data.
 That record and every later record of the event are dropped, their beats are still drained from the columns, and their hits are counted TRUNCATED in their core column.
+A record is kept or dropped whole, with all its beats, and its hits are counted once, as delivered, TRUNCATED or TAG_TIMEOUT.
 The event end carries the TRUNCATED flag when at least one record was dropped.
 Lane backpressure therefore reaches the columns only through full FIFOs.
 
@@ -768,7 +787,7 @@ Unused payload bits are 0.
      - [9:8] lane index, [11:10] LANES.count, [31:16] alignment sequence number
    * - event start
      - 0x78
-     - [13:8] tag, [27:16] BCID, [28] BUSY, [29] TAG_UNKNOWN, [30] MATRIX_RESET, [31] TOT_PRESENT, [32] STREAM, [34:33] frame length code
+     - [13:8] tag, [27:16] BCID, [28] BUSY, [29] TAG_UNKNOWN, [30] MATRIX_RESET, [31] TOT_PRESENT, [32] STREAM, [34:33] frame length code, [35] TOA_PRESENT
    * - event end
      - 0xB4
      - [13:8] tag, [31:16] number of hits in the data, [38:32] valid bits of the last data block (0 when there is none), [40] TRUNCATED, [41] MATRIX_RESET, [42] TAG_UNKNOWN, [59:44] number of data blocks
@@ -776,7 +795,7 @@ Unused payload bits are 0.
      - 0xD2
      - [15:8] kind (0x01 register read, 0x02 monitor word), [31:16] index, [63:32] value
 
-TOT_PRESENT is the inverse of ENC_CTRL.tot_suppress, sampled with BUSY.
+TOT_PRESENT is the inverse of ENC_CTRL.tot_suppress, and TOA_PRESENT is TOT_CTRL.toa, both sampled with BUSY.
 STREAM is set in the event of a frame (`Streaming mode`_), whose BCID field holds the BCID of the frame's first window and whose frame length code is the latched FRAME_LENGTH.code of the frame (frame length 8 x 2^code); both are 0 in every other event.
 The number of hits counts the hits in the sent data, saturating at 65,535.
 
@@ -789,7 +808,7 @@ Multi-bit fields are written most significant bit first.
 The last data block is padded with zeros, and the event end gives the number of valid bits in it.
 
 The stream is a sequence of region records, one per region with hits, in the order of the event: core columns in ascending order, and within a core column regions in ascending *q*.
-An entry with two beats (two slot rows) gives one record.
+An entry gives one record, whatever its number of beats.
 In a frame event a region gives one record per window with hits, in ascending window offset, and the step of 0 codes every record of the region after its first.
 
 .. list-table::
@@ -816,7 +835,12 @@ In a frame event a region gives one record per window with hits, in ascending wi
      - The 16-pixel hitmap as a binary tree (below).
    * - ToT
      - 4 per hit
-     - Only when TOT_PRESENT. The ToT of each hit pixel in ascending pixel order.
+     - Only when TOT_PRESENT. The ToT of each hit pixel in ascending pixel order, 0 for a hit stored without ToT (binary mode).
+   * - ToA
+     - 4 per hit
+     - Only when TOA_PRESENT. The ToA of each hit pixel in ascending pixel order, 15 for a hit stored without ToA.
+
+Stored fields that the event does not send are dropped, so a record carries ToT, ToA, both or neither, and its coded size depends only on its hitmap, its place in the event and the event's flags.
 
 The hitmap tree splits the 16 pixels in halves four times: pixels 0 to 7 and 8 to 15 (region pixel rows 0 and 1, and 2 and 3), then each pixel row, then pixel columns 0 and 1, and 2 and 3, then single pixels.
 Every split whose node has at least one hit writes a code for its two halves: ``0`` when only the first half has hits, ``10`` when only the second has, and ``11`` when both have.
@@ -1128,7 +1152,7 @@ The periphery and register reads use the new value from the next clk_480 cycle.
 * LATENCY: triggers decoded after the write use the new value, and expiry uses it from the BC after the write. A write while streaming is held (`Mode changes`_). Hits already in the matrix may expire before a trigger that was sent for them under the old latency, and are then lost uncounted. Nothing hangs and no entry is leaked, because expiry compares age.
 * LANES: the output unit finishes the current stripe, then starts an alignment stripe on the new lanes. No block is lost.
 * WINDOW_PHASE: windows *b* - 1 and later use the new phase. Window *b* - 2 is built partly with the old and partly with the new phase, so it may see one edge twice or miss one.
-* TOT_CTRL: rows allocated from BC *b* + 1 use the new mode and knee, rows already in staging keep theirs.
+* TOT_CTRL: rows allocated from BC *b* + 1 use the new mode, knee and ToA enable, rows already in staging keep theirs. TOA_PRESENT takes the new ToA enable at the next event start, so entries stored with and without ToA can meet in one event (`Hit data`_).
 * ENC_CTRL: takes effect at the next event start.
 
 Streaming mode
@@ -1210,7 +1234,7 @@ It sends them in ascending timestamp order, oldest first.
 In each grant the region sends the oldest of its triggered latency-buffer entries of the read tag, the one of the earliest window.
 It is *ready* for a grant when it holds such an entry and no staging row of the read tag holds an earlier window.
 The region compares the 11-bit timestamps of two windows of one tag by their difference modulo 2,048, which is exact because the windows of one tag lie within one frame of at most 64 BCs, however long the read waits.
-An entry with two slot rows sends both beats in consecutive grants before the next entry.
+An entry sends all its beats in consecutive grants before the next entry.
 The region has the tag, and the column keeps serving it (`Core column readout`_), until none of its entries and staging rows holds the tag.
 Every beat carries the low six bits of its entry's timestamp, from which the event builder finds the window offset.
 In triggered mode a region holds at most one entry or row of each tag, so the order changes nothing there.
@@ -1222,6 +1246,7 @@ The event builder handles a frame read like any owner read (`Event building`_), 
 Its event start carries the STREAM flag, the frame length code and, as BCID, the BCID of the frame's first window.
 Every region record of a frame event carries its window offset, and a record can repeat the region of the record before it, for a later window (`Hit data`_).
 A region's records in a frame event are in ascending window offset.
+With TOA_PRESENT a frame event's records carry their ToA field like those of any event.
 Busy and the size cap act on frame events as on any event (`Busy and truncation`_).
 A frame without hits gives an event start and an event end, so the stream has one event per accepted frame.
 A read command that is an owner read during a stream gives a triggered-mode event without the STREAM flag.
@@ -1310,6 +1335,10 @@ Meeting requests
      - Held: register reads return the new value, and it acts at the next entry (`Mode changes`_).
    * - STREAM_CTRL write
      - Acts at the next frame boundary; the running frame is read out in full.
+   * - TOT_CTRL.toa write and hits in the matrix
+     - Rows allocated from the BC after the write store ToA as written. An event whose read is taken after the write carries TOA_PRESENT as written, sends code 15 for every hit stored without ToA, and drops the ToA of hits stored with it when TOA_PRESENT is 0.
+   * - TOT_CTRL mode or ToA write between two rows of one region
+     - Each entry keeps the layout of its own row, and every beat carries it, so the event builder reads each record's slots by its own layout.
 
 Cycle timing of the periphery
 -----------------------------
@@ -1338,15 +1367,15 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - column grants
      - Stated in `Column flow control`_.
    * - column beats
-     - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. A two-beat entry takes two cycles.
+     - An empty marker counts as a beat. The builder takes beats in column order from cycle *p* + 2. In one cycle it takes the markers at the heads of the columns up to the first column with a data beat, that column's data beat, and after a column's last beat the markers of the following columns. A beat written into a column FIFO in phase 1 can be taken from phase 2, and a beat not yet readable is taken in the first cycle it is. An entry of *r* slot rows takes max(*r*, 1) cycles, one per beat, and its record is made in the cycle its last beat is taken.
    * - event end
      - The end is sent one cycle after the cycle in which the last beat or marker of the last column was taken, and the next read is taken one cycle after the end. A partial last data block costs the packer one cycle before the event end block, not the builder. A non-owner read, or an owner read closed by a matrix reset before it was taken, is timed as if its last beat were taken in cycle *p* + 2. An owner event still waiting for beats when the periphery sees the matrix in reset in cycle *r* (cycle *a* + 1 of `Resets`_, or a later cycle of the reset) sends its end in cycle *r* + 1, with MATRIX_RESET. An owner event whose last beat was taken before cycle *r* keeps its end cycle, and its end carries MATRIX_RESET only when that cycle comes after *r*.
    * - encoder
      - The builder makes at most one item per cycle: an event start, a region record (in the cycle its last beat is taken) or an event end. An item made in cycle *x* is held in the builder's output register in cycle *x* + 1, passes a two-item input buffer, four code stages and the packer's input register, and is handled by the packer from cycle *x* + 7. A block that the packer emits in cycle *y* waits in an output buffer of four places and enters the block queue from cycle *y* + 1. So when nothing stalls, the blocks of an item made in cycle *x* enter the queue from cycle *x* + 8, and an event without data whose last marker is taken in cycle *p* + 2 sends its end block to the queue in cycle *p* + 11.
    * - packer
-     - In each cycle the packer does the first of these that applies: it emits the second block completed by the record it took before; it emits a partial last data block when its input holds an event end, and keeps the end; it takes the item at its input and emits the block that the item completes, if any. A dropped record and the start of a discard read emit nothing, and the end of a discard read emits a marker, which leaves the output buffer in the next cycle without entering the block queue. The packer emits only in a cycle that starts with a free place in the output buffer, and does nothing in a cycle in which it would have to emit and cannot. A block leaves the output buffer while the block queue holds fewer than 128 blocks.
+     - In each cycle the packer does the first of these that applies: it emits the second block completed by the part it took before; it emits a partial last data block when its input holds an event end, and keeps the end; it takes the next part of the item at its input and emits the block that the part completes, if any. An event start or end is one part, and so is a region record of at most 118 coded bits. A longer record, which only ToA makes possible, is two parts, its first 118 bits and then the rest, taken in two steps. So a record takes two steps when its header, hitmap and fields (4 bits per hit for each of TOT_PRESENT and TOA_PRESENT) exceed 118 bits, whatever it stored. The size cap is decided, and a dropped record reported, on the whole record in its first step, and a dropped record takes one step however long it is. A dropped record and the start of a discard read emit nothing, and the end of a discard read emits a marker, which leaves the output buffer in the next cycle without entering the block queue. The packer emits only in a cycle that starts with a free place in the output buffer, and does nothing in a cycle in which it would have to emit and cannot. A block leaves the output buffer while the block queue holds fewer than 128 blocks.
    * - encoder stalls
-     - The code stages and the packer's input register move one place together in every cycle in which the packer takes its item or its input is empty, and all of them hold otherwise, empty stages included. When they move, the oldest item of the input buffer enters the first code stage. The builder's output register passes its item to the input buffer, and the builder takes its next step, only in a cycle that starts with that register empty or with fewer than two items in the input buffer. The held first beat of a two-beat entry occupies the register but does not enter the buffer. Every cycle in which the builder cannot step delays all its later steps by one cycle.
+     - The code stages and the packer's input register move one place together in every cycle in which the packer takes the last part of its item or its input is empty, and all of them hold otherwise, empty stages included. When they move, the oldest item of the input buffer enters the first code stage. The builder's output register passes its item to the input buffer, and the builder takes its next step, only in a cycle that starts with that register empty or with fewer than two items in the input buffer. The held beats of an entry before its last one occupy the register but do not enter the buffer. Every cycle in which the builder cannot step delays all its later steps by one cycle.
    * - tag free
      - In the cycle the event end block enters the block queue, or the marker of a discard read leaves the output buffer; triggers released in later cycles find the tag free.
    * - busy

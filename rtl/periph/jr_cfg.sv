@@ -52,6 +52,7 @@ module jr_cfg
     logic [RegLatencyLatencyWidth-1:0]        latency;
     logic [RegTotCtrlModeWidth-1:0]           tot_mode;
     logic [RegTotCtrlKneeWidth-1:0]           tot_knee;
+    logic [RegTotCtrlToaWidth-1:0]            toa_enable;
     logic [RegWindowPhasePhaseWidth-1:0]      window_phase;
     logic [RegLanesCountWidth-1:0]            lanes;
     logic [RegSizeCapWordsWidth-1:0]          size_cap;
@@ -82,6 +83,7 @@ module jr_cfg
       latency: RegLatencyReset[RegLatencyLatencyLsb+:RegLatencyLatencyWidth],
       tot_mode: RegTotCtrlReset[RegTotCtrlModeLsb+:RegTotCtrlModeWidth],
       tot_knee: RegTotCtrlReset[RegTotCtrlKneeLsb+:RegTotCtrlKneeWidth],
+      toa_enable: RegTotCtrlReset[RegTotCtrlToaLsb+:RegTotCtrlToaWidth],
       window_phase: RegWindowPhaseReset[RegWindowPhasePhaseLsb+:RegWindowPhasePhaseWidth],
       lanes: RegLanesReset[RegLanesCountLsb+:RegLanesCountWidth],
       size_cap: RegSizeCapReset[RegSizeCapWordsLsb+:RegSizeCapWordsWidth],
@@ -115,6 +117,7 @@ module jr_cfg
       latency: GlobalReset.latency,
       tot_mode: GlobalReset.tot_mode[1] ? TOT_BINARY : tot_mode_e'(GlobalReset.tot_mode),
       tot_knee: GlobalReset.tot_knee,
+      toa_enable: GlobalReset.toa_enable,
       window_phase: GlobalReset.window_phase
   };
 
@@ -181,6 +184,7 @@ module jr_cfg
       RegTotCtrlAddr: begin
         global_d.tot_mode = write_data[RegTotCtrlModeLsb+:RegTotCtrlModeWidth];
         global_d.tot_knee = write_data[RegTotCtrlKneeLsb+:RegTotCtrlKneeWidth];
+        global_d.toa_enable = write_data[RegTotCtrlToaLsb+:RegTotCtrlToaWidth];
       end
       RegWindowPhaseAddr: begin
         global_d.window_phase = write_data[RegWindowPhasePhaseLsb+:RegWindowPhasePhaseWidth];
@@ -281,6 +285,7 @@ module jr_cfg
     cfg_periph_o.latency = global_q.latency;
     cfg_periph_o.tot_mode = global_q.tot_mode[1] ? TOT_BINARY : tot_mode_e'(global_q.tot_mode);
     cfg_periph_o.tot_knee = global_q.tot_knee;
+    cfg_periph_o.toa_enable = global_q.toa_enable;
     cfg_periph_o.window_phase = global_q.window_phase;
     cfg_periph_o.lanes = global_q.lanes;
     cfg_periph_o.size_cap = global_q.size_cap;
@@ -317,6 +322,7 @@ module jr_cfg
     matrix_voted.latency = trig_cfg_latency_i;
     matrix_voted.tot_mode = cfg_periph_o.tot_mode;
     matrix_voted.tot_knee = cfg_periph_o.tot_knee;
+    matrix_voted.toa_enable = cfg_periph_o.toa_enable;
     matrix_voted.window_phase = cfg_periph_o.window_phase;
   end
 
@@ -495,6 +501,7 @@ module jr_cfg
       RegTotCtrlAddr: begin
         read_value[RegTotCtrlModeLsb+:RegTotCtrlModeWidth] = global_q.tot_mode;
         read_value[RegTotCtrlKneeLsb+:RegTotCtrlKneeWidth] = global_q.tot_knee;
+        read_value[RegTotCtrlToaLsb+:RegTotCtrlToaWidth] = global_q.toa_enable;
       end
       RegWindowPhaseAddr: begin
         read_value[RegWindowPhasePhaseLsb+:RegWindowPhasePhaseWidth] = global_q.window_phase;

@@ -27,8 +27,13 @@ package jr_evb_pkg;
   localparam int unsigned TreeLenWidth = $clog2(TreeBitsMax + 1);
   localparam int unsigned TotBitsMax = RegionPixels * TotWidth;
   localparam int unsigned TotLenWidth = $clog2(TotBitsMax + 1);
-  localparam int unsigned RecordBitsMax = HeaderBitsMax + TreeBitsMax + TotBitsMax;
+  localparam int unsigned ToaBitsMax = RegionPixels * ToaWidth;
+  localparam int unsigned RecordBitsMax = HeaderBitsMax + TreeBitsMax + TotBitsMax + ToaBitsMax;
   localparam int unsigned RecordLenWidth = $clog2(RecordBitsMax + 1);
+
+  // The packer takes at most this many record bits per step, so a longer record takes two
+  localparam int unsigned PackPartBitsMax = HeaderBitsMax + TreeBitsMax + TotBitsMax;
+  localparam int unsigned PackPartLenWidth = $clog2(PackPartBitsMax + 1);
 
   // Packer holds at most one partial word plus one record
   localparam int unsigned PackBits = 2 * PayloadBits;
@@ -39,12 +44,12 @@ package jr_evb_pkg;
   typedef struct packed {
     logic                                 last;
     logic                                 empty;
-    logic                                 second;
-    logic                                 binary;
+    logic [BeatIndexWidth-1:0]            index;
+    slot_layout_t                         layout;
     logic [BeatTsWidth-1:0]               ts;
     logic [RegionIndexWidth-1:0]          region;
     logic [RegionPixels-1:0]              hitmap;
-    logic [SlotsPerRow-1:0][TotWidth-1:0] tot;
+    logic [SlotsPerRow-1:0][TotWidth-1:0] slots;
   } evb_beat_t;
 
   typedef enum logic [1:0] {
@@ -61,19 +66,22 @@ package jr_evb_pkg;
     logic                      tag_unknown;
     logic                      matrix_reset;
     logic                      tot_present;
+    logic                      toa_present;
     logic                      stream;
     logic [FrameCodeWidth-1:0] frame_code;
     logic                      silent;
     logic                      free_tag;
   } evb_event_t;
 
-  // One region record; ToT slot k holds the k-th hit in pixel order
+  // One region record: the slot rows of its beats in order, which hold the ToT fields of
+  // its hits in pixel order and then their ToA fields, as its layout says
   typedef struct packed {
-    logic [CoreColWidth-1:0]               column;
-    logic [RegionIndexWidth-1:0]           region;
-    logic [BeatTsWidth-1:0]                offset;
-    logic [RegionPixels-1:0]               hitmap;
-    logic [RegionPixels-1:0][TotWidth-1:0] tot;
+    logic [CoreColWidth-1:0]                column;
+    logic [RegionIndexWidth-1:0]            region;
+    logic [BeatTsWidth-1:0]                 offset;
+    logic [RegionPixels-1:0]                hitmap;
+    slot_layout_t                           layout;
+    logic [EntrySlotsMax-1:0][TotWidth-1:0] slots;
   } evb_record_t;
 
   typedef struct packed {
@@ -85,7 +93,8 @@ package jr_evb_pkg;
 
   // Event start block payload
   typedef struct packed {
-    logic [28:0]               unused_high;
+    logic [27:0]               unused_high;
+    logic                      toa_present;
     logic [FrameCodeWidth-1:0] frame_code;
     logic                      stream;
     logic                      tot_present;

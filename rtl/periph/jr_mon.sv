@@ -273,6 +273,7 @@ module jr_mon
     cfg_i.latency,
     cfg_i.tot_mode,
     cfg_i.tot_knee,
+    cfg_i.toa_enable,
     cfg_i.window_phase,
     cfg_i.lanes,
     cfg_i.size_cap,

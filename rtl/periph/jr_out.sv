@@ -162,6 +162,7 @@ module jr_out
     cfg_i.latency,
     cfg_i.tot_mode,
     cfg_i.tot_knee,
+    cfg_i.toa_enable,
     cfg_i.window_phase,
     cfg_i.size_cap,
     cfg_i.tag_timeout,

@@ -57,6 +57,16 @@ package jr_pkg;
   localparam int unsigned DefaultNumSlotRows = 24;
   localparam int unsigned HitCountWidth = $clog2(RegionPixels + 1);
 
+  // Time of arrival: fine phase of a leading edge, and the code of a hit stored without it
+  localparam int unsigned ToaWidth = 4;
+  localparam logic [ToaWidth-1:0] ToaAbsent = '1;
+
+  // An entry keeps its ToT fields, then its ToA fields, in up to four slot rows
+  localparam int unsigned EntrySlotRowsMax = 4;
+  localparam int unsigned EntrySlotsMax = EntrySlotRowsMax * SlotsPerRow;
+  localparam int unsigned SlotRowCountWidth = $clog2(EntrySlotRowsMax + 1);
+  localparam int unsigned BeatIndexWidth = $clog2(EntrySlotRowsMax);
+
   // Column read flow
   localparam int unsigned SegTagQueueDepth = 4;
   localparam int unsigned ColFifoDepth = 8;
@@ -99,6 +109,7 @@ package jr_pkg;
     logic [LatencyWidth-1:0] latency;
     tot_mode_e               tot_mode;
     logic [3:0]              tot_knee;
+    logic                    toa_enable;
     logic [PhaseWidth-1:0]   window_phase;
   } matrix_cfg_t;
 
@@ -107,6 +118,7 @@ package jr_pkg;
     logic [LatencyWidth-1:0]   latency;
     tot_mode_e                 tot_mode;
     logic [3:0]                tot_knee;
+    logic                      toa_enable;
     logic [PhaseWidth-1:0]     window_phase;
     logic [1:0]                lanes;
     logic [11:0]               size_cap;
@@ -138,17 +150,24 @@ package jr_pkg;
     logic [PhasesPerBc-1:0] inject_samples;
   } bcast_t;
 
-  // One column beat: a region's slot row, or the column's empty marker
+  // Fields an entry stored for its hits, fixed when its staging row was allocated
+  typedef struct packed {
+    logic tot;
+    logic toa;
+  } slot_layout_t;
+
+  // One column beat: slot row `index` of a region's entry, or the column's empty marker.
+  // An entry of r slot rows sends max(r, 1) beats, all with its hitmap and layout.
   typedef struct packed {
     logic                                 last;
     logic                                 empty;
-    logic                                 second;
-    logic                                 binary;
+    logic [BeatIndexWidth-1:0]            index;
+    slot_layout_t                         layout;
     logic [TagWidth-1:0]                  tag;
     logic [BeatTsWidth-1:0]               ts;
     logic [RegionIndexWidth-1:0]          region;
     logic [RegionPixels-1:0]              hitmap;
-    logic [SlotsPerRow-1:0][TotWidth-1:0] tot;
+    logic [SlotsPerRow-1:0][TotWidth-1:0] slots;
   } col_beat_t;
 
   // Per-BC hit and loss counts of one region
@@ -231,6 +250,7 @@ package jr_pkg;
   localparam int unsigned HdrFlagTagUnknown = 1;
   localparam int unsigned HdrFlagMatrixReset = 2;
   localparam int unsigned HdrFlagTotPresent = 3;
+  localparam int unsigned HdrFlagToaPresent = 4;
   localparam int unsigned TrlFlagTruncated = 0;
   localparam int unsigned TrlFlagMatrixReset = 1;
   localparam int unsigned TrlFlagTagUnknown = 2;

@@ -23,6 +23,8 @@ package jr_regs_pkg;
   localparam int unsigned RegTotCtrlModeWidth = 2;
   localparam int unsigned RegTotCtrlKneeLsb = 4;
   localparam int unsigned RegTotCtrlKneeWidth = 4;
+  localparam int unsigned RegTotCtrlToaLsb = 8;
+  localparam int unsigned RegTotCtrlToaWidth = 1;
 
   // WINDOW_PHASE
   localparam logic [7:0] RegWindowPhaseAddr = 8'h03;
