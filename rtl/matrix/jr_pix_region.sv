@@ -34,45 +34,47 @@ module jr_pix_region
   // Age beyond which an untriggered row or entry can no longer be named
   localparam logic [TsWidth-1:0] WindowOffset = TsWidth'(TrigDelayK - RegionWindowDelay);
 
-  pix_cfg_t       [  RegionPixels-1:0]                  cfg_pixel;
-  pix_cfg_t       [  RegionPixels-1:0]                  cfg_pixel_next;
-  logic           [  RegionPixels-1:0]                  cfg_window_inject_en;
-  logic           [  RegionPixels-1:0]                  cfg_window_inject_en_next;
-  logic           [  RegionPixels-1:0]                  cfg_window_mask;
-  logic           [  RegionPixels-1:0][PhasesPerBc-1:0] sampler_window_current_q;
-  logic           [  RegionPixels-1:0][PhasesPerBc-1:0] sampler_window_previous_q;
-  logic                                                 region_window_blank;
-  logic           [  RegionPixels-1:0]                  window_tot_rise;
-  logic           [  RegionPixels-1:0]                  window_tot_last;
-  tot_mode_e      [  RegionPixels-1:0]                  staging_tot_mode;
-  logic           [  RegionPixels-1:0][   TotWidth-1:0] staging_tot_knee;
-  logic           [  RegionPixels-1:0]                  tot_staging_edge;
-  logic           [  RegionPixels-1:0]                  tot_staging_measuring;
-  logic           [  RegionPixels-1:0][   TotWidth-1:0] tot_staging_value;
-  logic           [       TsWidth-1:0]                  region_trigger_window;
-  logic                                                 region_gate_enable;
-  logic                                                 clk_buffer;
-  region_trig_t                                         region_trig;
-  row_retire_t                                          staging_lbuf_retire;
-  logic           [  RegionPixels-1:0][   TotWidth-1:0] staging_compress_tot;
-  logic                                                 staging_region_pend;
-  logic           [NumStagingRows-1:0]                  staging_lbuf_read_rows;
-  logic           [NumStagingRows-1:0][    TsWidth-1:0] staging_lbuf_row_labels;
-  logic                                                 staging_region_busy;
-  logic           [ HitCountWidth-1:0]                  staging_region_lost;
-  slot_pair_t                                           compress_lbuf_slots;
-  logic           [ HitCountWidth-1:0]                  compress_lbuf_hits;
-  logic                                                 compress_lbuf_two_rows;
-  logic                                                 lbuf_region_ready;
-  col_beat_t                                            lbuf_region_beat;
-  logic                                                 lbuf_region_busy;
-  logic           [OccupancyWidth-1:0]                  lbuf_region_occupancy;
-  logic           [ HitCountWidth-1:0]                  lbuf_region_written;
-  logic           [ HitCountWidth-1:0]                  lbuf_region_lost_buffer;
-  logic           [ HitCountWidth-1:0]                  lbuf_region_lost_refused;
-  region_report_t                                       region_col_report_d;
-  logic           [ NumHitOrLines-1:0]                  region_col_hit_or_d;
-  logic                                                 unused_bcast_read;
+  pix_cfg_t       [     RegionPixels-1:0]                  cfg_pixel;
+  pix_cfg_t       [     RegionPixels-1:0]                  cfg_pixel_next;
+  logic           [     RegionPixels-1:0]                  cfg_window_inject_en;
+  logic           [     RegionPixels-1:0]                  cfg_window_inject_en_next;
+  logic           [     RegionPixels-1:0]                  cfg_window_mask;
+  logic           [     RegionPixels-1:0][PhasesPerBc-1:0] sampler_window_current_q;
+  logic           [     RegionPixels-1:0][PhasesPerBc-1:0] sampler_window_previous_q;
+  logic                                                    region_window_blank;
+  logic           [     RegionPixels-1:0]                  window_tot_rise;
+  logic           [     RegionPixels-1:0]                  window_tot_last;
+  logic           [     RegionPixels-1:0][   ToaWidth-1:0] window_staging_toa;
+  tot_mode_e      [     RegionPixels-1:0]                  staging_tot_mode;
+  logic           [     RegionPixels-1:0][   TotWidth-1:0] staging_tot_knee;
+  logic           [     RegionPixels-1:0]                  tot_staging_edge;
+  logic           [     RegionPixels-1:0]                  tot_staging_measuring;
+  logic           [     RegionPixels-1:0][   TotWidth-1:0] tot_staging_value;
+  logic           [          TsWidth-1:0]                  region_trigger_window;
+  logic                                                    region_gate_enable;
+  logic                                                    clk_buffer;
+  region_trig_t                                            region_trig;
+  row_retire_t                                             staging_lbuf_retire;
+  logic           [     RegionPixels-1:0][   TotWidth-1:0] staging_compress_tot;
+  logic           [     RegionPixels-1:0][   ToaWidth-1:0] staging_compress_toa;
+  logic                                                    staging_region_pend;
+  logic           [   NumStagingRows-1:0]                  staging_lbuf_read_rows;
+  logic           [   NumStagingRows-1:0][    TsWidth-1:0] staging_lbuf_row_labels;
+  logic                                                    staging_region_busy;
+  logic           [    HitCountWidth-1:0]                  staging_region_lost;
+  entry_slots_t                                            compress_lbuf_slots;
+  logic           [    HitCountWidth-1:0]                  compress_lbuf_hits;
+  logic           [SlotRowCountWidth-1:0]                  compress_lbuf_rows;
+  logic                                                    lbuf_region_ready;
+  col_beat_t                                               lbuf_region_beat;
+  logic                                                    lbuf_region_busy;
+  logic           [   OccupancyWidth-1:0]                  lbuf_region_occupancy;
+  logic           [    HitCountWidth-1:0]                  lbuf_region_written;
+  logic           [    HitCountWidth-1:0]                  lbuf_region_lost_buffer;
+  logic           [    HitCountWidth-1:0]                  lbuf_region_lost_refused;
+  region_report_t                                          region_col_report_d;
+  logic           [    NumHitOrLines-1:0]                  region_col_hit_or_d;
+  logic                                                    unused_bcast_read;
 
   // Pixel configuration
   jr_pix_cfg u_cfg (
@@ -120,7 +122,8 @@ module jr_pix_region
       .cfg_window_mask_i          (cfg_window_mask),
       .region_window_blank_i      (region_window_blank),
       .window_tot_rise_o          (window_tot_rise),
-      .window_tot_last_o          (window_tot_last)
+      .window_tot_last_o          (window_tot_last),
+      .window_staging_toa_o       (window_staging_toa)
   );
 
   // Leading edges and ToT counting
@@ -167,16 +170,19 @@ module jr_pix_region
       .bcast_trig_i             (region_trig),
       .cfg_tot_mode_i           (cfg_i.tot_mode),
       .cfg_tot_knee_i           (cfg_i.tot_knee),
+      .cfg_toa_enable_i         (cfg_i.toa_enable),
       .region_staging_window_i  (region_trigger_window),
       .seg_region_read_valid_i  (seg_region_read_valid_i),
       .seg_region_read_tag_i    (seg_region_read_tag_i),
       .tot_staging_edge_i       (tot_staging_edge),
       .tot_staging_measuring_i  (tot_staging_measuring),
       .tot_staging_value_i      (tot_staging_value),
+      .window_staging_toa_i     (window_staging_toa),
       .staging_tot_mode_o       (staging_tot_mode),
       .staging_tot_knee_o       (staging_tot_knee),
       .staging_lbuf_retire_o    (staging_lbuf_retire),
       .staging_compress_tot_o   (staging_compress_tot),
+      .staging_compress_toa_o   (staging_compress_toa),
       .staging_region_pend_o    (staging_region_pend),
       .staging_lbuf_read_rows_o (staging_lbuf_read_rows),
       .staging_lbuf_row_labels_o(staging_lbuf_row_labels),
@@ -187,10 +193,12 @@ module jr_pix_region
   // Compressor
   jr_region_compress u_compress (
       .staging_compress_hitmap_i(staging_lbuf_retire.hitmap),
+      .staging_compress_layout_i(staging_lbuf_retire.layout),
       .staging_compress_tot_i   (staging_compress_tot),
+      .staging_compress_toa_i   (staging_compress_toa),
       .compress_lbuf_slots_o    (compress_lbuf_slots),
       .compress_lbuf_hits_o     (compress_lbuf_hits),
-      .compress_lbuf_two_rows_o (compress_lbuf_two_rows)
+      .compress_lbuf_rows_o     (compress_lbuf_rows)
   );
 
   // Latency buffer
@@ -207,7 +215,7 @@ module jr_pix_region
       .staging_lbuf_retire_i     (staging_lbuf_retire),
       .compress_lbuf_slots_i     (compress_lbuf_slots),
       .compress_lbuf_hits_i      (compress_lbuf_hits),
-      .compress_lbuf_two_rows_i  (compress_lbuf_two_rows),
+      .compress_lbuf_rows_i      (compress_lbuf_rows),
       .staging_lbuf_read_rows_i  (staging_lbuf_read_rows),
       .staging_lbuf_row_labels_i (staging_lbuf_row_labels),
       .seg_region_read_valid_i   (seg_region_read_valid_i),

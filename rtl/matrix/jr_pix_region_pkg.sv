@@ -34,12 +34,12 @@ package jr_pix_region_pkg;
     row_trig_e               trig;
     logic [TagWidth-1:0]     tag;
     logic [TsWidth-1:0]      label;
-    logic                    binary;
+    slot_layout_t            layout;
     logic [RegionPixels-1:0] hitmap;
   } row_retire_t;
 
-  // ToT values packed in hit order
-  typedef logic [1:0][SlotsPerRow-1:0][TotWidth-1:0] slot_pair_t;
+  // Fields of an entry in the order they are sent, eight to a slot row
+  typedef logic [EntrySlotRowsMax-1:0][SlotsPerRow-1:0][TotWidth-1:0] entry_slots_t;
 
   // Count the set bits of a hitmap
   function automatic logic [HitCountWidth-1:0] hit_count(input logic [RegionPixels-1:0] hitmap);

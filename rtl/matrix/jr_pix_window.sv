@@ -14,7 +14,8 @@ module jr_pix_window
     input  logic [RegionPixels-1:0]                  cfg_window_mask_i,
     input  logic                                     region_window_blank_i,
     output logic [RegionPixels-1:0]                  window_tot_rise_o,
-    output logic [RegionPixels-1:0]                  window_tot_last_o
+    output logic [RegionPixels-1:0]                  window_tot_last_o,
+    output logic [RegionPixels-1:0][ PhaseWidth-1:0] window_staging_toa_o
 );
 
   localparam int unsigned EarlyBits = PhasesPerBc + 1;
@@ -122,6 +123,67 @@ module jr_pix_window
       window_tot_rise_o[pixel] = !masked[pixel]
           && (step_first[pixel] || early_q[pixel].rise_body || late_rise[pixel]);
       window_tot_last_o[pixel] = !masked[pixel] && late_last[pixel];
+    end
+  end
+
+  logic [RegionPixels-1:0][PhaseWidth-1:0] early_toa_d;
+  logic [RegionPixels-1:0][PhaseWidth-1:0] early_toa_q;
+  logic [RegionPixels-1:0][PhaseWidth-1:0] late_toa;
+  logic [RegionPixels-1:0]                 late_toa_prior;
+  logic [RegionPixels-1:0]                 late_toa_found;
+
+  // Locate the first rising step in the early part of the window. Window position k is
+  // early sample p + 1 + k, and the lowest position wins.
+  always_comb begin
+    for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+      early_toa_d[pixel] = '0;
+      for (int position = EarlyBits - 1; position >= 2; position--) begin
+        if ((position >= 32'(cfg_window_phase_i) + 2) && early_samples[pixel][position]
+            && !early_samples[pixel][position-1]) begin
+          early_toa_d[pixel] = PhaseWidth'(position - 32'(cfg_window_phase_i) - 1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_toa_q <= '0;
+    end else begin
+      early_toa_q <= early_toa_d;
+    end
+  end
+
+  // Locate the first rising step in the late part, window positions 12 - p to 11
+  always_comb begin
+    for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+      late_toa[pixel] = '0;
+      late_toa_found[pixel] = 1'b0;
+      late_toa_prior[pixel] = early_q[pixel].boundary;
+      for (int unsigned position = 0; position < PhaseMax; position++) begin
+        if (position < 32'(cfg_window_phase_i)) begin
+          if (!late_toa_found[pixel] && late_samples[pixel][position] && !late_toa_prior[pixel])
+          begin
+            late_toa_found[pixel] = 1'b1;
+            late_toa[pixel] = PhaseWidth'(PhasesPerBc + position - 32'(cfg_window_phase_i));
+          end
+          late_toa_prior[pixel] = late_samples[pixel][position];
+        end
+      end
+    end
+  end
+
+  // Give the fine phase of the first rising step, which is the leading edge whenever the
+  // window makes one
+  always_comb begin
+    for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+      if (step_first[pixel]) begin
+        window_staging_toa_o[pixel] = '0;
+      end else if (early_q[pixel].rise_body) begin
+        window_staging_toa_o[pixel] = early_toa_q[pixel];
+      end else begin
+        window_staging_toa_o[pixel] = late_toa[pixel];
+      end
     end
   end
 

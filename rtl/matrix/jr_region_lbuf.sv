@@ -8,28 +8,28 @@ module jr_region_lbuf
     parameter  int unsigned NUM_SLOT_ROWS  = DefaultNumSlotRows,
     localparam int unsigned OccupancyWidth = $clog2(NUM_ENTRIES + 1)
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           periph_rst_i,
-    input  logic         [       TsWidth-1:0]              bcast_ts_i,
-    input  region_trig_t                                   bcast_trig_i,
-    input  logic         [       TsWidth-1:0]              region_lbuf_window_i,
-    input  row_retire_t                                    staging_lbuf_retire_i,
-    input  slot_pair_t                                     compress_lbuf_slots_i,
-    input  logic         [ HitCountWidth-1:0]              compress_lbuf_hits_i,
-    input  logic                                           compress_lbuf_two_rows_i,
-    input  logic         [NumStagingRows-1:0]              staging_lbuf_read_rows_i,
-    input  logic         [NumStagingRows-1:0][TsWidth-1:0] staging_lbuf_row_labels_i,
-    input  logic                                           seg_region_read_valid_i,
-    input  logic         [      TagWidth-1:0]              seg_region_read_tag_i,
-    input  logic                                           seg_region_grant_i,
-    output logic                                           lbuf_region_ready_o,
-    output col_beat_t                                      lbuf_region_beat_o,
-    output logic                                           lbuf_region_busy_o,
-    output logic         [OccupancyWidth-1:0]              lbuf_region_occupancy_o,
-    output logic         [ HitCountWidth-1:0]              lbuf_region_written_o,
-    output logic         [ HitCountWidth-1:0]              lbuf_region_lost_buffer_o,
-    output logic         [ HitCountWidth-1:0]              lbuf_region_lost_refused_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              periph_rst_i,
+    input  logic         [          TsWidth-1:0]              bcast_ts_i,
+    input  region_trig_t                                      bcast_trig_i,
+    input  logic         [          TsWidth-1:0]              region_lbuf_window_i,
+    input  row_retire_t                                       staging_lbuf_retire_i,
+    input  entry_slots_t                                      compress_lbuf_slots_i,
+    input  logic         [    HitCountWidth-1:0]              compress_lbuf_hits_i,
+    input  logic         [SlotRowCountWidth-1:0]              compress_lbuf_rows_i,
+    input  logic         [   NumStagingRows-1:0]              staging_lbuf_read_rows_i,
+    input  logic         [   NumStagingRows-1:0][TsWidth-1:0] staging_lbuf_row_labels_i,
+    input  logic                                              seg_region_read_valid_i,
+    input  logic         [         TagWidth-1:0]              seg_region_read_tag_i,
+    input  logic                                              seg_region_grant_i,
+    output logic                                              lbuf_region_ready_o,
+    output col_beat_t                                         lbuf_region_beat_o,
+    output logic                                              lbuf_region_busy_o,
+    output logic         [   OccupancyWidth-1:0]              lbuf_region_occupancy_o,
+    output logic         [    HitCountWidth-1:0]              lbuf_region_written_o,
+    output logic         [    HitCountWidth-1:0]              lbuf_region_lost_buffer_o,
+    output logic         [    HitCountWidth-1:0]              lbuf_region_lost_refused_o
 );
 
   localparam int unsigned SlotIndexWidth = (NUM_SLOT_ROWS > 1) ? $clog2(NUM_SLOT_ROWS) : 1;
@@ -45,14 +45,16 @@ module jr_region_lbuf
     ENTRY_TRIGGERED
   } entry_state_e;
 
+  // An entry's slot rows are valid from the first, and beat counts the beats already sent
   typedef struct packed {
-    entry_state_e                   state;
-    logic [TagWidth-1:0]            tag;
-    logic [TsWidth-1:0]             label;
-    logic [RegionPixels-1:0]        hitmap;
-    logic [1:0]                     slot_valid;
-    logic [1:0][SlotIndexWidth-1:0] slot;
-    logic                           second;
+    entry_state_e                                    state;
+    logic [TagWidth-1:0]                             tag;
+    logic [TsWidth-1:0]                              label;
+    logic [RegionPixels-1:0]                         hitmap;
+    slot_layout_t                                    layout;
+    logic [EntrySlotRowsMax-1:0]                     slot_valid;
+    logic [EntrySlotRowsMax-1:0][SlotIndexWidth-1:0] slot;
+    logic [BeatIndexWidth-1:0]                       beat;
   } entry_t;
 
   typedef logic [SlotsPerRow-1:0][TotWidth-1:0] slot_row_t;
@@ -70,7 +72,9 @@ module jr_region_lbuf
   logic      [    NUM_ENTRIES-1:0][     TsWidth-1:0] entry_age;
   logic      [    NUM_ENTRIES-1:0]                   entry_triggered;
   logic      [    NUM_ENTRIES-1:0][    TagWidth-1:0] entry_tag;
-  logic      [    NUM_ENTRIES-1:0]                   entry_second;
+  logic      [    NUM_ENTRIES-1:0]                   entry_held;
+  logic      [    NUM_ENTRIES-1:0]                   entry_started;
+  logic      [    NUM_ENTRIES-1:0]                   entry_more;
   logic      [    NUM_ENTRIES-1:0]                   entry_select;
   logic      [  NumCandidates-1:0]                   candidate_valid;
   logic      [  NumCandidates-1:0][ReadKeyWidth-1:0] candidate_key;
@@ -88,12 +92,7 @@ module jr_region_lbuf
   logic                                              slot_used_enable;
   logic      [  NUM_SLOT_ROWS-1:0]                   slot_released;
   slot_row_t [  NUM_SLOT_ROWS-1:0]                   slot_data_q;
-  logic      [  NUM_SLOT_ROWS-1:0]                   slot_write;
-  logic      [  NUM_SLOT_ROWS-1:0]                   slot_write_second;
-  logic                                              slot_first_available;
-  logic                                              slot_second_available;
-  logic      [ SlotIndexWidth-1:0]                   slot_first_index;
-  logic      [ SlotIndexWidth-1:0]                   slot_second_index;
+  logic      [  NUM_SLOT_ROWS-1:0]                   slot_take;
 
   logic                                              retire_write;
   logic                                              retire_stored;
@@ -121,11 +120,36 @@ module jr_region_lbuf
   // Find the triggered entries of the read tag
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      entry_held[entry] = (entry_q[entry].state != ENTRY_FREE);
       entry_triggered[entry] = (entry_q[entry].state == ENTRY_TRIGGERED);
       entry_tag[entry] = entry_q[entry].tag;
-      entry_second[entry] = entry_q[entry].second;
       entry_read[entry] = seg_region_read_valid_i && !periph_rst_i && entry_triggered[entry]
           && (entry_tag[entry] == seg_region_read_tag_i);
+    end
+  end
+
+  logic [      NUM_ENTRIES-1:0][ EntrySlotRowsMax-1:0]                     entry_slot_valid;
+  logic [      NUM_ENTRIES-1:0][ EntrySlotRowsMax-1:0][SlotIndexWidth-1:0] entry_slot;
+  logic [      NUM_ENTRIES-1:0][   BeatIndexWidth-1:0]                     entry_beat;
+  logic [    NUM_SLOT_ROWS-1:0][SlotRowCountWidth-1:0]                     slot_free_rank;
+  logic [SlotRowCountWidth-1:0]                                            slot_free_count;
+  logic [ EntrySlotRowsMax-1:0][   SlotIndexWidth-1:0]                     slot_pointer;
+  logic [ EntrySlotRowsMax-1:0]                                            slot_pointer_valid;
+
+  // Track the beats of each entry: an entry with beats sent has started, and it has more to
+  // send while the slot row after its current beat is valid
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      entry_slot_valid[entry] = entry_q[entry].slot_valid;
+      entry_slot[entry] = entry_q[entry].slot;
+      entry_beat[entry] = entry_q[entry].beat;
+      entry_started[entry] = (entry_beat[entry] != '0);
+      entry_more[entry] = 1'b0;
+      for (int unsigned row = 1; row < EntrySlotRowsMax; row++) begin
+        if (entry_beat[entry] == BeatIndexWidth'(row - 1)) begin
+          entry_more[entry] = entry_slot_valid[entry][row];
+        end
+      end
     end
   end
 
@@ -143,15 +167,15 @@ module jr_region_lbuf
   // reference, modulo 2,048, which stays exact however long the read waits because the
   // windows of one tag lie within one frame. The pivot lies half the span before the
   // reference, and a label below it comes after every label at or above it, so the key
-  // needs a comparison, not a subtraction, on the late path from the read tag. A half-sent
-  // entry ranks first, so that its second beat follows before any other entry.
+  // needs a comparison, not a subtraction, on the late path from the read tag. A started
+  // entry ranks first, so that its remaining beats follow before any other entry.
   assign read_pivot = read_reference ^ OffsetSign;
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
       candidate_valid[entry] = entry_read[entry];
       candidate_key[entry] = {
-        !entry_second[entry], entry_q[entry].label < read_pivot, entry_q[entry].label
+        !entry_started[entry], entry_q[entry].label < read_pivot, entry_q[entry].label
       };
     end
     for (int unsigned row = 0; row < NumStagingRows; row++) begin
@@ -189,32 +213,31 @@ module jr_region_lbuf
       if (entry_select[entry]) begin
         read_entry |= entry_q[entry];
       end
-      entry_drained[entry] = entry_select[entry] && seg_region_grant_i
-          && !(entry_q[entry].slot_valid[1] && !entry_second[entry]);
-      entry_freed[entry] = entry_refused[entry] || entry_expired[entry] || entry_drained[entry];
+      entry_drained[entry] = entry_select[entry] && seg_region_grant_i && !entry_more[entry];
+      entry_freed[entry]   = entry_refused[entry] || entry_expired[entry] || entry_drained[entry];
     end
   end
 
-  // Send the next beat of that entry
-  assign read_slot = read_entry.second ? read_entry.slot[1] : read_entry.slot[0];
+  // Send the next beat of that entry, beat k with slot row k
+  assign read_slot = read_entry.slot[read_entry.beat];
 
   always_comb begin
     lbuf_region_beat_o = '0;
-    lbuf_region_beat_o.second = read_entry.second;
-    lbuf_region_beat_o.binary = !read_entry.slot_valid[0];
+    lbuf_region_beat_o.index = read_entry.beat;
+    lbuf_region_beat_o.layout = read_entry.layout;
     lbuf_region_beat_o.tag = read_entry.tag;
     lbuf_region_beat_o.ts = read_entry.label[BeatTsWidth-1:0];
     lbuf_region_beat_o.hitmap = read_entry.hitmap;
     for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
-      if (read_entry.slot_valid[0] && (read_slot == SlotIndexWidth'(slot))) begin
-        lbuf_region_beat_o.tot = slot_data_q[slot];
+      if (read_entry.slot_valid[read_entry.beat] && (read_slot == SlotIndexWidth'(slot))) begin
+        lbuf_region_beat_o.slots = slot_data_q[slot];
       end
     end
   end
 
   assign lbuf_region_ready_o = |entry_select;
 
-  // Find the lowest free entry and the two lowest free slot rows
+  // Find the lowest free entry
   always_comb begin
     entry_available = 1'b0;
     entry_index = '0;
@@ -226,21 +249,27 @@ module jr_region_lbuf
     end
   end
 
+  // Rank each free slot row by the free rows below it, counting up to the most an entry
+  // takes, so the free rows of rank 0 to r - 1 are the r lowest
   always_comb begin
-    slot_first_available = 1'b0;
-    slot_first_index = '0;
-    for (int unsigned slot = NUM_SLOT_ROWS; slot > 0; slot--) begin
-      if (!slot_used_q[slot-1]) begin
-        slot_first_available = 1'b1;
-        slot_first_index = SlotIndexWidth'(slot - 1);
+    slot_free_count = '0;
+    for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
+      slot_free_rank[slot] = slot_free_count;
+      if (!slot_used_q[slot] && (slot_free_count != SlotRowCountWidth'(EntrySlotRowsMax))) begin
+        slot_free_count = slot_free_count + 1'b1;
       end
     end
-    slot_second_available = 1'b0;
-    slot_second_index = '0;
-    for (int unsigned slot = NUM_SLOT_ROWS; slot > 0; slot--) begin
-      if (!slot_used_q[slot-1] && (SlotIndexWidth'(slot - 1) != slot_first_index)) begin
-        slot_second_available = 1'b1;
-        slot_second_index = SlotIndexWidth'(slot - 1);
+  end
+
+  // Point slot row k of the new entry at the free row of rank k
+  always_comb begin
+    slot_pointer = '0;
+    for (int unsigned row = 0; row < EntrySlotRowsMax; row++) begin
+      slot_pointer_valid[row] = (SlotRowCountWidth'(row) < compress_lbuf_rows_i);
+      for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
+        if (!slot_used_q[slot] && (slot_free_rank[slot] == SlotRowCountWidth'(row))) begin
+          slot_pointer[row] |= SlotIndexWidth'(slot);
+        end
       end
     end
   end
@@ -248,8 +277,7 @@ module jr_region_lbuf
   // Write the leaving row, or drop it whole
   assign retire_write = staging_lbuf_retire_i.valid && !periph_rst_i
       && ((staging_lbuf_retire_i.trig == ROW_OPEN) || (staging_lbuf_retire_i.trig == ROW_TRIGGERED));
-  assign retire_room = entry_available && (staging_lbuf_retire_i.binary
-      || (slot_first_available && (!compress_lbuf_two_rows_i || slot_second_available)));
+  assign retire_room = entry_available && (slot_free_count >= compress_lbuf_rows_i);
   assign retire_stored = retire_write && retire_room;
 
   always_comb begin
@@ -260,13 +288,9 @@ module jr_region_lbuf
   end
 
   always_comb begin
-    slot_write = '0;
-    slot_write_second = '0;
-    if (retire_stored && !staging_lbuf_retire_i.binary) begin
-      slot_write[slot_first_index] = 1'b1;
-      if (compress_lbuf_two_rows_i) begin
-        slot_write_second[slot_second_index] = 1'b1;
-      end
+    for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
+      slot_take[slot] = retire_stored && !slot_used_q[slot]
+          && (slot_free_rank[slot] < compress_lbuf_rows_i);
     end
   end
 
@@ -283,16 +307,15 @@ module jr_region_lbuf
         entry_d[entry].tag = staging_lbuf_retire_i.tag;
         entry_d[entry].label = staging_lbuf_retire_i.label;
         entry_d[entry].hitmap = staging_lbuf_retire_i.hitmap;
-        entry_d[entry].slot_valid = {
-          compress_lbuf_two_rows_i && !staging_lbuf_retire_i.binary, !staging_lbuf_retire_i.binary
-        };
-        entry_d[entry].slot = {slot_second_index, slot_first_index};
-        entry_d[entry].second = 1'b0;
+        entry_d[entry].layout = staging_lbuf_retire_i.layout;
+        entry_d[entry].slot_valid = slot_pointer_valid;
+        entry_d[entry].slot = slot_pointer;
+        entry_d[entry].beat = '0;
       end else if (entry_match[entry]) begin
         entry_d[entry].state = ENTRY_TRIGGERED;
         entry_d[entry].tag   = bcast_trig_i.tag;
       end else if (entry_select[entry] && seg_region_grant_i) begin
-        entry_d[entry].second = 1'b1;
+        entry_d[entry].beat = entry_q[entry].beat + 1'b1;
       end
     end
   end
@@ -313,9 +336,9 @@ module jr_region_lbuf
   always_comb begin
     slot_released = '0;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      for (int unsigned half = 0; half < 2; half++) begin
-        if (entry_freed[entry] && entry_q[entry].slot_valid[half]) begin
-          slot_released[entry_q[entry].slot[half]] = 1'b1;
+      for (int unsigned row = 0; row < EntrySlotRowsMax; row++) begin
+        if (entry_freed[entry] && entry_slot_valid[entry][row]) begin
+          slot_released[entry_slot[entry][row]] = 1'b1;
         end
       end
     end
@@ -325,7 +348,7 @@ module jr_region_lbuf
     if (periph_rst_i) begin
       slot_used_d = '0;
     end else begin
-      slot_used_d = (slot_used_q & ~slot_released) | slot_write | slot_write_second;
+      slot_used_d = (slot_used_q & ~slot_released) | slot_take;
     end
     slot_used_enable = periph_rst_i || (slot_released != '0) || retire_stored;
   end
@@ -341,10 +364,8 @@ module jr_region_lbuf
   // Slot rows hold data only, written before any read
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
-      if (slot_write[slot]) begin
-        slot_data_q[slot] <= compress_lbuf_slots_i[0];
-      end else if (slot_write_second[slot]) begin
-        slot_data_q[slot] <= compress_lbuf_slots_i[1];
+      if (slot_take[slot]) begin
+        slot_data_q[slot] <= compress_lbuf_slots_i[slot_free_rank[slot][BeatIndexWidth-1:0]];
       end
     end
   end
@@ -376,11 +397,6 @@ module jr_region_lbuf
     end
   end
 
-  always_comb begin
-    lbuf_region_busy_o = 1'b0;
-    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      lbuf_region_busy_o |= (entry_q[entry].state != ENTRY_FREE);
-    end
-  end
+  assign lbuf_region_busy_o = |entry_held;
 
 endmodule

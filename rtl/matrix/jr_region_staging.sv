@@ -11,16 +11,19 @@ module jr_region_staging
     input  region_trig_t                                    bcast_trig_i,
     input  tot_mode_e                                       cfg_tot_mode_i,
     input  logic         [      TotWidth-1:0]               cfg_tot_knee_i,
+    input  logic                                            cfg_toa_enable_i,
     input  logic         [       TsWidth-1:0]               region_staging_window_i,
     input  logic                                            seg_region_read_valid_i,
     input  logic         [      TagWidth-1:0]               seg_region_read_tag_i,
     input  logic         [  RegionPixels-1:0]               tot_staging_edge_i,
     input  logic         [  RegionPixels-1:0]               tot_staging_measuring_i,
     input  logic         [  RegionPixels-1:0][TotWidth-1:0] tot_staging_value_i,
+    input  logic         [  RegionPixels-1:0][ToaWidth-1:0] window_staging_toa_i,
     output tot_mode_e    [  RegionPixels-1:0]               staging_tot_mode_o,
     output logic         [  RegionPixels-1:0][TotWidth-1:0] staging_tot_knee_o,
     output row_retire_t                                     staging_lbuf_retire_o,
     output logic         [  RegionPixels-1:0][TotWidth-1:0] staging_compress_tot_o,
+    output logic         [  RegionPixels-1:0][ToaWidth-1:0] staging_compress_toa_o,
     output logic                                            staging_region_pend_o,
     output logic         [NumStagingRows-1:0]               staging_lbuf_read_rows_o,
     output logic         [NumStagingRows-1:0][ TsWidth-1:0] staging_lbuf_row_labels_o,
@@ -35,9 +38,11 @@ module jr_region_staging
     logic [TsWidth-1:0]                    label;
     tot_mode_e                             mode;
     logic [TotWidth-1:0]                   knee;
+    logic                                  toa_enable;
     logic [RegionPixels-1:0]               hitmap;
     logic [RegionPixels-1:0]               measuring;
     logic [RegionPixels-1:0][TotWidth-1:0] tot;
+    logic [RegionPixels-1:0][ToaWidth-1:0] toa;
   } row_t;
 
   row_t      [NumStagingRows-1:0]                     row_q;
@@ -101,15 +106,18 @@ module jr_region_staging
   always_comb begin
     staging_lbuf_retire_o  = '0;
     staging_compress_tot_o = '0;
+    staging_compress_toa_o = '0;
     for (int unsigned row = 0; row < NumStagingRows; row++) begin
       if (row_leave[row]) begin
         staging_lbuf_retire_o.valid = 1'b1;
         staging_lbuf_retire_o.trig = row_trig[row];
         staging_lbuf_retire_o.tag = row_tag[row];
         staging_lbuf_retire_o.label = row_q[row].label;
-        staging_lbuf_retire_o.binary = (row_q[row].mode == TOT_BINARY);
+        staging_lbuf_retire_o.layout.tot = (row_q[row].mode != TOT_BINARY);
+        staging_lbuf_retire_o.layout.toa = row_q[row].toa_enable;
         staging_lbuf_retire_o.hitmap = row_q[row].hitmap;
         staging_compress_tot_o = row_q[row].tot;
+        staging_compress_toa_o = row_q[row].toa;
       end
     end
   end
@@ -159,10 +167,12 @@ module jr_region_staging
         row_d[row].label = bcast_ts_i;
         row_d[row].mode = allocate_mode;
         row_d[row].knee = allocate_knee;
+        row_d[row].toa_enable = cfg_toa_enable_i;
         row_d[row].hitmap = tot_staging_edge_i;
         row_d[row].measuring = tot_staging_edge_i & tot_staging_measuring_i;
         for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
           row_d[row].tot[pixel] = tot_staging_edge_i[pixel] ? tot_staging_value_i[pixel] : '0;
+          row_d[row].toa[pixel] = tot_staging_edge_i[pixel] ? window_staging_toa_i[pixel] : '0;
         end
       end else if (row_leave[row]) begin
         row_d[row] = '0;
