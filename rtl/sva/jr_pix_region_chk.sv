@@ -6,62 +6,67 @@ module jr_pix_region_chk
 #(
     parameter  int unsigned NUM_ENTRIES    = DefaultNumEntries,
     parameter  int unsigned NUM_SLOT_ROWS  = DefaultNumSlotRows,
-    localparam int unsigned OccupancyWidth = $clog2(NUM_ENTRIES + 1)
+    localparam int unsigned OccupancyWidth = $clog2(NUM_ENTRIES + 1),
+    localparam int unsigned SlotIndexWidth = (NUM_SLOT_ROWS > 1) ? $clog2(NUM_SLOT_ROWS) : 1
 ) (
-    input logic                                               clk_bx_i,
-    input logic                                               rst_bx_ni,
-    input logic                                               periph_rst_i,
-    input logic           [        TsWidth-1:0]               bcast_ts_i,
-    input logic                                               region_trig_valid,
-    input logic           [       TagWidth-1:0]               region_trig_tag,
-    input logic                                               region_trig_discard,
-    input logic           [     PhaseWidth-1:0]               cfg_window_phase_i,
-    input logic                                               seg_region_read_valid_i,
-    input logic           [       TagWidth-1:0]               seg_region_read_tag_i,
-    input logic                                               region_seg_pend_o,
-    input logic                                               region_seg_ready_o,
-    // Only the timestamp bits, tag and second flag of a beat are checked
+    input logic clk_bx_i,
+    input logic rst_bx_ni,
+    input logic periph_rst_i,
+    input logic [TsWidth-1:0] bcast_ts_i,
+    input logic region_trig_valid,
+    input logic [TagWidth-1:0] region_trig_tag,
+    input logic region_trig_discard,
+    input logic [PhaseWidth-1:0] cfg_window_phase_i,
+    input logic seg_region_read_valid_i,
+    input logic [TagWidth-1:0] seg_region_read_tag_i,
+    input logic region_seg_pend_o,
+    input logic region_seg_ready_o,
+    // Only the timestamp bits, tag, index and last flag of a beat are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input col_beat_t                                          region_seg_beat_o,
+    input col_beat_t region_seg_beat_o,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                               seg_region_grant_i,
-    input region_report_t                                     region_col_report_o,
-    input logic           [ OccupancyWidth-1:0]               region_col_occupancy_o,
-    input logic                                               col_region_cfg_shift_i,
-    input logic           [RegionPixelCols-1:0]               region_col_cfg_chain_o,
-    input logic                                               region_gate_enable,
-    input logic           [        TsWidth-1:0]               region_trigger_window,
-    input logic           [   RegionPixels-1:0]               tot_staging_edge,
-    input logic                                               retire_valid,
-    input row_trig_e                                          retire_trig,
-    input logic           [       TagWidth-1:0]               retire_tag,
-    input logic           [        TsWidth-1:0]               retire_label,
-    input logic           [ NumStagingRows-1:0]               row_match,
-    input logic           [ NumStagingRows-1:0]               row_leave,
-    input logic           [ NumStagingRows-1:0]               row_free,
-    input logic           [ NumStagingRows-1:0]               row_allocate,
-    input logic           [ NumStagingRows-1:0]               row_enable,
-    input logic           [ NumStagingRows-1:0]               row_triggered,
-    input logic           [ NumStagingRows-1:0][TagWidth-1:0] row_tag,
-    input logic           [ NumStagingRows-1:0][ TsWidth-1:0] row_label,
-    input logic                                               row_older_enable,
-    input logic           [    NUM_ENTRIES-1:0]               entry_match,
-    input logic           [    NUM_ENTRIES-1:0]               entry_refused,
-    input logic           [    NUM_ENTRIES-1:0]               entry_read,
-    input logic           [    NUM_ENTRIES-1:0]               entry_select,
-    input logic           [    NUM_ENTRIES-1:0]               entry_triggered,
-    input logic           [    NUM_ENTRIES-1:0][TagWidth-1:0] entry_tag,
-    input logic           [    NUM_ENTRIES-1:0]               entry_second,
-    input logic           [    NUM_ENTRIES-1:0]               entry_drained,
-    input logic           [    NUM_ENTRIES-1:0]               entry_freed,
-    input logic           [    NUM_ENTRIES-1:0]               entry_allocate,
-    input logic           [    NUM_ENTRIES-1:0]               entry_enable,
-    input logic           [  NUM_SLOT_ROWS-1:0]               slot_used_q,
-    input logic           [  NUM_SLOT_ROWS-1:0]               slot_released,
-    input logic           [  NUM_SLOT_ROWS-1:0]               slot_write,
-    input logic           [  NUM_SLOT_ROWS-1:0]               slot_write_second,
-    input logic                                               retire_stored,
-    input logic           [    HitCountWidth:0]               refused_sum
+    input logic seg_region_grant_i,
+    input region_report_t region_col_report_o,
+    input logic [OccupancyWidth-1:0] region_col_occupancy_o,
+    input logic col_region_cfg_shift_i,
+    input logic [RegionPixelCols-1:0] region_col_cfg_chain_o,
+    input logic region_gate_enable,
+    input logic [TsWidth-1:0] region_trigger_window,
+    input logic [RegionPixels-1:0] tot_staging_edge,
+    input logic retire_valid,
+    input row_trig_e retire_trig,
+    input logic [TagWidth-1:0] retire_tag,
+    input logic [TsWidth-1:0] retire_label,
+    input logic [NumStagingRows-1:0] row_match,
+    input logic [NumStagingRows-1:0] row_leave,
+    input logic [NumStagingRows-1:0] row_free,
+    input logic [NumStagingRows-1:0] row_allocate,
+    input logic [NumStagingRows-1:0] row_enable,
+    input logic [NumStagingRows-1:0] row_triggered,
+    input logic [NumStagingRows-1:0][TagWidth-1:0] row_tag,
+    input logic [NumStagingRows-1:0][TsWidth-1:0] row_label,
+    input logic row_older_enable,
+    input logic [NUM_ENTRIES-1:0] entry_match,
+    input logic [NUM_ENTRIES-1:0] entry_refused,
+    input logic [NUM_ENTRIES-1:0] entry_read,
+    input logic [NUM_ENTRIES-1:0] entry_select,
+    input logic [NUM_ENTRIES-1:0] entry_triggered,
+    input logic [NUM_ENTRIES-1:0][TagWidth-1:0] entry_tag,
+    input logic [NUM_ENTRIES-1:0] entry_held,
+    input logic [NUM_ENTRIES-1:0] entry_started,
+    input logic [NUM_ENTRIES-1:0] entry_more,
+    input logic [NUM_ENTRIES-1:0][BeatIndexWidth-1:0] entry_beat,
+    input logic [NUM_ENTRIES-1:0][EntrySlotRowsMax-1:0] entry_slot_valid,
+    input logic [NUM_ENTRIES-1:0][EntrySlotRowsMax-1:0][SlotIndexWidth-1:0] entry_slot,
+    input logic [NUM_ENTRIES-1:0] entry_drained,
+    input logic [NUM_ENTRIES-1:0] entry_freed,
+    input logic [NUM_ENTRIES-1:0] entry_allocate,
+    input logic [NUM_ENTRIES-1:0] entry_enable,
+    input logic [NUM_SLOT_ROWS-1:0] slot_used_q,
+    input logic [NUM_SLOT_ROWS-1:0] slot_released,
+    input logic [NUM_SLOT_ROWS-1:0] slot_take,
+    input logic retire_stored,
+    input logic [HitCountWidth:0] refused_sum
 );
 
   logic [   NUM_ENTRIES-1:0]              shadow_valid_q;
@@ -79,13 +84,14 @@ module jr_pix_region_chk
   logic [   NUM_ENTRIES-1:0]              read_entry_earlier;
   logic [NumStagingRows-1:0]              read_row;
   logic [NumStagingRows-1:0]              read_row_earlier;
-  logic                                   read_half_sent;
+  logic                                   read_started;
   logic [   NUM_ENTRIES-1:0]              entry_row_before;
   logic                                   read_continues;
   logic                                   ready_expected;
   logic                                   select_oldest;
   logic [       TsWidth-1:0]              select_label;
-  logic                                   select_second;
+  logic                                   select_started;
+  logic [BeatIndexWidth-1:0]              select_beat;
   logic                                   read_active;
   logic                                   read_active_q;
   logic [      TagWidth-1:0]              read_tag_q;
@@ -101,6 +107,10 @@ module jr_pix_region_chk
   // Entries in the triggered state and rows holding a trigger tag, read by the top-level
   // testbench at the end of a stream to check that the region is empty of them
   logic [               7:0]              chk_triggered_count  /* verilator public_flat_rd */;
+
+  // Slot rows in use at the start of each BC, read by the top-level testbench for the fill
+  // of the slot pool
+  logic [               7:0]              chk_slot_rows_used  /* verilator public_flat_rd */;
 
   // Shadow of each entry, built from the retire port and the trigger broadcast
   always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
@@ -173,17 +183,19 @@ module jr_pix_region_chk
   endfunction
 
   // Read order: the earliest entry of the tag goes first, after any earlier row of the tag
-  // has left staging, and the second beat of an entry comes before the next entry
+  // has left staging, and every beat of a started entry comes before the next entry
   always_comb begin
     select_label   = '0;
-    select_second  = 1'b0;
-    read_half_sent = 1'b0;
+    select_started = 1'b0;
+    select_beat    = '0;
+    read_started   = 1'b0;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
       if (entry_select[entry]) begin
         select_label |= shadow_label_q[entry];
-        select_second |= entry_second[entry];
+        select_started |= entry_started[entry];
+        select_beat |= entry_beat[entry];
       end
-      read_half_sent |= entry_read[entry] && entry_second[entry];
+      read_started |= entry_read[entry] && entry_started[entry];
     end
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
       read_entry_earlier[entry] = entry_read[entry] &&
@@ -196,9 +208,9 @@ module jr_pix_region_chk
     end
   end
 
-  // Expected ready: an entry of the tag that no row of the tag precedes, or a half-sent entry
+  // Expected ready: an entry of the tag that no row of the tag precedes, or a started entry
   always_comb begin
-    ready_expected = read_half_sent;
+    ready_expected = read_started;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
       entry_row_before[entry] = 1'b0;
       for (int unsigned row = 0; row < NumStagingRows; row++) begin
@@ -212,7 +224,7 @@ module jr_pix_region_chk
     end
   end
 
-  assign select_oldest = select_second ? 1'b1 :
+  assign select_oldest = select_started ? 1'b1 :
       ((read_entry_earlier == '0) && (read_row_earlier == '0));
 
   select_one_entry_a :
@@ -228,14 +240,14 @@ module jr_pix_region_chk
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       region_seg_ready_o |-> select_oldest);
 
-  half_sent_first_a :
-  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) read_half_sent |-> select_second);
+  started_first_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) read_started |-> select_started);
 
   beat_fields_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       region_seg_ready_o |-> (region_seg_beat_o.ts == select_label[BeatTsWidth-1:0])
       && (region_seg_beat_o.tag == seg_region_read_tag_i)
-      && (region_seg_beat_o.second == select_second));
+      && (region_seg_beat_o.index == select_beat));
 
   // Beats of one read leave in ascending window order
   assign read_active = seg_region_read_valid_i && !periph_rst_i;
@@ -264,7 +276,7 @@ module jr_pix_region_chk
   ascending_beats_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       seg_region_grant_i && granted_valid_q && read_continues |->
-      (select_second ? (select_label == granted_label_q)
+      (select_started ? (select_label == granted_label_q)
       : window_before(
       granted_label_q, select_label
   )));
@@ -315,9 +327,10 @@ module jr_pix_region_chk
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       (read_done_q | read_done) != '0 |-> ((read_done_q | read_done) & tag_held) == '0);
 
-  // Count triggered entries and rows
+  // Count triggered entries and rows, and the slot rows in use at the start of the BC
   always_comb begin
     chk_triggered_count = 8'($countones(entry_triggered)) + 8'($countones(row_triggered));
+    chk_slot_rows_used  = 8'($countones(slot_used_q));
   end
 
   drain_only_triggered_a :
@@ -383,14 +396,126 @@ module jr_pix_region_chk
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       (slot_released & ~slot_used_q) == '0);
 
-  slot_write_free_a :
-  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
-      ((slot_write | slot_write_second) & slot_used_q) == '0
-      && (slot_write & slot_write_second) == '0);
+  slot_take_free_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) (slot_take & slot_used_q) == '0);
 
   entry_drain_frees_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       (entry_drained & ~entry_read) == '0);
+
+  // Slot rows: each one in use is held by exactly one entry, and an entry freed in this BC
+  // releases each of its rows once
+  localparam int unsigned HolderWidth = $clog2(NUM_ENTRIES * EntrySlotRowsMax + 1);
+
+  logic [ NUM_SLOT_ROWS-1:0][HolderWidth-1:0] slot_holders;
+  logic [ NUM_SLOT_ROWS-1:0][HolderWidth-1:0] slot_releases;
+  logic                                       slot_rows_exclusive;
+  logic                                       slot_release_once;
+  logic                                       entry_rows_formed;
+  logic [ NUM_SLOT_ROWS-1:0]                  slot_used_expected_q;
+  logic                                       slot_used_known_q;
+  logic                                       progress_valid_q;
+  logic [   NUM_ENTRIES-1:0]                  progress_entry_q;
+  logic [BeatIndexWidth-1:0]                  progress_beat_q;
+  logic [      TagWidth-1:0]                  progress_tag_q;
+
+  always_comb begin
+    slot_holders = '0;
+    slot_releases = '0;
+    entry_rows_formed = 1'b1;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      for (int unsigned row = 0; row < EntrySlotRowsMax; row++) begin
+        if (entry_held[entry] && entry_slot_valid[entry][row]) begin
+          slot_holders[entry_slot[entry][row]] += HolderWidth'(1);
+          if (32'(entry_slot[entry][row]) >= NUM_SLOT_ROWS) entry_rows_formed = 1'b0;
+        end
+        if (entry_freed[entry] && entry_slot_valid[entry][row]) begin
+          slot_releases[entry_slot[entry][row]] += HolderWidth'(1);
+        end
+        if (entry_held[entry] && (row > 0) && entry_slot_valid[entry][row]
+            && !entry_slot_valid[entry][row-1]) begin
+          entry_rows_formed = 1'b0;
+        end
+      end
+      if (entry_held[entry] && entry_started[entry]
+          && !entry_slot_valid[entry][entry_beat[entry]]) begin
+        entry_rows_formed = 1'b0;
+      end
+      if (!entry_held[entry] && ((entry_slot_valid[entry] != '0) || entry_started[entry])) begin
+        entry_rows_formed = 1'b0;
+      end
+    end
+    slot_rows_exclusive = 1'b1;
+    slot_release_once   = 1'b1;
+    for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
+      if (slot_holders[slot] > HolderWidth'(1) || ((slot_holders[slot] != '0) != slot_used_q[slot]))
+      begin
+        slot_rows_exclusive = 1'b0;
+      end
+      if (slot_releases[slot] > HolderWidth'(1) || ((slot_releases[slot] != '0)
+          != slot_released[slot])) begin
+        slot_release_once = 1'b0;
+      end
+    end
+  end
+
+  slot_rows_exclusive_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) slot_rows_exclusive);
+
+  slot_release_once_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) slot_release_once);
+
+  entry_rows_formed_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) entry_rows_formed);
+
+  slot_rows_exclusive_f :
+  assert property (@(posedge clk_bx_i) !rst_bx_ni || slot_rows_exclusive);
+
+  slot_release_once_f :
+  assert property (@(posedge clk_bx_i) !rst_bx_ni || slot_release_once);
+
+  // A released row is free in the next BC, and a row taken in this BC is in use in the next
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      slot_used_expected_q <= '0;
+      slot_used_known_q <= 1'b0;
+    end else begin
+      slot_used_expected_q <= (slot_used_q & ~slot_released) | slot_take;
+      slot_used_known_q <= !periph_rst_i;
+    end
+  end
+
+  slot_used_follows_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      slot_used_known_q |-> slot_used_q == slot_used_expected_q);
+
+  // Beats of an entry go out in consecutive grants of the region, in index order from 0
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      progress_valid_q <= 1'b0;
+      progress_entry_q <= '0;
+      progress_beat_q  <= '0;
+      progress_tag_q   <= '0;
+    end else if (periph_rst_i) begin
+      progress_valid_q <= 1'b0;
+    end else if (seg_region_grant_i) begin
+      progress_valid_q <= (entry_select & entry_more) != '0;
+      progress_entry_q <= entry_select;
+      progress_beat_q  <= select_beat;
+      progress_tag_q   <= seg_region_read_tag_i;
+    end
+  end
+
+  beat_order_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      seg_region_grant_i |-> (progress_valid_q ?
+      (entry_select == progress_entry_q) && (select_beat == progress_beat_q + 1'b1)
+      : (select_beat == '0)));
+
+  entry_in_progress_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      progress_valid_q && read_active && (seg_region_read_tag_i == progress_tag_q)
+      |-> entry_select == progress_entry_q);
 
   occupancy_range_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
@@ -414,8 +539,7 @@ module jr_pix_region_chk
   // The clock gate closes only when no buffer state would change. A periphery
   // reset may enable the slot flags then, but they are all free already.
   assign gate_covers_state = region_gate_enable || ((row_enable == '0) && !row_older_enable
-      && (entry_enable == '0) && (slot_used_q == '0) && (slot_write == '0)
-      && (slot_write_second == '0));
+      && (entry_enable == '0) && (slot_used_q == '0) && (slot_take == '0));
 
   gate_covers_state_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) gate_covers_state);
@@ -448,9 +572,13 @@ module jr_pix_region_chk
   cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       (entry_drained != '0) && retire_valid && !retire_stored);
 
+  four_beats_c :
+  cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      seg_region_grant_i && (select_beat == BeatIndexWidth'(EntrySlotRowsMax - 1)));
+
   further_entry_c :
   cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
-      seg_region_grant_i && granted_valid_q && read_continues && !select_second);
+      seg_region_grant_i && granted_valid_q && read_continues && !select_started);
 
   older_row_wait_c :
   cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
@@ -505,15 +633,19 @@ bind jr_pix_region jr_pix_region_chk #(
     .entry_select           (u_lbuf.entry_select),
     .entry_triggered        (u_lbuf.entry_triggered),
     .entry_tag              (u_lbuf.entry_tag),
-    .entry_second           (u_lbuf.entry_second),
+    .entry_held             (u_lbuf.entry_held),
+    .entry_started          (u_lbuf.entry_started),
+    .entry_more             (u_lbuf.entry_more),
+    .entry_beat             (u_lbuf.entry_beat),
+    .entry_slot_valid       (u_lbuf.entry_slot_valid),
+    .entry_slot             (u_lbuf.entry_slot),
     .entry_drained          (u_lbuf.entry_drained),
     .entry_freed            (u_lbuf.entry_freed),
     .entry_allocate         (u_lbuf.entry_allocate),
     .entry_enable           (u_lbuf.entry_enable),
     .slot_used_q            (u_lbuf.slot_used_q),
     .slot_released          (u_lbuf.slot_released),
-    .slot_write             (u_lbuf.slot_write),
-    .slot_write_second      (u_lbuf.slot_write_second),
+    .slot_take              (u_lbuf.slot_take),
     .retire_stored          (u_lbuf.retire_stored),
     .refused_sum            (u_lbuf.refused_sum)
 );
