@@ -18,6 +18,7 @@ module tb_pix_region_formal
     input logic         [RegionPixels-1:0] measuring_i,
     input tot_mode_e                       tot_mode_i,
     input logic         [    TotWidth-1:0] tot_knee_i,
+    input logic                            toa_enable_i,
     input logic                            read_valid_i,
     input logic         [    TagWidth-1:0] read_tag_i,
     input logic                            grant_i
@@ -26,7 +27,7 @@ module tb_pix_region_formal
   localparam int unsigned SlotIndexWidth = (NUM_SLOT_ROWS > 1) ? $clog2(NUM_SLOT_ROWS) : 1;
   localparam int unsigned OccupancyWidth = $clog2(NUM_ENTRIES + 1);
   localparam int unsigned NumItems = NumStagingRows + NUM_ENTRIES;
-  localparam int unsigned OwnerWidth = $clog2(2 * NUM_ENTRIES + 1);
+  localparam int unsigned OwnerWidth = $clog2(EntrySlotRowsMax * NUM_ENTRIES + 1);
 
   // State codes of a latency buffer entry, whose type is local to jr_region_lbuf
   localparam logic [1:0] EntryFree = 2'd0;
@@ -34,81 +35,83 @@ module tb_pix_region_formal
   localparam logic [1:0] EntryTriggered = 2'd2;
   localparam logic [1:0] EntryUnused = 2'd3;
 
-  logic                                              rst_ni;
-  logic                                              started_q = 1'b0;
-  logic         [      NumItems-1:0]                 match_vector;
-  logic         [       TsWidth-1:0]                 ts_q;
-  logic         [  LatencyWidth-1:0]                 latency_q;
-  logic         [  LatencyWidth-1:0]                 latency;
-  logic         [       TsWidth-1:0]                 window;
-  logic         [  RegionPixels-1:0][  TotWidth-1:0] value;
-  logic         [  RegionPixels-1:0]                 edge_used;
-  region_trig_t                                      trig_used;
-  logic         [      TagWidth-1:0]                 read_tag_used;
-  tot_mode_e    [  RegionPixels-1:0]                 staging_tot_mode;
-  logic         [  RegionPixels-1:0][  TotWidth-1:0] staging_tot_knee;
-  row_retire_t                                       staging_lbuf_retire;
-  logic         [  RegionPixels-1:0][  TotWidth-1:0] staging_compress_tot;
-  logic                                              staging_pend;
-  logic         [NumStagingRows-1:0]                 staging_read_rows;
-  logic         [NumStagingRows-1:0][   TsWidth-1:0] staging_row_labels;
-  logic                                              staging_busy;
-  logic         [ HitCountWidth-1:0]                 staging_lost;
-  slot_pair_t                                        compress_slots;
-  logic         [ HitCountWidth-1:0]                 compress_hits;
-  logic                                              compress_two_rows;
-  logic                                              lbuf_ready;
-  col_beat_t                                         lbuf_beat;
-  logic                                              lbuf_busy;
-  logic         [OccupancyWidth-1:0]                 lbuf_occupancy;
-  logic         [ HitCountWidth-1:0]                 lbuf_written;
-  logic         [ HitCountWidth-1:0]                 lbuf_lost_buffer;
-  logic         [ HitCountWidth-1:0]                 lbuf_lost_refused;
+  logic                                                 rst_ni;
+  logic                                                 started_q = 1'b0;
+  logic         [         NumItems-1:0]                 match_vector;
+  logic         [          TsWidth-1:0]                 ts_q;
+  logic         [     LatencyWidth-1:0]                 latency_q;
+  logic         [     LatencyWidth-1:0]                 latency;
+  logic         [          TsWidth-1:0]                 window;
+  logic         [     RegionPixels-1:0][  TotWidth-1:0] value;
+  logic         [     RegionPixels-1:0][  ToaWidth-1:0] phase;
+  logic         [     RegionPixels-1:0]                 edge_used;
+  region_trig_t                                         trig_used;
+  logic         [         TagWidth-1:0]                 read_tag_used;
+  tot_mode_e    [     RegionPixels-1:0]                 staging_tot_mode;
+  logic         [     RegionPixels-1:0][  TotWidth-1:0] staging_tot_knee;
+  row_retire_t                                          staging_lbuf_retire;
+  logic         [     RegionPixels-1:0][  TotWidth-1:0] staging_compress_tot;
+  logic         [     RegionPixels-1:0][  ToaWidth-1:0] staging_compress_toa;
+  logic                                                 staging_pend;
+  logic         [   NumStagingRows-1:0]                 staging_read_rows;
+  logic         [   NumStagingRows-1:0][   TsWidth-1:0] staging_row_labels;
+  logic                                                 staging_busy;
+  logic         [    HitCountWidth-1:0]                 staging_lost;
+  entry_slots_t                                         compress_slots;
+  logic         [    HitCountWidth-1:0]                 compress_hits;
+  logic         [SlotRowCountWidth-1:0]                 compress_rows;
+  logic                                                 lbuf_ready;
+  col_beat_t                                            lbuf_beat;
+  logic                                                 lbuf_busy;
+  logic         [   OccupancyWidth-1:0]                 lbuf_occupancy;
+  logic         [    HitCountWidth-1:0]                 lbuf_written;
+  logic         [    HitCountWidth-1:0]                 lbuf_lost_buffer;
+  logic         [    HitCountWidth-1:0]                 lbuf_lost_refused;
 
-  logic         [NumStagingRows-1:0]                 row_valid_q;
-  logic         [NumStagingRows-1:0]                 row_matched_q;
-  logic         [NumStagingRows-1:0]                 row_discard_q;
-  logic         [NumStagingRows-1:0][  TagWidth-1:0] row_tag_q;
-  logic         [NumStagingRows-1:0][  TagWidth-1:0] row_first_tag;
-  logic         [      TagWidth-1:0]                 leaving_first_tag;
+  logic         [   NumStagingRows-1:0]                 row_valid_q;
+  logic         [   NumStagingRows-1:0]                 row_matched_q;
+  logic         [   NumStagingRows-1:0]                 row_discard_q;
+  logic         [   NumStagingRows-1:0][  TagWidth-1:0] row_tag_q;
+  logic         [   NumStagingRows-1:0][  TagWidth-1:0] row_first_tag;
+  logic         [         TagWidth-1:0]                 leaving_first_tag;
 
-  logic         [   NUM_ENTRIES-1:0]                 shadow_valid_q;
-  logic         [   NUM_ENTRIES-1:0]                 shadow_valid_d;
-  logic         [   NUM_ENTRIES-1:0]                 shadow_triggered_q;
-  logic         [   NUM_ENTRIES-1:0]                 shadow_triggered_d;
-  logic         [   NUM_ENTRIES-1:0][   TsWidth-1:0] shadow_label_q;
-  logic         [   NUM_ENTRIES-1:0][   TsWidth-1:0] shadow_label_d;
-  logic         [   NUM_ENTRIES-1:0][  TagWidth-1:0] shadow_tag_q;
-  logic         [   NUM_ENTRIES-1:0][  TagWidth-1:0] shadow_tag_d;
-  logic         [   NUM_ENTRIES-1:0]                 shadow_early_free;
-  logic         [OccupancyWidth-1:0]                 shadow_occupancy;
-  logic         [ NUM_SLOT_ROWS-1:0][OwnerWidth-1:0] slot_owners;
+  logic         [      NUM_ENTRIES-1:0]                 shadow_valid_q;
+  logic         [      NUM_ENTRIES-1:0]                 shadow_valid_d;
+  logic         [      NUM_ENTRIES-1:0]                 shadow_triggered_q;
+  logic         [      NUM_ENTRIES-1:0]                 shadow_triggered_d;
+  logic         [      NUM_ENTRIES-1:0][   TsWidth-1:0] shadow_label_q;
+  logic         [      NUM_ENTRIES-1:0][   TsWidth-1:0] shadow_label_d;
+  logic         [      NUM_ENTRIES-1:0][  TagWidth-1:0] shadow_tag_q;
+  logic         [      NUM_ENTRIES-1:0][  TagWidth-1:0] shadow_tag_d;
+  logic         [      NUM_ENTRIES-1:0]                 shadow_early_free;
+  logic         [   OccupancyWidth-1:0]                 shadow_occupancy;
+  logic         [    NUM_SLOT_ROWS-1:0][OwnerWidth-1:0] slot_owners;
 
-  logic         [      NumItems-1:0]                 item_open;
-  logic         [      NumItems-1:0][   TsWidth-1:0] item_label;
-  logic                                              matched_once;
-  logic                                              expiry_in_time;
-  logic                                              expiry_bound;
-  logic                                              slots_owned;
-  logic                                              first_tag_kept;
-  logic                                              state_known;
-  logic                                              occupancy_known;
-  logic                                              labels_distinct;
-  logic                                              rows_known;
-  logic                                              entries_known;
-  logic                                              oldest_served;
-  logic         [      NumItems-1:0]                 read_item;
-  logic         [      NumItems-1:0][   TsWidth-1:0] read_item_label;
-  logic         [      NumItems-1:0]                 read_item_first;
-  logic         [      NumItems-1:0]                 read_item_row_first;
-  logic                                              read_span_half;
-  logic                                              half_sent_known;
-  logic                                              region_pend;
-  logic         [     TAGS_USED-1:0]                 tag_held;
-  logic         [     TAGS_USED-1:0]                 tag_triggered;
-  logic         [     TAGS_USED-1:0]                 read_done;
-  logic         [     TAGS_USED-1:0]                 read_done_q;
-  logic                                              done_empty;
+  logic         [         NumItems-1:0]                 item_open;
+  logic         [         NumItems-1:0][   TsWidth-1:0] item_label;
+  logic                                                 matched_once;
+  logic                                                 expiry_in_time;
+  logic                                                 expiry_bound;
+  logic                                                 slots_owned;
+  logic                                                 first_tag_kept;
+  logic                                                 state_known;
+  logic                                                 occupancy_known;
+  logic                                                 labels_distinct;
+  logic                                                 rows_known;
+  logic                                                 entries_known;
+  logic                                                 oldest_served;
+  logic         [         NumItems-1:0]                 read_item;
+  logic         [         NumItems-1:0][   TsWidth-1:0] read_item_label;
+  logic         [         NumItems-1:0]                 read_item_first;
+  logic         [         NumItems-1:0]                 read_item_row_first;
+  logic                                                 read_span_half;
+  logic                                                 started_known;
+  logic                                                 region_pend;
+  logic         [        TAGS_USED-1:0]                 tag_held;
+  logic         [        TAGS_USED-1:0]                 tag_triggered;
+  logic         [        TAGS_USED-1:0]                 read_done;
+  logic         [        TAGS_USED-1:0]                 read_done_q;
+  logic                                                 done_empty;
 
   // Start in reset for one BC, then count BCs from an arbitrary timestamp
   always_ff @(posedge clk_i) begin
@@ -133,9 +136,10 @@ module tb_pix_region_formal
   grant_ready_m :
   assume property (@(posedge clk_i) !grant_i || (lbuf_ready && read_valid_i));
 
-  // Keep the proof small: ToT values do not reach the properties, nine pixels
+  // Keep the proof small: ToT and ToA values do not reach the properties, nine pixels
   // still fill two slot rows, and two tags show a wrong tag being drained
   assign value = '0;
+  assign phase = '0;
   assign edge_used = edge_i & RegionPixels'((1 << PIXELS_USED) - 1) & {RegionPixels{!periph_rst_i}};
 
   always_comb begin
@@ -156,16 +160,19 @@ module tb_pix_region_formal
       .bcast_trig_i             (trig_used),
       .cfg_tot_mode_i           (tot_mode_i),
       .cfg_tot_knee_i           (tot_knee_i),
+      .cfg_toa_enable_i         (toa_enable_i),
       .region_staging_window_i  (window),
       .seg_region_read_valid_i  (read_valid_i),
       .seg_region_read_tag_i    (read_tag_used),
       .tot_staging_edge_i       (edge_used),
       .tot_staging_measuring_i  (measuring_i),
       .tot_staging_value_i      (value),
+      .window_staging_toa_i     (phase),
       .staging_tot_mode_o       (staging_tot_mode),
       .staging_tot_knee_o       (staging_tot_knee),
       .staging_lbuf_retire_o    (staging_lbuf_retire),
       .staging_compress_tot_o   (staging_compress_tot),
+      .staging_compress_toa_o   (staging_compress_toa),
       .staging_region_pend_o    (staging_pend),
       .staging_lbuf_read_rows_o (staging_read_rows),
       .staging_lbuf_row_labels_o(staging_row_labels),
@@ -175,10 +182,12 @@ module tb_pix_region_formal
 
   jr_region_compress u_compress (
       .staging_compress_hitmap_i(staging_lbuf_retire.hitmap),
+      .staging_compress_layout_i(staging_lbuf_retire.layout),
       .staging_compress_tot_i   (staging_compress_tot),
+      .staging_compress_toa_i   (staging_compress_toa),
       .compress_lbuf_slots_o    (compress_slots),
       .compress_lbuf_hits_o     (compress_hits),
-      .compress_lbuf_two_rows_o (compress_two_rows)
+      .compress_lbuf_rows_o     (compress_rows)
   );
 
   jr_region_lbuf #(
@@ -194,7 +203,7 @@ module tb_pix_region_formal
       .staging_lbuf_retire_i     (staging_lbuf_retire),
       .compress_lbuf_slots_i     (compress_slots),
       .compress_lbuf_hits_i      (compress_hits),
-      .compress_lbuf_two_rows_i  (compress_two_rows),
+      .compress_lbuf_rows_i      (compress_rows),
       .staging_lbuf_read_rows_i  (staging_read_rows),
       .staging_lbuf_row_labels_i (staging_row_labels),
       .seg_region_read_valid_i   (read_valid_i),
@@ -298,9 +307,9 @@ module tb_pix_region_formal
     for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
       slot_owners[slot] = '0;
       for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-        for (int unsigned half = 0; half < 2; half++) begin
-          if (u_lbuf.entry_q[entry].state != EntryFree && u_lbuf.entry_q[entry].slot_valid[half]
-              && u_lbuf.entry_q[entry].slot[half] == SlotIndexWidth'(slot)) begin
+        for (int unsigned row = 0; row < EntrySlotRowsMax; row++) begin
+          if (u_lbuf.entry_q[entry].state != EntryFree && u_lbuf.entry_q[entry].slot_valid[row]
+              && u_lbuf.entry_q[entry].slot[row] == SlotIndexWidth'(slot)) begin
             slot_owners[slot] = slot_owners[slot] + 1'b1;
           end
         end
@@ -452,16 +461,16 @@ module tb_pix_region_formal
   end
 
   // Serve the earliest entry of the read tag, never before an earlier row of the tag, and
-  // finish a half-sent entry first
+  // finish a started entry first
   always_comb begin
-    oldest_served   = (lbuf_ready == (u_lbuf.entry_select != '0));
-    half_sent_known = 1'b1;
+    oldest_served = (lbuf_ready == (u_lbuf.entry_select != '0));
+    started_known = 1'b1;
     for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
-      if (u_lbuf.entry_read[entry] && u_lbuf.entry_q[entry].second
+      if (u_lbuf.entry_read[entry] && u_lbuf.entry_started[entry]
           && !u_lbuf.entry_select[entry]) begin
         oldest_served = 1'b0;
       end
-      if (u_lbuf.entry_select[entry] && !u_lbuf.entry_q[entry].second && read_span_half
+      if (u_lbuf.entry_select[entry] && !u_lbuf.entry_started[entry] && read_span_half
           && !read_item_first[NumStagingRows+entry]) begin
         oldest_served = 1'b0;
       end
@@ -473,17 +482,25 @@ module tb_pix_region_formal
         oldest_served = oldest_served && (staging_read_rows != '0);
       end
 
-      // A half-sent entry is triggered, has two slot rows, and is the only one of its tag
-      if (u_lbuf.entry_q[entry].second) begin
+      // A started entry is triggered, holds the slot row of its next beat, and is the only
+      // started one of its tag
+      if (u_lbuf.entry_started[entry]) begin
         if ((u_lbuf.entry_q[entry].state != EntryTriggered)
-            || !u_lbuf.entry_q[entry].slot_valid[1]) begin
-          half_sent_known = 1'b0;
+            || !u_lbuf.entry_q[entry].slot_valid[u_lbuf.entry_q[entry].beat]) begin
+          started_known = 1'b0;
         end
         for (int unsigned other = 0; other < NUM_ENTRIES; other++) begin
-          if ((other != entry) && u_lbuf.entry_q[other].second
+          if ((other != entry) && u_lbuf.entry_started[other]
               && (u_lbuf.entry_q[other].tag == u_lbuf.entry_q[entry].tag)) begin
-            half_sent_known = 1'b0;
+            started_known = 1'b0;
           end
+        end
+      end
+
+      // Slot rows of an entry are valid from the first
+      for (int unsigned row = 1; row < EntrySlotRowsMax; row++) begin
+        if (u_lbuf.entry_q[entry].slot_valid[row] && !u_lbuf.entry_q[entry].slot_valid[row-1]) begin
+          started_known = 1'b0;
         end
       end
     end
@@ -572,8 +589,8 @@ module tb_pix_region_formal
   labels_distinct_f :
   assert property (@(posedge clk_i) !rst_ni || labels_distinct);
 
-  half_sent_known_f :
-  assert property (@(posedge clk_i) !rst_ni || half_sent_known);
+  started_known_f :
+  assert property (@(posedge clk_i) !rst_ni || started_known);
 
   rows_known_f :
   assert property (@(posedge clk_i) !rst_ni || rows_known);

@@ -22,6 +22,7 @@ module tb_pix_region_formal_sim;
   logic         [RegionPixels-1:0] measuring;
   tot_mode_e                       tot_mode;
   logic         [    TotWidth-1:0] tot_knee;
+  logic                            toa_enable;
   logic                            read_valid;
   logic         [    TagWidth-1:0] read_tag;
   logic                            grant_wanted;
@@ -45,6 +46,7 @@ module tb_pix_region_formal_sim;
       .measuring_i (measuring),
       .tot_mode_i  (tot_mode),
       .tot_knee_i  (tot_knee),
+      .toa_enable_i(toa_enable),
       .read_valid_i(read_valid),
       .read_tag_i  (read_tag),
       .grant_i     (grant)
@@ -92,6 +94,7 @@ module tb_pix_region_formal_sim;
     measuring = RegionPixels'($urandom()) & RegionPixels'($urandom()) & RegionPixels'($urandom());
     tot_mode = tot_mode_e'($urandom_range(0, 3));
     tot_knee = TotWidth'($urandom());
+    toa_enable = ($urandom_range(0, 1) == 0);
     read_valid = ($urandom_range(0, 99) < 60);
     read_tag = TagWidth'($urandom());
     grant_wanted = ($urandom_range(0, 99) < 70);
