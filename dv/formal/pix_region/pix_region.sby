@@ -1,8 +1,9 @@
 # Region trigger matching: staging rows, compressor and latency buffer of one region with
-# four entries and two slot rows, at every latency from 0 to 1,023.
+# four entries and four slot rows, with ToA on or off, at every latency from 0 to 1,023.
 # prove: full proof by 2-induction, including that a region done with the read of a tag holds
 #   no triggered row or entry of it until the tag is triggered again.
-# cover: reaches a legal expiry at latency 0 in BC 14.
+# cover: reaches a legal expiry at latency 0 in BC 14, and the last beat of a four-row entry in
+#   BC 7.
 
 [tasks]
 prove

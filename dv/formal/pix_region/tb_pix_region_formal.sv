@@ -5,8 +5,8 @@ module tb_pix_region_formal
   import jr_pix_region_pkg::*;
 #(
     parameter int unsigned NUM_ENTRIES = 4,
-    parameter int unsigned NUM_SLOT_ROWS = 2,
-    parameter int unsigned PIXELS_USED = 9,
+    parameter int unsigned NUM_SLOT_ROWS = 4,
+    parameter int unsigned PIXELS_USED = 13,
     parameter int unsigned TAGS_USED = 2
 ) (
     input logic                            clk_i,
@@ -136,8 +136,8 @@ module tb_pix_region_formal
   grant_ready_m :
   assume property (@(posedge clk_i) !grant_i || (lbuf_ready && read_valid_i));
 
-  // Keep the proof small: ToT and ToA values do not reach the properties, nine pixels
-  // still fill two slot rows, and two tags show a wrong tag being drained
+  // Keep the proof small: ToT and ToA values do not reach the properties, 13 pixels with
+  // ToA still fill four slot rows, and two tags show a wrong tag being drained
   assign value = '0;
   assign phase = '0;
   assign edge_used = edge_i & RegionPixels'((1 << PIXELS_USED) - 1) & {RegionPixels{!periph_rst_i}};
@@ -602,5 +602,10 @@ module tb_pix_region_formal
   expired_c :
   cover property (@(posedge clk_i) rst_ni && (u_lbuf.entry_freed != '0) && (u_lbuf.entry_match == '0)
       && !periph_rst_i && (u_lbuf.entry_drained == '0));
+
+  // Reach the last beat of a four-row entry
+  four_beats_c :
+  cover property (@(posedge clk_i) rst_ni && grant_i && !periph_rst_i
+      && (lbuf_beat.index == BeatIndexWidth'(EntrySlotRowsMax - 1)));
 
 endmodule
