@@ -40,6 +40,8 @@ An earlier run of the twelve jobs before these additions, four at a time, took 5
 After the read properties were added to the queue harness, the six trig jobs were run again by one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` with ``FORMAL_JOBS`` set to them.
 All passed, in 106 s (queue), 84 s (owner), 16 s (table), 42 s (frame), 42 s (frame_timeout) and 171 s (bmc).
 The three jobs that read ``jr_trig_stream`` (frame, frame_timeout and bmc) passed again, one at a time, after its phase decode changed.
+When the region took time of arrival, its harness grew from two to four slot rows and from nine to 13 pixels, and its two jobs were run again by one such command with ``FORMAL_JOBS`` set to them.
+Both passed, in 38 s (prove) and 83 s (cover).
 The table keeps the times of the full run.
 
 .. list-table::
@@ -132,7 +134,7 @@ The table keeps the times of the full run.
      - 229 s
    * - pix_region prove
      - ``jr_region_staging``, ``jr_region_compress``, ``jr_region_lbuf``
-     - 4 entries, 2 slot rows, latency 0 to 1,023
+     - 4 entries, 4 slot rows, latency 0 to 1,023
      - smtbmc bitwuzla
      - full (2-induction)
      - pass
@@ -145,7 +147,7 @@ The table keeps the times of the full run.
      - pass
      - 4.2 min
 
-The region cover task reaches a legal expiry at latency 0 in BC 14, which shows that the region assumptions leave expiry reachable.
+The region cover task reaches a legal expiry at latency 0 in BC 14, which shows that the region assumptions leave expiry reachable, and the last beat of an entry of four slot rows in BC 7.
 
 Column drain
 ------------
@@ -262,10 +264,10 @@ A bound of 16 cycles took more than four times as long.
 Region trigger matching
 -----------------------
 
-The job ``pix_region`` drives the staging rows, the compressor and the latency buffer of one region with four entries and two slot rows.
+The job ``pix_region`` drives the staging rows, the compressor and the latency buffer of one region with four entries and four slot rows.
 The trigger latency is chosen freely in reset and then held, so the proof covers every latency from 0 to 1,023.
-Edges arrive on nine pixels, which still fill two slot rows, trigger and read tags take two values, and ToT values are zero because no property depends on them.
-The segment grants only a ready region, and every other input is free in every BC, including the periphery reset.
+Edges arrive on 13 pixels, which with ToA still fill four slot rows, trigger and read tags take two values, and ToT and ToA values are zero because no property depends on them.
+The segment grants only a ready region, and every other input is free in every BC, including the ToT mode, the ToA enable and the periphery reset.
 
 The harness keeps a shadow of each staging row (held, and the tag of the first trigger that named it) and of each entry (held, triggered, label and first tag), built from the allocate, leave, match and free events.
 
@@ -290,13 +292,13 @@ The harness keeps a shadow of each staging row (held, and the tag of the first t
    * - ``occupancy_known_f``
      - The occupancy output counts the entries held after this BC and never exceeds the entry count.
    * - ``oldest_served_f``
-     - A beat comes from the earliest entry of the read tag, never before an earlier staging row of the tag, and the second beat of an entry comes before any other entry.
+     - A beat comes from the earliest entry of the read tag, never before an earlier staging row of the tag, and every later beat of an entry comes before any other entry.
    * - ``done_empty_f``
      - A region done with the read of a tag holds no triggered row or entry of the tag until a trigger of the tag reaches it again (`Regions empty after a read`_).
 
-The helpers ``labels_distinct_f`` (open rows and waiting entries have distinct labels), ``rows_known_f`` (each row agrees with its shadow, free rows are clear and the row order is strict), ``entries_known_f`` (each held entry has its shadow label and free entries are clear) and ``half_sent_known_f`` (a half-sent entry is triggered, has two slot rows and is the only half-sent entry of its tag) make the induction close.
+The helpers ``labels_distinct_f`` (open rows and waiting entries have distinct labels), ``rows_known_f`` (each row agrees with its shadow, free rows are clear and the row order is strict), ``entries_known_f`` (each held entry has its shadow label and free entries are clear) and ``started_known_f`` (an entry with beats sent is triggered, holds the slot row of its next beat and is the only such entry of its tag, and the slot rows of every entry are valid from the first) make the induction close.
 
-The proof leaves out the pixel front end, the clock gate, the hit and loss counts of the report, and the packing of ToT values into slots.
+The proof leaves out the pixel front end, the clock gate, the hit and loss counts of the report, and the packing of ToT and ToA values into slots.
 A buffer of 24 entries and 24 slot rows repeats the same logic per entry, but it is proved only at the small size.
 
 Regions empty after a read
@@ -308,7 +310,7 @@ The proof is split at the ports between a region and its segment, where both see
 A region is *done* with a tag in a BC in which its segment reads the tag, the periphery is not in reset, and the region does not pend.
 
 1. The region proof (``done_empty_f`` in the job pix_region prove) shows that from that BC on, the region holds no triggered row or entry of the tag until a trigger of the tag without the discard flag reaches it.
-   It runs on the real staging rows, compressor and latency buffer at the size of `Region trigger matching`_: three staging rows, four entries, two slot rows, nine pixels and two tags.
+   It runs on the real staging rows, compressor and latency buffer at the size of `Region trigger matching`_: three staging rows, four entries, four slot rows, 13 pixels and two tags.
    Triggers of either tag arrive in any BC, so a region holds several entries of one tag, as in streaming mode.
    The harness forms the pend line from the staging rows and the latency buffer as ``jr_pix_region`` does.
 2. The column proof (``closed_done_f`` in the jobs core_col safety and stream_safety) shows that the column output closes a tag, with its last beat or empty marker, only after every region of the column has been done with the tag since the tag was sent to the column.
@@ -362,6 +364,9 @@ The properties of reads and frames have their copies in the bound checkers of ``
      - checker
    * - ``done_empty_f``
      - ``done_empty_a``
+     - ``jr_pix_region_chk``
+   * - ``slots_owned_f``
+     - ``slot_rows_exclusive_a``
      - ``jr_pix_region_chk``
    * - ``closed_done_f``
      - ``closed_done_a``
