@@ -21,7 +21,7 @@ module jr_pix_region_chk
     input logic [TagWidth-1:0] seg_region_read_tag_i,
     input logic region_seg_pend_o,
     input logic region_seg_ready_o,
-    // Only the timestamp bits, tag, index and last flag of a beat are checked
+    // The region does not drive the empty, last and region fields of a beat
     /* verilator lint_off UNUSEDSIGNAL */
     input col_beat_t region_seg_beat_o,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -407,17 +407,19 @@ module jr_pix_region_chk
   // releases each of its rows once
   localparam int unsigned HolderWidth = $clog2(NUM_ENTRIES * EntrySlotRowsMax + 1);
 
-  logic [ NUM_SLOT_ROWS-1:0][HolderWidth-1:0] slot_holders;
-  logic [ NUM_SLOT_ROWS-1:0][HolderWidth-1:0] slot_releases;
-  logic                                       slot_rows_exclusive;
-  logic                                       slot_release_once;
-  logic                                       entry_rows_formed;
-  logic [ NUM_SLOT_ROWS-1:0]                  slot_used_expected_q;
-  logic                                       slot_used_known_q;
-  logic                                       progress_valid_q;
-  logic [   NUM_ENTRIES-1:0]                  progress_entry_q;
-  logic [BeatIndexWidth-1:0]                  progress_beat_q;
-  logic [      TagWidth-1:0]                  progress_tag_q;
+  logic         [ NUM_SLOT_ROWS-1:0][HolderWidth-1:0] slot_holders;
+  logic         [ NUM_SLOT_ROWS-1:0][HolderWidth-1:0] slot_releases;
+  logic                                               slot_rows_exclusive;
+  logic                                               slot_release_once;
+  logic                                               entry_rows_formed;
+  logic         [ NUM_SLOT_ROWS-1:0]                  slot_used_expected_q;
+  logic                                               slot_used_known_q;
+  logic                                               progress_valid_q;
+  logic         [   NUM_ENTRIES-1:0]                  progress_entry_q;
+  logic         [BeatIndexWidth-1:0]                  progress_beat_q;
+  logic         [      TagWidth-1:0]                  progress_tag_q;
+  logic         [  RegionPixels-1:0]                  progress_hitmap_q;
+  slot_layout_t                                       progress_layout_q;
 
   always_comb begin
     slot_holders = '0;
@@ -494,15 +496,19 @@ module jr_pix_region_chk
     if (!rst_bx_ni) begin
       progress_valid_q <= 1'b0;
       progress_entry_q <= '0;
-      progress_beat_q  <= '0;
-      progress_tag_q   <= '0;
+      progress_beat_q <= '0;
+      progress_tag_q <= '0;
+      progress_hitmap_q <= '0;
+      progress_layout_q <= '0;
     end else if (periph_rst_i) begin
       progress_valid_q <= 1'b0;
     end else if (seg_region_grant_i) begin
       progress_valid_q <= (entry_select & entry_more) != '0;
       progress_entry_q <= entry_select;
-      progress_beat_q  <= select_beat;
-      progress_tag_q   <= seg_region_read_tag_i;
+      progress_beat_q <= select_beat;
+      progress_tag_q <= seg_region_read_tag_i;
+      progress_hitmap_q <= region_seg_beat_o.hitmap;
+      progress_layout_q <= region_seg_beat_o.layout;
     end
   end
 
@@ -511,6 +517,11 @@ module jr_pix_region_chk
       seg_region_grant_i |-> (progress_valid_q ?
       (entry_select == progress_entry_q) && (select_beat == progress_beat_q + 1'b1)
       : (select_beat == '0)));
+
+  beat_record_kept_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      seg_region_grant_i && progress_valid_q |-> (region_seg_beat_o.hitmap == progress_hitmap_q)
+      && (region_seg_beat_o.layout == progress_layout_q));
 
   entry_in_progress_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
