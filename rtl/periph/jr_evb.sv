@@ -10,7 +10,7 @@ module jr_evb
     input  logic                                                rst_ni,
     input  logic        [   PhaseWidth-1:0]                     bx_phase_i,
     input  logic                                                bx_start_i,
-    // Only the size cap and ToT suppression are read here
+    // Only the size cap, ToT suppression and ToA enable are read here
     // verilator lint_off UNUSEDSIGNAL
     input  periph_cfg_t                                         cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -39,6 +39,8 @@ module jr_evb
   localparam int unsigned DescCountWidth = $clog2(DescFifoDepth + 1);
   localparam int unsigned OutstandingWidth = $clog2(SegTagQueueDepth + 1);
   localparam int unsigned ColFifoCountWidth = $clog2(ColFifoDepth + 1);
+  localparam int unsigned SlotIndexWidth = $clog2(SlotsPerRow);
+  localparam int unsigned FieldCountWidth = $clog2(EntrySlotsMax + 1);
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
   localparam logic [DescCountWidth-1:0] DescFull = DescCountWidth'(DescFifoDepth);
   localparam logic [OutstandingWidth-1:0] OutstandingMax = OutstandingWidth'(SegTagQueueDepth);
@@ -176,19 +178,37 @@ module jr_evb
     logic [   ColCreditWidth-1:0] credit_d;
     logic                         credit_enable;
     logic [ColFifoCountWidth-1:0] col_count;
+    logic [    HitCountWidth-1:0] hits;
+    logic [  FieldCountWidth-1:0] fields;
+    logic [  FieldCountWidth-1:0] fields_through;
 
     // Write each beat once per BC, in phase 1
     assign col_push_valid[column] = col_evb_beat_valid_i[column] && write_phase_q;
 
+    // Count the stored fields of the beat's entry
+    always_comb begin
+      hits = '0;
+      for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+        hits = hits + HitCountWidth'(col_evb_beat_i[column].hitmap[pixel]);
+      end
+      fields = (col_evb_beat_i[column].layout.tot ? FieldCountWidth'(hits) : '0)
+          + (col_evb_beat_i[column].layout.toa ? FieldCountWidth'(hits) : '0);
+    end
+
+    // Mark the last of the max(r, 1) beats, beat index r - 1 for r = ceil(fields / 8)
+    assign fields_through =
+        FieldCountWidth'({1'b0, col_evb_beat_i[column].index} + 1'b1) << SlotIndexWidth;
+
     always_comb begin
       col_push_beat[column].last = col_evb_beat_i[column].last;
       col_push_beat[column].empty = col_evb_beat_i[column].empty;
-      col_push_beat[column].second = col_evb_beat_i[column].second;
-      col_push_beat[column].binary = col_evb_beat_i[column].binary;
+      col_push_beat[column].entry_last = (fields <= fields_through);
+      col_push_beat[column].index = col_evb_beat_i[column].index;
+      col_push_beat[column].layout = col_evb_beat_i[column].layout;
       col_push_beat[column].ts = col_evb_beat_i[column].ts;
       col_push_beat[column].region = col_evb_beat_i[column].region;
       col_push_beat[column].hitmap = col_evb_beat_i[column].hitmap;
-      col_push_beat[column].tot = col_evb_beat_i[column].tot;
+      col_push_beat[column].slots = col_evb_beat_i[column].slots;
     end
 
     jr_fifo #(
@@ -312,6 +332,7 @@ module jr_evb
       .matrix_in_reset_i       (matrix_in_reset_i),
       .out_drain_busy_i        (out_evb_busy_i),
       .cfg_drain_tot_suppress_i(cfg_i.tot_suppress),
+      .cfg_drain_toa_enable_i  (cfg_i.toa_enable),
       .cfg_drain_size_cap_i    (cfg_i.size_cap),
       .desc_drain_valid_i      (desc_pop_valid),
       .desc_drain_desc_i       (desc_pop_desc),

@@ -11,6 +11,7 @@ module jr_evb_drain
     input  logic                           matrix_in_reset_i,
     input  logic                           out_drain_busy_i,
     input  logic                           cfg_drain_tot_suppress_i,
+    input  logic                           cfg_drain_toa_enable_i,
     input  logic       [ SizeCapWidth-1:0] cfg_drain_size_cap_i,
     input  logic                           desc_drain_valid_i,
     input  read_desc_t                     desc_drain_desc_i,
@@ -25,6 +26,7 @@ module jr_evb_drain
 );
 
   localparam logic [NUM_CORE_COLS-1:0] AllColumns = '1;
+  localparam int unsigned HeldRows = EntrySlotRowsMax - 1;
 
   typedef enum logic [1:0] {
     DRAIN_IDLE,
@@ -33,58 +35,54 @@ module jr_evb_drain
     DRAIN_END
   } drain_state_e;
 
-  drain_state_e                                      state_q;
-  drain_state_e                                      state_d;
-  logic                                              state_enable;
-  read_desc_t                                        desc_q;
-  logic                                              closed_q;
-  logic                                              closed_d;
-  logic                                              closed_enable;
-  logic         [   NUM_CORE_COLS-1:0]               done_q;
-  logic         [   NUM_CORE_COLS-1:0]               done_d;
-  logic                                              advance;
-  logic                                              start_event;
-  logic                                              close_owner;
-  logic                                              cut_event;
-  logic                                              stream;
-  logic                                              end_event;
-  logic         [   NUM_CORE_COLS-1:0]               head_marker;
-  logic         [   NUM_CORE_COLS-1:0]               head_data;
-  logic         [   NUM_CORE_COLS-1:0]               head_last;
-  logic         [   NUM_CORE_COLS-1:0]               pass;
-  logic         [   NUM_CORE_COLS-1:0]               pass_below;
-  logic         [   NUM_CORE_COLS-1:0]               beat_column;
-  logic         [   NUM_CORE_COLS-1:0]               pop_data;
-  logic         [   NUM_CORE_COLS-1:0]               through;
-  logic         [   NUM_CORE_COLS-1:0]               through_below;
-  logic         [   NUM_CORE_COLS-1:0]               pop_empty;
-  logic         [   NUM_CORE_COLS-1:0]               done_now;
-  logic                                              pop_any;
-  evb_beat_t                                         pop_beat;
-  logic         [    CoreColWidth-1:0]               pop_column;
-  evb_event_t                                        start_info;
-  evb_event_t                                        end_info;
-  evb_item_t                                         stage_item_d;
-  logic                                              stage_valid_q;
-  logic                                              stage_valid_d;
-  evb_item_t                                         stage_item_q;
-  logic                                              stage_second_q;
-  logic                                              stage_binary_q;
-  logic         [     BeatTsWidth-1:0]               stage_ts_q;
-  logic         [     BeatTsWidth-1:0]               record_ts;
-  logic                                              stage_is_beat;
-  logic         [   HitCountWidth-1:0]               stage_hits;
-  logic                                              stage_first_half;
-  logic                                              half_valid_q;
-  logic                                              half_valid_d;
-  logic                                              half_enable;
-  logic         [RegionIndexWidth-1:0]               half_region_q;
-  logic         [    RegionPixels-1:0]               half_hitmap_q;
-  logic         [     SlotsPerRow-1:0][TotWidth-1:0] half_tot_q;
-  logic         [     BeatTsWidth-1:0]               half_ts_q;
-  logic                                              start_stream;
-  logic                                              end_stream;
-  evb_record_t                                       stage_record;
+  drain_state_e                                                     state_q;
+  drain_state_e                                                     state_d;
+  logic                                                             state_enable;
+  read_desc_t                                                       desc_q;
+  logic                                                             closed_q;
+  logic                                                             closed_d;
+  logic                                                             closed_enable;
+  logic         [ NUM_CORE_COLS-1:0]                                done_q;
+  logic         [ NUM_CORE_COLS-1:0]                                done_d;
+  logic                                                             advance;
+  logic                                                             start_event;
+  logic                                                             close_owner;
+  logic                                                             cut_event;
+  logic                                                             stream;
+  logic                                                             end_event;
+  logic         [ NUM_CORE_COLS-1:0]                                head_marker;
+  logic         [ NUM_CORE_COLS-1:0]                                head_data;
+  logic         [ NUM_CORE_COLS-1:0]                                head_last;
+  logic         [ NUM_CORE_COLS-1:0]                                pass;
+  logic         [ NUM_CORE_COLS-1:0]                                pass_below;
+  logic         [ NUM_CORE_COLS-1:0]                                beat_column;
+  logic         [ NUM_CORE_COLS-1:0]                                pop_data;
+  logic         [ NUM_CORE_COLS-1:0]                                through;
+  logic         [ NUM_CORE_COLS-1:0]                                through_below;
+  logic         [ NUM_CORE_COLS-1:0]                                pop_empty;
+  logic         [ NUM_CORE_COLS-1:0]                                done_now;
+  logic                                                             pop_any;
+  evb_beat_t                                                        pop_beat;
+  logic         [  CoreColWidth-1:0]                                pop_column;
+  evb_event_t                                                       start_info;
+  evb_event_t                                                       end_info;
+  evb_item_t                                                        stage_item_d;
+  logic                                                             stage_valid_q;
+  logic                                                             stage_valid_d;
+  evb_item_t                                                        stage_item_q;
+  logic                                                             stage_entry_last_q;
+  logic         [BeatIndexWidth-1:0]                                stage_index_q;
+  logic         [   BeatTsWidth-1:0]                                stage_ts_q;
+  logic                                                             stage_is_beat;
+  logic                                                             stage_held;
+  logic                                                             held_valid_q;
+  logic                                                             held_valid_d;
+  logic                                                             held_enable;
+  logic         [      HeldRows-1:0]                                held_row_enable;
+  logic         [      HeldRows-1:0][SlotsPerRow-1:0][TotWidth-1:0] held_rows_q;
+  logic                                                             start_stream;
+  logic                                                             end_stream;
+  evb_record_t                                                      stage_record;
 
   // Flag the columns whose lower neighbours are all set, in a log-depth prefix
   function automatic logic [NUM_CORE_COLS-1:0] below_all(input logic [NUM_CORE_COLS-1:0] flags);
@@ -240,6 +238,7 @@ module jr_evb_drain
     start_info.tag_unknown = !desc_drain_desc_i.owner;
     start_info.matrix_reset = desc_drain_desc_i.matrix_reset;
     start_info.tot_present = !cfg_drain_tot_suppress_i;
+    start_info.toa_present = cfg_drain_toa_enable_i;
     start_info.stream = start_stream;
     start_info.frame_code = start_stream ? desc_drain_desc_i.frame_code : '0;
     start_info.silent = desc_drain_desc_i.owner && desc_drain_desc_i.discard;
@@ -276,7 +275,8 @@ module jr_evb_drain
       stage_item_d.record.column = pop_column;
       stage_item_d.record.region = pop_beat.region;
       stage_item_d.record.hitmap = pop_beat.hitmap;
-      stage_item_d.record.tot[SlotsPerRow-1:0] = pop_beat.tot;
+      stage_item_d.record.layout = pop_beat.layout;
+      stage_item_d.record.slots[SlotsPerRow-1:0] = pop_beat.slots;
       stage_valid_d = 1'b1;
     end
   end
@@ -291,75 +291,69 @@ module jr_evb_drain
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      stage_item_q   <= stage_item_d;
-      stage_second_q <= pop_beat.second;
-      stage_binary_q <= pop_beat.binary;
-      stage_ts_q     <= pop_beat.ts;
+      stage_item_q       <= stage_item_d;
+      stage_entry_last_q <= pop_beat.entry_last;
+      stage_index_q      <= pop_beat.index;
+      stage_ts_q         <= pop_beat.ts;
     end
   end
 
-  // Hold the first beat of a two-beat region
-  always_comb begin
-    stage_hits = '0;
-    for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
-      stage_hits = stage_hits + HitCountWidth'(stage_item_q.record.hitmap[pixel]);
-    end
-  end
-
+  // Hold every beat of an entry before its last one
   assign stage_is_beat = stage_valid_q && (stage_item_q.kind == ITEM_RECORD);
+  assign stage_held = stage_is_beat && !stage_entry_last_q;
 
-  assign stage_first_half = stage_is_beat && !stage_second_q && !stage_binary_q &&
-      (stage_hits > HitCountWidth'(SlotsPerRow));
-
-  // Drop a held first beat at the event end, as a matrix reset may have flushed its second
+  // Drop held beats at the event end, as a matrix reset may have flushed the rest of the entry
   always_comb begin
-    half_valid_d = half_valid_q;
-    if (stage_first_half) begin
-      half_valid_d = 1'b1;
+    held_valid_d = held_valid_q;
+    if (stage_held) begin
+      held_valid_d = 1'b1;
     end else if (stage_is_beat || (stage_item_q.kind == ITEM_END)) begin
-      half_valid_d = 1'b0;
+      held_valid_d = 1'b0;
     end
   end
 
-  assign half_enable = stage_valid_q && enc_drain_item_ready_i;
+  assign held_enable = stage_valid_q && enc_drain_item_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      half_valid_q <= 1'b0;
-    end else if (half_enable) begin
-      half_valid_q <= half_valid_d;
+      held_valid_q <= 1'b0;
+    end else if (held_enable) begin
+      held_valid_q <= held_valid_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (half_enable && stage_first_half) begin
-      half_region_q <= stage_item_q.record.region;
-      half_hitmap_q <= stage_item_q.record.hitmap;
-      half_tot_q <= stage_item_q.record.tot[SlotsPerRow-1:0];
-      half_ts_q <= stage_ts_q;
+  // Keep slot row k of the entry from its beat k
+  for (genvar row = 0; row < HeldRows; row++) begin : g_held_row
+    assign held_row_enable[row] = held_enable && stage_held &&
+        (stage_index_q == BeatIndexWidth'(row));
+
+    always_ff @(posedge clk_i) begin
+      if (held_row_enable[row]) begin
+        held_rows_q[row] <= stage_item_q.record.slots[SlotsPerRow-1:0];
+      end
     end
   end
 
-  // Merge beats into one record, ToT zero in binary mode
+  // Place the last beat's slot row behind the held ones, and clear the rows above it
   always_comb begin
     stage_record = stage_item_q.record;
-    record_ts = stage_ts_q;
-    if (stage_second_q && half_valid_q) begin
-      record_ts = half_ts_q;
-      stage_record.region = half_region_q;
-      stage_record.hitmap = half_hitmap_q;
-      stage_record.tot[SlotsPerRow-1:0] = half_tot_q;
-      stage_record.tot[RegionPixels-1:SlotsPerRow] = stage_item_q.record.tot[SlotsPerRow-1:0];
-    end else if (stage_binary_q) begin
-      stage_record.tot = '0;
+    for (int unsigned row = 0; row < EntrySlotRowsMax; row++) begin
+      if (row == 32'(stage_index_q)) begin
+        stage_record.slots[row*SlotsPerRow+:SlotsPerRow] =
+            stage_item_q.record.slots[SlotsPerRow-1:0];
+      end else if ((row < 32'(stage_index_q)) && (row < HeldRows)) begin
+        stage_record.slots[row*SlotsPerRow+:SlotsPerRow] = held_rows_q[row];
+      end else begin
+        stage_record.slots[row*SlotsPerRow+:SlotsPerRow] = '0;
+      end
     end
 
     // Take the window offset after the stage register, so the column mux in front of it
     // gains no subtract
-    stage_record.offset = end_stream ? record_ts - desc_q.first_ts : '0;
+    stage_record.offset = end_stream ? stage_ts_q - desc_q.first_ts : '0;
   end
 
-  assign drain_enc_item_valid_o = stage_valid_q && !stage_first_half;
+  assign drain_enc_item_valid_o = stage_valid_q && !stage_held;
 
   always_comb begin
     drain_enc_item_o = stage_item_q;

@@ -40,10 +40,12 @@ package jr_evb_pkg;
   localparam int unsigned CombinedBits = PayloadBits + PackBits;
   localparam int unsigned PackFillWidth = $clog2(PackBits);
 
-  // Beat as held in a column FIFO; its tag is checked on the write
+  // Beat as held in a column FIFO; its tag is checked on the write, and the beat that completes
+  // its entry is marked there, so that the builder needs no hit count behind the column mux
   typedef struct packed {
     logic                                 last;
     logic                                 empty;
+    logic                                 entry_last;
     logic [BeatIndexWidth-1:0]            index;
     slot_layout_t                         layout;
     logic [BeatTsWidth-1:0]               ts;

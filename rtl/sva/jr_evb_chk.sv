@@ -8,40 +8,59 @@ module jr_evb_chk
     localparam int unsigned OutstandingWidth = $clog2(SegTagQueueDepth + 1),
     localparam int unsigned QueueIndexWidth  = $clog2(SegTagQueueDepth)
 ) (
-    input logic                                                    clk_480_i,
-    input logic                                                    rst_ni,
-    input logic       [      PhaseWidth-1:0]                       bx_phase_i,
-    input logic                                                    matrix_in_reset_i,
-    input col_beat_t  [   NUM_CORE_COLS-1:0]                       col_evb_beat_i,
-    input logic       [   NUM_CORE_COLS-1:0][  ColCreditWidth-1:0] evb_col_credit_o,
-    input logic                                                    trig_evb_desc_valid_i,
-    input read_desc_t                                              trig_evb_desc_i,
-    input logic                                                    evb_trig_desc_ready_o,
-    input logic                                                    evb_trig_issue_ok_o,
-    input logic                                                    evb_trig_tag_free_valid_o,
-    input logic       [        TagWidth-1:0]                       evb_trig_tag_free_tag_o,
-    input logic       [   NUM_CORE_COLS-1:0]                       col_push_valid,
-    input logic       [   NUM_CORE_COLS-1:0]                       col_push_ready,
-    input logic       [   NUM_CORE_COLS-1:0]                       col_push,
-    input logic       [   NUM_CORE_COLS-1:0]                       col_last_push,
-    input logic       [   NUM_CORE_COLS-1:0]                       col_head_valid,
-    input evb_beat_t  [   NUM_CORE_COLS-1:0]                       col_head,
-    input logic       [   NUM_CORE_COLS-1:0]                       drain_col_pop,
-    input logic                                                    drain_desc_pop,
-    input logic                                                    desc_pop_valid,
-    input logic       [   NUM_CORE_COLS-1:0][OutstandingWidth-1:0] col_outstanding_q,
-    input logic                                                    desc_issue,
-    input logic                                                    drain_enc_item_valid,
-    input evb_item_t                                               drain_enc_item,
-    input logic                                                    enc_drain_item_ready,
-    input logic                                                    drain_stage_is_beat,
-    input logic                                                    drain_stage_second,
-    input logic       [RegionIndexWidth-1:0]                       drain_stage_region,
-    input logic       [     BeatTsWidth-1:0]                       drain_stage_ts,
-    input logic                                                    drain_half_valid,
-    input logic       [RegionIndexWidth-1:0]                       drain_half_region,
-    input logic       [     BeatTsWidth-1:0]                       drain_half_ts
+    input logic                                                 clk_480_i,
+    input logic                                                 rst_ni,
+    input logic       [   PhaseWidth-1:0]                       bx_phase_i,
+    input logic                                                 matrix_in_reset_i,
+    input col_beat_t  [NUM_CORE_COLS-1:0]                       col_evb_beat_i,
+    input logic       [NUM_CORE_COLS-1:0][  ColCreditWidth-1:0] evb_col_credit_o,
+    input logic                                                 trig_evb_desc_valid_i,
+    input read_desc_t                                           trig_evb_desc_i,
+    input logic                                                 evb_trig_desc_ready_o,
+    input logic                                                 evb_trig_issue_ok_o,
+    input logic                                                 evb_trig_tag_free_valid_o,
+    input logic       [     TagWidth-1:0]                       evb_trig_tag_free_tag_o,
+    input logic       [NUM_CORE_COLS-1:0]                       col_push_valid,
+    input logic       [NUM_CORE_COLS-1:0]                       col_push_ready,
+    input logic       [NUM_CORE_COLS-1:0]                       col_push,
+    input logic       [NUM_CORE_COLS-1:0]                       col_last_push,
+    input logic       [NUM_CORE_COLS-1:0]                       col_head_valid,
+    input evb_beat_t  [NUM_CORE_COLS-1:0]                       col_head,
+    input logic       [NUM_CORE_COLS-1:0]                       drain_col_pop,
+    input logic                                                 drain_desc_pop,
+    input logic                                                 desc_pop_valid,
+    input logic       [NUM_CORE_COLS-1:0][OutstandingWidth-1:0] col_outstanding_q,
+    input logic                                                 desc_issue,
+    input logic                                                 drain_enc_item_valid,
+    input evb_item_t                                            drain_enc_item,
+    input logic                                                 enc_drain_item_ready,
+    input evb_beat_t  [NUM_CORE_COLS-1:0]                       col_push_beat,
+    input logic                                                 drain_stage_held,
+    input logic                                                 drain_held_valid
 );
+
+  // Record of the entry whose beats the drain takes, built from the taken beats
+  typedef struct packed {
+    logic                                   open;
+    logic                                   done;
+    logic [BeatIndexWidth-1:0]              index;
+    logic [CoreColWidth-1:0]                column;
+    logic [RegionIndexWidth-1:0]            region;
+    logic [BeatTsWidth-1:0]                 ts;
+    logic [RegionPixels-1:0]                hitmap;
+    slot_layout_t                           layout;
+    logic [EntrySlotsMax-1:0][TotWidth-1:0] slots;
+  } entry_model_t;
+
+  // Entry of a column whose beats the column has written so far
+  typedef struct packed {
+    logic                        open;
+    logic [BeatIndexWidth-1:0]   index;
+    logic [RegionIndexWidth-1:0] region;
+    logic [BeatTsWidth-1:0]      ts;
+    logic [RegionPixels-1:0]     hitmap;
+    slot_layout_t                layout;
+  } column_entry_t;
 
   logic [NUM_CORE_COLS-1:0][SegTagQueueDepth-1:0][TagWidth-1:0] expect_tag_q;
   logic [NUM_CORE_COLS-1:0][QueueIndexWidth-1:0] expect_head_q;
@@ -67,6 +86,29 @@ module jr_evb_chk
   logic item_same_column;
   logic item_same_region;
   logic [BeatTsWidth:0] item_frame_length;
+  column_entry_t [NUM_CORE_COLS-1:0] push_entry_q;
+  logic [NUM_CORE_COLS-1:0] push_entry_last;
+  logic [NUM_CORE_COLS-1:0] push_continues;
+  entry_model_t taken_q;
+  logic taken_any;
+  // Only the entry fields of a taken beat are followed; its flags are checked at the write
+  /* verilator lint_off UNUSEDSIGNAL */
+  evb_beat_t taken_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CoreColWidth-1:0] taken_column;
+  logic taken_continues;
+  logic record_take;
+  logic record_matches;
+
+  // Last beat of an entry of r slot rows: beat max(r, 1) - 1, for r = ceil(hits x fields / 8)
+  function automatic logic entry_ends(logic [RegionPixels-1:0] hitmap, slot_layout_t layout,
+                                      logic [BeatIndexWidth-1:0] index);
+    int unsigned fields;
+    int unsigned rows;
+    fields = $countones(hitmap) * (32'(layout.tot) + 32'(layout.toa));
+    rows   = (fields + SlotsPerRow - 1) / SlotsPerRow;
+    return 32'(index) == ((rows == 0) ? 0 : rows - 1);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Column flow
@@ -128,6 +170,56 @@ module jr_evb_chk
     assert property (@(posedge clk_480_i) disable iff (!rst_ni)
         col_push[column] && !col_evb_beat_i[column].empty |->
         col_evb_beat_i[column].hitmap != '0);
+
+    // Every entry arrives whole: beats 0 to r - 1 in a row, each with the entry's region,
+    // timestamp bits, hitmap and layout, and the part of a read ends only after a last beat
+    assign push_entry_last[column] = entry_ends(
+        col_push_beat[column].hitmap, col_push_beat[column].layout, col_push_beat[column].index
+    );
+    assign push_continues[column] = push_entry_q[column].open
+        && (col_push_beat[column].index == push_entry_q[column].index + 1'b1)
+        && (col_push_beat[column].region == push_entry_q[column].region)
+        && (col_push_beat[column].ts == push_entry_q[column].ts)
+        && (col_push_beat[column].hitmap == push_entry_q[column].hitmap)
+        && (col_push_beat[column].layout == push_entry_q[column].layout);
+
+    always_ff @(posedge clk_480_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        push_entry_q[column] <= '0;
+      end else if (matrix_in_reset_i) begin
+        push_entry_q[column] <= '0;
+      end else if (col_push[column] && !col_push_beat[column].empty) begin
+        push_entry_q[column].open <= !push_entry_last[column];
+        push_entry_q[column].index <= col_push_beat[column].index;
+        push_entry_q[column].region <= col_push_beat[column].region;
+        push_entry_q[column].ts <= col_push_beat[column].ts;
+        push_entry_q[column].hitmap <= col_push_beat[column].hitmap;
+        push_entry_q[column].layout <= col_push_beat[column].layout;
+      end
+    end
+
+    col_entry_first_beat_a :
+    assert property (@(posedge clk_480_i) disable iff (!rst_ni || matrix_in_reset_i)
+        col_push[column] && !col_push_beat[column].empty && !push_entry_q[column].open |->
+        col_push_beat[column].index == '0);
+
+    col_entry_next_beat_a :
+    assert property (@(posedge clk_480_i) disable iff (!rst_ni || matrix_in_reset_i)
+        col_push[column] && push_entry_q[column].open |-> push_continues[column]);
+
+    col_entry_whole_at_last_a :
+    assert property (@(posedge clk_480_i) disable iff (!rst_ni || matrix_in_reset_i)
+        col_push[column] && col_push_beat[column].last && !col_push_beat[column].empty |->
+        push_entry_last[column]);
+
+    col_entry_last_mark_a :
+    assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+        col_push[column] && !col_push_beat[column].empty |->
+        col_push_beat[column].entry_last == push_entry_last[column]);
+
+    col_four_beat_entry_c :
+    cover property (@(posedge clk_480_i) disable iff (!rst_ni)
+        col_push[column] && (32'(col_push_beat[column].index) == EntrySlotRowsMax - 1));
 
     // Outstanding tags stay within the segment queue
     col_outstanding_a :
@@ -348,12 +440,97 @@ module jr_evb_chk
   record_region_repeat_c :
   cover property (@(posedge clk_480_i) disable iff (!rst_ni) item_record && item_same_region);
 
-  // A second beat joins the held first beat of its own entry
-  beat_second_held_a :
+  // ---------------------------------------------------------------------------
+  // Whole records
+
+  // Follow the data beat that the drain takes in each cycle
+  always_comb begin
+    taken_any = 1'b0;
+    taken_beat = '0;
+    taken_column = '0;
+    for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
+      if (data_pop[column]) begin
+        taken_any = 1'b1;
+        taken_beat = col_head[column];
+        taken_column = CoreColWidth'(column);
+      end
+    end
+  end
+
+  assign taken_continues = taken_q.open && (taken_beat.index == taken_q.index + 1'b1)
+      && (taken_column == taken_q.column) && (taken_beat.region == taken_q.region)
+      && (taken_beat.ts == taken_q.ts) && (taken_beat.hitmap == taken_q.hitmap)
+      && (taken_beat.layout == taken_q.layout);
+
+  // Collect the slot rows of the taken entry. A matrix reset cuts an open entry, and the record
+  // of an entry that was whole before it is still due.
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      if (record_take) begin
+        taken_q.done <= 1'b0;
+      end
+      if (matrix_in_reset_i) begin
+        taken_q.open <= 1'b0;
+      end else if (taken_any) begin
+        if (taken_beat.index == '0) begin
+          taken_q.slots <= '0;
+        end
+        taken_q.slots[32'(taken_beat.index)*SlotsPerRow+:SlotsPerRow] <= taken_beat.slots;
+        taken_q.open <= !entry_ends(taken_beat.hitmap, taken_beat.layout, taken_beat.index);
+        taken_q.done <= entry_ends(taken_beat.hitmap, taken_beat.layout, taken_beat.index);
+        taken_q.index <= taken_beat.index;
+        taken_q.column <= taken_column;
+        taken_q.region <= taken_beat.region;
+        taken_q.ts <= taken_beat.ts;
+        taken_q.hitmap <= taken_beat.hitmap;
+        taken_q.layout <= taken_beat.layout;
+      end
+    end
+  end
+
+  // Beats of an entry are taken in index order, with no other beat between them
+  taken_first_beat_a :
   assert property (@(posedge clk_480_i) disable iff (!rst_ni || matrix_in_reset_i)
-      drain_stage_is_beat && drain_stage_second |->
-      drain_half_valid && (drain_half_region == drain_stage_region) &&
-      (drain_half_ts == drain_stage_ts));
+      taken_any && !taken_q.open |-> taken_beat.index == '0);
+
+  taken_next_beat_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni || matrix_in_reset_i)
+      taken_any && taken_q.open |-> taken_continues);
+
+  // No beat of the next entry is taken before the record of the last one leaves
+  taken_after_record_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      taken_any && taken_q.done |-> record_take);
+
+  // A record reaches the encoder once, after its last beat, with all its slot rows in order
+  assign record_take = item_record;
+  assign record_matches = (drain_enc_item.record.column == taken_q.column)
+      && (drain_enc_item.record.region == taken_q.region)
+      && (drain_enc_item.record.hitmap == taken_q.hitmap)
+      && (drain_enc_item.record.layout == taken_q.layout)
+      && (drain_enc_item.record.slots == taken_q.slots);
+
+  record_whole_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      record_take |-> taken_q.done && record_matches);
+
+  // Held beats stay out of the encoder, and an event starts with nothing held
+  record_held_quiet_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      drain_stage_held |-> !drain_enc_item_valid);
+
+  record_start_clean_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_take && (drain_enc_item.kind == ITEM_START) |-> !drain_held_valid && !taken_q.done);
+
+  record_four_beats_c :
+  cover property (@(posedge clk_480_i) disable iff (!rst_ni)
+      record_take && (32'(taken_q.index) == EntrySlotRowsMax - 1));
+
+  record_cut_c :
+  cover property (@(posedge clk_480_i) disable iff (!rst_ni) matrix_in_reset_i && taken_q.open);
 
   // Nothing is accepted in reset
   reset_quiet_a :
@@ -390,11 +567,7 @@ bind jr_evb jr_evb_chk #(
     .drain_enc_item_valid     (drain_enc_item_valid),
     .drain_enc_item           (drain_enc_item),
     .enc_drain_item_ready     (enc_drain_item_ready),
-    .drain_stage_is_beat      (u_drain.stage_is_beat),
-    .drain_stage_second       (u_drain.stage_second_q),
-    .drain_stage_region       (u_drain.stage_item_q.record.region),
-    .drain_stage_ts           (u_drain.stage_ts_q),
-    .drain_half_valid         (u_drain.half_valid_q),
-    .drain_half_region        (u_drain.half_region_q),
-    .drain_half_ts            (u_drain.half_ts_q)
+    .col_push_beat            (col_push_beat),
+    .drain_stage_held         (u_drain.stage_held),
+    .drain_held_valid         (u_drain.held_valid_q)
 );
