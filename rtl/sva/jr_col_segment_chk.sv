@@ -26,8 +26,7 @@ module jr_col_segment_chk
     input logic                            forward_active,
     input logic                            hold_valid_q,
     input logic                            tag_done,
-    // The top segment has no segment above, and only the flags, tag, region and timestamp bits
-    // of a beat are checked
+    // The top segment has no segment above, and the slots of a beat are not checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                            up_seg_beat_valid_i,
     input col_beat_t                       up_seg_beat_i,
@@ -39,21 +38,25 @@ module jr_col_segment_chk
 
   localparam int unsigned CountWidth = 16;
 
-  logic                                        pend_any;
-  logic [     NUM_REGIONS-1:0]                 pend_lowest;
-  logic                                        lowest_ready;
-  logic                                        room;
-  logic                                        grant_any;
-  logic                                        blocked;
-  logic                                        last_valid_q;
-  logic [RegionIndexWidth-1:0]                 last_region_q;
-  logic [     BeatTsWidth-1:0]                 last_ts_q;
-  logic                                        last_second_q;
-  logic                                        same_entry;
-  logic                                        next_entry;
-  logic [     NUM_REGIONS-1:0][CountWidth-1:0] wait_count_q;
-  logic [     NUM_REGIONS-1:0][CountWidth-1:0] ahead_count_q;
-  logic [     NUM_REGIONS-1:0]                 drain_in_bound;
+  logic                                                pend_any;
+  logic         [     NUM_REGIONS-1:0]                 pend_lowest;
+  logic                                                lowest_ready;
+  logic                                                room;
+  logic                                                grant_any;
+  logic                                                blocked;
+  logic                                                last_valid_q;
+  logic         [RegionIndexWidth-1:0]                 last_region_q;
+  logic         [     BeatTsWidth-1:0]                 last_ts_q;
+  logic         [  BeatIndexWidth-1:0]                 last_index_q;
+  logic         [    RegionPixels-1:0]                 last_hitmap_q;
+  slot_layout_t                                        last_layout_q;
+  logic                                                last_whole_q;
+  logic                                                push_whole;
+  logic                                                same_entry;
+  logic                                                next_entry;
+  logic         [     NUM_REGIONS-1:0][CountWidth-1:0] wait_count_q;
+  logic         [     NUM_REGIONS-1:0][CountWidth-1:0] ahead_count_q;
+  logic         [     NUM_REGIONS-1:0]                 drain_in_bound;
 
   assign pend_any = |region_seg_pend_i;
   assign pend_lowest = region_seg_pend_i & (~region_seg_pend_i + 1'b1);
@@ -61,6 +64,16 @@ module jr_col_segment_chk
   assign room = !hold_valid_q || down_push_ready;
   assign grant_any = |seg_region_grant_o;
   assign blocked = own_active && pend_any && lowest_ready && !room;
+
+  // Last beat of an entry of r slot rows: beat max(r, 1) - 1, for r = ceil(hits x fields / 8)
+  function automatic logic entry_ends(logic [RegionPixels-1:0] hitmap, slot_layout_t layout,
+                                      logic [BeatIndexWidth-1:0] index);
+    int unsigned fields;
+    int unsigned rows;
+    fields = $countones(hitmap) * (32'(layout.tot) + 32'(layout.toa));
+    rows   = (fields + SlotsPerRow - 1) / SlotsPerRow;
+    return 32'(index) == ((rows == 0) ? 0 : rows - 1);
+  endfunction
 
   // Tag queue: issue credits keep it from overflowing. A read still in the broadcast line when
   // the periphery reset starts meets the flush and is dropped with the queue, as a reset must.
@@ -123,40 +136,63 @@ module jr_col_segment_chk
   assert property (@(posedge clk_bx_i) !rst_bx_ni || !tag_done || head_valid);
 
   // Beats of one tag leave in ascending region order, and markers only alone. A region sends
-  // its entries one after the other, each with its own timestamp bits, and the second beat of
-  // an entry right after the first.
+  // its entries one after the other, each with its own timestamp bits, and the beats of an
+  // entry in index order with nothing between them.
   always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
     if (!rst_bx_ni) begin
       last_valid_q  <= 1'b0;
       last_region_q <= '0;
       last_ts_q     <= '0;
-      last_second_q <= 1'b0;
+      last_index_q  <= '0;
+      last_hitmap_q <= '0;
+      last_layout_q <= '0;
+      last_whole_q  <= 1'b1;
     end else if (periph_rst_i || tag_done) begin
       last_valid_q  <= 1'b0;
       last_region_q <= '0;
       last_ts_q     <= '0;
-      last_second_q <= 1'b0;
+      last_index_q  <= '0;
+      last_hitmap_q <= '0;
+      last_layout_q <= '0;
+      last_whole_q  <= 1'b1;
     end else if (down_push_valid) begin
       last_valid_q  <= 1'b1;
       last_region_q <= down_push_beat.region;
       last_ts_q     <= down_push_beat.ts;
-      last_second_q <= down_push_beat.second;
+      last_index_q  <= down_push_beat.index;
+      last_hitmap_q <= down_push_beat.hitmap;
+      last_layout_q <= down_push_beat.layout;
+      last_whole_q  <= push_whole;
     end
   end
 
-  assign same_entry = (down_push_beat.region == last_region_q) && (down_push_beat.ts == last_ts_q)
-      && !last_second_q;
-  assign next_entry = (down_push_beat.region > last_region_q) ||
-      ((down_push_beat.region == last_region_q) && (down_push_beat.ts != last_ts_q));
+  assign push_whole = entry_ends(
+      down_push_beat.hitmap, down_push_beat.layout, down_push_beat.index
+  );
+
+  assign same_entry = !last_whole_q && (down_push_beat.region == last_region_q)
+      && (down_push_beat.ts == last_ts_q) && (down_push_beat.hitmap == last_hitmap_q)
+      && (down_push_beat.layout == last_layout_q) && (down_push_beat.index == last_index_q + 1'b1);
+  assign next_entry = last_whole_q && ((down_push_beat.region > last_region_q) ||
+      ((down_push_beat.region == last_region_q) && (down_push_beat.ts != last_ts_q)));
 
   ascending_regions_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
       down_push_valid && last_valid_q |->
-      !down_push_beat.empty && (down_push_beat.second ? same_entry : next_entry));
+      !down_push_beat.empty && ((down_push_beat.index != '0) ? same_entry : next_entry));
 
   first_beat_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
-      down_push_valid && !last_valid_q |-> !down_push_beat.second);
+      down_push_valid && !last_valid_q |-> (down_push_beat.index == '0));
+
+  // A column part ends only with the last beat of an entry
+  last_beat_whole_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      down_push_valid && down_push_beat.last && !down_push_beat.empty |-> push_whole);
+
+  four_beat_entry_c :
+  cover property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)
+      down_push_valid && (32'(down_push_beat.index) == EntrySlotRowsMax - 1));
 
   empty_marker_alone_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)

@@ -55,7 +55,7 @@ module jr_region_standin
   always_comb begin
     region_seg_beat_o        = '0;
     region_seg_beat_o.tag    = seg_region_read_tag_i;
-    region_seg_beat_o.second = read_hold.two_beats && (read_hold.beats == 2'd1);
+    region_seg_beat_o.index  = BeatIndexWidth'(read_hold.two_beats && (read_hold.beats == 2'd1));
     region_seg_beat_o.hitmap = RegionPixels'(1);
   end
 

@@ -586,7 +586,8 @@ module tb_core_col_formal
   cover property (@(posedge clk_bx_i) rst_bx_ni && col_evb_beat_valid && col_evb_beat.empty);
 
   second_beat_c :
-  cover property (@(posedge clk_bx_i) rst_bx_ni && col_evb_beat_valid && col_evb_beat.second);
+  cover property (@(posedge clk_bx_i) rst_bx_ni && col_evb_beat_valid
+      && (col_evb_beat.index != '0));
 
   staging_drop_c :
   cover property (@(posedge clk_bx_i) rst_bx_ni && ((region_seg_pend & ~region_seg_ready & drop_i)

@@ -43,6 +43,8 @@ module jr_pix_region
     int unsigned         count[RegionPixels];
     tot_mode_e           mode;
     int unsigned         knee;
+    bit                  toa;
+    int unsigned         phase[RegionPixels];
     bit                  triggered;
     logic [TagWidth-1:0] tag;
     bit                  drop;
@@ -55,7 +57,8 @@ module jr_pix_region
     logic [TsWidth-1:0]  label;
     logic [15:0]         hitmap;
     logic [3:0]          tot[RegionPixels];
-    bit                  binary;
+    logic [3:0]          toa[RegionPixels];
+    slot_layout_t        layout;
     logic [TagWidth-1:0] tag;
     int unsigned         beats;
     int unsigned         sent;
@@ -136,6 +139,7 @@ module jr_pix_region
       automatic logic [NumHitOrLines-1:0] hit_or = '0;
       automatic int unsigned window_limit = cfg_i.latency + TrigDelayK - RegionWindowDelay;
       automatic logic [15:0] edges = '0;
+      automatic int unsigned fine_phase[RegionPixels];
       automatic logic [15:0] last_high = '0;
       automatic int unsigned phase = cfg_i.window_phase;
       automatic int retire = -1;
@@ -219,7 +223,8 @@ module jr_pix_region
         if (retire >= 0) begin
           automatic row_t row = rows[retire];
           automatic int unsigned hits = popcount(row.hitmap);
-          automatic int unsigned need = (row.mode == TOT_BINARY) ? 0 : (hits + 7) / 8;
+          automatic int unsigned fields = (row.mode != TOT_BINARY) + row.toa;
+          automatic int unsigned need = (hits * fields + 7) / 8;
           rows[retire].valid = 0;
           if (row.drop) begin
             if (row.refused) report.lost_refused += HitCountWidth'(hits);
@@ -233,11 +238,13 @@ module jr_pix_region
                 entries[e].tag = row.tag;
                 entries[e].label = row.label;
                 entries[e].hitmap = row.hitmap;
-                entries[e].binary = (row.mode == TOT_BINARY);
+                entries[e].layout.tot = (row.mode != TOT_BINARY);
+                entries[e].layout.toa = row.toa;
                 entries[e].beats = need;
                 entries[e].sent = 0;
                 for (int i = 0; i < RegionPixels; i++) begin
                   entries[e].tot[i] = tot_value(row.mode, row.knee, row.count[i]);
+                  entries[e].toa[i] = 4'(row.phase[i]);
                 end
                 slots_used += need;
                 report.hits_written += HitCountWidth'(hits);
@@ -253,9 +260,13 @@ module jr_pix_region
           automatic bit previous = history_q[48-phase][i];
           automatic bit rising = 0;
           automatic bit masked = chain_q[i%4][8*(i/4)] || col_region_cfg_shift_i;
+          fine_phase[i] = 0;
           for (int j = 0; j < PhasesPerBc; j++) begin
             automatic bit sample = history_q[47-phase-j][i];
-            if (sample && !previous) rising = 1;
+            if (sample && !previous && !rising) begin
+              rising = 1;
+              fine_phase[i] = j;
+            end
             previous = sample;
           end
           last_high[i] = previous && !masked;
@@ -302,12 +313,14 @@ module jr_pix_region
             row.mode = (cfg_i.tot_mode == TOT_LINEAR || cfg_i.tot_mode == TOT_DUAL) ?
                 cfg_i.tot_mode : TOT_BINARY;
             row.knee = (cfg_i.tot_knee == 0) ? 1 : cfg_i.tot_knee;
+            row.toa = cfg_i.toa_enable;
             row.triggered = 0;
             row.tag = '0;
             row.drop = 0;
             row.refused = 0;
             for (int i = 0; i < RegionPixels; i++) begin
               row.count[i] = 0;
+              row.phase[i] = edges[i] ? fine_phase[i] : 0;
               if (edges[i] && last_high[i]) begin
                 row.count[i] = 1;
                 if (saturation(row.mode, row.knee) <= 1) begin
@@ -360,16 +373,27 @@ module jr_pix_region
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (entry_q[e].valid && entry_q[e].triggered &&
             entry_q[e].tag == seg_region_read_tag_i) begin
-          automatic int unsigned first = 0;
+          automatic int unsigned field = 0;
           region_seg_pend_o = 1'b1;
           region_seg_ready_o = 1'b1;
           region_seg_beat_o.hitmap = entry_q[e].hitmap;
-          region_seg_beat_o.second = (entry_q[e].sent == 1);
-          region_seg_beat_o.binary = entry_q[e].binary;
+          region_seg_beat_o.ts = entry_q[e].label[BeatTsWidth-1:0];
+          region_seg_beat_o.index = BeatIndexWidth'(entry_q[e].sent);
+          region_seg_beat_o.layout = entry_q[e].layout;
+
+          // Fields in output order: every ToT, then every ToA
           for (int i = 0; i < RegionPixels; i++) begin
-            if (entry_q[e].hitmap[i] && !entry_q[e].binary) begin
-              if (first / 8 == entry_q[e].sent) region_seg_beat_o.tot[first%8] = entry_q[e].tot[i];
-              first++;
+            if (entry_q[e].hitmap[i] && entry_q[e].layout.tot) begin
+              if (field / 8 == entry_q[e].sent)
+                region_seg_beat_o.slots[field%8] = entry_q[e].tot[i];
+              field++;
+            end
+          end
+          for (int i = 0; i < RegionPixels; i++) begin
+            if (entry_q[e].hitmap[i] && entry_q[e].layout.toa) begin
+              if (field / 8 == entry_q[e].sent)
+                region_seg_beat_o.slots[field%8] = entry_q[e].toa[i];
+              field++;
             end
           end
         end
