@@ -25,7 +25,9 @@ module tb_evb #(
     int unsigned region;
     bit [RegionPixels-1:0] hitmap;
     int unsigned tot[RegionPixels];
+    int unsigned toa[RegionPixels];
     bit binary;
+    bit stored_toa;
     int unsigned offset;
 
     function int unsigned hits();
@@ -35,9 +37,35 @@ module tb_evb #(
       end
     endfunction
 
-    // ToT as the hit data carries it
+    // ToT and ToA as the hit data carries them
     function int unsigned sent_tot(int pixel);
       return binary ? 0 : tot[pixel];
+    endfunction
+
+    function int unsigned sent_toa(int pixel);
+      return stored_toa ? toa[pixel] : ToaAbsent;
+    endfunction
+
+    // Stored fields in slot order: every ToT, then every ToA
+    function void stored_fields(ref int unsigned fields[$]);
+      fields.delete();
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        if (hitmap[pixel] && !binary) begin
+          fields.push_back(tot[pixel]);
+        end
+      end
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        if (hitmap[pixel] && stored_toa) begin
+          fields.push_back(toa[pixel]);
+        end
+      end
+    endfunction
+
+    // One beat per slot row, and one without slot rows
+    function int unsigned beats();
+      int unsigned fields;
+      fields = hits() * ((binary ? 0 : 1) + (stored_toa ? 1 : 0));
+      return (fields == 0) ? 1 : (fields + SlotsPerRow - 1) / SlotsPerRow;
     endfunction
   endclass
 
@@ -160,6 +188,12 @@ module tb_evb #(
   int unsigned frame_truncated_events;
   int unsigned frame_repeats;
   int unsigned frame_repeats_two_beats;
+  int unsigned beats_queued[EntrySlotRowsMax];
+  int unsigned records_by_beats[EntrySlotRowsMax];
+  int unsigned toa_events[2];
+  int unsigned records_cut;
+  int unsigned toa_change_cycle[$];
+  bit toa_change_value[$];
   int unsigned frame_ts_wraps;
   int unsigned frame_last_offsets;
   int unsigned frame_after_triggered;
@@ -172,7 +206,10 @@ module tb_evb #(
   int unsigned discard_percent;
   int unsigned fill_percent;
   int unsigned frame_percent;
+  int unsigned toa_stored_percent;
   bit busy_random;
+  bit toa_random;
+  bit matrix_in_reset_seen;
 
   // ---------------------------------------------------------------------------
   // Clocks, phase and reset
@@ -259,9 +296,8 @@ module tb_evb #(
       part.ready_bc = bc + delay;
       foreach (read.regions[index]) begin
         region_data  region;
-        int unsigned slot;
+        int unsigned fields [$];
         col_beat_t   first;
-        col_beat_t   second;
         region = read.regions[index];
         if (region.column != column) begin
           continue;
@@ -270,31 +306,29 @@ module tb_evb #(
         first.tag = read.tag;
         first.region = RegionIndexWidth'(region.region);
         first.hitmap = region.hitmap;
-        first.binary = region.binary;
+        first.layout.tot = !region.binary;
+        first.layout.toa = region.stored_toa;
         if (read.stream) begin
           first.ts = BeatTsWidth'(read.first_ts + BeatTsWidth'(region.offset));
         end else if (frame_percent != 0) begin
           first.ts = BeatTsWidth'($urandom);
         end
-        second = first;
-        second.second = 1'b1;
-        slot = 0;
-        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-          if (region.hitmap[pixel]) begin
-            if (region.binary) begin
-              first.tot = $urandom;
-            end else if (slot < SlotsPerRow) begin
-              first.tot[slot] = TotWidth'(region.tot[pixel]);
-            end else begin
-              second.tot[slot-SlotsPerRow] = TotWidth'(region.tot[pixel]);
+
+        // Slot row k of the entry in beat k; slots past the stored fields hold anything
+        region.stored_fields(fields);
+        for (int beat_index = 0; beat_index < int'(region.beats()); beat_index++) begin
+          col_beat_t beat;
+          beat = first;
+          beat.index = BeatIndexWidth'(beat_index);
+          beat.slots = {$urandom, $urandom};
+          for (int slot = 0; slot < int'(SlotsPerRow); slot++) begin
+            if (beat_index * SlotsPerRow + slot < fields.size()) begin
+              beat.slots[slot] = TotWidth'(fields[beat_index*SlotsPerRow+slot]);
             end
-            slot++;
           end
+          part.beats.push_back(beat);
         end
-        part.beats.push_back(first);
-        if (!region.binary && (slot > SlotsPerRow)) begin
-          part.beats.push_back(second);
-        end
+        beats_queued[region.beats()-1]++;
       end
       if (part.beats.size() == 0) begin
         col_beat_t marker;
@@ -367,21 +401,54 @@ module tb_evb #(
     end
   end
 
-  function automatic bit busy_seen(bit value, int unsigned from_cycle, int unsigned to_cycle);
+  function automatic bit value_seen(ref int unsigned change_cycle[$], ref bit change_value[$],
+                                    input bit value, input int unsigned from_cycle,
+                                    input int unsigned to_cycle);
     bit state;
     state = 1'b0;
-    foreach (busy_change_cycle[index]) begin
-      if (busy_change_cycle[index] <= from_cycle) begin
-        state = busy_change_value[index];
-      end else if (busy_change_cycle[index] <= to_cycle) begin
+    foreach (change_cycle[index]) begin
+      if (change_cycle[index] <= from_cycle) begin
+        state = change_value[index];
+      end else if (change_cycle[index] <= to_cycle) begin
         if (state == value) begin
           return 1'b1;
         end
-        state = busy_change_value[index];
+        state = change_value[index];
       end
     end
     return state == value;
   endfunction
+
+  function automatic bit busy_seen(bit value, int unsigned from_cycle, int unsigned to_cycle);
+    return value_seen(busy_change_cycle, busy_change_value, value, from_cycle, to_cycle);
+  endfunction
+
+  // ToA enable changes, each kept for the TOA_PRESENT check
+  function automatic void set_toa_enable(bit value);
+    if (cfg.toa_enable != value) begin
+      cfg.toa_enable = value;
+      toa_change_cycle.push_back(cycle);
+      toa_change_value.push_back(value);
+    end
+  endfunction
+
+  // The ToA enable toggles like busy while toa_random is set
+  initial begin
+    forever begin
+      repeat ($urandom_range(20, 1500)) @(negedge clk_480);
+      if (toa_random) begin
+        set_toa_enable(!cfg.toa_enable);
+      end
+    end
+  end
+
+  // Count records cut by a matrix reset after their first beat was taken
+  always @(posedge clk_480) begin
+    if (rst_n && matrix_in_reset && !matrix_in_reset_seen) begin
+      records_cut += u_dut.u_drain.held_valid_q || u_dut.u_drain.stage_held;
+    end
+    matrix_in_reset_seen <= matrix_in_reset;
+  end
 
   // ---------------------------------------------------------------------------
   // Reference coding length, from the hit data format
@@ -411,7 +478,8 @@ module tb_evb #(
 
   // A frame event codes a step of 0 in 3 bits and other long steps in 11, and adds the offset
   function automatic int unsigned record_bits(region_data region, bit new_column, int previous,
-                                              bit tot_present, bit frame, int unsigned frame_code);
+                                              bit tot_present, bit toa_present, bit frame,
+                                              int unsigned frame_code);
     int step;
     step = int'(region.region) - previous;
     record_bits = 1 + (new_column ? CoreColWidth : 0);
@@ -427,6 +495,7 @@ module tb_evb #(
     record_bits += frame ? OffsetBitsMin + frame_code : 0;
     record_bits += tree_bits(region.hitmap);
     record_bits += tot_present ? TotWidth * region.hits() : 0;
+    record_bits += toa_present ? ToaWidth * region.hits() : 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -505,6 +574,7 @@ module tb_evb #(
     int unsigned previous_column;
     int previous;
     bit tot_present;
+    bit toa_present;
     bit busy_flag;
     bit closed;
     bit frame;
@@ -521,12 +591,13 @@ module tb_evb #(
     // Event start fields
     busy_flag = decoded.start[28];
     tot_present = decoded.start[31];
+    toa_present = decoded.start[35];
     frame = expected.frame();
     frame_code = frame ? expected.frame_code : 0;
     if ((decoded.start[13:8] != expected.tag) || (decoded.start[27:16] != expected.bcid) ||
         (decoded.start[29] != !expected.owner) ||
         (decoded.start[30] != expected.matrix_reset) || (decoded.start[32] != frame) ||
-        (decoded.start[34:33] != frame_code) || (decoded.start[63:35] != '0)) begin
+        (decoded.start[34:33] != frame_code) || (decoded.start[63:36] != '0)) begin
       fail($sformatf(
            "event start %h, expected tag %0d bcid %0d owner %0d reset %0d stream %0d code %0d",
            decoded.start,
@@ -550,9 +621,25 @@ module tb_evb #(
     if (tot_present != !cfg.tot_suppress) begin
       fail($sformatf("tag %0d: TOT_PRESENT %0d", expected.tag, tot_present));
     end
+    if (!value_seen(
+            toa_change_cycle,
+            toa_change_value,
+            toa_present,
+            expected.push_cycle,
+            decoded.start_cycle
+        )) begin
+      fail($sformatf(
+           "tag %0d: TOA_PRESENT %0d not seen between cycles %0d and %0d",
+           expected.tag,
+           toa_present,
+           expected.push_cycle,
+           decoded.start_cycle
+           ));
+    end
     if (busy_flag) begin
       busy_events++;
     end
+    toa_events[toa_present]++;
 
     // Event end fields
     blocks = trailer[59:44];
@@ -609,6 +696,11 @@ module tb_evb #(
           region.tot[pixel] = take(decoded.stream, position, TotWidth);
         end
       end
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        if (region.hitmap[pixel] && toa_present) begin
+          region.toa[pixel] = take(decoded.stream, position, ToaWidth);
+        end
+      end
       hits += region.hits();
       decoded_regions.push_back(region);
     end
@@ -635,6 +727,7 @@ module tb_evb #(
             new_column,
             new_column ? -1 : int'(expected.regions[index-1].region),
             tot_present,
+            toa_present,
             frame,
             frame_code
         );
@@ -697,7 +790,7 @@ module tb_evb #(
       if (frame && (index > 0) && (want.column == expected.regions[index-1].column) &&
           (want.region == expected.regions[index-1].region)) begin
         frame_repeats++;
-        frame_repeats_two_beats += !want.binary && (want.hits() > SlotsPerRow);
+        frame_repeats_two_beats += (want.beats() > 1);
       end
       if (frame && (want.offset == expected.frame_length() - 1)) begin
         frame_last_offsets++;
@@ -718,7 +811,21 @@ module tb_evb #(
                )
                ));
         end
+        if (toa_present && want.hitmap[pixel] && (got.toa[pixel] != want.sent_toa(pixel))) begin
+          fail($sformatf(
+               "tag %0d record %0d pixel %0d: ToA %0d, expected %0d (stored %0d)",
+               expected.tag,
+               index,
+               pixel,
+               got.toa[pixel],
+               want.sent_toa(
+                   pixel
+               ),
+               want.stored_toa
+               ));
+        end
       end
+      records_by_beats[want.beats()-1]++;
       records_checked++;
     end
     if (trailer[31:16] != hits) begin
@@ -1066,8 +1173,10 @@ module tb_evb #(
     end
     foreach (data.tot[pixel]) begin
       data.tot[pixel] = $urandom_range(0, TotMax);
+      data.toa[pixel] = $urandom_range(0, PhasesPerBc - 1);
     end
     data.binary = ($urandom_range(0, 9) == 0);
+    data.stored_toa = ($urandom_range(1, 100) <= toa_stored_percent);
     return data;
   endfunction
 
@@ -1392,6 +1501,64 @@ module tb_evb #(
     end
   endtask
 
+  // Entries of one to four beats with and without stored ToA, TOA_PRESENT toggling, truncation,
+  // frames, and matrix resets that cut a record after its first beat
+  task automatic run_toa();
+    $display("[tb_evb] ToA stored and sent in every combination, entries of one to four beats");
+    clear_losses();
+    toa_stored_percent = 50;
+    toa_random = 1'b1;
+    stall_percent = 30;
+    out_percent = 70;
+    fill_percent = 60;
+    run_random(500);
+    check_losses("ToA");
+
+    $display("[tb_evb] ToA records truncated while busy");
+    busy_random = 1'b1;
+    out_percent = 40;
+    for (int cap = 1; cap <= 4; cap++) begin
+      cfg.size_cap = SizeCapWidth'(cap);
+      run_random(120);
+    end
+    busy_random = 1'b0;
+    wait (!busy);
+    cfg.size_cap = 12'd256;
+    out_percent  = 70;
+    check_losses("ToA truncation");
+
+    $display("[tb_evb] ToA in frame events");
+    frame_percent = 50;
+    run_random(200);
+    frame_percent = 0;
+    check_losses("ToA frames");
+
+    $display("[tb_evb] matrix reset while a four-beat record is held");
+    toa_random = 1'b0;
+    set_toa_enable(1'b1);
+    for (int trial = 0; (trial < 40) && (records_cut < 4); trial++) begin
+      read_item read;
+      read = new_read(1, 0);
+      fill_column(read, 0, 6);
+      foreach (read.regions[index]) begin
+        read.regions[index].hitmap = '1;
+        read.regions[index].binary = 1'b0;
+        read.regions[index].stored_toa = 1'b1;
+      end
+      read_queue.push_back(read);
+      repeat ($urandom_range(30, 400)) @(posedge clk_480);
+      pulse_matrix_reset($urandom_range(1, 3), null);
+      wait_drained();
+    end
+    clear_losses();
+    run_random(60);
+    check_losses("after a cut record");
+    toa_stored_percent = 0;
+    set_toa_enable(1'b0);
+    fill_percent  = 40;
+    stall_percent = 30;
+  endtask
+
   initial begin
     cfg = '0;
     cfg.size_cap = 12'd256;
@@ -1403,8 +1570,12 @@ module tb_evb #(
     discard_percent = 10;
     fill_percent = 40;
     frame_percent = 0;
+    toa_stored_percent = 0;
     previous_event_frame = 1'b0;
     busy_random = 1'b0;
+    toa_random = 1'b0;
+    matrix_in_reset_seen = 1'b0;
+    records_cut = 0;
     timing_open = 1'b0;
     timing_take_cycle = -1;
     timing_checked = 0;
@@ -1543,6 +1714,7 @@ module tb_evb #(
     end
 
     run_frames();
+    run_toa();
 
     if (sent_seen < events_checked) begin
       fail($sformatf("%0d event ends sent, %0d checked", sent_seen, events_checked));
@@ -1562,6 +1734,20 @@ module tb_evb #(
     $display("[tb_evb] %0d reads, %0d events, %0d records, %0d truncated, %0d closed by reset",
              reads_issued, events_checked, records_checked, truncated_events, events_closed);
     $display("[tb_evb] credit port checked in %0d cycles", credit_checked);
+    $display(
+        "[tb_evb] entries of 1 to 4 beats queued: %0d %0d %0d %0d, records checked: %0d %0d %0d %0d",
+        beats_queued[0], beats_queued[1], beats_queued[2], beats_queued[3], records_by_beats[0],
+        records_by_beats[1], records_by_beats[2], records_by_beats[3]);
+    $display("[tb_evb] %0d events without and %0d with TOA_PRESENT, %0d records cut by a reset",
+             toa_events[0], toa_events[1], records_cut);
+    foreach (records_by_beats[beats]) begin
+      if (records_by_beats[beats] == 0) begin
+        fail($sformatf("no record of %0d beats checked", beats + 1));
+      end
+    end
+    if ((toa_events[0] == 0) || (toa_events[1] == 0) || (records_cut == 0)) begin
+      fail("a ToA case was not reached");
+    end
     if (credit_checked == 0) begin
       fail("credit port never checked");
     end
