@@ -31,6 +31,8 @@ module jr_enc_code
   localparam int unsigned RegionCodeFrameLongLen = 3 + RegionIndexWidth;
   localparam int unsigned NewColumnHeaderLen = 1 + CoreColWidth;
   localparam int unsigned OffsetBitsMin = $clog2(FrameLengthMin);
+  localparam int unsigned FieldBitsMax = TotBitsMax + ToaBitsMax;
+  localparam int unsigned FieldLenWidth = $clog2(FieldBitsMax + 1);
 
   // Code of one split, in stream order
   typedef struct packed {
@@ -48,6 +50,7 @@ module jr_enc_code
   logic           [       CoreColWidth-1:0]                       prev_column_q;
   logic           [   RegionIndexWidth-1:0]                       prev_region_q;
   logic                                                           tot_present_q;
+  logic                                                           toa_present_q;
   logic                                                           stream_q;
   logic           [     FrameCodeWidth-1:0]                       frame_code_q;
   logic           [      OffsetBitsMax-1:0]                       offset_code;
@@ -75,10 +78,12 @@ module jr_enc_code
   logic           [            NumRows-1:0][  RowCodeBitsMax-1:0] row_code_s1;
   logic           [            NumRows-1:0][ RowCodeLenWidth-1:0] row_length_s1;
   logic           [      HitCountWidth-1:0]                       hits_s1;
-  logic           [       RegionPixels-1:0][        TotWidth-1:0] tot_s1;
+  logic           [      EntrySlotsMax-1:0][        TotWidth-1:0] slots_s1;
+  slot_layout_t                                                   layout_s1;
   logic                                                           tot_present_s1;
+  logic                                                           toa_present_s1;
 
-  // Stage 2: half codes, record header and ToT field
+  // Stage 2: half codes, record header, ToT and ToA fields
   logic           [          NumHalves-1:0]                       half_any;
   logic           [          NumHalves-1:0][ HalfCodeBitsMax-1:0] half_code;
   logic           [          NumHalves-1:0][HalfCodeLenWidth-1:0] half_length;
@@ -86,6 +91,9 @@ module jr_enc_code
   logic           [     HeaderLenWidth-1:0]                       header_length;
   logic           [         TotBitsMax-1:0]                       tot_bits;
   logic           [        TotLenWidth-1:0]                       tot_length;
+  logic           [      EntrySlotsMax-1:0][        TotWidth-1:0] toa_slots;
+  logic           [         ToaBitsMax-1:0]                       toa_bits;
+  logic           [        TotLenWidth-1:0]                       toa_length;
   logic                                                           valid_s2;
   evb_item_kind_e                                                 kind_s2;
   evb_event_t                                                     info_s2;
@@ -98,12 +106,16 @@ module jr_enc_code
   logic           [     HeaderLenWidth-1:0]                       header_length_s2;
   logic           [         TotBitsMax-1:0]                       tot_bits_s2;
   logic           [        TotLenWidth-1:0]                       tot_length_s2;
+  logic           [         ToaBitsMax-1:0]                       toa_bits_s2;
+  logic           [        TotLenWidth-1:0]                       toa_length_s2;
   logic           [      HitCountWidth-1:0]                       hits_s2;
 
-  // Stage 3: hitmap tree
+  // Stage 3: hitmap tree, and the ToA field behind the ToT field
   split_code_t                                                    root_code;
   logic           [        TreeBitsMax-1:0]                       tree;
   logic           [       TreeLenWidth-1:0]                       tree_length;
+  logic           [       FieldBitsMax-1:0]                       fields;
+  logic           [     FieldLenWidth-1:0]                        fields_length;
   logic                                                           valid_s3;
   evb_item_kind_e                                                 kind_s3;
   evb_event_t                                                     info_s3;
@@ -113,14 +125,14 @@ module jr_enc_code
   logic           [     HeaderLenWidth-1:0]                       header_length_s3;
   logic           [        TreeBitsMax-1:0]                       tree_s3;
   logic           [       TreeLenWidth-1:0]                       tree_length_s3;
-  logic           [         TotBitsMax-1:0]                       tot_bits_s3;
-  logic           [        TotLenWidth-1:0]                       tot_length_s3;
+  logic           [       FieldBitsMax-1:0]                       fields_s3;
+  logic           [     FieldLenWidth-1:0]                        fields_length_s3;
   logic           [      HitCountWidth-1:0]                       hits_s3;
 
   // Stage 4: whole record and its length
   logic           [      RecordBitsMax-1:0]                       record;
   logic           [     RecordLenWidth-1:0]                       record_length;
-  logic           [     RecordLenWidth-1:0]                       tot_offset;
+  logic           [     RecordLenWidth-1:0]                       fields_offset;
   logic                                                           valid_s4;
   evb_item_kind_e                                                 kind_s4;
   evb_event_t                                                     info_s4;
@@ -164,10 +176,12 @@ module jr_enc_code
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tot_present_q <= 1'b1;
+      toa_present_q <= 1'b0;
       stream_q      <= 1'b0;
       frame_code_q  <= '0;
     end else if (advance && in_start) begin
       tot_present_q <= in_code_item_i.info.tot_present;
+      toa_present_q <= in_code_item_i.info.toa_present;
       stream_q      <= in_code_item_i.info.stream;
       frame_code_q  <= in_code_item_i.info.frame_code;
     end
@@ -284,8 +298,10 @@ module jr_enc_code
       row_code_s1 <= row_code;
       row_length_s1 <= row_length;
       hits_s1 <= hits;
-      tot_s1 <= in_record_data.tot;
+      slots_s1 <= in_record_data.slots;
+      layout_s1 <= in_record_data.layout;
       tot_present_s1 <= tot_present_q;
+      toa_present_s1 <= toa_present_q;
     end
   end
 
@@ -323,17 +339,39 @@ module jr_enc_code
     end
   end
 
-  // Write ToT of each hit, most significant bit first
+  // Write ToT of each hit, most significant bit first, as 0 for a row stored without it
   always_comb begin
     tot_bits = '0;
     for (int unsigned slot = 0; slot < RegionPixels; slot++) begin
-      if (tot_present_s1 && (HitCountWidth'(slot) < hits_s1)) begin
+      if (tot_present_s1 && layout_s1.tot && (HitCountWidth'(slot) < hits_s1)) begin
         for (int unsigned bit_index = 0; bit_index < TotWidth; bit_index++) begin
-          tot_bits[slot*TotWidth+bit_index] = tot_s1[slot][TotWidth-1-bit_index];
+          tot_bits[slot*TotWidth+bit_index] = slots_s1[slot][TotWidth-1-bit_index];
         end
       end
     end
     tot_length = tot_present_s1 ? TotLenWidth'(hits_s1) << 2 : '0;
+  end
+
+  // Find the stored ToA fields behind the stored ToT fields
+  always_comb begin
+    toa_slots = slots_s1;
+    if (layout_s1.tot) begin
+      toa_slots = slots_s1 >> (hits_s1 * TotWidth);
+    end
+  end
+
+  // Write ToA of each hit, most significant bit first, as code 15 for a row stored without it
+  always_comb begin
+    toa_bits = '0;
+    for (int unsigned slot = 0; slot < RegionPixels; slot++) begin
+      if (toa_present_s1 && (HitCountWidth'(slot) < hits_s1)) begin
+        for (int unsigned bit_index = 0; bit_index < ToaWidth; bit_index++) begin
+          toa_bits[slot*ToaWidth+bit_index] = layout_s1.toa ?
+              toa_slots[slot][ToaWidth-1-bit_index] : ToaAbsent[ToaWidth-1-bit_index];
+        end
+      end
+    end
+    toa_length = toa_present_s1 ? TotLenWidth'(hits_s1) << 2 : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,6 +395,8 @@ module jr_enc_code
       header_length_s2 <= header_length;
       tot_bits_s2 <= tot_bits;
       tot_length_s2 <= tot_length;
+      toa_bits_s2 <= toa_bits;
+      toa_length_s2 <= toa_length;
       hits_s2 <= hits_s1;
     end
   end
@@ -374,6 +414,12 @@ module jr_enc_code
         TreeLenWidth'(half_length_s2[0])));
     tree_length = TreeLenWidth'(root_code.length) + TreeLenWidth'(half_length_s2[0]) +
         TreeLenWidth'(half_length_s2[1]);
+  end
+
+  // Append the ToA field to the ToT field
+  always_comb begin
+    fields = FieldBitsMax'(tot_bits_s2) | (FieldBitsMax'(toa_bits_s2) << tot_length_s2);
+    fields_length = FieldLenWidth'(tot_length_s2) + FieldLenWidth'(toa_length_s2);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -394,8 +440,8 @@ module jr_enc_code
       header_length_s3 <= header_length_s2;
       tree_s3 <= tree;
       tree_length_s3 <= tree_length;
-      tot_bits_s3 <= tot_bits_s2;
-      tot_length_s3 <= tot_length_s2;
+      fields_s3 <= fields;
+      fields_length_s3 <= fields_length;
       hits_s3 <= hits_s2;
     end
   end
@@ -403,14 +449,14 @@ module jr_enc_code
   // ---------------------------------------------------------------------------
   // Stage 4
 
-  // Append tree and ToT to the header
-  assign tot_offset = RecordLenWidth'(header_length_s3) + RecordLenWidth'(tree_length_s3);
+  // Append tree and fields to the header
+  assign fields_offset = RecordLenWidth'(header_length_s3) + RecordLenWidth'(tree_length_s3);
 
   always_comb begin
     record = RecordBitsMax'(header_s3) |
         (RecordBitsMax'(tree_s3) << header_length_s3) |
-        (RecordBitsMax'(tot_bits_s3) << tot_offset);
-    record_length = tot_offset + tot_length_s3;
+        (RecordBitsMax'(fields_s3) << fields_offset);
+    record_length = fields_offset + fields_length_s3;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
