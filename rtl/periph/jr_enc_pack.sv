@@ -28,13 +28,14 @@ module jr_enc_pack
 );
 
   localparam int unsigned OutFifoDepth = 4;
-  localparam int unsigned TotalWidth = $clog2(PayloadBits + RecordBitsMax);
+  localparam int unsigned TotalWidth = $clog2(PayloadBits + PackPartBitsMax);
+  localparam int unsigned RestBits = RecordBitsMax - PackPartBitsMax;
   localparam logic [EventCountWidth-1:0] EventCountMax = '1;
   localparam logic [ValidBitsWidth-1:0] FullWordBits = ValidBitsWidth'(PayloadBits);
   localparam logic [PackFillWidth-1:0] WordBits = PackFillWidth'(PayloadBits);
   localparam int unsigned ShiftSteps = 8;
   localparam int unsigned ShiftStepWidth = $clog2(ShiftSteps);
-  localparam int unsigned FineBits = RecordBitsMax + ShiftSteps - 1;
+  localparam int unsigned FineBits = PackPartBitsMax + ShiftSteps - 1;
 
   logic                                     advance;
 
@@ -56,14 +57,22 @@ module jr_enc_pack
   logic                                     cap_keep;
   logic               [EventCountWidth-1:0] cap_hits_sum;
 
-  // Packer input register
+  // Packer input register, holding the part of its item that the packer takes next
   logic                                     pack_valid_q;
   evb_item_kind_e                           pack_kind_q;
   evb_event_t                               pack_info_q;
-  logic               [  RecordBitsMax-1:0] pack_record_q;
-  logic               [ RecordLenWidth-1:0] pack_length_q;
+  logic               [PackPartBitsMax-1:0] pack_record_q;
+  logic               [PackPartLenWidth-1:0] pack_length_q;
+  logic               [PackPartLenWidth-1:0] pack_length_d;
+  logic                                     pack_last_q;
+  logic                                     pack_last_d;
   logic               [    PayloadBits-1:0] pack_completes_q;
   logic               [    PayloadBits-1:0] pack_completes_d;
+  logic               [       RestBits-1:0] pack_rest_q;
+  logic               [PackPartLenWidth-1:0] pack_rest_length_q;
+  logic               [PackPartLenWidth-1:0] pack_rest_length_d;
+  logic               [    PayloadBits-1:0] pack_rest_completes_q;
+  logic               [    PayloadBits-1:0] pack_rest_completes_d;
   logic                                     word_complete_q;
   logic                                     word_complete_d;
   logic                                     word_complete_enable;
@@ -96,6 +105,8 @@ module jr_enc_pack
   logic               [     TotalWidth-1:0] total;
   logic                                     flush_word;
   logic                                     accept;
+  logic                                     take;
+  logic                                     take_part;
   logic                                     push;
   logic                                     pushed;
   logic                                     start_taken;
@@ -223,19 +234,32 @@ module jr_enc_pack
   assign enc_mon_loss_cause_o  = loss_cause_q;
   assign enc_mon_loss_count_o  = loss_count_q;
 
-  // Mark each word fill from which the incoming record completes the word
+  // Split a kept record past the part size into its first bits and the rest
+  assign pack_last_d = !cap_record || !cap_keep ||
+      (code_pack_length_i <= RecordLenWidth'(PackPartBitsMax));
+  assign pack_length_d = pack_last_d ? PackPartLenWidth'(code_pack_length_i) :
+      PackPartLenWidth'(PackPartBitsMax);
+  assign pack_rest_length_d = PackPartLenWidth'(code_pack_length_i - RecordLenWidth'(PackPartBitsMax));
+
+  // Mark each word fill from which each part of the incoming record completes the word
   always_comb begin
     for (int start = 0; start < PayloadBits; start++) begin
       pack_completes_d[start] = code_pack_length_i >= RecordLenWidth'(PayloadBits - start);
+      pack_rest_completes_d[start] = code_pack_length_i >=
+          RecordLenWidth'(PackPartBitsMax + PayloadBits - start);
     end
   end
 
-  // Load the packer input register
+  // Load the packer input register with the next item, or with the rest of its record
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pack_valid_q <= 1'b0;
+      pack_last_q  <= 1'b1;
     end else if (advance) begin
       pack_valid_q <= code_pack_valid_i;
+      pack_last_q  <= pack_last_d;
+    end else if (take_part) begin
+      pack_last_q <= 1'b1;
     end
   end
 
@@ -243,12 +267,24 @@ module jr_enc_pack
     if (advance) begin
       pack_kind_q <= code_pack_kind_i;
       pack_info_q <= code_pack_info_i;
-      pack_record_q <= code_pack_record_i;
-      pack_length_q <= code_pack_length_i;
-      pack_completes_q <= pack_completes_d;
       pack_keep_q <= cap_keep;
       pack_hits_q <= cap_hits_q;
       pack_truncated_q <= cap_truncated_q;
+      pack_rest_q <= code_pack_record_i[PackPartBitsMax+:RestBits];
+      pack_rest_length_q <= pack_rest_length_d;
+      pack_rest_completes_q <= pack_rest_completes_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      pack_record_q <= code_pack_record_i[PackPartBitsMax-1:0];
+      pack_length_q <= pack_length_d;
+      pack_completes_q <= pack_completes_d;
+    end else if (take_part) begin
+      pack_record_q <= PackPartBitsMax'(pack_rest_q);
+      pack_length_q <= pack_rest_length_q;
+      pack_completes_q <= pack_rest_completes_q;
     end
   end
 
@@ -292,6 +328,7 @@ module jr_enc_pack
     start_payload.tot_present = pack_info_q.tot_present;
     start_payload.stream = pack_info_q.stream;
     start_payload.frame_code = pack_info_q.frame_code;
+    start_payload.toa_present = pack_info_q.toa_present;
   end
 
   always_comb begin
@@ -357,9 +394,12 @@ module jr_enc_pack
     end
   end
 
-  // Stall the whole encoder while a needed block cannot be queued
+  // Stall the whole encoder while a needed block cannot be queued, and hold the code stages
+  // until the last part of a record is taken
   assign pushed = push && out_room;
-  assign advance = !pack_valid_q || (accept && (!push || out_room));
+  assign take = accept && (!push || out_room);
+  assign take_part = take && !pack_last_q;
+  assign advance = !pack_valid_q || (take && pack_last_q);
   assign acc_enable = push ? out_room : accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -404,6 +444,8 @@ module jr_enc_pack
   always_comb begin
     if (acc_enable && advance) begin
       word_complete_d = |(fill_onehot_d & pack_completes_d);
+    end else if (take_part) begin
+      word_complete_d = |(fill_onehot_d & pack_rest_completes_q);
     end else if (acc_enable) begin
       word_complete_d = |(fill_onehot_d & pack_completes_q);
     end else begin
