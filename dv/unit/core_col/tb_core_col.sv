@@ -23,11 +23,16 @@ module tb_core_col;
   // The broadcast timestamps are valid after a matrix reset that lasts the delay line
   localparam int unsigned MatrixResetBcs = ColBcastStages + 2;
 
+  // A pulse keeps the ToT mode, knee and ToA enable in force when it was placed, which its
+  // staging row takes
   typedef struct {
-    int     col;
-    int     row;
-    longint first;
-    longint last;
+    int        col;
+    int        row;
+    longint    first;
+    longint    last;
+    tot_mode_e mode;
+    int        knee;
+    bit        toa;
   } pulse_t;
 
   typedef struct {
@@ -206,18 +211,18 @@ module tb_core_col;
     longint window = pulse_window(pulse);
     longint last_window_end = PhasesPerBc * window + cfg.window_phase + PhasesPerBc - 1;
     int n = 0;
-    int knee = (cfg.tot_knee == 0) ? 1 : int'(cfg.tot_knee);
+    int knee = (pulse.knee == 0) ? 1 : pulse.knee;
     int saturation;
     if (pulse.last >= last_window_end) begin
       n = int'((pulse.last - cfg.window_phase - (PhasesPerBc - 1)) / PhasesPerBc - window + 1);
     end
-    case (cfg.tot_mode)
+    case (pulse.mode)
       TOT_LINEAR: saturation = 15;
       TOT_DUAL: saturation = knee + 4 * (15 - knee);
       default: saturation = 1;
     endcase
     if (n > saturation) n = saturation;
-    case (cfg.tot_mode)
+    case (pulse.mode)
       TOT_LINEAR: return (n > 15) ? 15 : n;
       TOT_DUAL: begin
         if (n <= knee) return n;
@@ -225,6 +230,15 @@ module tb_core_col;
       end
       default: return 0;
     endcase
+  endfunction
+
+  // Fine phase of a pulse that rises from low: its first sample's place in its window
+  function automatic int pulse_toa(pulse_t pulse);
+    return int'(pulse.first - PhasesPerBc * pulse_window(pulse) - longint'(cfg.window_phase));
+  endfunction
+
+  function automatic slot_layout_t pulse_layout(pulse_t pulse);
+    return '{tot: (pulse.mode inside {TOT_LINEAR, TOT_DUAL}), toa: pulse.toa};
   endfunction
 
   // Timestamp bits of window w: the region handles it RegionWindowDelay BCs later, and sees the
@@ -235,18 +249,21 @@ module tb_core_col;
   endfunction
 
   // Expected column part of one tag, from the pulses of its windows: regions in ascending q,
-  // and the windows of one region oldest first
+  // the windows of one region oldest first, and the max(r, 1) beats of each entry in index order
   function automatic void expect_tag(int tag);
     int first_window = tag_window[tag];
     int windows = tag_last_window[tag] - tag_window[tag] + 1;
     logic [RegionPixels-1:0] hitmap[NumRegions][];
+    slot_layout_t layout[NumRegions][];
     int tot[NumRegions][][RegionPixels];
+    int toa[NumRegions][][RegionPixels];
     int first_beat = expected.size();
-    bit binary = !(cfg.tot_mode inside {TOT_LINEAR, TOT_DUAL});
     if (expected.size() == 0) progress_bc = bc_now;
     for (int q = 0; q < NumRegions; q++) begin
       hitmap[q] = new[windows];
+      layout[q] = new[windows];
       tot[q] = new[windows];
+      toa[q] = new[windows];
       foreach (hitmap[q][w]) hitmap[q][w] = '0;
     end
     foreach (pulses[p]) begin
@@ -254,31 +271,41 @@ module tb_core_col;
       if (window >= first_window && window < first_window + windows) begin
         int q = 2 * (pulses[p].row / 4) + pulses[p].col / 4;
         int pixel = 4 * (pulses[p].row % 4) + pulses[p].col % 4;
-        hitmap[q][window-first_window][pixel] = 1'b1;
-        tot[q][window-first_window][pixel] = pulse_tot(pulses[p]);
+        int w = int'(window - first_window);
+        if (hitmap[q][w] != '0 && layout[q][w] != pulse_layout(pulses[p]))
+          check(0, $sformatf("testbench placed hits of two layouts in region %0d window %0d", q,
+                             window));
+        hitmap[q][w][pixel] = 1'b1;
+        layout[q][w] = pulse_layout(pulses[p]);
+        tot[q][w][pixel] = pulse_tot(pulses[p]);
+        toa[q][w][pixel] = pulse_toa(pulses[p]);
       end
     end
     for (int q = 0; q < NumRegions; q++) begin
       for (int w = 0; w < windows; w++) begin
         if (hitmap[q][w] != '0) begin
-          int order[$];
+          int fields[$];
+          int rows;
+          // ToT fields in pixel order, then ToA fields in pixel order
           for (int pixel = 0; pixel < RegionPixels; pixel++)
-          if (hitmap[q][w][pixel]) order.push_back(pixel);
-          for (int part = 0; part < (binary ? 1 : (order.size() + 7) / 8); part++) begin
+          if (hitmap[q][w][pixel] && layout[q][w].tot) fields.push_back(tot[q][w][pixel]);
+          for (int pixel = 0; pixel < RegionPixels; pixel++)
+          if (hitmap[q][w][pixel] && layout[q][w].toa) fields.push_back(toa[q][w][pixel]);
+          rows = (fields.size() + SlotsPerRow - 1) / SlotsPerRow;
+          for (int part = 0; part < ((rows > 0) ? rows : 1); part++) begin
             expected_beat_t item;
             item.beat = '0;
             item.beat.tag = TagWidth'(tag);
             item.beat.region = RegionIndexWidth'(q);
             item.beat.ts = window_ts(first_window + w);
             item.beat.hitmap = hitmap[q][w];
-            item.beat.second = (part == 1);
-            item.beat.binary = binary;
+            item.beat.index = BeatIndexWidth'(part);
+            item.beat.layout = layout[q][w];
             item.slots = 0;
-            if (!binary) begin
-              for (int slot = 0; slot < SlotsPerRow && 8 * part + slot < order.size(); slot++) begin
-                item.beat.tot[slot] = TotWidth'(tot[q][w][order[8*part+slot]]);
-                item.slots++;
-              end
+            for (int slot = 0; slot < SlotsPerRow && SlotsPerRow * part + slot < fields.size();
+                 slot++) begin
+              item.beat.slots[slot] = TotWidth'(fields[SlotsPerRow*part+slot]);
+              item.slots++;
             end
             expected.push_back(item);
           end
@@ -308,14 +335,16 @@ module tb_core_col;
     same = (seen.tag == want.beat.tag) && (seen.last == want.beat.last) &&
         (seen.empty == want.beat.empty) && (seen.hitmap == want.beat.hitmap);
     if (!want.beat.empty) begin
-      same &= (seen.region == want.beat.region) && (seen.second == want.beat.second) &&
-          (seen.binary == want.beat.binary) && (seen.ts == want.beat.ts);
-      for (int slot = 0; slot < want.slots; slot++) same &= (seen.tot[slot] == want.beat.tot[slot]);
+      same &= (seen.region == want.beat.region) && (seen.index == want.beat.index) &&
+          (seen.layout == want.beat.layout) && (seen.ts == want.beat.ts);
+      for (int slot = 0; slot < want.slots; slot++)
+      same &= (seen.slots[slot] == want.beat.slots[slot]);
     end
     check(same, $sformatf(
           {
-            "beat tag %0d region %0d ts %0d hitmap %h last %0d empty %0d second %0d tot %h, ",
-            "expected tag %0d region %0d ts %0d hitmap %h last %0d empty %0d second %0d tot %h"
+            "beat tag %0d region %0d ts %0d hitmap %h last %0d empty %0d index %0d layout %b ",
+            "slots %h, expected tag %0d region %0d ts %0d hitmap %h last %0d empty %0d index %0d ",
+            "layout %b slots %h (%0d used)"
           },
           seen.tag,
           seen.region,
@@ -323,16 +352,19 @@ module tb_core_col;
           seen.hitmap,
           seen.last,
           seen.empty,
-          seen.second,
-          seen.tot,
+          seen.index,
+          seen.layout,
+          seen.slots,
           want.beat.tag,
           want.beat.region,
           want.beat.ts,
           want.beat.hitmap,
           want.beat.last,
           want.beat.empty,
-          want.beat.second,
-          want.beat.tot
+          want.beat.index,
+          want.beat.layout,
+          want.beat.slots,
+          want.slots
           ));
   endfunction
 
@@ -657,6 +689,9 @@ module tb_core_col;
     pulse.row   = row;
     pulse.first = first;
     pulse.last  = last;
+    pulse.mode  = cfg.tot_mode;
+    pulse.knee  = int'(cfg.tot_knee);
+    pulse.toa   = cfg.toa_enable;
     pulses.push_back(pulse);
     active_pulses.push_back(pulse);
   endfunction

@@ -217,8 +217,10 @@ module tb_pix_region;
     logic [RegionPixels-1:0]      hitmap;
     logic [RegionPixels-1:0]      measuring;
     logic [RegionPixels-1:0][7:0] count;
+    logic [RegionPixels-1:0][3:0] phase;
     int                           mode;
     int                           knee;
+    bit                           toa;
     int                           trig;
     logic [TagWidth-1:0]          tag;
   } ref_row_t;
@@ -227,12 +229,12 @@ module tb_pix_region;
     int                                     window;
     logic [TsWidth-1:0]                     label;
     logic [RegionPixels-1:0]                hitmap;
-    logic [2*SlotsPerRow-1:0][TotWidth-1:0] tot;
-    bit                                     binary;
+    logic [EntrySlotsMax-1:0][TotWidth-1:0] fields;
+    slot_layout_t                           layout;
     int                                     slots;
     bit                                     triggered;
     logic [TagWidth-1:0]                    tag;
-    bit                                     second_sent;
+    int                                     sent;
   } ref_entry_t;
 
   ref_pixel_t                                      ref_pixel         [  RegionPixels];
@@ -288,6 +290,18 @@ module tb_pix_region;
     return (value < 15) ? value : 15;
   endfunction
 
+  // Slot rows of an entry: ceil(hits x fields / 8)
+  function automatic int slot_rows_of(int hits, slot_layout_t layout);
+    int fields = int'(layout.tot) + int'(layout.toa);
+    return (hits * fields + SlotsPerRow - 1) / SlotsPerRow;
+  endfunction
+
+  // Beats of an entry: one per slot row, and one without slot rows
+  function automatic int beats_of_entry(int hits, slot_layout_t layout);
+    int rows = slot_rows_of(hits, layout);
+    return (rows > 0) ? rows : 1;
+  endfunction
+
   function automatic logic [PixCfgBits-1:0] ref_pixel_cfg(int pixel);
     return ref_chain[pixel%RegionPixelCols][(pixel/RegionPixelCols)*PixCfgBits+:PixCfgBits];
   endfunction
@@ -321,20 +335,26 @@ module tb_pix_region;
 
   // Samples of window n-3 as the region sees them
   function automatic void ref_window(int bc, output logic [RegionPixels-1:0] rise,
-                                     output logic [RegionPixels-1:0] last);
+                                     output logic [RegionPixels-1:0] last,
+                                     output logic [RegionPixels-1:0][3:0] phase);
     int window = bc - RegionWindowDelay;
-    int phase = (int'(cfg_applied[bc].window_phase) > 11) ? 11 : int'(cfg_applied[bc].window_phase);
+    int window_phase =
+        (int'(cfg_applied[bc].window_phase) > 11) ? 11 : int'(cfg_applied[bc].window_phase);
     bit blank = periph_rst_at.exists(bc) || shift_at.exists(bc);
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
       logic [PixCfgBits-1:0] pixel_cfg = ref_pixel_cfg(pixel);
       bit masked = blank || pixel_cfg[0];
       bit previous = ref_last_seen[pixel];
       bit seen;
-      rise[pixel] = 1'b0;
+      rise[pixel]  = 1'b0;
+      phase[pixel] = '0;
       for (int position = 0; position < PhasesPerBc; position++) begin
-        int sample = PhasesPerBc * window + phase + position;
+        int sample = PhasesPerBc * window + window_phase + position;
         seen = !masked && (raw_sample(pixel, sample) || (pixel_cfg[1] && inject_sample(sample)));
-        if (seen && !previous) rise[pixel] = 1'b1;
+        if (seen && !previous && !rise[pixel]) begin
+          rise[pixel]  = 1'b1;
+          phase[pixel] = 4'(position);
+        end
         previous = seen;
       end
       last[pixel] = previous;
@@ -342,7 +362,7 @@ module tb_pix_region;
     end
   endfunction
 
-  // Entry a grant of this BC would take: a half-sent entry, else the oldest triggered entry of
+  // Entry a grant of this BC would take: a partly sent entry, else the oldest triggered entry of
   // the read tag, and none while a triggered row of the tag in staging is older still
   function automatic int ref_select(int bc, output bit exp_pend);
     int selected = -1;
@@ -351,8 +371,8 @@ module tb_pix_region;
     foreach (ref_entry[index]) begin
       if (ref_entry[index].triggered && ref_entry[index].tag == read_tag_applied[bc]) begin
         exp_pend = 1'b1;
-        if (selected < 0 || (!ref_entry[selected].second_sent
-            && (ref_entry[index].second_sent || ref_entry[index].window < ref_entry[selected].window)))
+        if (selected < 0 || (ref_entry[selected].sent == 0
+            && (ref_entry[index].sent > 0 || ref_entry[index].window < ref_entry[selected].window)))
           selected = index;
       end
     end
@@ -360,7 +380,7 @@ module tb_pix_region;
       if (ref_row[row].valid && ref_row[row].trig == TrigTriggered
           && ref_row[row].tag == read_tag_applied[bc]) begin
         exp_pend = 1'b1;
-        if (selected >= 0 && !ref_entry[selected].second_sent
+        if (selected >= 0 && ref_entry[selected].sent == 0
             && ref_row[row].window < ref_entry[selected].window)
           selected = -1;
       end
@@ -375,15 +395,14 @@ module tb_pix_region;
     exp_ready = (index >= 0);
     exp_beat  = '0;
     if (index < 0) return;
-    exp_beat.second = ref_entry[index].second_sent;
-    exp_beat.binary = ref_entry[index].binary;
+    exp_beat.index = BeatIndexWidth'(ref_entry[index].sent);
+    exp_beat.layout = ref_entry[index].layout;
     exp_beat.tag = ref_entry[index].tag;
     exp_beat.ts = ref_entry[index].label[BeatTsWidth-1:0];
     exp_beat.hitmap = ref_entry[index].hitmap;
-    if (!ref_entry[index].binary) begin
+    if (ref_entry[index].slots > 0) begin
       for (int slot = 0; slot < SlotsPerRow; slot++) begin
-        exp_beat.tot[slot] =
-            ref_entry[index].tot[slot+(ref_entry[index].second_sent ? SlotsPerRow : 0)];
+        exp_beat.slots[slot] = ref_entry[index].fields[SlotsPerRow*ref_entry[index].sent+slot];
       end
     end
   endfunction
@@ -395,8 +414,10 @@ module tb_pix_region;
     int trigger_window = int'(step_cfg.latency) + TrigDelayK;
     int mode_now = norm_mode(step_cfg.tot_mode);
     int knee_now = norm_knee(step_cfg.tot_knee);
+    bit toa_now = step_cfg.toa_enable;
     logic [RegionPixels-1:0] rise;
     logic [RegionPixels-1:0] last;
+    logic [RegionPixels-1:0][3:0] phase;
     logic [RegionPixels-1:0] edges;
     logic [RegionPixels-1:0] continuing;
     int written = 0;
@@ -413,7 +434,7 @@ module tb_pix_region;
     int drain_index = ref_select(bc, drain_pend);
 
     if (drain_index >= 0) drain_window = ref_entry[drain_index].window;
-    ref_window(bc, rise, last);
+    ref_window(bc, rise, last, phase);
 
     if (!reset_now) begin
       // Trigger match
@@ -473,8 +494,8 @@ module tb_pix_region;
       if (grant_applied[bc]) begin
         for (int index = ref_entry.size() - 1; index >= 0; index--) begin
           if (ref_entry[index].triggered && ref_entry[index].window == drain_window) begin
-            if (ref_entry[index].slots == 2 && !ref_entry[index].second_sent) begin
-              ref_entry[index].second_sent = 1'b1;
+            if (ref_entry[index].sent + 1 < ref_entry[index].slots) begin
+              ref_entry[index].sent++;
             end else begin
               slots_freed += ref_entry[index].slots;
               ref_entry.delete(index);
@@ -499,21 +520,29 @@ module tb_pix_region;
         end else if (row.trig == TrigExpired) begin
           total_expired += hits;
         end else begin
-          int needed = (row.mode == ModeBinary) ? 0 : ((hits > SlotsPerRow) ? 2 : 1);
+          slot_layout_t layout = '{tot: (row.mode != ModeBinary), toa: row.toa};
+          int needed = slot_rows_of(hits, layout);
           if (entries_start < NumEntries && slots_start + needed <= NumSlotRows) begin
             ref_entry_t entry = '0;
-            int slot = 0;
+            int field = 0;
             entry.window = row.window;
             entry.label = row.label;
             entry.hitmap = row.hitmap;
-            entry.binary = (row.mode == ModeBinary);
+            entry.layout = layout;
             entry.slots = needed;
             entry.triggered = (row.trig == TrigTriggered);
             entry.tag = row.tag;
+            // ToT fields in pixel order, then ToA fields in pixel order
             for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-              if (row.hitmap[pixel] && !entry.binary) begin
-                entry.tot[slot] = TotWidth'(tot_of(int'(row.count[pixel]), row.mode, row.knee));
-                slot++;
+              if (row.hitmap[pixel] && layout.tot) begin
+                entry.fields[field] = TotWidth'(tot_of(int'(row.count[pixel]), row.mode, row.knee));
+                field++;
+              end
+            end
+            for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+              if (row.hitmap[pixel] && layout.toa) begin
+                entry.fields[field] = row.phase[pixel];
+                field++;
               end
             end
             ref_entry.push_back(entry);
@@ -600,10 +629,12 @@ module tb_pix_region;
         ref_row[free_row].measuring = continuing;
         ref_row[free_row].mode = mode_now;
         ref_row[free_row].knee = knee_now;
+        ref_row[free_row].toa = toa_now;
         ref_row[free_row].trig = TrigOpen;
         for (int pixel = 0; pixel < RegionPixels; pixel++) begin
           if (edges[pixel]) begin
             ref_row[free_row].count[pixel] = 8'(ref_pixel[pixel].count);
+            ref_row[free_row].phase[pixel] = phase[pixel];
             if (continuing[pixel]) ref_pixel[pixel].row = free_row;
           end
         end
@@ -896,13 +927,18 @@ module tb_pix_region;
     return count;
   endfunction
 
-  function automatic void set_cfg(int bc, int latency, int mode, int knee, int phase);
+  function automatic void set_cfg_toa(int bc, int latency, int mode, int knee, int phase, bit toa);
     matrix_cfg_t value;
     value.latency = LatencyWidth'(latency);
     value.tot_mode = tot_mode_e'(mode);
     value.tot_knee = 4'(knee);
+    value.toa_enable = toa;
     value.window_phase = PhaseWidth'(phase);
     cfg_change_at[bc] = value;
+  endfunction
+
+  function automatic void set_cfg(int bc, int latency, int mode, int knee, int phase);
+    set_cfg_toa(bc, latency, mode, knee, phase, 1'b0);
   endfunction
 
   function automatic void trigger_at(int bc, int window, int tag, bit discard);
@@ -957,34 +993,83 @@ module tb_pix_region;
     end
   endfunction
 
-  // Check one delivered record against hits worked out from the stimulus
-  function automatic void expect_record(int tag, int from, logic [RegionPixels-1:0] hitmap,
-                                        int tots[RegionPixels], bit binary, string what);
-    col_beat_t beats[$];
+  // Check the beats of one record against fields worked out from the stimulus: max(r, 1) beats
+  // with indices 0 to r - 1, every beat with the hitmap and layout, the ToT fields in pixel order
+  // and then the ToA fields, and zeros past the last field
+  function automatic void check_record_beats(col_beat_t beats[$], int first,
+                                             logic [RegionPixels-1:0] hitmap,
+                                             int tots[RegionPixels], int toas[RegionPixels],
+                                             slot_layout_t layout, string what);
     int hits = popcount(hitmap);
-    int slot = 0;
-    beats_of(tag, from, beats);
-    check(beats.size() == ((binary || hits <= SlotsPerRow) ? 1 : 2), $sformatf(
-          "%s: %0d beats for tag %0d", what, beats.size(), tag));
-    if (beats.size() == 0) return;
-    check(beats[0].hitmap == hitmap, $sformatf(
-          "%s: hitmap %h, expected %h", what, beats[0].hitmap, hitmap));
-    check(beats[0].binary == binary, $sformatf("%s: binary flag %b", what, beats[0].binary));
+    int count = beats_of_entry(hits, layout);
+    logic [EntrySlotsMax-1:0][TotWidth-1:0] fields = '0;
+    int field = 0;
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-      if (hitmap[pixel] && !binary) begin
-        int beat_index = slot / SlotsPerRow;
-        if (beat_index < beats.size()) begin
-          check(int'(beats[beat_index].tot[slot%SlotsPerRow]) == tots[pixel], $sformatf(
-                "%s: pixel %0d ToT %0d, expected %0d",
-                what,
-                pixel,
-                beats[beat_index].tot[slot%SlotsPerRow],
-                tots[pixel]
-                ));
-        end
-        slot++;
+      if (hitmap[pixel] && layout.tot) begin
+        fields[field] = TotWidth'(tots[pixel]);
+        field++;
       end
     end
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      if (hitmap[pixel] && layout.toa) begin
+        fields[field] = TotWidth'(toas[pixel]);
+        field++;
+      end
+    end
+    for (int part = 0; part < count; part++) begin
+      col_beat_t seen;
+      if (first + part >= beats.size()) begin
+        fail($sformatf("%s: beat %0d of %0d missing", what, part, count));
+        return;
+      end
+      seen = beats[first+part];
+      check(int'(seen.index) == part, $sformatf(
+            "%s: beat %0d carries index %0d", what, part, seen.index));
+      check(seen.layout == layout, $sformatf(
+            "%s: beat %0d layout tot %b toa %b, expected tot %b toa %b",
+            what,
+            part,
+            seen.layout.tot,
+            seen.layout.toa,
+            layout.tot,
+            layout.toa
+            ));
+      check(seen.hitmap == hitmap, $sformatf(
+            "%s: beat %0d hitmap %h, expected %h", what, part, seen.hitmap, hitmap));
+      for (int slot = 0; slot < SlotsPerRow; slot++) begin
+        int position = SlotsPerRow * part + slot;
+        check(seen.slots[slot] == fields[position], $sformatf(
+              "%s: beat %0d slot %0d holds %0d, expected %0d (field %0d of %0d)",
+              what,
+              part,
+              slot,
+              seen.slots[slot],
+              fields[position],
+              position,
+              field
+              ));
+      end
+    end
+  endfunction
+
+  // Check one delivered record of a tag with ToT and ToA from the stimulus
+  function automatic void expect_entry(int tag, int from, logic [RegionPixels-1:0] hitmap,
+                                       int tots[RegionPixels], int toas[RegionPixels],
+                                       slot_layout_t layout, string what);
+    col_beat_t beats[$];
+    int count = beats_of_entry(popcount(hitmap), layout);
+    beats_of(tag, from, beats);
+    check(beats.size() == count, $sformatf(
+          "%s: %0d beats for tag %0d, expected %0d", what, beats.size(), tag, count));
+    if (beats.size() == 0) return;
+    check_record_beats(beats, 0, hitmap, tots, toas, layout, what);
+  endfunction
+
+  // Check one delivered record stored without ToA
+  function automatic void expect_record(int tag, int from, logic [RegionPixels-1:0] hitmap,
+                                        int tots[RegionPixels], bit binary, string what);
+    int toas[RegionPixels] = '{default: 0};
+    expect_entry(tag, from, hitmap, tots, toas, '{tot: !binary, toa: 1'b0}, what);
   endfunction
 
   function automatic void expect_no_beats(int tag, int from, string what);
@@ -1807,6 +1892,8 @@ module tb_pix_region;
     int                      offset;
     int                      length;
     int                      tots[RegionPixels];
+    int                      toas[RegionPixels];
+    slot_layout_t            layout;
   } stream_hit_t;
 
   stream_hit_t stream_hits      [           $];
@@ -1840,8 +1927,10 @@ module tb_pix_region;
     hit.hitmap = hitmap;
     hit.offset = offset;
     hit.length = length;
+    hit.layout = '{tot: (norm_mode(cfg_now.tot_mode) != ModeBinary), toa: cfg_now.toa_enable};
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
       hit.tots[pixel] = 0;
+      hit.toas[pixel] = offset;
       if (hitmap[pixel]) begin
         add_pulse(pixel, start, length);
         stream_pixel_free[pixel] = start + length;
@@ -1872,30 +1961,28 @@ module tb_pix_region;
     hits.sort() with (item.window);
   endfunction
 
-  // Every window with hits comes out once, oldest first, with its own timestamp bits
+  // Every window with hits comes out once, oldest first, with its own timestamp bits, and the
+  // beats of each entry in a row
   function automatic void expect_frame(int tag, int from, int first, int frame_length, string what);
     col_beat_t beats[$];
     stream_hit_t hits[$];
     int beat_index = 0;
-    bit binary = (norm_mode(cfg_now.tot_mode) == ModeBinary);
     beats_of(tag, from, beats);
     frame_hits(first, frame_length, hits);
     foreach (hits[index]) begin
-      int hit_total = popcount(hits[index].hitmap);
-      int beat_count = (binary || hit_total <= SlotsPerRow) ? 1 : 2;
+      int beat_count = beats_of_entry(popcount(hits[index].hitmap), hits[index].layout);
       logic [BeatTsWidth-1:0] ts_bits = ts_of(hits[index].window + RegionWindowDelay);
-      int slot = 0;
+      if (beat_index + beat_count > beats.size()) begin
+        fail($sformatf(
+             "%s: window %0d missing, %0d beats for tag %0d",
+             what,
+             hits[index].window,
+             beats.size(),
+             tag
+             ));
+        return;
+      end
       for (int part = 0; part < beat_count; part++) begin
-        if (beat_index + part >= beats.size()) begin
-          fail($sformatf(
-               "%s: window %0d missing, %0d beats for tag %0d",
-               what,
-               hits[index].window,
-               beats.size(),
-               tag
-               ));
-          return;
-        end
         check(beats[beat_index+part].ts == ts_bits, $sformatf(
               "%s: beat %0d timestamp bits %0d, expected %0d (window %0d)",
               what,
@@ -1904,35 +1991,10 @@ module tb_pix_region;
               ts_bits,
               hits[index].window
               ));
-        check(beats[beat_index+part].hitmap == hits[index].hitmap, $sformatf(
-              "%s: beat %0d hitmap %h, expected %h (window %0d)",
-              what,
-              beat_index + part,
-              beats[beat_index+part].hitmap,
-              hits[index].hitmap,
-              hits[index].window
-              ));
-        check(beats[beat_index+part].second == (part == 1), $sformatf(
-              "%s: beat %0d second flag %b", what, beat_index + part, beats[beat_index+part].second
-              ));
-        check(beats[beat_index+part].binary == binary, $sformatf(
-              "%s: beat %0d binary flag %b", what, beat_index + part, beats[beat_index+part].binary
-              ));
       end
-      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-        if (hits[index].hitmap[pixel] && !binary) begin
-          col_beat_t seen = beats[beat_index+slot/SlotsPerRow];
-          check(int'(seen.tot[slot%SlotsPerRow]) == hits[index].tots[pixel], $sformatf(
-                "%s: window %0d pixel %0d ToT %0d, expected %0d",
-                what,
-                hits[index].window,
-                pixel,
-                seen.tot[slot%SlotsPerRow],
-                hits[index].tots[pixel]
-                ));
-          slot++;
-        end
-      end
+      check_record_beats(beats, beat_index, hits[index].hitmap, hits[index].tots,
+                         hits[index].toas, hits[index].layout, $sformatf(
+                         "%s: window %0d", what, hits[index].window));
       beat_index += beat_count;
     end
     check(beat_index == beats.size(), $sformatf(
