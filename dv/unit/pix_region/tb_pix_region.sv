@@ -190,6 +190,11 @@ module tb_pix_region;
     return TsWidth'((ts_base + bc) % TsModulus);
   endfunction
 
+  // Slot rows in use at the start of this BC, as the bound checker counts them
+  function automatic int slot_rows_used();
+    return int'(dut.u_jr_pix_region_chk.chk_slot_rows_used);
+  endfunction
+
   function automatic int popcount(logic [RegionPixels-1:0] bits);
     int count = 0;
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
@@ -792,6 +797,8 @@ module tb_pix_region;
       seen_refused += int'(report.lost_refused);
       check(int'(occupancy) == ref_out_occupancy, $sformatf(
             "occupancy %0d, expected %0d", occupancy, ref_out_occupancy));
+      check(slot_rows_used() == ref_slots_used, $sformatf(
+            "%0d slot rows in use, expected %0d", slot_rows_used(), ref_slots_used));
       check(hit_or == ref_out_hit_or, $sformatf("hit_or %b, expected %b", hit_or, ref_out_hit_or));
     end
 
@@ -978,6 +985,19 @@ module tb_pix_region;
            || ref_row[0].valid || ref_row[1].valid || ref_row[2].valid) begin
       if (bc_now > limit) begin
         fail("region did not drain");
+        return;
+      end
+      @(negedge clk_bx);
+    end
+    wait_bcs(2);
+  endtask
+
+  // Wait until every queued read has ended
+  task automatic wait_reads();
+    int limit = bc_now + IdleTimeoutBcs;
+    while (read_queue.size() > 0 || read_active) begin
+      if (bc_now > limit) begin
+        fail("reads did not end");
         return;
       end
       @(negedge clk_bx);
@@ -1940,6 +1960,24 @@ module tb_pix_region;
     stream_hits.push_back(hit);
   endfunction
 
+  // Plan a row of one window with its own place and length for each pixel, under the ToT mode,
+  // knee and ToA enable that the row will take
+  function automatic void stream_row(int window, logic [RegionPixels-1:0] hitmap, int length_max,
+                                     int mode, int knee, bit toa);
+    stream_hit_t hit;
+    if (hitmap == '0) return;
+    hit.window = window;
+    hit.hitmap = hitmap;
+    hit.offset = -1;
+    hit.length = length_max;
+    hit.layout = '{tot: (mode != ModeBinary), toa: toa};
+    plan_row(window, hitmap, length_max, mode, knee, hit.tots, hit.toas);
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      if (hitmap[pixel]) stream_pixel_free[pixel] = window_sample(window) + PhasesPerBc + length_max;
+    end
+    stream_hits.push_back(hit);
+  endfunction
+
   // Trigger every window of a frame with its tag, and read the tag after the last window
   function automatic void stream_frame(int first, int frame_length, int tag, bit discard);
     for (int window = first; window < first + frame_length; window++) begin
@@ -2263,6 +2301,570 @@ module tb_pix_region;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Time of arrival
+
+  // Random hitmap of a number of pixels
+  function automatic logic [RegionPixels-1:0] pick_pixels(int pixels);
+    logic [RegionPixels-1:0] hitmap = '0;
+    while (popcount(hitmap) < pixels) hitmap[$urandom_range(0, RegionPixels-1)] = 1'b1;
+    return hitmap;
+  endfunction
+
+  // One row: each pixel of the hitmap rises at its own place in the window and stays high up to
+  // a number of samples; its ToT comes from the windows that end high, its ToA is that place
+  function automatic void plan_row(int window, logic [RegionPixels-1:0] hitmap, int length_max,
+                                   int mode, int knee, output int tots[RegionPixels],
+                                   output int toas[RegionPixels]);
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      tots[pixel] = 0;
+      toas[pixel] = 0;
+      if (hitmap[pixel]) begin
+        int offset = $urandom_range(0, PhasesPerBc - 1);
+        int length = $urandom_range(1, length_max);
+        add_pulse(pixel, window_sample(window) + offset, length);
+        tots[pixel] = tot_of(pulse_count(window, window_sample(window) + offset, length), mode, knee);
+        toas[pixel] = offset;
+      end
+    end
+  endfunction
+
+  function automatic slot_layout_t layout_of(int mode, bit toa);
+    return '{tot: (mode != ModeBinary), toa: toa};
+  endfunction
+
+  // Every fine phase, at three window phases, in one row and one pixel at a time
+  task automatic test_toa_phases();
+    int window_phases[3] = '{0, 5, 11};
+    begin_test("ToA at every fine phase");
+    chain_load('0, bc_now + 2);
+    for (int phase_index = 0; phase_index < 3; phase_index++) begin
+      int window;
+      int mark;
+      int tots[RegionPixels] = '{default: 0};
+      int toas[RegionPixels] = '{default: 0};
+      int marks[PhasesPerBc];
+      int single_tots[PhasesPerBc][RegionPixels];
+      int single_toas[PhasesPerBc][RegionPixels];
+      int pixels[PhasesPerBc];
+      logic [RegionPixels-1:0] hitmap = '0;
+      set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, window_phases[phase_index], 1'b1);
+      wait_bcs(4);
+      window = bc_now + 4;
+
+      // Twelve pixels of one row, one per fine phase
+      for (int fine = 0; fine < PhasesPerBc; fine++) begin
+        int pixel = (fine + 3 * phase_index) % RegionPixels;
+        int length = 1 + (7 * fine) % 30;
+        add_pulse(pixel, window_sample(window) + fine, length);
+        hitmap[pixel] = 1'b1;
+        tots[pixel] = tot_of(pulse_count(window, window_sample(window) + fine, length), ModeLinear,
+                             8);
+        toas[pixel] = fine;
+      end
+      trigger_window(window, 1, 1'b0);
+      request_read(1, window + 16 + TrigDelayK + ReadHoldMargin);
+      mark = beat_log.size();
+
+      // One pixel alone in each window, rising at each fine phase
+      for (int fine = 0; fine < PhasesPerBc; fine++) begin
+        int tot;
+        window += 6;
+        pixels[fine] = $urandom_range(0, RegionPixels - 1);
+        single_tots[fine] = '{default: 0};
+        single_toas[fine] = '{default: 0};
+        single_hit(pixels[fine], window, fine, 2 + fine * 3, 2 + fine, tot, marks[fine]);
+        single_tots[fine][pixels[fine]] = tot;
+        single_toas[fine][pixels[fine]] = fine;
+      end
+      wait_idle();
+      expect_entry(1, mark, hitmap, tots, toas, layout_of(ModeLinear, 1'b1), $sformatf(
+                   "window phase %0d, twelve phases in one row", window_phases[phase_index]));
+      for (int fine = 0; fine < PhasesPerBc; fine++) begin
+        expect_entry(2 + fine, marks[fine], RegionPixels'(1) << pixels[fine], single_tots[fine],
+                     single_toas[fine], layout_of(ModeLinear, 1'b1), $sformatf(
+                     "window phase %0d, fine phase %0d alone", window_phases[phase_index], fine));
+      end
+    end
+    end_test();
+  endtask
+
+  // Two rising steps in one window give the first; a pulse high into the window after a masked,
+  // a periphery reset or a matrix reset window rises at fine phase 0 of its first sample seen
+  task automatic test_toa_first_rise();
+    int window;
+    int mark;
+    int tots[RegionPixels];
+    int toas[RegionPixels];
+    begin_test("ToA of the first rising step, after masked and reset windows");
+    chain_load('0, bc_now + 2);
+
+    // Blip, then the pulse that is measured, both in one window
+    for (int pair = 0; pair < 4; pair++) begin
+      int firsts[4] = '{0, 3, 5, 9};
+      int seconds[4] = '{2, 6, 11, 11};
+      int first = firsts[pair];
+      int second = seconds[pair];
+      set_cfg_toa(bc_now + 2, 16, ModeDual, 2, 4, 1'b1);
+      wait_bcs(4);
+      window = bc_now + 4;
+      tots = '{default: 0};
+      toas = '{default: 0};
+      add_pulse(9, window_sample(window) + first, 1);
+      add_pulse(9, window_sample(window) + second, 3 * PhasesPerBc);
+      tots[9] = tot_of(pulse_count(window, window_sample(window) + second, 3 * PhasesPerBc),
+                       ModeDual, 2);
+      toas[9] = first;
+      trigger_window(window, 20, 1'b0);
+      request_read(20, window + 16 + TrigDelayK + ReadHoldMargin);
+      mark = beat_log.size();
+      wait_idle();
+      expect_entry(20, mark, 16'h0200, tots, toas, layout_of(ModeDual, 1'b1), $sformatf(
+                   "rising steps at %0d and %0d", first, second));
+    end
+
+    // A window seen low while the chains shift, then the pulse in the next window
+    set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 7, 1'b1);
+    wait_bcs(4);
+    window = bc_now + 4;
+    tots = '{default: 0};
+    toas = '{default: 0};
+    add_pulse(3, window_sample(window) + 5, 4 * PhasesPerBc);
+    shift_at[window+RegionWindowDelay] = 1'b1;
+    chain_at[window+RegionWindowDelay] = '0;
+    tots[3] = tot_of(pulse_count(window + 1, window_sample(window) + 5, 4 * PhasesPerBc),
+                     ModeLinear, 8);
+    toas[3] = 0;
+    trigger_window(window, 21, 1'b0);
+    trigger_window(window + 1, 22, 1'b0);
+    request_read(21, window + 16 + TrigDelayK + ReadHoldMargin);
+    request_read(22, window + 1 + 16 + TrigDelayK + ReadHoldMargin);
+    mark = beat_log.size();
+    wait_idle();
+    expect_no_beats(21, mark, "masked window");
+    expect_entry(22, mark, 16'h0008, tots, toas, layout_of(ModeLinear, 1'b1),
+                 "first window after a masked one");
+
+    // The same across a periphery reset, which blanks the window it handles
+    set_cfg_toa(bc_now + 2, 16, ModeDual, 1, 2, 1'b1);
+    wait_bcs(4);
+    window = bc_now + 4;
+    tots = '{default: 0};
+    toas = '{default: 0};
+    add_pulse(14, window_sample(window) + 1, 3 * PhasesPerBc);
+    periph_rst_at[window+RegionWindowDelay] = 1'b1;
+    tots[14] = tot_of(pulse_count(window + 1, window_sample(window) + 1, 3 * PhasesPerBc),
+                      ModeDual, 1);
+    toas[14] = 0;
+    trigger_window(window + 1, 23, 1'b0);
+    wait_bc(window + RegionWindowDelay + 1);
+    request_read(23, window + 1 + 16 + TrigDelayK + ReadHoldMargin);
+    mark = beat_log.size();
+    wait_idle();
+    expect_entry(23, mark, 16'h4000, tots, toas, layout_of(ModeDual, 1'b1),
+                 "first window after a periphery reset");
+
+    // A pulse high through a matrix reset rises in the first sample taken after it
+    set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 9, 1'b1);
+    wait_bcs(4);
+    window = bc_now + 4;
+    reset_assert_bc  = window + 6;
+    reset_release_bc = window + 10;
+    add_pulse(0, window_sample(window + 4), 16 * PhasesPerBc);
+    begin
+      int first_sample = PhasesPerBc * reset_release_bc + PhasesPerBc / 2 + 1;
+      int hit_window = (first_sample - int'(cfg_now.window_phase)) / PhasesPerBc;
+      tots = '{default: 0};
+      toas = '{default: 0};
+      tots[0] = tot_of(pulse_count(hit_window, window_sample(window + 4), 16 * PhasesPerBc),
+                       ModeLinear, 8);
+      toas[0] = first_sample - window_sample(hit_window);
+      wait_bc(reset_release_bc + 1);
+      check(sample_blank_until == first_sample, "reset released at another sample");
+      trigger_window(hit_window, 24, 1'b0);
+      request_read(24, hit_window + 16 + TrigDelayK + ReadHoldMargin);
+      mark = beat_log.size();
+      wait_idle();
+      expect_entry(24, mark, 16'h0001, tots, toas, layout_of(ModeLinear, 1'b1),
+                   "pulse high through a matrix reset");
+    end
+    end_test();
+  endtask
+
+  // Digital injection from sample 12 b + c gives fine phase (c - p) mod 12 at window phase p
+  task automatic test_toa_inject();
+    logic [RegionPixelCols-1:0][ChainBits-1:0] bits;
+    int window_phases[3] = '{0, 4, 11};
+    begin_test("ToA of digital injection at every injection phase");
+    bits = '0;
+    // Injection enable on pixels 5 and 10
+    bits[1][1*PixCfgBits+1] = 1'b1;
+    bits[2][2*PixCfgBits+1] = 1'b1;
+    chain_load(bits, bc_now + 2);
+    for (int phase_index = 0; phase_index < 3; phase_index++) begin
+      int phase = window_phases[phase_index];
+      set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, phase, 1'b1);
+      wait_bcs(4);
+      for (int cal_phase = 0; cal_phase < PhasesPerBc; cal_phase++) begin
+        int base = bc_now + 4;
+        int start = PhasesPerBc * base + cal_phase;
+        int hit_window = (cal_phase >= phase) ? base : base - 1;
+        int fine = (cal_phase - phase + PhasesPerBc) % PhasesPerBc;
+        int tag = 30 + cal_phase;
+        int mark;
+        int tots[RegionPixels] = '{default: 0};
+        int toas[RegionPixels] = '{default: 0};
+        for (int sample = start; sample < start + PhasesPerBc; sample++) begin
+          int bc = sample / PhasesPerBc + InjectSampleLag;
+          if (!inject_at.exists(bc)) inject_at[bc] = '0;
+          inject_at[bc][sample%PhasesPerBc] = 1'b1;
+        end
+        note_event(base + 4);
+        check(window_sample(hit_window) <= start && start < window_sample(hit_window + 1),
+              "injection outside the window it was planned for");
+        tots[5] = tot_of(pulse_count(hit_window, start, PhasesPerBc), ModeLinear, 8);
+        tots[10] = tots[5];
+        toas[5] = fine;
+        toas[10] = fine;
+        trigger_window(hit_window, tag, 1'b0);
+        request_read(tag, hit_window + 16 + TrigDelayK + ReadHoldMargin);
+        mark = beat_log.size();
+        wait_idle();
+        expect_entry(tag, mark, 16'h0420, tots, toas, layout_of(ModeLinear, 1'b1), $sformatf(
+                     "injection phase %0d, window phase %0d", cal_phase, phase));
+      end
+    end
+    chain_load('0, bc_now + 2);
+    end_test();
+  endtask
+
+  // Rows of 1 to 16 hits in every ToT mode with ToA on and off, read with slow grants
+  task automatic test_toa_hit_counts();
+    int modes[4] = '{ModeLinear, ModeDual, ModeBinary, 3};
+    begin_test("1 to 16 hits in every ToT mode, ToA on and off");
+    chain_load('0, bc_now + 2);
+    grant_percent = 45;
+    for (int mode_index = 0; mode_index < 4; mode_index++) begin
+      for (int toa = 0; toa < 2; toa++) begin
+        int mode = (modes[mode_index] == 3) ? ModeBinary : modes[mode_index];
+        int knee = 3;
+        int window;
+        int marks[RegionPixels];
+        int tots[RegionPixels][RegionPixels];
+        int toas[RegionPixels][RegionPixels];
+        logic [RegionPixels-1:0] hitmaps[RegionPixels];
+        set_cfg_toa(bc_now + 2, 16, modes[mode_index], knee, 2 + 3 * mode_index, toa[0]);
+        wait_bcs(4);
+        window = bc_now + 4;
+        for (int hits = 1; hits <= RegionPixels; hits++) begin
+          hitmaps[hits-1] = pick_pixels(hits);
+          plan_row(window, hitmaps[hits-1], 5 * PhasesPerBc, mode, knee, tots[hits-1],
+                   toas[hits-1]);
+          trigger_window(window, hits, 1'b0);
+          request_read(hits, window + 16 + TrigDelayK + ReadHoldMargin);
+          marks[hits-1] = beat_log.size();
+          window += 12;
+        end
+        wait_idle();
+        for (int hits = 1; hits <= RegionPixels; hits++) begin
+          expect_entry(hits, marks[hits-1], hitmaps[hits-1], tots[hits-1], toas[hits-1],
+                       layout_of(mode, toa[0]), $sformatf(
+                       "mode %0d ToA %0d, %0d hits", modes[mode_index], toa, hits));
+        end
+      end
+    end
+    grant_percent = 100;
+    end_test();
+  endtask
+
+  // TOT_CTRL written between two rows, one of them still in staging: each entry keeps its own
+  // layout, for every pair of settings
+  task automatic test_toa_layout_writes();
+    int modes[3] = '{ModeLinear, ModeDual, ModeBinary};
+    begin_test("ToA enable and ToT mode written between rows");
+    chain_load('0, bc_now + 2);
+    grant_percent = 70;
+    for (int from = 0; from < 6; from++) begin
+      for (int to = 0; to < 6; to++) begin
+        int first_mode = modes[from/2];
+        int second_mode = modes[to/2];
+        bit first_toa = from[0];
+        bit second_toa = to[0];
+        int knee = 2;
+        int first_window;
+        int second_window;
+        int mark;
+        int tots_first[RegionPixels];
+        int toas_first[RegionPixels];
+        int tots_second[RegionPixels];
+        int toas_second[RegionPixels];
+        logic [RegionPixels-1:0] first_hitmap = pick_pixels($urandom_range(9, 16));
+        logic [RegionPixels-1:0] second_hitmap = ~first_hitmap;
+        if (second_hitmap == '0) second_hitmap = 16'h0001;
+        set_cfg_toa(bc_now + 2, 30, first_mode, knee, 6, first_toa);
+        wait_bcs(4);
+        first_window = bc_now + 4;
+        second_window = first_window + 2;
+        if (second_hitmap == 16'h0001 && first_hitmap[0]) second_window = first_window + 40;
+        // One long pulse keeps the first row in staging across the write
+        plan_row(first_window, first_hitmap, 2 * PhasesPerBc, first_mode, knee, tots_first,
+                 toas_first);
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (first_hitmap[pixel]) begin
+            add_pulse(pixel, window_sample(first_window) + toas_first[pixel], 25 * PhasesPerBc);
+            tots_first[pixel] = tot_of(pulse_count(
+                                       first_window,
+                                       window_sample(first_window) + toas_first[pixel],
+                                       25 * PhasesPerBc
+                                       ), first_mode, knee);
+            break;
+          end
+        end
+        set_cfg_toa(second_window + RegionWindowDelay, 30, second_mode, knee, 6, second_toa);
+        plan_row(second_window, second_hitmap, 3 * PhasesPerBc, second_mode, knee, tots_second,
+                 toas_second);
+        trigger_window(first_window, 2, 1'b0);
+        trigger_window(second_window, 3, 1'b0);
+        request_read(2, first_window + 30 + TrigDelayK + ReadHoldMargin);
+        request_read(3, second_window + 30 + TrigDelayK + ReadHoldMargin);
+        mark = beat_log.size();
+        wait_idle();
+        expect_entry(2, mark, first_hitmap, tots_first, toas_first, layout_of(
+                     first_mode, first_toa), $sformatf(
+                     "row before the write, mode %0d ToA %0d", first_mode, first_toa));
+        expect_entry(3, mark, second_hitmap, tots_second, toas_second, layout_of(
+                     second_mode, second_toa), $sformatf(
+                     "row after the write, mode %0d ToA %0d", second_mode, second_toa));
+      end
+    end
+    grant_percent = 100;
+    end_test();
+  endtask
+
+  // Four-row entries fill the slot pool: BUFFER_FULL takes whole rows, smaller entries fit the
+  // rows that are left, and after the reads the pool is empty and fills again
+  task automatic test_toa_pool_full();
+    int window;
+    int buffer_before;
+    int written_before;
+    int full_entries = NumSlotRows / EntrySlotRowsMax;
+    int tags[$];
+    begin_test("slot pool full of four-row entries");
+    chain_load('0, bc_now + 2);
+    set_cfg_toa(bc_now + 2, 600, ModeLinear, 8, 3, 1'b1);
+    wait_bcs(4);
+    check(slot_rows_used() == 0, $sformatf("%0d slot rows in use at the start", slot_rows_used()));
+    for (int round = 0; round < 2; round++) begin
+      int marks[$];
+      logic [RegionPixels-1:0] hitmaps[$];
+      int row_tots[$][RegionPixels];
+      int row_toas[$][RegionPixels];
+      int hit_list[$];
+      window = bc_now + 4;
+      buffer_before = total_buffer;
+      written_before = total_written;
+      // Six entries of 13 to 16 hits take four rows each and fill the pool; a seventh and a
+      // one-hit row are dropped
+      for (int row = 0; row < full_entries; row++) hit_list.push_back($urandom_range(13, 16));
+      hit_list.push_back(16);
+      hit_list.push_back(1);
+      foreach (hit_list[row]) begin
+        int tots[RegionPixels];
+        int toas[RegionPixels];
+        logic [RegionPixels-1:0] hitmap = pick_pixels(hit_list[row]);
+        plan_row(window + 3 * row, hitmap, 2 * PhasesPerBc, ModeLinear, 8, tots, toas);
+        hitmaps.push_back(hitmap);
+        row_tots.push_back(tots);
+        row_toas.push_back(toas);
+      end
+      wait_bc(window + 3 * hit_list.size() + 8);
+      check(total_buffer - buffer_before == 17, $sformatf(
+            "round %0d: BUFFER_FULL %0d, expected 17", round, total_buffer - buffer_before));
+      check(slot_rows_used() == NumSlotRows, $sformatf(
+            "round %0d: %0d slot rows in use, expected %0d", round, slot_rows_used(), NumSlotRows));
+      check(int'(occupancy) == full_entries, $sformatf(
+            "round %0d: occupancy %0d, expected %0d", round, occupancy, full_entries));
+
+      // A binary row without ToA needs no slot row and still fits
+      set_cfg_toa(bc_now + 2, 600, ModeBinary, 8, 3, 1'b0);
+      wait_bcs(4);
+      add_pulse(7, window_sample(bc_now + 2) + 4, 5);
+      wait_bcs(8);
+      check(int'(occupancy) == full_entries + 1, $sformatf(
+            "round %0d: occupancy %0d after a binary row", round, occupancy));
+      check(total_buffer - buffer_before == 17, "binary row without ToA dropped");
+      set_cfg_toa(bc_now + 2, 600, ModeLinear, 8, 3, 1'b1);
+      wait_bcs(4);
+
+      // Read the stored entries with slow grants
+      grant_percent = 60;
+      for (int row = 0; row < full_entries; row++) begin
+        int trigger_bc = bc_now + 2 + 2 * row;
+        trigger_at(trigger_bc, window + 3 * row, 4 + row, 1'b0);
+        request_read(4 + row, trigger_bc + ReadHoldMargin);
+        marks.push_back(beat_log.size());
+      end
+      wait_reads();
+      for (int row = 0; row < full_entries; row++) begin
+        expect_entry(4 + row, marks[row], hitmaps[row], row_tots[row], row_toas[row],
+                     layout_of(ModeLinear, 1'b1), $sformatf(
+                     "round %0d, four-row entry %0d", round, row));
+      end
+      check(total_written - written_before == hit_list.sum() - 17 + 1, $sformatf(
+            "round %0d: %0d hits written", round, total_written - written_before));
+      check(slot_rows_used() == 0, $sformatf(
+            "round %0d: %0d slot rows in use after the reads", round, slot_rows_used()));
+      grant_percent = 100;
+      // Free the binary entry
+      periph_rst_at[bc_now+2] = 1'b1;
+      wait_bcs(6);
+    end
+
+    // Five four-row entries and a three-row one leave one row: a two-row entry is dropped, a
+    // one-row entry takes the last row, and then a one-hit row is dropped
+    begin
+      int hit_list[$] = '{16, 15, 14, 13, 16, 12, 8, 4, 1};
+      window = bc_now + 4;
+      buffer_before = total_buffer;
+      foreach (hit_list[row]) begin
+        int tots[RegionPixels];
+        int toas[RegionPixels];
+        plan_row(window + 3 * row, pick_pixels(hit_list[row]), 2 * PhasesPerBc, ModeLinear, 8,
+                 tots, toas);
+      end
+      wait_bc(window + 3 * hit_list.size() + 8);
+      check(total_buffer - buffer_before == 9, $sformatf(
+            "BUFFER_FULL %0d, expected 9", total_buffer - buffer_before));
+      check(slot_rows_used() == NumSlotRows, $sformatf(
+            "%0d slot rows in use, expected %0d", slot_rows_used(), NumSlotRows));
+      check(int'(occupancy) == 7, $sformatf("occupancy %0d, expected 7", occupancy));
+    end
+
+    // Let every entry expire, which frees all its rows
+    set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 3, 1'b1);
+    wait_bcs(16 + TrigDelayK + 4);
+    check(int'(occupancy) == 0 && slot_rows_used() == 0, $sformatf(
+          "occupancy %0d and %0d slot rows after expiry", occupancy, slot_rows_used()));
+    end_test();
+  endtask
+
+  // Streaming frames of entries with one to four beats, read with slow grants: every entry's
+  // beats come in consecutive grants, oldest entry first
+  task automatic test_stream_toa();
+    int modes[3] = '{ModeLinear, ModeDual, ModeBinary};
+    begin_test("streaming entries of one to four beats");
+    chain_load('0, bc_now + 2);
+    for (int index = 0; index < 6; index++) begin
+      int first;
+      int mark;
+      int tag = 10 + index;
+      int rows = 0;
+      int mode = modes[index%3];
+      slot_layout_t layout = layout_of(mode, 1'b1);
+      set_cfg_toa(bc_now + 2, 16 + 29 * index, mode, 2, (5 * index) % 12, 1'b1);
+      wait_bcs(4);
+      first = bc_now + 6;
+      stream_hits.delete();
+      grant_percent = 35 + 13 * index;
+      // Windows of 1 to 16 hits while their slot rows fit the pool
+      for (int window = first; window < first + 32; window += 2) begin
+        int pixels = ((window - first) % 6 == 0) ? $urandom_range(13, 16) : $urandom_range(1, 12);
+        logic [RegionPixels-1:0] hitmap = random_hitmap(window, pixels);
+        int needed = slot_rows_of(popcount(hitmap), layout);
+        if (rows + needed <= NumSlotRows) begin
+          stream_row(window, hitmap, 2 * PhasesPerBc, mode, 2, 1'b1);
+          rows += needed;
+        end
+      end
+      stream_frame(first, 32, tag, 1'b0);
+      mark = beat_log.size();
+      wait_idle();
+      expect_frame(tag, mark, first, 32, $sformatf("ToA frame, mode %0d", mode));
+      check(triggered_count() == 0 && slot_rows_used() == 0, $sformatf(
+            "%0d triggered and %0d slot rows left after the frame", triggered_count(),
+            slot_rows_used()));
+    end
+
+    // A frame whose windows change layout: the ToT mode and ToA enable are written every four
+    // windows, and every entry keeps its own
+    begin
+      int first;
+      int mark;
+      set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 1, 1'b0);
+      wait_bcs(4);
+      first = bc_now + 8;
+      stream_hits.delete();
+      grant_percent = 50;
+      for (int step = 0; step < 8; step++) begin
+        int mode = modes[step%3];
+        bit toa = step[1];
+        int window = first + 4 * step;
+        set_cfg_toa(window + RegionWindowDelay, 16, mode, 8, 1, toa);
+        stream_row(window, random_hitmap(window, $urandom_range(5, 11)), 2 * PhasesPerBc, mode, 8,
+                   toa);
+      end
+      stream_frame(first, 32, 17, 1'b0);
+      mark = beat_log.size();
+      wait_idle();
+      expect_frame(17, mark, first, 32, "frame of mixed layouts");
+      check(triggered_count() == 0 && slot_rows_used() == 0,
+            "triggered entries or slot rows left after the mixed frame");
+    end
+    grant_percent = 100;
+    end_test();
+  endtask
+
+  // Random traffic with ToA and TOT_CTRL writes during traffic, compared BC by BC
+  task automatic test_random_toa(int seed);
+    int latency = $urandom_range(16, 120);
+    int phase = $urandom_range(0, 11);
+    int end_bc;
+    logic [RegionPixelCols-1:0][ChainBits-1:0] bits;
+    begin_test($sformatf("random traffic with ToA and TOT_CTRL writes, seed %0d", seed));
+    bits = '0;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      int column = pixel % RegionPixelCols;
+      int row = pixel / RegionPixelCols;
+      bits[column][row*PixCfgBits+:PixCfgBits] = PixCfgBits'($urandom_range(0, 255));
+      bits[column][row*PixCfgBits] = ($urandom_range(0, 9) == 0);
+    end
+    chain_load(bits, bc_now + 2);
+    set_cfg_toa(bc_now + 2, latency, $urandom_range(0, 3), $urandom_range(0, 15), phase, 1'b1);
+    wait_bcs(4);
+    random_hit_percent = $urandom_range(10, 60);
+    random_trig_percent = $urandom_range(10, 60);
+    random_discard_percent = $urandom_range(0, 10);
+    random_long_percent = $urandom_range(0, 20);
+    random_inject_percent = $urandom_range(0, 10);
+    grant_percent = $urandom_range(30, 100);
+    $display("[tb_pix_region] latency %0d phase %0d hits %0d/1000 triggers %0d%%", latency, phase,
+             random_hit_percent, random_trig_percent);
+    random_on = 1'b1;
+    end_bc = bc_now + RandomBcs / 2;
+    while (bc_now < end_bc) begin
+      if ($urandom_range(0, 59) == 0) begin
+        set_cfg_toa(bc_now + 2, latency, $urandom_range(0, 3), $urandom_range(0, 15), phase,
+                    $urandom_range(0, 2) != 0);
+      end
+      if ($urandom_range(0, 2999) == 0) begin
+        int length = $urandom_range(1, 4);
+        for (int bc = bc_now + 2; bc < bc_now + 2 + length; bc++) periph_rst_at[bc] = 1'b1;
+      end
+      if ((bc_now % 5000) == 0) begin
+        $display(
+            "[tb_pix_region] BC %0d: %0d beats, %0d written, %0d staging, %0d buffer, %0d refused",
+            bc_now, beats_checked, total_written, total_staging, total_buffer, total_refused);
+      end
+      @(negedge clk_bx);
+    end
+    random_on = 1'b0;
+    wait_bcs(latency + TrigDelayK + 80);
+    grant_percent = 100;
+    wait_idle();
+    check(slot_rows_used() == 0, $sformatf("%0d slot rows in use at the end", slot_rows_used()));
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
 
   initial begin
@@ -2341,6 +2943,14 @@ module tb_pix_region;
     if (only == "" || only == "stream_refused") test_stream_refused();
     if (only == "" || only == "stream_wrap") test_stream_wrap();
     if (only == "" || only == "random") test_random(seed);
+    if (only == "" || only == "toa_phases") test_toa_phases();
+    if (only == "" || only == "toa_first_rise") test_toa_first_rise();
+    if (only == "" || only == "toa_inject") test_toa_inject();
+    if (only == "" || only == "toa_hits") test_toa_hit_counts();
+    if (only == "" || only == "toa_writes") test_toa_layout_writes();
+    if (only == "" || only == "toa_pool") test_toa_pool_full();
+    if (only == "" || only == "stream_toa") test_stream_toa();
+    if (only == "" || only == "random_toa") test_random_toa(seed);
 
     $display("[tb_pix_region] %0d scenarios, %0d checks, %0d beats, %0d errors", tests_run, checks,
              beats_checked, errors);
