@@ -1416,6 +1416,176 @@ module tb_core_col;
   endtask
 
   //--------------------------------------------------------------------------------------------
+  // Time of arrival
+
+  // Regions at both ends of the column and of every segment, then random ones
+  function automatic void pick_regions(int count, output int regions[$]);
+    regions.delete();
+    regions.push_back(0);
+    regions.push_back(NumRegions - 1);
+    for (int segment = 1; segment < NumSegments; segment++) begin
+      regions.push_back(segment * SegmentRegions - 1);
+      regions.push_back(segment * SegmentRegions);
+    end
+    while (regions.size() < count) begin
+      int q = $urandom_range(0, NumRegions - 1);
+      bit taken = 0;
+      foreach (regions[r]) if (regions[r] == q) taken = 1;
+      if (!taken) regions.push_back(q);
+    end
+  endfunction
+
+  // Hits of one region in window w, each pixel with its own fine phase and length
+  function automatic void region_row(int q, longint window, int hits, int windows_max);
+    logic [RegionPixels-1:0] hitmap = '0;
+    while ($countones(hitmap) < hits) hitmap[$urandom_range(0, RegionPixels - 1)] = 1'b1;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      if (hitmap[pixel])
+        hit_pixel(q, pixel, window, $urandom_range(0, PhasesPerBc - 1),
+                  $urandom_range(1, windows_max));
+    end
+  endfunction
+
+  function automatic int toa_hit_count();
+    return ($urandom_range(0, 1) == 0) ? $urandom_range(13, 16) : $urandom_range(1, 12);
+  endfunction
+
+  // Entries of one to four beats in regions of every segment, one ToT mode per tag, through full
+  // FIFOs, full skid buffers and credits returned one at a time
+  task automatic t_toa_beats(bit backpressure);
+    int unsigned errors_before = errors;
+    longint pulses_before = pulses.size();
+    longint hits_before = report_hits_total;
+    longint beats_before = beats_seen;
+    int expected_beats = 0;
+    tot_mode_e modes[3] = '{TOT_LINEAR, TOT_DUAL, TOT_BINARY};
+    begin_test(backpressure ? "toa_backpressure" : "toa_beats");
+    pop_policy = backpressure ? PopNone : PopRandom;
+    cfg.toa_enable = 1'b1;
+    for (int t = 0; t < 6; t++) begin
+      int regions[$];
+      longint window;
+      cfg.tot_mode = modes[t%3];
+      cfg.tot_knee = 4'(t);
+      wait_bcs(1);
+      window = bc_now + 2;
+      pick_regions((NumRegions < 12) ? NumRegions : 12, regions);
+      foreach (regions[r]) region_row(regions[r], window, toa_hit_count(), 3);
+      void'(trigger(window, take_tag(), $urandom_range(0, 3)));
+      // Keep the setting until the row of this window is allocated
+      wait_bcs(6);
+    end
+    cfg.tot_mode = TOT_LINEAR;
+    cfg.tot_knee = 4'd0;
+    cfg.toa_enable = 1'b0;
+
+    // Hold the FIFO full, then return credits one at a time after gaps of one to three BCs
+    if (backpressure) begin
+      wait_bcs(120);
+      check(segment0_spare_full, "skid buffer not full under backpressure");
+      for (int round = 0; round < 400 && expected.size() + read_queue.size() != 0; round++) begin
+        pop_budget = 1;
+        wait_bcs(1 + round % 3);
+      end
+    end
+    pop_policy = PopAll;
+    drain(2000);
+    check(beats_seen - beats_before > 6 * ((NumRegions < 12) ? NumRegions : 12), $sformatf(
+          "only %0d beats for the ToA tags", beats_seen - beats_before));
+    check_totals(pulses_before, hits_before);
+    end_test(errors_before);
+  endtask
+
+  // Streaming frames with ToA, several multi-beat entries per region, with and without FIFO
+  // backpressure; every region is kept within its slot rows
+  task automatic t_stream_toa(bit backpressure);
+    int unsigned errors_before = errors;
+    longint pulses_before = pulses.size();
+    longint hits_before = report_hits_total;
+    int lengths[4] = '{8, 16, 32, 64};
+    int rows_left[NumRegions];
+    longint region_free[NumRegions];
+    longint first;
+    begin_test(backpressure ? "stream_toa_backpressure" : "stream_toa");
+    foreach (rows_left[q]) rows_left[q] = NUM_SLOT_ROWS;
+    foreach (region_free[q]) region_free[q] = 0;
+    pop_policy = backpressure ? PopNone : PopRandom;
+    cfg.toa_enable = 1'b1;
+    cfg.tot_mode = backpressure ? TOT_DUAL : TOT_LINEAR;
+    cfg.tot_knee = 4'd3;
+    wait_bcs(2);
+    first = bc_now + 2;
+    for (int index = 0; index < 4; index++) begin
+      int regions[$];
+      pick_regions((NumRegions < 10) ? NumRegions : 10, regions);
+      foreach (regions[r]) begin
+        int q = regions[r];
+        longint window = (region_free[q] > first) ? region_free[q] : first;
+        window += $urandom_range(0, 2);
+        // Rows at least four windows apart, while four slot rows are left
+        while (window < first + lengths[index] && rows_left[q] >= EntrySlotRowsMax) begin
+          region_row(q, window, toa_hit_count(), 2);
+          rows_left[q] -= EntrySlotRowsMax;
+          region_free[q] = window + 4;
+          window += 4 + $urandom_range(0, lengths[index] / 8);
+        end
+      end
+      void'(trigger_frame(first, lengths[index], take_tag(), $urandom_range(0, 3)));
+      first += lengths[index];
+    end
+
+    if (backpressure) begin
+      wait_bcs(lengths.sum() + 80);
+      for (int round = 0; round < 600 && expected.size() + read_queue.size() != 0; round++) begin
+        pop_budget = 1;
+        wait_bcs(1 + round % 3);
+      end
+    end
+    pop_policy = PopAll;
+    drain(2500);
+    check_totals(pulses_before, hits_before);
+    // Keep the setting until every row of the frames has been allocated
+    cfg.tot_mode = TOT_LINEAR;
+    cfg.tot_knee = 4'd0;
+    cfg.toa_enable = 1'b0;
+    wait_bcs(2);
+    end_test(errors_before);
+  endtask
+
+  // One frame whose windows take different ToT modes and ToA enables, written while the frame
+  // runs: the entries of one read carry their own layouts
+  task automatic t_stream_layouts();
+    int unsigned errors_before = errors;
+    longint pulses_before = pulses.size();
+    longint hits_before = report_hits_total;
+    longint first;
+    tot_mode_e modes[3] = '{TOT_LINEAR, TOT_BINARY, TOT_DUAL};
+    int regions[$];
+    begin_test("stream_layouts");
+    pop_policy = PopRandom;
+    pick_regions((NumRegions < 6) ? NumRegions : 6, regions);
+    first = bc_now + 3;
+    void'(trigger_frame(first, 32, take_tag(), 0));
+    for (int step = 0; step < 4; step++) begin
+      longint window;
+      cfg.tot_mode = modes[step%3];
+      cfg.tot_knee = 4'd2;
+      cfg.toa_enable = (step % 2 == 0);
+      wait_bcs(1);
+      window = bc_now + 2;
+      foreach (regions[r]) if ((r + step) % 3 != 0) region_row(regions[r], window, toa_hit_count(), 2);
+      wait_bcs(6);
+    end
+    cfg.tot_mode = TOT_LINEAR;
+    cfg.tot_knee = 4'd0;
+    cfg.toa_enable = 1'b0;
+    pop_policy = PopAll;
+    drain(1000);
+    check_totals(pulses_before, hits_before);
+    end_test(errors_before);
+  endtask
+
+  //--------------------------------------------------------------------------------------------
   // Main
 
   initial begin
@@ -1504,6 +1674,15 @@ module tb_core_col;
     end
     if (TRIGGERED_TESTS && group != "directed") begin
       if (only == "" || only == "random") t_random(random_bcs);
+    end
+    if (TRIGGERED_TESTS && group != "random") begin
+      if (only == "" || only == "toa_beats") t_toa_beats(1'b0);
+      if (only == "" || only == "toa_backpressure") t_toa_beats(1'b1);
+    end
+    if (STREAM_TESTS && group != "random") begin
+      if (only == "" || only == "stream_toa") t_stream_toa(1'b0);
+      if (only == "" || only == "stream_toa_backpressure") t_stream_toa(1'b1);
+      if (only == "" || only == "stream_layouts") t_stream_layouts();
     end
 
     $display("tb_core_col: %0d grants followed by the flow rule", flow_checked);
