@@ -19,7 +19,7 @@ struct RegisterField {
 
 // Stored read-write registers
 const RegisterField kStoredRegisters[] = {
-    {kRegLatency, 0x03FF, 500},     {kRegTotCtrl, 0x00F3, 0x0080},   {kRegWindowPhase, 0x000F, 0},
+    {kRegLatency, 0x03FF, 500},     {kRegTotCtrl, 0x01F3, 0x0080},   {kRegWindowPhase, 0x000F, 0},
     {kRegLanes, 0x0003, 2},         {kRegSizeCap, 0x0FFF, 256},      {kRegBusyHigh, 0x00FF, 48},
     {kRegBusyLow, 0x00FF, 16},      {kRegServiceRatio, 0x00FF, 16},  {kRegTagTimeout, 0xFFFF, 4000},
     {kRegEncCtrl, 0x0001, 0},       {kRegMonCtrl, 0x0001, 0},        {kRegAlignPeriod, 0x00FF, 64},
@@ -667,6 +667,18 @@ bool Model::cal_strobe(int64_t edge) const {
 
 int Model::tags_pending() const {
   return static_cast<int>(impl_->read_register(kRegTagsPending, impl_->now, false));
+}
+
+int Model::entries_used(int core_col, int region) const {
+  const Impl& m = *impl_;
+  if (core_col < 0 || core_col >= m.num_columns || region < 0 || region >= m.regions_per_column) return 0;
+  return m.regions[core_col * m.regions_per_column + region].used_entries;
+}
+
+int Model::slot_rows_used(int core_col, int region) const {
+  const Impl& m = *impl_;
+  if (core_col < 0 || core_col >= m.num_columns || region < 0 || region >= m.regions_per_column) return 0;
+  return m.regions[core_col * m.regions_per_column + region].used_slot_rows;
 }
 
 int Model::latency_in_force() const { return impl_->periph_latency; }

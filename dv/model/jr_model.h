@@ -17,19 +17,25 @@ struct ModelConfig {
   int num_slot_rows = 24;
 };
 
-// Chip pixel column, pixel row counted from the periphery, ToT as sent (0 when ToT is absent), and
-// the window offset of the hit in a frame event (0 in any other event)
+// Chip pixel column, pixel row counted from the periphery, ToT as sent (0 when ToT is absent), the
+// window offset of the hit in a frame event (0 in any other event), and ToA as sent (15 when the event
+// carries no ToA)
 struct Hit {
   int col;
   int row;
   int tot;
   int offset = 0;
+  int toa = 15;
 };
+
+// ToA code of a hit stored without ToA
+constexpr int kToaAbsent = 15;
 
 struct Event {
   int tag;
   int bcid;
   bool busy, tag_unknown, matrix_reset_start, tot_present;
+  bool toa_present = false;
 
   // Frame event of streaming mode: STREAM flag and frame length code of the event start
   bool stream = false;
@@ -112,6 +118,10 @@ class Model {
   bool cal_strobe(int64_t edge) const;
   bool locked() const;
   int tags_pending() const;
+
+  // Entries and slot rows that a region holds at the end of the last matrix BC run
+  int entries_used(int core_col, int region) const;
+  int slot_rows_used(int core_col, int region) const;
 
   // Latency in force in the periphery, which differs from register LATENCY while a write is held
   int latency_in_force() const;

@@ -29,6 +29,13 @@ inline int lane_count(int value) { return (value & 3) == 0 ? 1 : ((value & 3) ==
 
 enum TotMode { kTotLinear = 0, kTotDualSlope = 1, kTotBinary = 2 };
 
+// Fields that an entry stores per hit, fixed when its staging row was allocated
+struct Layout {
+  bool tot = true;
+  bool toa = false;
+  int fields() const { return (tot ? 1 : 0) + (toa ? 1 : 0); }
+};
+
 // Register addresses
 enum Address {
   kRegChipId = 0x00,
@@ -99,7 +106,9 @@ struct StagingRow {
   int64_t alloc_bc = 0;
   uint16_t hitmap = 0;
   std::array<uint8_t, kPixelsPerRegion> tot{};
+  std::array<uint8_t, kPixelsPerRegion> toa{};
   int mode = kTotLinear;
+  bool toa_enable = false;
   int measuring = 0;
   RowState state = kRowUntriggered;
   int tag = -1;
@@ -111,6 +120,8 @@ struct Entry {
   int64_t window = 0;
   uint16_t hitmap = 0;
   std::array<uint8_t, kPixelsPerRegion> tot{};
+  std::array<uint8_t, kPixelsPerRegion> toa{};
+  Layout layout;
   int tag = -1;
   int slot_rows = 0;
   int beats_sent = 0;
@@ -140,11 +151,14 @@ struct Record {
   int q = 0;
   int64_t window = 0;
   uint16_t hitmap = 0;
+  Layout layout;
   std::array<uint8_t, kPixelsPerRegion> tot{};
+  std::array<uint8_t, kPixelsPerRegion> toa{};
 };
 
 struct Beat {
   int tag = 0;
+  int index = 0;
   bool empty = false;
   bool region_first = false;
   bool region_final = false;
@@ -264,6 +278,12 @@ struct EncoderItem {
   bool enters_input = true;
   ItemKind kind = kItemStart;
   int blocks = 0;
+
+  // A record longer than one packer part: the blocks that its second part completes, and whether the
+  // packer has taken its first part
+  bool two_parts = false;
+  int second_blocks = 0;
+  bool first_taken = false;
   bool silent = false;
   bool partial = false;
   bool flushed = false;
@@ -602,9 +622,9 @@ struct Model::Impl {
   int offset_bits() const;
   int64_t record_bits(const Record& record, int column) const;
   void encode_head(const Record& record, int column);
-  void encode_tots(const Record& record);
+  void encode_fields(const Record& record);
   void make_item(EncoderItem item);
-  void hold_first_beat();
+  void hold_beat();
   void clear_encoder();
   void output_edge(int64_t edge);
   void decide_slot(int64_t edge);

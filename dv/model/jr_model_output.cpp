@@ -64,7 +64,8 @@ int64_t Model::Impl::record_bits(const Record& record, int column) const {
   int step = record.q - (new_column ? -1 : evb.previous_q);
   int64_t bits = 1 + (new_column ? 6 : 0) + region_code_bits(step) + offset_bits() +
                  tree_bits(record.hitmap, 0, kPixelsPerRegion);
-  if (evb.event.tot_present) bits += 4 * popcount16(record.hitmap);
+  int fields = (evb.event.tot_present ? 1 : 0) + (evb.event.toa_present ? 1 : 0);
+  bits += timing::kFieldBits * fields * popcount16(record.hitmap);
   return bits;
 }
 
@@ -102,20 +103,30 @@ void Model::Impl::encode_head(const Record& record, int column) {
   put_tree(stream, record.hitmap, 0, kPixelsPerRegion);
   for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
     if (!(record.hitmap >> pixel & 1)) continue;
-    int tot = evb.event.tot_present ? record.tot[pixel] : 0;
+    int tot = evb.event.tot_present && record.layout.tot ? record.tot[pixel] : 0;
+    int toa = evb.event.toa_present && record.layout.toa ? record.toa[pixel] : kToaAbsent;
     int pixel_col = column * 8 + (record.q & 1) * 4 + (pixel & 3);
     int pixel_row = (record.q >> 1) * 4 + (pixel >> 2);
-    evb.event.hits.push_back({pixel_col, pixel_row, tot, offset});
+    evb.event.hits.push_back({pixel_col, pixel_row, tot, offset, toa});
   }
   evb.last_record_column = column;
   evb.previous_q = record.q;
 }
 
-// ToT of every hit of a record, in pixel order
-void Model::Impl::encode_tots(const Record& record) {
-  if (!evb.event.tot_present) return;
-  for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
-    if (record.hitmap >> pixel & 1) evb.stream.put(record.tot[pixel], 4);
+// ToT of every hit of a record in pixel order, then its ToA; a field the entry did not store is sent as
+// 0 (ToT) or 15 (ToA), and a field the event does not carry is dropped
+void Model::Impl::encode_fields(const Record& record) {
+  if (evb.event.tot_present) {
+    for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
+      if (!(record.hitmap >> pixel & 1)) continue;
+      evb.stream.put(record.layout.tot ? record.tot[pixel] : 0, timing::kFieldBits);
+    }
+  }
+  if (evb.event.toa_present) {
+    for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
+      if (!(record.hitmap >> pixel & 1)) continue;
+      evb.stream.put(record.layout.toa ? record.toa[pixel] : kToaAbsent, timing::kFieldBits);
+    }
   }
 }
 
@@ -127,8 +138,8 @@ void Model::Impl::make_item(EncoderItem item) {
   builder_output = item;
 }
 
-// The first beat of a two-beat region occupies the builder's output register without making an item
-void Model::Impl::hold_first_beat() {
+// A beat before the last of an entry occupies the builder's output register without making an item
+void Model::Impl::hold_beat() {
   builder_output = EncoderItem{};
   builder_output.valid = true;
   builder_output.enters_input = false;
@@ -182,20 +193,26 @@ bool Model::Impl::packer_edge(int64_t edge) {
       input.flushed = true;
     }
   } else if (input.valid) {
-    bool emits = input.kind == kItemEnd || (input.kind == kItemRecord && input.blocks > 0) ||
+    // A record of two parts takes its first part in one step and the rest in the next
+    bool first_of_two = input.kind == kItemRecord && input.two_parts && !input.first_taken;
+    int part_blocks = input.kind == kItemRecord && input.two_parts && input.first_taken ? input.second_blocks
+                                                                                       : input.blocks;
+    bool emits = input.kind == kItemEnd || (input.kind == kItemRecord && part_blocks > 0) ||
                  (input.kind == kItemStart && !input.silent);
-    if (!emits) {
-      taken = true;
-    } else if (room) {
-      taken = true;
-      if (input.kind == kItemEnd) {
+    if (!emits || room) {
+      if (emits && input.kind == kItemEnd) {
         packer_output.push_back({input.silent, !input.silent, input.event_serial, input.free_tag});
-      } else {
+      } else if (emits) {
         packer_output.push_back({false, false, input.event_serial, -1});
       }
-      if (input.kind == kItemRecord) {
-        packer_pending = input.blocks - 1;
+      if (emits && input.kind == kItemRecord) {
+        packer_pending = part_blocks - 1;
         packer_pending_serial = input.event_serial;
+      }
+      if (first_of_two) {
+        input.first_taken = true;
+      } else {
+        taken = true;
       }
     }
   }
@@ -267,6 +284,7 @@ void Model::Impl::evb_start(const Read& read, int64_t edge) {
   event.tag = read.tag;
   event.busy = busy_out;
   event.tot_present = !(regs[kRegEncCtrl] & 1);
+  event.toa_present = (regs[kRegTotCtrl] >> timing::kToaEnableBit) & 1;
   event.tag_unknown = read.kind == kReadNonOwner;
   event.tag_unknown_end = event.tag_unknown;
   event.bcid_known = read.kind != kReadNonOwner && read.bcid_known;
@@ -316,13 +334,13 @@ void Model::Impl::evb_take(const Beat& beat, int64_t edge) {
     }
   }
 
-  // Hold the first beat of a two-beat region until its record is whole
+  // Hold the beats of an entry before its last one, until its record is whole
   if (!beat.region_final) {
     if (!evb.dropping_record) {
       evb.record_open = true;
       evb.open_record = beat.record;
     }
-    hold_first_beat();
+    hold_beat();
     return;
   }
   evb.record_open = false;
@@ -338,13 +356,17 @@ void Model::Impl::evb_take(const Beat& beat, int64_t edge) {
     return;
   }
 
-  // Code the whole record; the packer offers the blocks it completes
+  // Code the whole record; the packer offers the blocks that each of its parts completes
+  int64_t start_bits = evb.stream.bits;
   encode_head(beat.record, evb.column);
   evb.hits += popcount16(beat.record.hitmap);
-  encode_tots(beat.record);
+  encode_fields(beat.record);
+  int64_t first_end = std::min<int64_t>(evb.stream.bits, start_bits + timing::kPackPartBits);
   EncoderItem record;
   record.kind = kItemRecord;
-  record.blocks = static_cast<int>(evb.stream.bits / 64 - before);
+  record.blocks = static_cast<int>(first_end / 64 - before);
+  record.two_parts = evb.stream.bits > first_end;
+  record.second_blocks = static_cast<int>(evb.stream.bits / 64 - first_end / 64);
   make_item(record);
 }
 
@@ -438,7 +460,7 @@ void Model::Impl::evb_edge(int64_t edge) {
 void Model::Impl::close_reads_for_matrix_reset(int64_t edge) {
   for (Column& column : columns) column.fifo.clear();
 
-  // Drop a two-beat record whose second beat was cut
+  // Drop a record whose last beat was cut
   evb.record_open = false;
   // An end sent in this very cycle had all its beats, and goes out unflagged
   bool end_pending = evb.stage == kEvbTrailer && evb.action_edge > edge;

@@ -22,6 +22,11 @@ namespace {
 
 int popcount16(uint16_t value) { return __builtin_popcount(value); }
 
+// Slot rows of an entry: its 4-bit fields packed eight to a row
+int slot_rows_for(int hits, const Layout& layout) {
+  return (hits * layout.fields() + timing::kSlotsPerSlotRow - 1) / timing::kSlotsPerSlotRow;
+}
+
 uint32_t sample_span(int64_t from, int64_t to, int64_t base) {
   int64_t low = std::max<int64_t>(from, base);
   int64_t high = std::min<int64_t>(to, base + 13);
@@ -157,12 +162,15 @@ Beat Model::Impl::drain(Region& region, int tag, int64_t bc) {
   Entry& entry = *triggered_entry(region, tag);
   Beat beat;
   beat.tag = tag;
-  int beats = entry.slot_rows == 2 ? 2 : 1;
+  int beats = std::max(entry.slot_rows, 1);
+  beat.index = entry.beats_sent;
   beat.region_first = entry.beats_sent == 0;
   beat.record.q = region.q;
   beat.record.window = entry.window;
   beat.record.hitmap = entry.hitmap;
+  beat.record.layout = entry.layout;
   beat.record.tot = entry.tot;
+  beat.record.toa = entry.toa;
   if (++entry.beats_sent < beats) return beat;
   beat.region_final = true;
   free_entry(region, entry, bc);
@@ -235,7 +243,10 @@ void Model::Impl::region_step(Region& region, int64_t bc) {
     if (row.state == kRowDropDiscard) {
       count(region.column, kCounterTagRefused, hits);
     } else if (row.state != kRowDropExpired) {
-      int slot_rows = row.mode >= kTotBinary ? 0 : (hits + timing::kSlotsPerSlotRow - 1) / timing::kSlotsPerSlotRow;
+      Layout layout;
+      layout.tot = row.mode < kTotBinary;
+      layout.toa = row.toa_enable;
+      int slot_rows = slot_rows_for(hits, layout);
       int freed_entries = region.freed_bc == bc ? region.freed_entries : 0;
       int freed_slot_rows = region.freed_bc == bc ? region.freed_slot_rows : 0;
       bool fits = config.num_entries - region.used_entries - freed_entries >= 1 &&
@@ -253,6 +264,8 @@ void Model::Impl::region_step(Region& region, int64_t bc) {
         entry->window = row.window;
         entry->hitmap = row.hitmap;
         entry->tot = row.tot;
+        entry->toa = row.toa;
+        entry->layout = layout;
         entry->tag = row.tag;
         entry->slot_rows = slot_rows;
         entry->beats_sent = 0;
@@ -276,6 +289,7 @@ void Model::Impl::region_step(Region& region, int64_t bc) {
   int64_t low = timing::kEdgesPerBc * window + phase;
   uint16_t edges = 0;
   uint16_t last_high = 0;
+  std::array<uint8_t, kPixelsPerRegion> fine_phase{};
   uint16_t work = region.measuring | region.busy;
   for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
     if (region.next_rise[pixel] <= low + 11 || !injections.empty()) work |= 1 << pixel;
@@ -285,7 +299,8 @@ void Model::Impl::region_step(Region& region, int64_t bc) {
     Pixel& px = region.pixels[pixel];
     uint16_t bit = static_cast<uint16_t>(1 << pixel);
     uint32_t bits = window_samples(region, pixel, low, bc);
-    bool rising = (bits & ~(bits << 1) & 0x1FFE) != 0;
+    uint32_t steps = bits & ~(bits << 1) & 0x1FFE;
+    bool rising = steps != 0;
     bool last = (bits >> 12) & 1;
 
     if (region.busy & bit) {
@@ -312,6 +327,9 @@ void Model::Impl::region_step(Region& region, int64_t bc) {
     if (rising) {
       edges |= 1 << pixel;
       if (last) last_high |= 1 << pixel;
+
+      // Fine phase: position of the first rising step in the window, bit 1 being the window's first sample
+      fine_phase[pixel] = static_cast<uint8_t>(__builtin_ctz(steps) - 1);
     }
   }
   if (!edges) return;
@@ -340,6 +358,7 @@ void Model::Impl::region_step(Region& region, int64_t bc) {
   int tot_ctrl = matrix_value(matrix_tot_ctrl, bc);
   int mode = tot_ctrl & 3;
   int knee = std::max((tot_ctrl >> 4) & 15, 1);
+  bool toa_enable = (tot_ctrl >> timing::kToaEnableBit) & 1;
   int saturation = saturation_count(mode, knee);
   int row_index = -1;
   for (int index = 0; index < timing::kStagingRows; ++index) {
@@ -356,6 +375,10 @@ void Model::Impl::region_step(Region& region, int64_t bc) {
     row.alloc_bc = bc;
     row.hitmap = edges;
     row.mode = mode;
+    row.toa_enable = toa_enable;
+    for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
+      row.toa[pixel] = static_cast<uint8_t>(toa_enable && (edges >> pixel & 1) ? fine_phase[pixel] : kToaAbsent);
+    }
     size_t index_slot = static_cast<size_t>(window & (kTimestampSpan - 1));
     if (window_index_window[index_slot] != window) {
       window_index_window[index_slot] = window;

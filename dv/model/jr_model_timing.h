@@ -16,6 +16,8 @@ constexpr int kReadHoldMargin = 2;
 constexpr int kWindowLag = 3;
 constexpr int kStagingRows = 3;
 constexpr int kSlotsPerSlotRow = 8;
+constexpr int kFieldBits = 4;
+constexpr int kToaEnableBit = 8;
 constexpr int kSegmentRegionRows = 16;
 constexpr int kSegmentTagQueue = 4;
 constexpr int kColumnFifoDepth = 8;
@@ -67,6 +69,9 @@ constexpr int kCreditReturnBcs = 2;
 constexpr int kEvbFirstBeatEdges = 2;
 constexpr int kEvbEndAfterLastBeatEdges = 1;
 constexpr int kEvbNextEventEdges = 1;
+
+// The packer takes a region record of up to this many coded bits in one step, and a longer one in two
+constexpr int kPackPartBits = 118;
 
 // Encoder: the builder's output register, a two-item input buffer, four code stages and the packer's
 // input register, then an output buffer of four blocks in front of the block queue
