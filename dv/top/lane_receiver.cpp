@@ -175,7 +175,7 @@ void LaneReceiver::process(int64_t edge) {
 
 bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool tot_present,
                      int core_cols, int region_rows, std::vector<ReceivedHit>& hits,
-                     std::string& error, int offset_bits) {
+                     std::string& error, int offset_bits, bool toa_present) {
   BitReader reader(bits, valid_bits);
   bool frame_event = offset_bits > 0;
   int previous_column = -1;
@@ -248,18 +248,26 @@ bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool t
     }
     previous_offset = offset;
 
-    // Hitmap and ToT
+    // Hitmap, then the ToT of every hit, then the ToA of every hit
     uint16_t hitmap = 0;
     decode_tree(reader, 0, kPixelsPerRegion, hitmap);
+    size_t first_hit = hits.size();
     for (int pixel = 0; pixel < kPixelsPerRegion; pixel++) {
       if (!(hitmap >> pixel & 1)) continue;
       ReceivedHit hit;
       hit.col = previous_column * kPixelColsPerCoreCol + (region % 2) * kPixelColsPerRegion +
                 pixel % kPixelColsPerRegion;
       hit.row = (region / 2) * kPixelRowsPerRegion + pixel / kPixelColsPerRegion;
-      hit.tot = tot_present ? reader.read(4) : 0;
+      hit.tot = tot_present ? reader.read(kFieldBits) : 0;
       hit.offset = offset;
       hits.push_back(hit);
+    }
+    for (size_t index = first_hit; toa_present && index < hits.size(); index++) {
+      hits[index].toa = reader.read(kFieldBits);
+      if (hits[index].toa > kToaMax && hits[index].toa != kToaAbsent && !reader.overrun()) {
+        error = "ToA code " + std::to_string(hits[index].toa) + ", which is never used" + where;
+        return false;
+      }
     }
     if (reader.overrun()) {
       error = "record runs past the valid bits" + std::string(where);
@@ -476,7 +484,7 @@ void BlockStream::take_block(const Block& block) {
     case kBlockEventStart:
       if (reserved) event_blocks_in_reserved_++;
       if (in_event_) error("event start inside an event of tag " + std::to_string(event_.tag));
-      if (payload & ~0x7FFFF3FFFull) error("event start with unused bits set: " + hex(payload));
+      if (payload & ~0xFFFFF3FFFull) error("event start with unused bits set: " + hex(payload));
       event_ = ReceivedEvent();
       event_.tag = static_cast<int>((payload >> 8) & 63);
       event_.bcid = static_cast<int>((payload >> 16) & 0xFFF);
@@ -486,6 +494,7 @@ void BlockStream::take_block(const Block& block) {
       event_.tot_present = (payload >> 31) & 1;
       event_.stream = (payload >> 32) & 1;
       event_.frame_code = static_cast<int>((payload >> 33) & 3);
+      event_.toa_present = (payload >> 35) & 1;
       if (!event_.stream && event_.frame_code != 0) {
         error("event start of tag " + std::to_string(event_.tag) + " carries a frame length code without STREAM");
       }
@@ -538,7 +547,7 @@ void BlockStream::take_block(const Block& block) {
       std::string decode_error;
       int offset_bits = event_.stream ? frame_offset_bits(event_.frame_code) : 0;
       if (!decode_hit_data(event_bits_, valid_bits, event_.tot_present, core_cols_, region_rows_,
-                           event_.hits, decode_error, offset_bits)) {
+                           event_.hits, decode_error, offset_bits, event_.toa_present)) {
         error(where + decode_error);
       }
       int hits = static_cast<int>(event_.hits.size());

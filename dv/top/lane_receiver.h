@@ -47,11 +47,17 @@ class LaneReceiver {
   std::deque<Block> blocks_;
 };
 
+// ToA field of the hit data: 4 bits, fine phases 0 to 11, and 15 for a hit stored without ToA
+constexpr int kFieldBits = 4;
+constexpr int kToaMax = 11;
+constexpr int kToaAbsent = 15;
+
 struct ReceivedHit {
   int col = 0;
   int row = 0;
   int tot = 0;
   int offset = 0;  // window offset in a frame event, else 0
+  int toa = kToaAbsent;  // ToA code as sent, 15 in an event without TOA_PRESENT
 };
 
 struct ReceivedEvent {
@@ -62,6 +68,7 @@ struct ReceivedEvent {
   bool tag_unknown = false;
   bool matrix_reset_start = false;
   bool tot_present = false;
+  bool toa_present = false;
   bool stream = false;
   int frame_code = 0;
   bool truncated = false;
@@ -89,10 +96,11 @@ struct ServiceWord {
 using ErrorReport = std::function<void(const std::string&)>;
 
 // Hit data of one event, decoded into hits. A frame event has offset_bits of window
-// offset in every record (log2 of the frame length), any other event none.
+// offset in every record (log2 of the frame length), any other event none. With
+// TOA_PRESENT every record carries a ToA field after its ToT field.
 bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool tot_present,
                      int core_cols, int region_rows, std::vector<ReceivedHit>& hits,
-                     std::string& error, int offset_bits = 0);
+                     std::string& error, int offset_bits = 0, bool toa_present = false);
 
 // Frame length 8 x 2^code BCs, and the window offset bits of its records
 constexpr int kFrameLengthMin = 8;

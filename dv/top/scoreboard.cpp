@@ -19,7 +19,7 @@ constexpr size_t kResyncWindow = 6;
 std::string describe(const ReceivedEvent& event) {
   std::ostringstream text;
   text << "tag " << event.tag << " bcid " << event.bcid << " flags start " << event.busy
-       << event.tag_unknown << event.matrix_reset_start << event.tot_present;
+       << event.tag_unknown << event.matrix_reset_start << event.tot_present << event.toa_present;
   if (event.stream) text << " stream frame code " << event.frame_code;
   text << " end "
        << event.truncated << event.matrix_reset_end << event.tag_unknown_end << " hits "
@@ -30,7 +30,7 @@ std::string describe(const ReceivedEvent& event) {
 std::string describe(const jr::Event& event) {
   std::ostringstream text;
   text << "tag " << event.tag << " bcid " << event.bcid << " flags start " << event.busy
-       << event.tag_unknown << event.matrix_reset_start << event.tot_present;
+       << event.tag_unknown << event.matrix_reset_start << event.tot_present << event.toa_present;
   if (event.stream) text << " stream frame code " << event.frame_code;
   text << " end "
        << event.truncated << event.matrix_reset_end << event.tag_unknown_end << " hits "
@@ -94,6 +94,7 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
   field("TAG_UNKNOWN (start)", received.tag_unknown, expected.tag_unknown);
   field("MATRIX_RESET (start)", received.matrix_reset_start, expected.matrix_reset_start);
   field("TOT_PRESENT", received.tot_present, expected.tot_present);
+  field("TOA_PRESENT", received.toa_present, expected.toa_present);
   field("STREAM", received.stream, expected.stream);
   field("frame length code", received.frame_code, expected.frame_code);
   field("TRUNCATED", received.truncated, expected.truncated);
@@ -108,11 +109,12 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
   for (size_t i = 0; i < common; i++) {
     const auto& seen = received.hits[i];
     const auto& wanted = expected.hits[i];
-    if (seen.col != wanted.col || seen.row != wanted.row || seen.tot != wanted.tot || seen.offset != wanted.offset) {
+    if (seen.col != wanted.col || seen.row != wanted.row || seen.tot != wanted.tot || seen.offset != wanted.offset ||
+        seen.toa != wanted.toa) {
       std::ostringstream text;
-      text << "hit " << i << " (" << seen.col << "," << seen.row << ") ToT " << seen.tot << " offset "
-           << seen.offset << " expected (" << wanted.col << "," << wanted.row << ") ToT " << wanted.tot
-           << " offset " << wanted.offset;
+      text << "hit " << i << " (" << seen.col << "," << seen.row << ") ToT " << seen.tot << " ToA " << seen.toa
+           << " offset " << seen.offset << " expected (" << wanted.col << "," << wanted.row << ") ToT " << wanted.tot
+           << " ToA " << wanted.toa << " offset " << wanted.offset;
       differences.push_back(text.str());
       break;
     }
@@ -143,11 +145,13 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
     for (size_t i = 0; i < received.hits.size() && i < kHitsShownMax; i++) {
       const auto& hit = received.hits[i];
       seen_hits += " (" + std::to_string(hit.col) + "," + std::to_string(hit.row) + ")" + std::to_string(hit.tot);
+      if (received.toa_present) seen_hits += "/" + std::to_string(hit.toa);
       if (received.stream) seen_hits += "@" + std::to_string(hit.offset);
     }
     for (size_t i = 0; i < expected.hits.size() && i < kHitsShownMax; i++) {
       const auto& hit = expected.hits[i];
       expected_hits += " (" + std::to_string(hit.col) + "," + std::to_string(hit.row) + ")" + std::to_string(hit.tot);
+      if (expected.toa_present) expected_hits += "/" + std::to_string(hit.toa);
       if (expected.stream) expected_hits += "@" + std::to_string(hit.offset);
     }
     std::printf("  seen hits    %s\n  expected hits%s\n", seen_hits.c_str(), expected_hits.c_str());
