@@ -669,16 +669,10 @@ int Model::tags_pending() const {
   return static_cast<int>(impl_->read_register(kRegTagsPending, impl_->now, false));
 }
 
-int Model::entries_used(int core_col, int region) const {
-  const Impl& m = *impl_;
-  if (core_col < 0 || core_col >= m.num_columns || region < 0 || region >= m.regions_per_column) return 0;
-  return m.regions[core_col * m.regions_per_column + region].used_entries;
-}
+int Model::entries_used(int core_col, int region, int64_t bc) const { return impl_->region_fill(core_col, region, bc, false); }
 
-int Model::slot_rows_used(int core_col, int region) const {
-  const Impl& m = *impl_;
-  if (core_col < 0 || core_col >= m.num_columns || region < 0 || region >= m.regions_per_column) return 0;
-  return m.regions[core_col * m.regions_per_column + region].used_slot_rows;
+int Model::slot_rows_used(int core_col, int region, int64_t bc) const {
+  return impl_->region_fill(core_col, region, bc, true);
 }
 
 int Model::latency_in_force() const { return impl_->periph_latency; }

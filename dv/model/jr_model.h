@@ -18,14 +18,14 @@ struct ModelConfig {
 };
 
 // Chip pixel column, pixel row counted from the periphery, ToT as sent (0 when ToT is absent), the
-// window offset of the hit in a frame event (0 in any other event), and ToA as sent (15 when the event
-// carries no ToA)
+// window offset of the hit in a frame event (0 in any other event), and ToA as sent (15 for a hit stored
+// without ToA, 0 when the event carries no ToA)
 struct Hit {
   int col;
   int row;
   int tot;
   int offset = 0;
-  int toa = 15;
+  int toa = 0;
 };
 
 // ToA code of a hit stored without ToA
@@ -119,9 +119,10 @@ class Model {
   bool locked() const;
   int tags_pending() const;
 
-  // Entries and slot rows that a region holds at the end of the last matrix BC run
-  int entries_used(int core_col, int region) const;
-  int slot_rows_used(int core_col, int region) const;
+  // Entries and slot rows that region q of a core column holds at the start of BC bc, for the last few
+  // BCs up to now() / 12; -1 outside that range
+  int entries_used(int core_col, int region, int64_t bc) const;
+  int slot_rows_used(int core_col, int region, int64_t bc) const;
 
   // Latency in force in the periphery, which differs from register LATENCY while a write is held
   int latency_in_force() const;

@@ -426,6 +426,12 @@ struct Model::Impl {
   int64_t occupancy_origin = 0;
   std::vector<uint32_t> histogram;
 
+  // Entries and slot rows of every region at the start of each of the last few BCs
+  static constexpr int kFillHistory = 8;
+  std::array<int64_t, kFillHistory> fill_bc{};
+  std::array<std::vector<uint8_t>, kFillHistory> entry_fill;
+  std::array<std::vector<uint8_t>, kFillHistory> slot_row_fill;
+
   // Pixel configuration (current, and as seen by the samplers three BCs later)
   std::vector<std::vector<uint8_t>> pixel_cfg;
   std::vector<std::vector<uint8_t>> pixel_view;
@@ -597,6 +603,8 @@ struct Model::Impl {
   void set_pending(Region& region, int tag, bool value);
   void apply_config_step(const ConfigStep& step, std::vector<std::vector<uint8_t>>& store, bool capture);
   void sample_occupancy(int64_t bc);
+  void record_fill(int64_t bc);
+  int region_fill(int column, int q, int64_t bc, bool slot_rows) const;
   void reschedule_expiry(int64_t bc);
   int pixel_config_view(int pixel_col, int pixel_row) const;
 

@@ -104,7 +104,8 @@ void Model::Impl::encode_head(const Record& record, int column) {
   for (int pixel = 0; pixel < kPixelsPerRegion; ++pixel) {
     if (!(record.hitmap >> pixel & 1)) continue;
     int tot = evb.event.tot_present && record.layout.tot ? record.tot[pixel] : 0;
-    int toa = evb.event.toa_present && record.layout.toa ? record.toa[pixel] : kToaAbsent;
+    int toa = 0;
+    if (evb.event.toa_present) toa = record.layout.toa ? record.toa[pixel] : kToaAbsent;
     int pixel_col = column * 8 + (record.q & 1) * 4 + (pixel & 3);
     int pixel_row = (record.q >> 1) * 4 + (pixel >> 2);
     evb.event.hits.push_back({pixel_col, pixel_row, tot, offset, toa});

@@ -463,9 +463,34 @@ void Model::Impl::sample_occupancy(int64_t bc) {
   }
 }
 
+// Region fill at the start of a BC, kept for the checker signals of the testbench
+
+void Model::Impl::record_fill(int64_t bc) {
+  size_t slot = static_cast<size_t>(bc & (kFillHistory - 1));
+  fill_bc[slot] = bc;
+  entry_fill[slot].resize(regions.size());
+  slot_row_fill[slot].resize(regions.size());
+  for (size_t id = 0; id < regions.size(); ++id) {
+    entry_fill[slot][id] = static_cast<uint8_t>(regions[id].used_entries);
+    slot_row_fill[slot][id] = static_cast<uint8_t>(regions[id].used_slot_rows);
+  }
+}
+
+int Model::Impl::region_fill(int column, int q, int64_t bc, bool slot_rows) const {
+  if (column < 0 || column >= num_columns || q < 0 || q >= regions_per_column) return -1;
+  size_t id = static_cast<size_t>(column * regions_per_column + q);
+
+  // The BC after the last one run starts with the regions as they stand
+  if (bc == matrix_bc + 1) return slot_rows ? regions[id].used_slot_rows : regions[id].used_entries;
+  size_t slot = static_cast<size_t>(bc & (kFillHistory - 1));
+  if (bc < 0 || bc > matrix_bc || fill_bc[slot] != bc || entry_fill[slot].empty()) return -1;
+  return slot_rows ? slot_row_fill[slot][id] : entry_fill[slot][id];
+}
+
 // One matrix BC
 
 void Model::Impl::matrix_step(int64_t bc) {
+  record_fill(bc);
   matrix_bc = bc;
 
   // Restart the occupancy pointer when the matrix leaves reset

@@ -57,7 +57,7 @@ struct ReceivedHit {
   int row = 0;
   int tot = 0;
   int offset = 0;  // window offset in a frame event, else 0
-  int toa = kToaAbsent;  // ToA code as sent, 15 in an event without TOA_PRESENT
+  int toa = 0;     // ToA code as sent, 0 in an event without TOA_PRESENT
 };
 
 struct ReceivedEvent {
