@@ -23,6 +23,8 @@ TESTS += model/test/test_model
 model/test/test_model.top := jr_model_test_top
 TESTS += model/test/test_model_random
 model/test/test_model_random.top := jr_model_test_top
+TESTS += model/test/test_model_toa
+model/test/test_model_toa.top := jr_model_test_top
 
 # Event builder and encoder unit testbenches
 TESTS += unit/enc/tb_enc

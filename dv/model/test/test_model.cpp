@@ -41,33 +41,6 @@ constexpr int kStatusStreaming = 8;
 
 ModelConfig slice() { return ModelConfig{2, 8}; }
 
-// Trigger frame for one command BC: frame at 4 floor(c / 4), tag {base, c mod 4}
-void trigger(Bench& bench, int64_t command_bc, int base) {
-  int position = static_cast<int>(command_bc % 4);
-  bench.send(command_bc - position, command::trigger(8 >> position, base));
-}
-
-// Hit pulse that starts one sample into window w and stays high for this many samples
-void hit(Bench& bench, int col, int row, int64_t window, int64_t length) {
-  bench.pulse(col, row, kEdgesPerBc * window + 1, length);
-}
-
-std::vector<uint64_t> payload_from_bits(const std::string& bits) {
-  std::vector<uint64_t> words((bits.size() + 63) / 64, 0);
-  for (size_t j = 0; j < bits.size(); ++j) {
-    if (bits[j] == '1') words[j / 64] |= 1ull << (j % 64);
-  }
-  return words;
-}
-
-void expect_counters(Checker& check, Model& model, int col, const std::vector<uint64_t>& expected) {
-  static const char* names[] = {"hits", "STAGING_FULL", "BUFFER_FULL", "TAG_REFUSED", "TAG_TIMEOUT", "TRUNCATED"};
-  for (int counter = 0; counter < kNumColumnCounters; ++counter) {
-    check.equal(static_cast<int64_t>(model.column_counter(col, counter)), static_cast<int64_t>(expected[counter]),
-                std::string("column ") + std::to_string(col) + " " + names[counter]);
-  }
-}
-
 // Symbol table and frame builders against the specification's table
 
 void test_symbols(Checker& check) {
