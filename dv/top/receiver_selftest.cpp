@@ -23,6 +23,7 @@ struct Record {
   uint16_t hitmap;
   std::vector<int> tots;
   int offset = 0;
+  std::vector<int> toas;
 };
 
 struct TestEvent {
@@ -32,6 +33,7 @@ struct TestEvent {
   std::vector<Record> records;
   bool stream = false;
   int frame_code = 0;
+  bool toa_present = false;
 };
 
 class BitWriter {
@@ -79,14 +81,17 @@ std::vector<uint8_t> encode_hits(const TestEvent& event, std::vector<ReceivedHit
     }
     if (event.stream) writer.put(record.offset, 3 + event.frame_code);
     encode_tree(writer, record.hitmap, 0, 16);
-    size_t tot_index = 0;
+    size_t hit_index = 0;
     for (int pixel = 0; pixel < 16; pixel++) {
       if (!((record.hitmap >> pixel) & 1)) continue;
-      int tot = event.tot_present ? record.tots[tot_index++] : 0;
+      int tot = event.tot_present ? record.tots[hit_index] : 0;
+      int toa = event.toa_present ? record.toas[hit_index] : 0;
+      hit_index++;
       if (event.tot_present) writer.put(tot, 4);
       hits.push_back({record.core_col * 8 + (record.region % 2) * 4 + pixel % 4,
-                      (record.region / 2) * 4 + pixel / 4, tot, event.stream ? record.offset : 0});
+                      (record.region / 2) * 4 + pixel / 4, tot, event.stream ? record.offset : 0, toa});
     }
+    for (size_t index = 0; event.toa_present && index < record.toas.size(); index++) writer.put(record.toas[index], 4);
     previous_col = record.core_col;
     previous_region = record.region;
   }
@@ -214,6 +219,27 @@ std::vector<CodedEvent> hand_coded_frame_events() {
 
   // 8-BC frame without hits
   events.push_back({{0, 8, true, {}, true, 0}, {}, {}});
+
+  // Triggered event with ToT and ToA: pixels 0 and 3 of q 0, then all of q 1
+  CodedEvent toa{{5, 100, true, {}, false, 0, true}, {}, {}};
+  std::string tot_all = "0001 0001 0001 0001 0001 0001 0001 0001 0001 0001 0001 0001 0001 0001 0001 0001";
+  std::string toa_all = "0000 0001 0010 0011 0100 0101 0110 0111 1000 1001 1010 1011 1111 1111 1111 1111";
+  toa.bits = bits_of(
+      "1 000001 1 0011010 0011 0100 1111 1011"      // column 1, q 0, pixels 0 and 3, ToT 3 and 4, ToA 15 and 11
+      "0 1 " + all_pixels + " " + tot_all + " " + toa_all);  // q 1, every pixel
+  toa.hits.push_back({8, 0, 3, 0, 15});
+  toa.hits.push_back({11, 0, 4, 0, 11});
+  for (int pixel = 0; pixel < 16; pixel++) toa.hits.push_back({12 + pixel % 4, pixel / 4, 1, 0, pixel < 12 ? pixel : 15});
+  events.push_back(toa);
+
+  // 32-BC frame with ToA and without ToT
+  CodedEvent frame_toa{{9, 64, false, {}, true, 2, true}, {}, {}};
+  frame_toa.bits = bits_of(
+      "1 000000 1 00111 0000 0101"   // column 0, q 0, offset 7, pixel 0, ToA 5
+      "0 001 11111 00010 1111");     // q 0 again, offset 31, pixel 1, ToA 15
+  frame_toa.hits.push_back({0, 0, 0, 7, 5});
+  frame_toa.hits.push_back({1, 0, 0, 31, 15});
+  events.push_back(frame_toa);
   return events;
 }
 
@@ -241,6 +267,18 @@ int malformed_frame_records() {
       errors++;
     }
   }
+
+  // ToA codes 12 to 14 are never sent, and a record cut inside its ToA field runs past the valid bits
+  const char* toa_cases[] = {"1 000000 1 0000 0001 1100", "1 000000 1 0000 0001 1110", "1 000000 1 0000 0001 11"};
+  for (const char* text : toa_cases) {
+    std::vector<uint8_t> bits = bits_of(text);
+    std::vector<ReceivedHit> hits;
+    std::string error;
+    if (harness::decode_hit_data(bits, bits.size(), true, kCoreCols, kRegionRows, hits, error, 0, true)) {
+      std::printf("ERROR ToA record %s was accepted\n", text);
+      errors++;
+    }
+  }
   return errors;
 }
 
@@ -248,7 +286,7 @@ int malformed_frame_records() {
 TestEvent random_frame_event(std::mt19937& random, int index) {
   int code = index % 4;
   int length = 8 << code;
-  TestEvent event{(index * 5) % 64, (index * length) % 4096, index % 3 != 1, {}, true, code};
+  TestEvent event{(index * 5) % 64, (index * length) % 4096, index % 3 != 1, {}, true, code, index % 5 < 2};
   for (int col = 0; col < kCoreCols; col++) {
     int region = -1;
     while (true) {
@@ -258,9 +296,10 @@ TestEvent random_frame_event(std::mt19937& random, int index) {
       while (offset < length) {
         uint16_t hitmap = static_cast<uint16_t>(random() & 0xFFFF);
         if (hitmap == 0) hitmap = 0x8000;
-        Record record{col, region, hitmap, {}, offset};
+        Record record{col, region, hitmap, {}, offset, {}};
         for (int pixel = 0; pixel < 16; pixel++) {
           if ((hitmap >> pixel) & 1) record.tots.push_back(static_cast<int>(random() % 16));
+          if ((hitmap >> pixel) & 1) record.toas.push_back(static_cast<int>(random() % 13) == 12 ? 15 : static_cast<int>(random() % 12));
         }
         event.records.push_back(record);
         if (random() % 2 == 0) break;
@@ -278,7 +317,7 @@ void queue_event(Transmitter& transmitter, const TestEvent& event, const std::ve
   // Start, data and end blocks, with service words in between
   transmitter.queue({false, harness::kBlockEventStart | (uint64_t(event.tag) << 8) | (uint64_t(event.bcid) << 16) |
                                 (uint64_t(event.tot_present) << 31) | (uint64_t(event.stream) << 32) |
-                                (uint64_t(event.frame_code) << 33)});
+                                (uint64_t(event.frame_code) << 33) | (uint64_t(event.toa_present) << 35)});
   for (size_t block = 0; block < blocks; block++) {
     uint64_t payload = 0;
     for (size_t bit = 0; bit < 64 && block * 64 + bit < bits.size(); bit++) {
@@ -310,7 +349,7 @@ int receiver_selftest() {
     std::vector<TestEvent> sent;
     std::vector<std::vector<ReceivedHit>> expected_hits;
     for (int e = 0; e < 90; e++) {
-      TestEvent event{e % 64, (e * 37) % 4096, e % 3 != 0, {}};
+      TestEvent event{e % 64, (e * 37) % 4096, e % 3 != 0, {}, false, 0, e % 4 >= 2};
       if (e >= 60) {
         event = random_frame_event(random, e);
       } else {
@@ -321,9 +360,11 @@ int receiver_selftest() {
             if (region >= 2 * kRegionRows || random() % 4 == 0) break;
             uint16_t hitmap = e == 5 ? 0xFFFF : static_cast<uint16_t>(random() & 0xFFFF);
             if (hitmap == 0) hitmap = 1;
-            Record record{col, region, hitmap, {}};
+            Record record{col, region, hitmap, {}, 0, {}};
             for (int pixel = 0; pixel < 16; pixel++) {
-              if ((hitmap >> pixel) & 1) record.tots.push_back(static_cast<int>(random() % 16));
+              if (!((hitmap >> pixel) & 1)) continue;
+              record.tots.push_back(static_cast<int>(random() % 16));
+              record.toas.push_back(random() % 4 == 0 ? 15 : static_cast<int>(random() % 12));
             }
             event.records.push_back(record);
           }
@@ -361,11 +402,12 @@ int receiver_selftest() {
     for (size_t i = 0; i < events.size() && i < sent.size(); i++) {
       const auto& event = events[i];
       bool same = event.tag == sent[i].tag && event.bcid == sent[i].bcid && event.stream == sent[i].stream &&
-                  event.frame_code == sent[i].frame_code && event.hits.size() == expected_hits[i].size();
+                  event.frame_code == sent[i].frame_code && event.toa_present == sent[i].toa_present &&
+                  event.hits.size() == expected_hits[i].size();
       for (size_t h = 0; same && h < event.hits.size(); h++) {
         const ReceivedHit& wanted = expected_hits[i][h];
         same = event.hits[h].col == wanted.col && event.hits[h].row == wanted.row && event.hits[h].tot == wanted.tot &&
-               event.hits[h].offset == wanted.offset;
+               event.hits[h].offset == wanted.offset && event.hits[h].toa == wanted.toa;
       }
       if (!same) {
         std::printf("ERROR %d lanes: %s event %zu decoded wrongly\n", lanes, sent[i].stream ? "frame" : "triggered", i);
