@@ -1,9 +1,11 @@
-// Triggered entries left in the regions
+// Region checker signals read by the harness
 
 #include "region_check.h"
 
+#include <cstdlib>
 #include <cstring>
 #include <set>
+#include <utility>
 
 #include "verilated_vpi.h"
 
@@ -29,45 +31,106 @@ vpiHandle signal_named(vpiHandle scope, const char* name) {
   return nullptr;
 }
 
-// Generate blocks show as internal scopes, instances as modules; visit each scope once
-void visit(vpiHandle scope, std::set<std::string>& seen, std::vector<RegionTriggered>& found,
-           std::string& error) {
-  const char* full_name = vpi_get_str(vpiFullName, scope);
-  std::string name = full_name ? full_name : "";
-  if (!seen.insert(name).second) return;
+struct Found {
+  std::string scope;
+  vpiHandle signal;
+};
 
-  // Read the count of a checker scope
-  if (vpiHandle signal = signal_named(scope, kCountName)) {
-    int width = vpi_get(vpiSize, signal);
-    if (width != kCountWidth && error.empty()) {
-      error = name + "." + kCountName + " is " + std::to_string(width) + " bits wide, expected " +
-              std::to_string(kCountWidth);
-    }
-    s_vpi_value value;
-    value.format = vpiIntVal;
-    vpi_get_value(signal, &value);
-    found.push_back({name, value.value.integer});
-  }
+// Generate blocks show as internal scopes, instances as modules; visit each scope once
+void visit(vpiHandle scope, const char* name, std::set<std::string>& seen, std::vector<Found>& found) {
+  const char* full_name = vpi_get_str(vpiFullName, scope);
+  std::string scope_name = full_name ? full_name : "";
+  if (!seen.insert(scope_name).second) return;
+  if (vpiHandle signal = signal_named(scope, name)) found.push_back({scope_name, signal});
 
   for (int kind : {vpiModule, vpiInternalScope}) {
     vpiHandle children = vpi_iterate(kind, scope);
     if (!children) continue;
-    while (vpiHandle child = vpi_scan(children)) visit(child, seen, found, error);
+    while (vpiHandle child = vpi_scan(children)) visit(child, name, seen, found);
   }
 }
 
-}  // namespace
-
-std::vector<RegionTriggered> read_region_triggered_counts(std::string& error) {
-  std::vector<RegionTriggered> found;
+std::vector<Found> find_signals(const char* name, int width, std::string& error) {
+  std::vector<Found> found;
   std::set<std::string> seen;
   vpiHandle tops = vpi_iterate(vpiModule, nullptr);
   if (!tops) {
     error = "the simulator lists no top scope through public access";
     return found;
   }
-  while (vpiHandle top = vpi_scan(tops)) visit(top, seen, found, error);
+  while (vpiHandle top = vpi_scan(tops)) visit(top, name, seen, found);
+  for (const auto& item : found) {
+    int size = vpi_get(vpiSize, item.signal);
+    if (size != width && error.empty()) {
+      error = item.scope + "." + name + " is " + std::to_string(size) + " bits wide, expected " + std::to_string(width);
+    }
+  }
   return found;
+}
+
+int value_of(vpiHandle signal) {
+  s_vpi_value value;
+  value.format = vpiIntVal;
+  vpi_get_value(signal, &value);
+  return value.value.integer;
+}
+
+// Core column, region row and region column from the first three indices of a scope name,
+// as in jr_top.gen_col[j].u_core_col.g_row[r].g_col[c]...
+bool place_of(const std::string& scope, int& core_col, int& region) {
+  int indices[3];
+  int count = 0;
+  size_t position = 0;
+  while (count < 3 && (position = scope.find('[', position)) != std::string::npos) {
+    indices[count++] = std::atoi(scope.c_str() + position + 1);
+    position++;
+  }
+  if (count < 3) return false;
+  core_col = indices[0];
+  region = 2 * indices[1] + indices[2];
+  return true;
+}
+
+}  // namespace
+
+std::vector<RegionTriggered> read_region_triggered_counts(std::string& error) {
+  std::vector<RegionTriggered> counts;
+  for (const auto& item : find_signals(kCountName, kCountWidth, error)) {
+    counts.push_back({item.scope, value_of(item.signal)});
+  }
+  return counts;
+}
+
+struct RegionSignal::Handles {
+  bool searched = false;
+  std::vector<vpiHandle> signals;
+};
+
+RegionSignal::RegionSignal(std::string name, int width)
+    : name_(std::move(name)), width_(width), handles_(std::make_unique<Handles>()) {}
+
+RegionSignal::~RegionSignal() = default;
+
+const std::vector<RegionValue>& RegionSignal::read(std::string& error) {
+  // Search the scopes once
+  if (!handles_->searched) {
+    handles_->searched = true;
+    for (const auto& item : find_signals(name_.c_str(), width_, error_)) {
+      RegionValue value;
+      value.scope = item.scope;
+      if (!place_of(item.scope, value.core_col, value.region) && error_.empty()) {
+        error_ = "no core column and region in the scope name " + item.scope;
+      }
+      values_.push_back(value);
+      handles_->signals.push_back(item.signal);
+    }
+    if (values_.empty() && error_.empty()) error_ = "no region checker exposes " + name_;
+  }
+
+  // Read every handle again
+  error = error_;
+  for (size_t i = 0; i < values_.size(); i++) values_[i].value = value_of(handles_->signals[i]);
+  return values_;
 }
 
 }  // namespace harness

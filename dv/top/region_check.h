@@ -1,7 +1,8 @@
-// Triggered entries left in the regions
+// Region checker signals read by the harness
 
 #pragma once
 
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -16,5 +17,34 @@ struct RegionTriggered {
 // Find the count in every region checker of the simulated design, by iterating its scopes
 // through the simulator's public access. The signal must be made public at build time.
 std::vector<RegionTriggered> read_region_triggered_counts(std::string& error);
+
+// One value of a named signal in every region checker, with the region's place in the matrix
+struct RegionValue {
+  std::string scope;
+  int core_col = -1;
+  int region = -1;  // q, from the region row and region column of the scope
+  int value = 0;
+};
+
+// A named checker signal of every region. The scopes are searched once, on the first read, and
+// the same handles are read again on every later read of the same simulated design.
+class RegionSignal {
+ public:
+  RegionSignal(std::string name, int width);
+  ~RegionSignal();
+  RegionSignal(const RegionSignal&) = delete;
+  RegionSignal& operator=(const RegionSignal&) = delete;
+
+  // Values in the order of the scopes found; error tells why none could be read
+  const std::vector<RegionValue>& read(std::string& error);
+
+ private:
+  struct Handles;
+  std::string name_;
+  int width_;
+  std::unique_ptr<Handles> handles_;
+  std::vector<RegionValue> values_;
+  std::string error_;
+};
 
 }  // namespace harness
