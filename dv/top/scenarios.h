@@ -26,5 +26,6 @@ std::vector<Scenario> random_stress_scenarios();
 std::vector<Scenario> staggered_scenarios();
 std::vector<Scenario> full_matrix_scenarios();
 std::vector<Scenario> streaming_scenarios();
+std::vector<Scenario> toa_scenarios();
 
 }  // namespace harness

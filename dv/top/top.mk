@@ -6,7 +6,8 @@
 # make -f dv/top/top.mk top-full-latency      read-to-last-block percentile over FULL_SEEDS run side by side
 # make -f dv/top/top.mk model-stats           reference model alone at the design point (MODEL_SIZE=50x96)
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
-# make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random)
+# make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random,
+#                                             streaming, toa)
 # make -f dv/top/top.mk top-stream-random     long random streaming mix on RANDOM_SEEDS, outside CI
 # make -f dv/top/top.mk top-reset-sweeps      reset phase sweeps of suite streaming_long, outside CI
 # make -f dv/top/top.mk top-stream-sweeps      the other scenarios of suite streaming_long, outside CI
