@@ -23,11 +23,16 @@ module tb_core_col;
   // The broadcast timestamps are valid after a matrix reset that lasts the delay line
   localparam int unsigned MatrixResetBcs = ColBcastStages + 2;
 
+  // A pulse keeps the ToT mode, knee and ToA enable in force when it was placed, which its
+  // staging row takes
   typedef struct {
-    int     col;
-    int     row;
-    longint first;
-    longint last;
+    int        col;
+    int        row;
+    longint    first;
+    longint    last;
+    tot_mode_e mode;
+    int        knee;
+    bit        toa;
   } pulse_t;
 
   typedef struct {
@@ -206,18 +211,18 @@ module tb_core_col;
     longint window = pulse_window(pulse);
     longint last_window_end = PhasesPerBc * window + cfg.window_phase + PhasesPerBc - 1;
     int n = 0;
-    int knee = (cfg.tot_knee == 0) ? 1 : int'(cfg.tot_knee);
+    int knee = (pulse.knee == 0) ? 1 : pulse.knee;
     int saturation;
     if (pulse.last >= last_window_end) begin
       n = int'((pulse.last - cfg.window_phase - (PhasesPerBc - 1)) / PhasesPerBc - window + 1);
     end
-    case (cfg.tot_mode)
+    case (pulse.mode)
       TOT_LINEAR: saturation = 15;
       TOT_DUAL: saturation = knee + 4 * (15 - knee);
       default: saturation = 1;
     endcase
     if (n > saturation) n = saturation;
-    case (cfg.tot_mode)
+    case (pulse.mode)
       TOT_LINEAR: return (n > 15) ? 15 : n;
       TOT_DUAL: begin
         if (n <= knee) return n;
@@ -225,6 +230,15 @@ module tb_core_col;
       end
       default: return 0;
     endcase
+  endfunction
+
+  // Fine phase of a pulse that rises from low: its first sample's place in its window
+  function automatic int pulse_toa(pulse_t pulse);
+    return int'(pulse.first - PhasesPerBc * pulse_window(pulse) - longint'(cfg.window_phase));
+  endfunction
+
+  function automatic slot_layout_t pulse_layout(pulse_t pulse);
+    return '{tot: (pulse.mode inside {TOT_LINEAR, TOT_DUAL}), toa: pulse.toa};
   endfunction
 
   // Timestamp bits of window w: the region handles it RegionWindowDelay BCs later, and sees the
@@ -235,18 +249,21 @@ module tb_core_col;
   endfunction
 
   // Expected column part of one tag, from the pulses of its windows: regions in ascending q,
-  // and the windows of one region oldest first
+  // the windows of one region oldest first, and the max(r, 1) beats of each entry in index order
   function automatic void expect_tag(int tag);
     int first_window = tag_window[tag];
     int windows = tag_last_window[tag] - tag_window[tag] + 1;
     logic [RegionPixels-1:0] hitmap[NumRegions][];
+    slot_layout_t layout[NumRegions][];
     int tot[NumRegions][][RegionPixels];
+    int toa[NumRegions][][RegionPixels];
     int first_beat = expected.size();
-    bit binary = !(cfg.tot_mode inside {TOT_LINEAR, TOT_DUAL});
     if (expected.size() == 0) progress_bc = bc_now;
     for (int q = 0; q < NumRegions; q++) begin
       hitmap[q] = new[windows];
+      layout[q] = new[windows];
       tot[q] = new[windows];
+      toa[q] = new[windows];
       foreach (hitmap[q][w]) hitmap[q][w] = '0;
     end
     foreach (pulses[p]) begin
@@ -254,31 +271,41 @@ module tb_core_col;
       if (window >= first_window && window < first_window + windows) begin
         int q = 2 * (pulses[p].row / 4) + pulses[p].col / 4;
         int pixel = 4 * (pulses[p].row % 4) + pulses[p].col % 4;
-        hitmap[q][window-first_window][pixel] = 1'b1;
-        tot[q][window-first_window][pixel] = pulse_tot(pulses[p]);
+        int w = int'(window - first_window);
+        if (hitmap[q][w] != '0 && layout[q][w] != pulse_layout(pulses[p]))
+          check(0, $sformatf("testbench placed hits of two layouts in region %0d window %0d", q,
+                             window));
+        hitmap[q][w][pixel] = 1'b1;
+        layout[q][w] = pulse_layout(pulses[p]);
+        tot[q][w][pixel] = pulse_tot(pulses[p]);
+        toa[q][w][pixel] = pulse_toa(pulses[p]);
       end
     end
     for (int q = 0; q < NumRegions; q++) begin
       for (int w = 0; w < windows; w++) begin
         if (hitmap[q][w] != '0) begin
-          int order[$];
+          int fields[$];
+          int rows;
+          // ToT fields in pixel order, then ToA fields in pixel order
           for (int pixel = 0; pixel < RegionPixels; pixel++)
-          if (hitmap[q][w][pixel]) order.push_back(pixel);
-          for (int part = 0; part < (binary ? 1 : (order.size() + 7) / 8); part++) begin
+          if (hitmap[q][w][pixel] && layout[q][w].tot) fields.push_back(tot[q][w][pixel]);
+          for (int pixel = 0; pixel < RegionPixels; pixel++)
+          if (hitmap[q][w][pixel] && layout[q][w].toa) fields.push_back(toa[q][w][pixel]);
+          rows = (fields.size() + SlotsPerRow - 1) / SlotsPerRow;
+          for (int part = 0; part < ((rows > 0) ? rows : 1); part++) begin
             expected_beat_t item;
             item.beat = '0;
             item.beat.tag = TagWidth'(tag);
             item.beat.region = RegionIndexWidth'(q);
             item.beat.ts = window_ts(first_window + w);
             item.beat.hitmap = hitmap[q][w];
-            item.beat.second = (part == 1);
-            item.beat.binary = binary;
+            item.beat.index = BeatIndexWidth'(part);
+            item.beat.layout = layout[q][w];
             item.slots = 0;
-            if (!binary) begin
-              for (int slot = 0; slot < SlotsPerRow && 8 * part + slot < order.size(); slot++) begin
-                item.beat.tot[slot] = TotWidth'(tot[q][w][order[8*part+slot]]);
-                item.slots++;
-              end
+            for (int slot = 0; slot < SlotsPerRow && SlotsPerRow * part + slot < fields.size();
+                 slot++) begin
+              item.beat.slots[slot] = TotWidth'(fields[SlotsPerRow*part+slot]);
+              item.slots++;
             end
             expected.push_back(item);
           end
@@ -308,14 +335,16 @@ module tb_core_col;
     same = (seen.tag == want.beat.tag) && (seen.last == want.beat.last) &&
         (seen.empty == want.beat.empty) && (seen.hitmap == want.beat.hitmap);
     if (!want.beat.empty) begin
-      same &= (seen.region == want.beat.region) && (seen.second == want.beat.second) &&
-          (seen.binary == want.beat.binary) && (seen.ts == want.beat.ts);
-      for (int slot = 0; slot < want.slots; slot++) same &= (seen.tot[slot] == want.beat.tot[slot]);
+      same &= (seen.region == want.beat.region) && (seen.index == want.beat.index) &&
+          (seen.layout == want.beat.layout) && (seen.ts == want.beat.ts);
+      for (int slot = 0; slot < want.slots; slot++)
+      same &= (seen.slots[slot] == want.beat.slots[slot]);
     end
     check(same, $sformatf(
           {
-            "beat tag %0d region %0d ts %0d hitmap %h last %0d empty %0d second %0d tot %h, ",
-            "expected tag %0d region %0d ts %0d hitmap %h last %0d empty %0d second %0d tot %h"
+            "beat tag %0d region %0d ts %0d hitmap %h last %0d empty %0d index %0d layout %b ",
+            "slots %h, expected tag %0d region %0d ts %0d hitmap %h last %0d empty %0d index %0d ",
+            "layout %b slots %h (%0d used)"
           },
           seen.tag,
           seen.region,
@@ -323,16 +352,19 @@ module tb_core_col;
           seen.hitmap,
           seen.last,
           seen.empty,
-          seen.second,
-          seen.tot,
+          seen.index,
+          seen.layout,
+          seen.slots,
           want.beat.tag,
           want.beat.region,
           want.beat.ts,
           want.beat.hitmap,
           want.beat.last,
           want.beat.empty,
-          want.beat.second,
-          want.beat.tot
+          want.beat.index,
+          want.beat.layout,
+          want.beat.slots,
+          want.slots
           ));
   endfunction
 
@@ -657,6 +689,9 @@ module tb_core_col;
     pulse.row   = row;
     pulse.first = first;
     pulse.last  = last;
+    pulse.mode  = cfg.tot_mode;
+    pulse.knee  = int'(cfg.tot_knee);
+    pulse.toa   = cfg.toa_enable;
     pulses.push_back(pulse);
     active_pulses.push_back(pulse);
   endfunction
@@ -1381,6 +1416,176 @@ module tb_core_col;
   endtask
 
   //--------------------------------------------------------------------------------------------
+  // Time of arrival
+
+  // Regions at both ends of the column and of every segment, then random ones
+  function automatic void pick_regions(int count, output int regions[$]);
+    regions.delete();
+    regions.push_back(0);
+    regions.push_back(NumRegions - 1);
+    for (int segment = 1; segment < NumSegments; segment++) begin
+      regions.push_back(segment * SegmentRegions - 1);
+      regions.push_back(segment * SegmentRegions);
+    end
+    while (regions.size() < count) begin
+      int q = $urandom_range(0, NumRegions - 1);
+      bit taken = 0;
+      foreach (regions[r]) if (regions[r] == q) taken = 1;
+      if (!taken) regions.push_back(q);
+    end
+  endfunction
+
+  // Hits of one region in window w, each pixel with its own fine phase and length
+  function automatic void region_row(int q, longint window, int hits, int windows_max);
+    logic [RegionPixels-1:0] hitmap = '0;
+    while ($countones(hitmap) < hits) hitmap[$urandom_range(0, RegionPixels - 1)] = 1'b1;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      if (hitmap[pixel])
+        hit_pixel(q, pixel, window, $urandom_range(0, PhasesPerBc - 1),
+                  $urandom_range(1, windows_max));
+    end
+  endfunction
+
+  function automatic int toa_hit_count();
+    return ($urandom_range(0, 1) == 0) ? $urandom_range(13, 16) : $urandom_range(1, 12);
+  endfunction
+
+  // Entries of one to four beats in regions of every segment, one ToT mode per tag, through full
+  // FIFOs, full skid buffers and credits returned one at a time
+  task automatic t_toa_beats(bit backpressure);
+    int unsigned errors_before = errors;
+    longint pulses_before = pulses.size();
+    longint hits_before = report_hits_total;
+    longint beats_before = beats_seen;
+    int expected_beats = 0;
+    tot_mode_e modes[3] = '{TOT_LINEAR, TOT_DUAL, TOT_BINARY};
+    begin_test(backpressure ? "toa_backpressure" : "toa_beats");
+    pop_policy = backpressure ? PopNone : PopRandom;
+    cfg.toa_enable = 1'b1;
+    for (int t = 0; t < 6; t++) begin
+      int regions[$];
+      longint window;
+      cfg.tot_mode = modes[t%3];
+      cfg.tot_knee = 4'(t);
+      wait_bcs(1);
+      window = bc_now + 2;
+      pick_regions((NumRegions < 12) ? NumRegions : 12, regions);
+      foreach (regions[r]) region_row(regions[r], window, toa_hit_count(), 3);
+      void'(trigger(window, take_tag(), $urandom_range(0, 3)));
+      // Keep the setting until the row of this window is allocated
+      wait_bcs(6);
+    end
+    cfg.tot_mode = TOT_LINEAR;
+    cfg.tot_knee = 4'd0;
+    cfg.toa_enable = 1'b0;
+
+    // Hold the FIFO full, then return credits one at a time after gaps of one to three BCs
+    if (backpressure) begin
+      wait_bcs(120);
+      check(segment0_spare_full, "skid buffer not full under backpressure");
+      for (int round = 0; round < 400 && expected.size() + read_queue.size() != 0; round++) begin
+        pop_budget = 1;
+        wait_bcs(1 + round % 3);
+      end
+    end
+    pop_policy = PopAll;
+    drain(2000);
+    check(beats_seen - beats_before > 6 * ((NumRegions < 12) ? NumRegions : 12), $sformatf(
+          "only %0d beats for the ToA tags", beats_seen - beats_before));
+    check_totals(pulses_before, hits_before);
+    end_test(errors_before);
+  endtask
+
+  // Streaming frames with ToA, several multi-beat entries per region, with and without FIFO
+  // backpressure; every region is kept within its slot rows
+  task automatic t_stream_toa(bit backpressure);
+    int unsigned errors_before = errors;
+    longint pulses_before = pulses.size();
+    longint hits_before = report_hits_total;
+    int lengths[4] = '{8, 16, 32, 64};
+    int rows_left[NumRegions];
+    longint region_free[NumRegions];
+    longint first;
+    begin_test(backpressure ? "stream_toa_backpressure" : "stream_toa");
+    foreach (rows_left[q]) rows_left[q] = NUM_SLOT_ROWS;
+    foreach (region_free[q]) region_free[q] = 0;
+    pop_policy = backpressure ? PopNone : PopRandom;
+    cfg.toa_enable = 1'b1;
+    cfg.tot_mode = backpressure ? TOT_DUAL : TOT_LINEAR;
+    cfg.tot_knee = 4'd3;
+    wait_bcs(2);
+    first = bc_now + 2;
+    for (int index = 0; index < 4; index++) begin
+      int regions[$];
+      pick_regions((NumRegions < 10) ? NumRegions : 10, regions);
+      foreach (regions[r]) begin
+        int q = regions[r];
+        longint window = (region_free[q] > first) ? region_free[q] : first;
+        window += $urandom_range(0, 2);
+        // Rows at least four windows apart, while four slot rows are left
+        while (window < first + lengths[index] && rows_left[q] >= EntrySlotRowsMax) begin
+          region_row(q, window, toa_hit_count(), 2);
+          rows_left[q] -= EntrySlotRowsMax;
+          region_free[q] = window + 4;
+          window += 4 + $urandom_range(0, lengths[index] / 8);
+        end
+      end
+      void'(trigger_frame(first, lengths[index], take_tag(), $urandom_range(0, 3)));
+      first += lengths[index];
+    end
+
+    if (backpressure) begin
+      wait_bcs(lengths.sum() + 80);
+      for (int round = 0; round < 600 && expected.size() + read_queue.size() != 0; round++) begin
+        pop_budget = 1;
+        wait_bcs(1 + round % 3);
+      end
+    end
+    pop_policy = PopAll;
+    drain(2500);
+    check_totals(pulses_before, hits_before);
+    // Keep the setting until every row of the frames has been allocated
+    cfg.tot_mode = TOT_LINEAR;
+    cfg.tot_knee = 4'd0;
+    cfg.toa_enable = 1'b0;
+    wait_bcs(2);
+    end_test(errors_before);
+  endtask
+
+  // One frame whose windows take different ToT modes and ToA enables, written while the frame
+  // runs: the entries of one read carry their own layouts
+  task automatic t_stream_layouts();
+    int unsigned errors_before = errors;
+    longint pulses_before = pulses.size();
+    longint hits_before = report_hits_total;
+    longint first;
+    tot_mode_e modes[3] = '{TOT_LINEAR, TOT_BINARY, TOT_DUAL};
+    int regions[$];
+    begin_test("stream_layouts");
+    pop_policy = PopRandom;
+    pick_regions((NumRegions < 6) ? NumRegions : 6, regions);
+    first = bc_now + 3;
+    void'(trigger_frame(first, 32, take_tag(), 0));
+    for (int step = 0; step < 4; step++) begin
+      longint window;
+      cfg.tot_mode = modes[step%3];
+      cfg.tot_knee = 4'd2;
+      cfg.toa_enable = (step % 2 == 0);
+      wait_bcs(1);
+      window = bc_now + 2;
+      foreach (regions[r]) if ((r + step) % 3 != 0) region_row(regions[r], window, toa_hit_count(), 2);
+      wait_bcs(6);
+    end
+    cfg.tot_mode = TOT_LINEAR;
+    cfg.tot_knee = 4'd0;
+    cfg.toa_enable = 1'b0;
+    pop_policy = PopAll;
+    drain(1000);
+    check_totals(pulses_before, hits_before);
+    end_test(errors_before);
+  endtask
+
+  //--------------------------------------------------------------------------------------------
   // Main
 
   initial begin
@@ -1469,6 +1674,15 @@ module tb_core_col;
     end
     if (TRIGGERED_TESTS && group != "directed") begin
       if (only == "" || only == "random") t_random(random_bcs);
+    end
+    if (TRIGGERED_TESTS && group != "random") begin
+      if (only == "" || only == "toa_beats") t_toa_beats(1'b0);
+      if (only == "" || only == "toa_backpressure") t_toa_beats(1'b1);
+    end
+    if (STREAM_TESTS && group != "random") begin
+      if (only == "" || only == "stream_toa") t_stream_toa(1'b0);
+      if (only == "" || only == "stream_toa_backpressure") t_stream_toa(1'b1);
+      if (only == "" || only == "stream_layouts") t_stream_layouts();
     end
 
     $display("tb_core_col: %0d grants followed by the flow rule", flow_checked);
