@@ -1151,7 +1151,7 @@ The periphery and register reads use the new value from the next clk_480 cycle.
 
 * LATENCY: triggers decoded after the write use the new value, and expiry uses it from the BC after the write. A write while streaming is held (`Mode changes`_). Hits already in the matrix may expire before a trigger that was sent for them under the old latency, and are then lost uncounted. Nothing hangs and no entry is leaked, because expiry compares age.
 * LANES: the output unit finishes the current stripe, then starts an alignment stripe on the new lanes. No block is lost.
-* WINDOW_PHASE: windows *b* - 1 and later use the new phase. Window *b* - 2 is built partly with the old and partly with the new phase, so it may see one edge twice or miss one.
+* WINDOW_PHASE: windows *b* - 1 and later use the new phase. Window *b* - 2 is built partly with the old and partly with the new phase, so it may see one edge twice or miss one, and the ToA of a hit in it can be any code from 0 to 11.
 * TOT_CTRL: rows allocated from BC *b* + 1 use the new mode, knee and ToA enable, rows already in staging keep theirs. TOA_PRESENT takes the new ToA enable at the next event start, so entries stored with and without ToA can meet in one event (`Hit data`_).
 * ENC_CTRL: takes effect at the next event start.
 
