@@ -2744,6 +2744,48 @@ module tb_pix_region;
     wait_bcs(16 + TrigDelayK + 4);
     check(int'(occupancy) == 0 && slot_rows_used() == 0, $sformatf(
           "occupancy %0d and %0d slot rows after expiry", occupancy, slot_rows_used()));
+
+    // The last beat of a four-row entry frees its rows in the BC in which a 16-hit row leaves:
+    // that row is still dropped, and the next one fits
+    begin
+      int drain_window;
+      int leave_bc;
+      int mark;
+      col_beat_t beats[$];
+      set_cfg_toa(bc_now + 2, 600, ModeLinear, 8, 3, 1'b1);
+      wait_bcs(4);
+      window = bc_now + 4;
+      for (int row = 0; row < full_entries; row++) begin
+        int tots[RegionPixels];
+        int toas[RegionPixels];
+        plan_row(window + 3 * row, 16'hffff, 2 * PhasesPerBc, ModeLinear, 8, tots, toas);
+      end
+      drain_window = window + 3 * full_entries + 20;
+      leave_bc = drain_window + RegionWindowDelay + 1;
+      trigger_at(drain_window - 10, window, 9, 1'b0);
+      request_read(9, drain_window - 8);
+      for (int bc = drain_window - 8; bc <= drain_window; bc++) grant_block_at[bc] = 1'b1;
+      // Pulses that end inside their window, so the row leaves in the BC after its allocation
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        add_pulse(pixel, window_sample(drain_window) + pixel % 6, 1 + pixel % 5);
+        add_pulse(pixel, window_sample(drain_window + 3) + pixel % 6, 1 + pixel % 5);
+      end
+      mark = beat_log.size();
+      wait_bc(drain_window + 3);
+      buffer_before = total_buffer;
+      wait_bc(drain_window + 12);
+      beats_of(9, mark, beats);
+      check(beats.size() == EntrySlotRowsMax && grant_applied[leave_bc], $sformatf(
+            "%0d beats, last grant in BC %0d: %0d", beats.size(), leave_bc, grant_applied[leave_bc]));
+      check(total_buffer - buffer_before == RegionPixels, $sformatf(
+            "BUFFER_FULL %0d at a same-BC free of four slot rows", total_buffer - buffer_before));
+      check(int'(occupancy) == full_entries && slot_rows_used() == NumSlotRows, $sformatf(
+            "occupancy %0d and %0d slot rows after the next row", occupancy, slot_rows_used()));
+      set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 3, 1'b1);
+      wait_bcs(16 + TrigDelayK + 4);
+      check(int'(occupancy) == 0 && slot_rows_used() == 0, $sformatf(
+            "occupancy %0d and %0d slot rows at the end", occupancy, slot_rows_used()));
+    end
     end_test();
   endtask
 
