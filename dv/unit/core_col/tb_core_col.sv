@@ -273,8 +273,8 @@ module tb_core_col;
         int pixel = 4 * (pulses[p].row % 4) + pulses[p].col % 4;
         int w = int'(window - first_window);
         if (hitmap[q][w] != '0 && layout[q][w] != pulse_layout(pulses[p]))
-          check(0, $sformatf("testbench placed hits of two layouts in region %0d window %0d", q,
-                             window));
+          check(0, $sformatf(
+                "testbench placed hits of two layouts in region %0d window %0d", q, window));
         hitmap[q][w][pixel] = 1'b1;
         layout[q][w] = pulse_layout(pulses[p]);
         tot[q][w][pixel] = pulse_tot(pulses[p]);
@@ -302,8 +302,11 @@ module tb_core_col;
             item.beat.index = BeatIndexWidth'(part);
             item.beat.layout = layout[q][w];
             item.slots = 0;
-            for (int slot = 0; slot < SlotsPerRow && SlotsPerRow * part + slot < fields.size();
-                 slot++) begin
+            for (
+                int slot = 0;
+                slot < SlotsPerRow && SlotsPerRow * part + slot < fields.size();
+                slot++
+            ) begin
               item.beat.slots[slot] = TotWidth'(fields[SlotsPerRow*part+slot]);
               item.slots++;
             end
@@ -1438,11 +1441,11 @@ module tb_core_col;
   // Hits of one region in window w, each pixel with its own fine phase and length
   function automatic void region_row(int q, longint window, int hits, int windows_max);
     logic [RegionPixels-1:0] hitmap = '0;
-    while ($countones(hitmap) < hits) hitmap[$urandom_range(0, RegionPixels - 1)] = 1'b1;
+    while ($countones(hitmap) < hits) hitmap[$urandom_range(0, RegionPixels-1)] = 1'b1;
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
       if (hitmap[pixel])
-        hit_pixel(q, pixel, window, $urandom_range(0, PhasesPerBc - 1),
-                  $urandom_range(1, windows_max));
+        hit_pixel(q, pixel, window, $urandom_range(0, PhasesPerBc - 1), $urandom_range(
+                  1, windows_max));
     end
   endfunction
 
@@ -1475,8 +1478,8 @@ module tb_core_col;
       // Keep the setting until the row of this window is allocated
       wait_bcs(6);
     end
-    cfg.tot_mode = TOT_LINEAR;
-    cfg.tot_knee = 4'd0;
+    cfg.tot_mode   = TOT_LINEAR;
+    cfg.tot_knee   = 4'd0;
     cfg.toa_enable = 1'b0;
 
     // Hold the FIFO full, then return credits one at a time after gaps of one to three BCs
@@ -1522,7 +1525,7 @@ module tb_core_col;
         int q = regions[r];
         longint window = (region_free[q] > first) ? region_free[q] : first;
         window += $urandom_range(0, 2);
-        // Rows at least four windows apart, while four slot rows are left
+        // Place rows at least four windows apart while four slot rows are left
         while (window < first + lengths[index] && rows_left[q] >= EntrySlotRowsMax) begin
           region_row(q, window, toa_hit_count(), 2);
           rows_left[q] -= EntrySlotRowsMax;
@@ -1545,8 +1548,8 @@ module tb_core_col;
     drain(2500);
     check_totals(pulses_before, hits_before);
     // Keep the setting until every row of the frames has been allocated
-    cfg.tot_mode = TOT_LINEAR;
-    cfg.tot_knee = 4'd0;
+    cfg.tot_mode   = TOT_LINEAR;
+    cfg.tot_knee   = 4'd0;
     cfg.toa_enable = 1'b0;
     wait_bcs(2);
     end_test(errors_before);
@@ -1568,12 +1571,13 @@ module tb_core_col;
     void'(trigger_frame(first, 32, take_tag(), 0));
     for (int step = 0; step < 4; step++) begin
       longint window;
-      cfg.tot_mode = modes[step%3];
-      cfg.tot_knee = 4'd2;
+      cfg.tot_mode   = modes[step%3];
+      cfg.tot_knee   = 4'd2;
       cfg.toa_enable = (step % 2 == 0);
       wait_bcs(1);
       window = bc_now + 2;
-      foreach (regions[r]) if ((r + step) % 3 != 0) region_row(regions[r], window, toa_hit_count(), 2);
+      foreach (regions[r])
+      if ((r + step) % 3 != 0) region_row(regions[r], window, toa_hit_count(), 2);
       wait_bcs(6);
     end
     cfg.tot_mode = TOT_LINEAR;

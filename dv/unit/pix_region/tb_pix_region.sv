@@ -1016,10 +1016,9 @@ module tb_pix_region;
   // Check the beats of one record against fields worked out from the stimulus: max(r, 1) beats
   // with indices 0 to r - 1, every beat with the hitmap and layout, the ToT fields in pixel order
   // and then the ToA fields, and zeros past the last field
-  function automatic void check_record_beats(col_beat_t beats[$], int first,
-                                             logic [RegionPixels-1:0] hitmap,
-                                             int tots[RegionPixels], int toas[RegionPixels],
-                                             slot_layout_t layout, string what);
+  function automatic void check_record_beats(
+      col_beat_t beats[$], int first, logic [RegionPixels-1:0] hitmap, int tots[RegionPixels],
+      int toas[RegionPixels], slot_layout_t layout, string what);
     int hits = popcount(hitmap);
     int count = beats_of_entry(hits, layout);
     logic [EntrySlotsMax-1:0][TotWidth-1:0] fields = '0;
@@ -1973,7 +1972,8 @@ module tb_pix_region;
     hit.layout = '{tot: (mode != ModeBinary), toa: toa};
     plan_row(window, hitmap, length_max, mode, knee, hit.tots, hit.toas);
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-      if (hitmap[pixel]) stream_pixel_free[pixel] = window_sample(window) + PhasesPerBc + length_max;
+      if (hitmap[pixel])
+        stream_pixel_free[pixel] = window_sample(window) + PhasesPerBc + length_max;
     end
     stream_hits.push_back(hit);
   endfunction
@@ -2030,9 +2030,8 @@ module tb_pix_region;
               hits[index].window
               ));
       end
-      check_record_beats(beats, beat_index, hits[index].hitmap, hits[index].tots,
-                         hits[index].toas, hits[index].layout, $sformatf(
-                         "%s: window %0d", what, hits[index].window));
+      check_record_beats(beats, beat_index, hits[index].hitmap, hits[index].tots, hits[index].toas,
+                         hits[index].layout, $sformatf("%s: window %0d", what, hits[index].window));
       beat_index += beat_count;
     end
     check(beat_index == beats.size(), $sformatf(
@@ -2322,7 +2321,8 @@ module tb_pix_region;
         int offset = $urandom_range(0, PhasesPerBc - 1);
         int length = $urandom_range(1, length_max);
         add_pulse(pixel, window_sample(window) + offset, length);
-        tots[pixel] = tot_of(pulse_count(window, window_sample(window) + offset, length), mode, knee);
+        tots[pixel] =
+            tot_of(pulse_count(window, window_sample(window) + offset, length), mode, knee);
         toas[pixel] = offset;
       end
     end
@@ -2351,21 +2351,21 @@ module tb_pix_region;
       wait_bcs(4);
       window = bc_now + 4;
 
-      // Twelve pixels of one row, one per fine phase
+      // Hit twelve pixels of one row, one per fine phase
       for (int fine = 0; fine < PhasesPerBc; fine++) begin
         int pixel = (fine + 3 * phase_index) % RegionPixels;
         int length = 1 + (7 * fine) % 30;
         add_pulse(pixel, window_sample(window) + fine, length);
         hitmap[pixel] = 1'b1;
-        tots[pixel] = tot_of(pulse_count(window, window_sample(window) + fine, length), ModeLinear,
-                             8);
+        tots[pixel] =
+            tot_of(pulse_count(window, window_sample(window) + fine, length), ModeLinear, 8);
         toas[pixel] = fine;
       end
       trigger_window(window, 1, 1'b0);
       request_read(1, window + 16 + TrigDelayK + ReadHoldMargin);
       mark = beat_log.size();
 
-      // One pixel alone in each window, rising at each fine phase
+      // Hit one pixel alone in a window at each fine phase
       for (int fine = 0; fine < PhasesPerBc; fine++) begin
         int tot;
         window += 6;
@@ -2398,7 +2398,7 @@ module tb_pix_region;
     begin_test("ToA of the first rising step, after masked and reset windows");
     chain_load('0, bc_now + 2);
 
-    // Blip, then the pulse that is measured, both in one window
+    // Blip, then raise the measured pulse in the same window
     for (int pair = 0; pair < 4; pair++) begin
       int firsts[4] = '{0, 3, 5, 9};
       int seconds[4] = '{2, 6, 11, 11};
@@ -2407,12 +2407,12 @@ module tb_pix_region;
       set_cfg_toa(bc_now + 2, 16, ModeDual, 2, 4, 1'b1);
       wait_bcs(4);
       window = bc_now + 4;
-      tots = '{default: 0};
-      toas = '{default: 0};
+      tots   = '{default: 0};
+      toas   = '{default: 0};
       add_pulse(9, window_sample(window) + first, 1);
       add_pulse(9, window_sample(window) + second, 3 * PhasesPerBc);
-      tots[9] = tot_of(pulse_count(window, window_sample(window) + second, 3 * PhasesPerBc),
-                       ModeDual, 2);
+      tots[9] =
+          tot_of(pulse_count(window, window_sample(window) + second, 3 * PhasesPerBc), ModeDual, 2);
       toas[9] = first;
       trigger_window(window, 20, 1'b0);
       request_read(20, window + 16 + TrigDelayK + ReadHoldMargin);
@@ -2422,17 +2422,17 @@ module tb_pix_region;
                    "rising steps at %0d and %0d", first, second));
     end
 
-    // A window seen low while the chains shift, then the pulse in the next window
+    // Mask the window in which the pulse rises by a chain shift, so it rises in the next one
     set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 7, 1'b1);
     wait_bcs(4);
     window = bc_now + 4;
-    tots = '{default: 0};
-    toas = '{default: 0};
+    tots   = '{default: 0};
+    toas   = '{default: 0};
     add_pulse(3, window_sample(window) + 5, 4 * PhasesPerBc);
     shift_at[window+RegionWindowDelay] = 1'b1;
     chain_at[window+RegionWindowDelay] = '0;
-    tots[3] = tot_of(pulse_count(window + 1, window_sample(window) + 5, 4 * PhasesPerBc),
-                     ModeLinear, 8);
+    tots[3] =
+        tot_of(pulse_count(window + 1, window_sample(window) + 5, 4 * PhasesPerBc), ModeLinear, 8);
     toas[3] = 0;
     trigger_window(window, 21, 1'b0);
     trigger_window(window + 1, 22, 1'b0);
@@ -2444,16 +2444,16 @@ module tb_pix_region;
     expect_entry(22, mark, 16'h0008, tots, toas, layout_of(ModeLinear, 1'b1),
                  "first window after a masked one");
 
-    // The same across a periphery reset, which blanks the window it handles
+    // Blank that window by a periphery reset instead
     set_cfg_toa(bc_now + 2, 16, ModeDual, 1, 2, 1'b1);
     wait_bcs(4);
     window = bc_now + 4;
-    tots = '{default: 0};
-    toas = '{default: 0};
+    tots   = '{default: 0};
+    toas   = '{default: 0};
     add_pulse(14, window_sample(window) + 1, 3 * PhasesPerBc);
     periph_rst_at[window+RegionWindowDelay] = 1'b1;
-    tots[14] = tot_of(pulse_count(window + 1, window_sample(window) + 1, 3 * PhasesPerBc),
-                      ModeDual, 1);
+    tots[14] =
+        tot_of(pulse_count(window + 1, window_sample(window) + 1, 3 * PhasesPerBc), ModeDual, 1);
     toas[14] = 0;
     trigger_window(window + 1, 23, 1'b0);
     wait_bc(window + RegionWindowDelay + 1);
@@ -2463,11 +2463,11 @@ module tb_pix_region;
     expect_entry(23, mark, 16'h4000, tots, toas, layout_of(ModeDual, 1'b1),
                  "first window after a periphery reset");
 
-    // A pulse high through a matrix reset rises in the first sample taken after it
+    // Hold a pulse high through a matrix reset, so it rises in the first sample taken after it
     set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 9, 1'b1);
     wait_bcs(4);
     window = bc_now + 4;
-    reset_assert_bc  = window + 6;
+    reset_assert_bc = window + 6;
     reset_release_bc = window + 10;
     add_pulse(0, window_sample(window + 4), 16 * PhasesPerBc);
     begin
@@ -2496,7 +2496,7 @@ module tb_pix_region;
     int window_phases[3] = '{0, 4, 11};
     begin_test("ToA of digital injection at every injection phase");
     bits = '0;
-    // Injection enable on pixels 5 and 10
+    // Enable injection on pixels 5 and 10
     bits[1][1*PixCfgBits+1] = 1'b1;
     bits[2][2*PixCfgBits+1] = 1'b1;
     chain_load(bits, bc_now + 2);
@@ -2513,7 +2513,7 @@ module tb_pix_region;
         int mark;
         int tots[RegionPixels] = '{default: 0};
         int toas[RegionPixels] = '{default: 0};
-        for (int sample = start; sample < start + PhasesPerBc; sample++) begin
+        for (int sample = start; sample < start + PhasesPerBc; sample ++) begin
           int bc = sample / PhasesPerBc + InjectSampleLag;
           if (!inject_at.exists(bc)) inject_at[bc] = '0;
           inject_at[bc][sample%PhasesPerBc] = 1'b1;
@@ -2521,9 +2521,9 @@ module tb_pix_region;
         note_event(base + 4);
         check(window_sample(hit_window) <= start && start < window_sample(hit_window + 1),
               "injection outside the window it was planned for");
-        tots[5] = tot_of(pulse_count(hit_window, start, PhasesPerBc), ModeLinear, 8);
+        tots[5]  = tot_of(pulse_count(hit_window, start, PhasesPerBc), ModeLinear, 8);
         tots[10] = tots[5];
-        toas[5] = fine;
+        toas[5]  = fine;
         toas[10] = fine;
         trigger_window(hit_window, tag, 1'b0);
         request_read(tag, hit_window + 16 + TrigDelayK + ReadHoldMargin);
@@ -2566,8 +2566,8 @@ module tb_pix_region;
         end
         wait_idle();
         for (int hits = 1; hits <= RegionPixels; hits++) begin
-          expect_entry(hits, marks[hits-1], hitmaps[hits-1], tots[hits-1], toas[hits-1],
-                       layout_of(mode, toa[0]), $sformatf(
+          expect_entry(hits, marks[hits-1], hitmaps[hits-1], tots[hits-1], toas[hits-1], layout_of(
+                       mode, toa[0]), $sformatf(
                        "mode %0d ToA %0d, %0d hits", modes[mode_index], toa, hits));
         end
       end
@@ -2583,7 +2583,7 @@ module tb_pix_region;
     begin_test("ToA enable and ToT mode written between rows");
     chain_load('0, bc_now + 2);
     grant_percent = 70;
-    for (int from = 0; from < 6; from++) begin
+    for (int from = 0; from < 6; from ++) begin
       for (int to = 0; to < 6; to++) begin
         int first_mode = modes[from/2];
         int second_mode = modes[to/2];
@@ -2602,20 +2602,22 @@ module tb_pix_region;
         if (second_hitmap == '0) second_hitmap = 16'h0001;
         set_cfg_toa(bc_now + 2, 30, first_mode, knee, 6, first_toa);
         wait_bcs(4);
-        first_window = bc_now + 4;
+        first_window  = bc_now + 4;
         second_window = first_window + 2;
         if (second_hitmap == 16'h0001 && first_hitmap[0]) second_window = first_window + 40;
-        // One long pulse keeps the first row in staging across the write
+        // Keep the first row in staging across the write with one long pulse
         plan_row(first_window, first_hitmap, 2 * PhasesPerBc, first_mode, knee, tots_first,
                  toas_first);
         for (int pixel = 0; pixel < RegionPixels; pixel++) begin
           if (first_hitmap[pixel]) begin
             add_pulse(pixel, window_sample(first_window) + toas_first[pixel], 25 * PhasesPerBc);
-            tots_first[pixel] = tot_of(pulse_count(
-                                       first_window,
-                                       window_sample(first_window) + toas_first[pixel],
-                                       25 * PhasesPerBc
-                                       ), first_mode, knee);
+            tots_first[pixel] = tot_of(
+                pulse_count(
+                    first_window, window_sample(first_window) + toas_first[pixel], 25 * PhasesPerBc
+                ),
+                first_mode,
+                knee
+            );
             break;
           end
         end
@@ -2628,9 +2630,8 @@ module tb_pix_region;
         request_read(3, second_window + 30 + TrigDelayK + ReadHoldMargin);
         mark = beat_log.size();
         wait_idle();
-        expect_entry(2, mark, first_hitmap, tots_first, toas_first, layout_of(
-                     first_mode, first_toa), $sformatf(
-                     "row before the write, mode %0d ToA %0d", first_mode, first_toa));
+        expect_entry(2, mark, first_hitmap, tots_first, toas_first, layout_of(first_mode, first_toa
+                     ), $sformatf("row before the write, mode %0d ToA %0d", first_mode, first_toa));
         expect_entry(3, mark, second_hitmap, tots_second, toas_second, layout_of(
                      second_mode, second_toa), $sformatf(
                      "row after the write, mode %0d ToA %0d", second_mode, second_toa));
@@ -2662,8 +2663,8 @@ module tb_pix_region;
       window = bc_now + 4;
       buffer_before = total_buffer;
       written_before = total_written;
-      // Six entries of 13 to 16 hits take four rows each and fill the pool; a seventh and a
-      // one-hit row are dropped
+      // Fill the pool with six entries of 13 to 16 hits, four rows each, so that a seventh and
+      // a one-hit row are dropped
       for (int row = 0; row < full_entries; row++) hit_list.push_back($urandom_range(13, 16));
       hit_list.push_back(16);
       hit_list.push_back(1);
@@ -2684,7 +2685,7 @@ module tb_pix_region;
       check(int'(occupancy) == full_entries, $sformatf(
             "round %0d: occupancy %0d, expected %0d", round, occupancy, full_entries));
 
-      // A binary row without ToA needs no slot row and still fits
+      // Store a binary row without ToA, which needs no slot row
       set_cfg_toa(bc_now + 2, 600, ModeBinary, 8, 3, 1'b0);
       wait_bcs(4);
       add_pulse(7, window_sample(bc_now + 2) + 4, 5);
@@ -2705,9 +2706,8 @@ module tb_pix_region;
       end
       wait_reads();
       for (int row = 0; row < full_entries; row++) begin
-        expect_entry(4 + row, marks[row], hitmaps[row], row_tots[row], row_toas[row],
-                     layout_of(ModeLinear, 1'b1), $sformatf(
-                     "round %0d, four-row entry %0d", round, row));
+        expect_entry(4 + row, marks[row], hitmaps[row], row_tots[row], row_toas[row], layout_of(
+                     ModeLinear, 1'b1), $sformatf("round %0d, four-row entry %0d", round, row));
       end
       check(total_written - written_before == hit_list.sum() - 17 + 1, $sformatf(
             "round %0d: %0d hits written", round, total_written - written_before));
@@ -2719,8 +2719,8 @@ module tb_pix_region;
       wait_bcs(6);
     end
 
-    // Five four-row entries and a three-row one leave one row: a two-row entry is dropped, a
-    // one-row entry takes the last row, and then a one-hit row is dropped
+    // Leave one row free with five four-row entries and a three-row one, so that a two-row
+    // entry is dropped, a one-row entry takes the last row, and a one-hit row is dropped
     begin
       int hit_list[$] = '{16, 15, 14, 13, 16, 12, 8, 4, 1};
       window = bc_now + 4;
@@ -2728,8 +2728,8 @@ module tb_pix_region;
       foreach (hit_list[row]) begin
         int tots[RegionPixels];
         int toas[RegionPixels];
-        plan_row(window + 3 * row, pick_pixels(hit_list[row]), 2 * PhasesPerBc, ModeLinear, 8,
-                 tots, toas);
+        plan_row(window + 3 * row, pick_pixels(hit_list[row]), 2 * PhasesPerBc, ModeLinear, 8, tots,
+                 toas);
       end
       wait_bc(window + 3 * hit_list.size() + 8);
       check(total_buffer - buffer_before == 9, $sformatf(
@@ -2765,7 +2765,7 @@ module tb_pix_region;
       trigger_at(drain_window - 10, window, 9, 1'b0);
       request_read(9, drain_window - 8);
       for (int bc = drain_window - 8; bc <= drain_window; bc++) grant_block_at[bc] = 1'b1;
-      // Pulses that end inside their window, so the row leaves in the BC after its allocation
+      // End the pulses inside their window, so that the row leaves in the BC after allocation
       for (int pixel = 0; pixel < RegionPixels; pixel++) begin
         add_pulse(pixel, window_sample(drain_window) + pixel % 6, 1 + pixel % 5);
         add_pulse(pixel, window_sample(drain_window + 3) + pixel % 6, 1 + pixel % 5);
@@ -2776,7 +2776,8 @@ module tb_pix_region;
       wait_bc(drain_window + 12);
       beats_of(9, mark, beats);
       check(beats.size() == EntrySlotRowsMax && grant_applied[leave_bc], $sformatf(
-            "%0d beats, last grant in BC %0d: %0d", beats.size(), leave_bc, grant_applied[leave_bc]));
+            "%0d beats, last grant in BC %0d: %0d", beats.size(), leave_bc, grant_applied[leave_bc]
+            ));
       check(total_buffer - buffer_before == RegionPixels, $sformatf(
             "BUFFER_FULL %0d at a same-BC free of four slot rows", total_buffer - buffer_before));
       check(int'(occupancy) == full_entries && slot_rows_used() == NumSlotRows, $sformatf(
@@ -2807,7 +2808,7 @@ module tb_pix_region;
       first = bc_now + 6;
       stream_hits.delete();
       grant_percent = 35 + 13 * index;
-      // Windows of 1 to 16 hits while their slot rows fit the pool
+      // Plan windows of 1 to 16 hits while their slot rows fit the pool
       for (int window = first; window < first + 32; window += 2) begin
         int pixels = ((window - first) % 6 == 0) ? $urandom_range(13, 16) : $urandom_range(1, 12);
         logic [RegionPixels-1:0] hitmap = random_hitmap(window, pixels);
@@ -2822,8 +2823,10 @@ module tb_pix_region;
       wait_idle();
       expect_frame(tag, mark, first, 32, $sformatf("ToA frame, mode %0d", mode));
       check(triggered_count() == 0 && slot_rows_used() == 0, $sformatf(
-            "%0d triggered and %0d slot rows left after the frame", triggered_count(),
-            slot_rows_used()));
+            "%0d triggered and %0d slot rows left after the frame",
+            triggered_count(),
+            slot_rows_used()
+            ));
     end
 
     // A frame whose windows change layout: the ToT mode and ToA enable are written every four
