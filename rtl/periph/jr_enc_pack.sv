@@ -237,8 +237,8 @@ module jr_enc_pack
   // Split a kept record past the part size into its first bits and the rest
   assign pack_last_d = !cap_record || !cap_keep ||
       (code_pack_length_i <= RecordLenWidth'(PackPartBitsMax));
-  assign pack_length_d = pack_last_d ? PackPartLenWidth'(code_pack_length_i) :
-      PackPartLenWidth'(PackPartBitsMax);
+  assign pack_length_d = (code_pack_length_i > RecordLenWidth'(PackPartBitsMax)) ?
+      PackPartLenWidth'(PackPartBitsMax) : PackPartLenWidth'(code_pack_length_i);
   assign pack_rest_length_d = PackPartLenWidth'(code_pack_length_i - RecordLenWidth'(PackPartBitsMax));
 
   // Mark each word fill from which each part of the incoming record completes the word
