@@ -13,6 +13,9 @@ module tb_enc;
   localparam int unsigned MaxRegion = 2 * FullRegionRows - 1;
   localparam int unsigned NumFrameCodes = 1 << FrameCodeWidth;
   localparam int unsigned TriggeredRecordBitsMax = RecordBitsMax - OffsetBitsMax - 1;
+  localparam int unsigned InBufferDepth = 2;
+  localparam int unsigned OutBufferDepth = 4;
+  localparam int unsigned ToaPhaseMax = PhasesPerBc - 1;
 
   // ---------------------------------------------------------------------------
   // Test stimulus
@@ -22,6 +25,9 @@ module tb_enc;
     int unsigned region;
     bit [RegionPixels-1:0] hitmap;
     int unsigned tot[RegionPixels];
+    int unsigned toa[RegionPixels];
+    bit store_tot;
+    bit store_toa;
     int unsigned offset;
 
     function int unsigned hits();
@@ -41,6 +47,7 @@ module tb_enc;
     bit start_reset;
     bit end_reset;
     bit tot_present;
+    bit toa_present;
     bit stream;
     int unsigned frame_code;
     int unsigned size_cap;
@@ -62,6 +69,22 @@ module tb_enc;
     bit [TagWidth-1:0] tag;
     bit with_block;
   } free_t;
+
+  // What the cycle rule needs to know of an item
+  typedef struct {
+    evb_item_kind_e kind;
+    bit silent;
+    bit free_tag;
+    bit kept;
+    int unsigned length;
+  } item_time_t;
+
+  // Output buffer entry as the cycle rule sees it
+  typedef struct {
+    bit marker;
+    bit free_tag;
+    bit event_end;
+  } out_time_t;
 
   // ---------------------------------------------------------------------------
   // Reference encoder, written from the hit data format
@@ -121,7 +144,7 @@ module tb_enc;
     // A frame event codes a step of 0 as 001, any other long step as 000 and the region, and
     // writes the window offset with log2 of the frame length bits.
     function int code_record(test_record record, bit new_column, int previous, bit tot_present,
-                             bit stream = 0, int unsigned frame_code = 0);
+                             bit toa_present, bit stream = 0, int unsigned frame_code = 0);
       int step;
       put(new_column, 1);
       if (new_column) begin
@@ -150,7 +173,14 @@ module tb_enc;
       if (tot_present) begin
         for (int pixel = 0; pixel < RegionPixels; pixel++) begin
           if (record.hitmap[pixel]) begin
-            put(record.tot[pixel], TotWidth);
+            put(record.store_tot ? record.tot[pixel] : 0, TotWidth);
+          end
+        end
+      end
+      if (toa_present) begin
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (record.hitmap[pixel]) begin
+            put(record.store_toa ? record.toa[pixel] : ToaAbsent, ToaWidth);
           end
         end
       end
@@ -180,6 +210,9 @@ module tb_enc;
   logic [HitCountWidth-1:0] loss_count;
 
   evb_item_t item_queue[$];
+  item_time_t time_queue[$];
+  item_time_t item_time;
+  item_time_t event_times[$];
   block_t expect_blocks[$];
   loss_t expect_losses[$];
   free_t expect_frees[$];
@@ -193,6 +226,20 @@ module tb_enc;
   int unsigned frees_checked;
   int unsigned sent_checked;
   int unsigned last_progress;
+
+  // Cycle rule: input buffer, code stages, packer input register and output buffer
+  bit model_active;
+  item_time_t model_in[$];
+  bit model_stage_valid[4];
+  item_time_t model_stage[4];
+  bit model_pack_valid;
+  item_time_t model_pack;
+  int unsigned model_pack_part;
+  bit model_pack_new;
+  int unsigned model_fill;
+  out_time_t model_out[$];
+  int unsigned cycles_checked;
+  int unsigned stall_cycles;
 
   // Corner coverage
   int unsigned cover_pixel[RegionPixels];
@@ -218,6 +265,24 @@ module tb_enc;
   int unsigned cover_silent;
   int unsigned cover_unknown;
   int unsigned cover_saturated_record;
+  int unsigned cover_toa_on;
+  int unsigned cover_toa_off;
+  int unsigned cover_both_fields;
+  int unsigned cover_tot_zero;
+  int unsigned cover_toa_absent;
+  int unsigned cover_toa_stored_unsent;
+  int unsigned cover_tot_stored_unsent;
+  int unsigned cover_part_max;
+  int unsigned cover_part_over;
+  int unsigned cover_two_parts;
+  int unsigned cover_two_parts_dropped;
+  int unsigned cover_two_parts_stalled;
+  int unsigned cover_part_word_edge[3];
+  int unsigned cover_end_word_edge[3];
+  int unsigned cover_cap_at_end;
+  int unsigned cover_cap_over_end;
+  int unsigned cover_cap_in_second_part;
+  int unsigned cover_cap_at_part;
 
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -270,6 +335,7 @@ module tb_enc;
     used = 0;
     kept_hits = 0;
     truncated = 0;
+    event_times.delete();
 
     // Event start
     if (!event_item.silent) begin
@@ -283,6 +349,7 @@ module tb_enc;
       payload[31] = event_item.tot_present;
       payload[32] = event_item.stream;
       payload[34:33] = event_item.stream ? 2'(event_item.frame_code) : 2'd0;
+      payload[35] = event_item.toa_present;
       expect_blocks.push_back(control_block(payload));
       if (!event_item.owner) begin
         cover_unknown++;
@@ -291,6 +358,14 @@ module tb_enc;
         cover_tot_on++;
       end else begin
         cover_tot_off++;
+      end
+      if (event_item.toa_present) begin
+        cover_toa_on++;
+      end else begin
+        cover_toa_off++;
+      end
+      if (event_item.tot_present && event_item.toa_present) begin
+        cover_both_fields++;
       end
     end else begin
       cover_silent++;
@@ -312,18 +387,57 @@ module tb_enc;
           new_column,
           new_column ? -1 : int'(previous_region),
           event_item.tot_present,
+          event_item.toa_present,
           event_item.stream,
           event_item.frame_code
       );
       length = record_model.stream.size();
       previous_column = record.column;
       previous_region = record.region;
+      event_times.push_back('{ITEM_RECORD, event_item.silent, 1'b0, 1'b0, length});
       if (event_item.silent) begin
         expect_losses.push_back('{record.column, LOSS_TAG_TIMEOUT, record.hits()});
+        if (length > PackPartBitsMax) begin
+          cover_two_parts_dropped++;
+        end
       end else if (event_item.busy && (truncated || (used + length > event_item.size_cap * 64))) begin
+        if (!truncated && (length > PackPartBitsMax)) begin
+          cover_two_parts_dropped++;
+          if (used + PackPartBitsMax <= event_item.size_cap * 64) begin
+            cover_cap_in_second_part++;
+          end
+          if (used + PackPartBitsMax == event_item.size_cap * 64) begin
+            cover_cap_at_part++;
+          end
+          if (used + length == event_item.size_cap * 64 + 1) begin
+            cover_cap_over_end++;
+          end
+        end
         truncated = 1;
         expect_losses.push_back('{record.column, LOSS_TRUNCATED, record.hits()});
       end else begin
+        event_times[$].kept = 1'b1;
+        cover_record_fields(event_item, record);
+        if (length == PackPartBitsMax) begin
+          cover_part_max++;
+        end
+        if (length == PackPartBitsMax + 1) begin
+          cover_part_over++;
+        end
+        if (length > PackPartBitsMax) begin
+          cover_two_parts++;
+          for (int edge_index = 0; edge_index < 3; edge_index++) begin
+            if ((used + PackPartBitsMax + PayloadBits + 1 - edge_index) % PayloadBits == 0) begin
+              cover_part_word_edge[edge_index]++;
+            end
+            if ((used + length + PayloadBits + 1 - edge_index) % PayloadBits == 0) begin
+              cover_end_word_edge[edge_index]++;
+            end
+          end
+          if (event_item.busy && (used + length == event_item.size_cap * 64)) begin
+            cover_cap_at_end++;
+          end
+        end
         start = used;
         foreach (record_model.stream[bit_index]) begin
           model.stream.push_back(record_model.stream[bit_index]);
@@ -430,12 +544,30 @@ module tb_enc;
     end
   endfunction
 
+  // Count the stored and sent field combinations of a kept record
+  function automatic void cover_record_fields(test_event event_item, test_record record);
+    if (event_item.tot_present && !record.store_tot) begin
+      cover_tot_zero++;
+    end
+    if (event_item.toa_present && !record.store_toa) begin
+      cover_toa_absent++;
+    end
+    if (!event_item.tot_present && record.store_tot) begin
+      cover_tot_stored_unsent++;
+    end
+    if (!event_item.toa_present && record.store_toa) begin
+      cover_toa_stored_unsent++;
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Items for one event
 
   function automatic void queue_event(test_event event_item);
     evb_item_t start_item;
     evb_item_t end_item;
+
+    expect_event(event_item);
 
     start_item = '0;
     start_item.kind = ITEM_START;
@@ -445,41 +577,63 @@ module tb_enc;
     start_item.info.tag_unknown = !event_item.owner;
     start_item.info.matrix_reset = event_item.start_reset;
     start_item.info.tot_present = event_item.tot_present;
+    start_item.info.toa_present = event_item.toa_present;
     start_item.info.stream = event_item.stream;
     start_item.info.frame_code = event_item.stream ? FrameCodeWidth'(event_item.frame_code) : '0;
     start_item.info.silent = event_item.silent;
     start_item.info.free_tag = event_item.owner;
     start_item.size_cap = SizeCapWidth'(event_item.size_cap);
     item_queue.push_back(start_item);
+    time_queue.push_back('{ITEM_START, event_item.silent, 1'b0, 1'b0, 0});
 
+    // Slots hold the stored ToT fields, then the stored ToA fields, and junk past them
     foreach (event_item.records[index]) begin
       evb_item_t   record_item;
+      test_record  record;
       int unsigned slot;
+      record = event_item.records[index];
       record_item = '0;
       record_item.kind = ITEM_RECORD;
-      record_item.record.column = CoreColWidth'(event_item.records[index].column);
-      record_item.record.region = RegionIndexWidth'(event_item.records[index].region);
-      record_item.record.hitmap = event_item.records[index].hitmap;
-      record_item.record.offset = BeatTsWidth'(event_item.records[index].offset);
+      record_item.record.column = CoreColWidth'(record.column);
+      record_item.record.region = RegionIndexWidth'(record.region);
+      record_item.record.hitmap = record.hitmap;
+      record_item.record.offset = BeatTsWidth'(record.offset);
+      record_item.record.layout.tot = record.store_tot;
+      record_item.record.layout.toa = record.store_toa;
+      foreach (record_item.record.slots[junk]) begin
+        record_item.record.slots[junk] = TotWidth'($urandom);
+      end
       slot = 0;
-      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-        if (event_item.records[index].hitmap[pixel]) begin
-          record_item.record.tot[slot] = TotWidth'(event_item.records[index].tot[pixel]);
-          slot++;
+      if (record.store_tot) begin
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (record.hitmap[pixel]) begin
+            record_item.record.slots[slot] = TotWidth'(record.tot[pixel]);
+            slot++;
+          end
+        end
+      end
+      if (record.store_toa) begin
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (record.hitmap[pixel]) begin
+            record_item.record.slots[slot] = ToaWidth'(record.toa[pixel]);
+            slot++;
+          end
         end
       end
       item_queue.push_back(record_item);
+      time_queue.push_back(event_times[index]);
     end
 
     end_item = start_item;
     end_item.kind = ITEM_END;
     end_item.info.busy = 1'b0;
     end_item.info.tot_present = 1'b0;
+    end_item.info.toa_present = 1'b0;
     end_item.info.matrix_reset = event_item.end_reset;
     end_item.size_cap = '0;
     item_queue.push_back(end_item);
+    time_queue.push_back('{ITEM_END, event_item.silent, event_item.owner, 1'b0, 0});
 
-    expect_event(event_item);
     events_queued++;
   endfunction
 
@@ -497,6 +651,7 @@ module tb_enc;
     event_item.start_reset = ($urandom_range(0, 9) == 0);
     event_item.end_reset = event_item.start_reset || ($urandom_range(0, 9) == 0);
     event_item.tot_present = 1'b1;
+    event_item.toa_present = 1'b0;
     event_item.stream = 1'b0;
     event_item.frame_code = 0;
     event_item.size_cap = 256;
@@ -529,7 +684,10 @@ module tb_enc;
     record.hitmap = hitmap;
     foreach (record.tot[pixel]) begin
       record.tot[pixel] = $urandom_range(0, TotMax);
+      record.toa[pixel] = $urandom_range(0, ToaPhaseMax);
     end
+    record.store_tot = 1'b1;
+    record.store_toa = 1'b0;
     return record;
   endfunction
 
@@ -610,6 +768,16 @@ module tb_enc;
     end
   endfunction
 
+  // Rows stored with or without ToT and ToA, mostly as the event sends them
+  function automatic void random_layouts(test_event event_item);
+    foreach (event_item.records[index]) begin
+      event_item.records[index].store_tot = ($urandom_range(0, 3) == 0) ?
+          bit'($urandom) : event_item.tot_present;
+      event_item.records[index].store_toa = ($urandom_range(0, 3) == 0) ?
+          bit'($urandom) : event_item.toa_present;
+    end
+  endfunction
+
   function automatic test_event random_event();
     test_event   event_item;
     int unsigned kind;
@@ -621,6 +789,7 @@ module tb_enc;
     end
     event_item.busy = ($urandom_range(0, 3) == 0);
     event_item.tot_present = ($urandom_range(0, 3) != 0);
+    event_item.toa_present = ($urandom_range(0, 1) != 0);
     case ($urandom_range(
         0, 3
     ))
@@ -635,6 +804,7 @@ module tb_enc;
       fill_records(event_item, $urandom_range(0, 3) == 0 ? $urandom_range(0, 3) : $urandom_range(
                    1, 40));
     end
+    random_layouts(event_item);
     return event_item;
   endfunction
 
@@ -698,14 +868,142 @@ module tb_enc;
       queue_event(event_item);
     end
 
-    // Largest records back to back, so one record ends two words
+    // Largest records back to back, so one record ends two words, without and with ToA
+    for (int toa_present = 0; toa_present < 2; toa_present++) begin
+      event_item = new_event(1, 0);
+      event_item.toa_present = bit'(toa_present);
+      for (int index = 0; index < 12; index++) begin
+        event_item.records.push_back(new_record(index, MaxRegion, '1));
+        event_item.records[index].store_toa = bit'(toa_present);
+      end
+      queue_event(event_item);
+    end
+
+    queue_directed_frames();
+    queue_directed_toa();
+  endtask
+
+  // Coded length of a record that starts a new core column
+  function automatic int unsigned new_column_length(test_record record, bit tot_present,
+                                                    bit toa_present);
+    enc_model record_model;
+    record_model = new();
+    void'(record_model.code_record(record, 1'b1, -1, tot_present, toa_present));
+    return record_model.stream.size();
+  endfunction
+
+  // Record of a new core column with exactly the given coded length, both fields sent
+  function automatic test_record record_of_length(int unsigned column, int unsigned length);
+    test_record record;
+    for (int attempt = 0; attempt < 20000; attempt++) begin
+      bit [RegionPixels-1:0] hitmap;
+      hitmap = RegionPixels'($urandom) | RegionPixels'($urandom);
+      if (hitmap == '0) begin
+        continue;
+      end
+      record = new_record(column, $urandom_range(0, MaxRegion), hitmap);
+      record.store_toa = 1'b1;
+      if (new_column_length(record, 1'b1, 1'b1) == length) begin
+        return record;
+      end
+    end
+    fail($sformatf("no record of %0d bits found", length));
+    return record;
+  endfunction
+
+  function automatic bit [RegionPixels-1:0] hitmap_of(int unsigned hits);
+    bit [RegionPixels-1:0] hitmap;
+    hitmap = '0;
+    while (int'($countones(hitmap)) < int'(hits)) begin
+      hitmap[$urandom_range(0, RegionPixels-1)] = 1'b1;
+    end
+    return hitmap;
+  endfunction
+
+  // ToT and ToA present or not, rows stored with and without them, records of one and two
+  // parts, and the size cap at the part boundary and at the word boundaries near it
+  task automatic queue_directed_toa();
+    test_event event_item;
+    test_record long_record;
+    int unsigned hit_counts[6] = '{1, 4, 8, 9, 12, 16};
+    int unsigned part_lengths[4] = '{PackPartBitsMax - 1, PackPartBitsMax, PackPartBitsMax + 1,
+                                     PackPartBitsMax + 2};
+
+    // Every stored layout under every pair of event flags
+    for (int flags = 0; flags < 4; flags++) begin
+      event_item = new_event(1, 0);
+      event_item.tot_present = bit'(flags[1]);
+      event_item.toa_present = bit'(flags[0]);
+      for (int layout = 0; layout < 4; layout++) begin
+        foreach (hit_counts[index]) begin
+          test_record record;
+          record = new_record(layout, 2 * index + layout, hitmap_of(hit_counts[index]));
+          record.store_tot = bit'(layout[1]);
+          record.store_toa = bit'(layout[0]);
+          event_item.records.push_back(record);
+        end
+      end
+      queue_event(event_item);
+    end
+
+    // Records just under, at and over the part size, back to back
     event_item = new_event(1, 0);
-    for (int index = 0; index < 12; index++) begin
-      event_item.records.push_back(new_record(index, MaxRegion, '1));
+    event_item.toa_present = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      foreach (part_lengths[index]) begin
+        event_item.records.push_back(record_of_length(4 * round + index, part_lengths[index]));
+      end
     end
     queue_event(event_item);
 
-    queue_directed_frames();
+    // Size cap around a long record: its end, or its part boundary, one bit before, at and one
+    // bit after a word boundary, with every cap from its first word to past its last
+    for (int long_index = 0; long_index < 2; long_index++) begin
+      long_record = record_of_length(40, (long_index == 0) ? 175 : PackPartBitsMax + 13);
+      long_record.region = MaxRegion;
+      for (int anchor = 0; anchor < 2; anchor++) begin
+        for (int edge_index = 0; edge_index < 3; edge_index++) begin
+          test_record prefix[$];
+          int unsigned used;
+          int unsigned point;
+          int unsigned long_length;
+          long_length = new_column_length(long_record, 1'b1, 1'b1);
+
+          // Random prefixes in new columns until the anchor lands on the wanted bit
+          for (int attempt = 0; attempt < 20000; attempt++) begin
+            prefix.delete();
+            used = 0;
+            for (int column = 0; column < int'($urandom_range(1, 4)); column++) begin
+              test_record record;
+              record = new_record(column, $urandom_range(0, MaxRegion), random_hitmap());
+              record.store_tot = bit'($urandom);
+              record.store_toa = bit'($urandom);
+              prefix.push_back(record);
+              used += new_column_length(record, 1'b1, 1'b1);
+            end
+            point = used + ((anchor == 0) ? long_length : PackPartBitsMax);
+            if ((point + PayloadBits + 1 - edge_index) % PayloadBits == 0) begin
+              break;
+            end
+          end
+          for (int cap = int'((used + PayloadBits - 1) / PayloadBits);
+               cap <= int'((used + long_length + PayloadBits - 1) / PayloadBits) + 1; cap++) begin
+            test_record tail;
+            event_item = new_event(1, 0);
+            event_item.toa_present = 1'b1;
+            event_item.busy = 1'b1;
+            event_item.size_cap = cap;
+            foreach (prefix[index]) begin
+              event_item.records.push_back(prefix[index]);
+            end
+            event_item.records.push_back(long_record);
+            tail = new_record(41, 7, 16'h0100);
+            event_item.records.push_back(tail);
+            queue_event(event_item);
+          end
+        end
+      end
+    end
   endtask
 
   // Frame events of every length, each between triggered events
@@ -759,9 +1057,13 @@ module tb_enc;
 
     // Longest frame records: new column, long step, offset of six bits, sixteen hits with ToT
     event_item = new_frame(NumFrameCodes - 1);
+    event_item.toa_present = 1'b1;
     for (int index = 0; index < 4; index++) begin
       event_item.records.push_back(new_frame_record(2 * index, MaxRegion, '1, 63 - index));
       event_item.records.push_back(new_frame_record(2 * index + 1, 30, '1, index));
+    end
+    foreach (event_item.records[index]) begin
+      event_item.records[index].store_toa = bit'(index % 3 != 2);
     end
     queue_event(event_item);
 
@@ -786,6 +1088,7 @@ module tb_enc;
         if ((item_queue.size() != 0) && ($urandom_range(1, 100) <= in_rate)) begin
           item_valid <= 1'b1;
           item <= item_queue.pop_front();
+          item_time <= time_queue.pop_front();
         end else begin
           item_valid <= 1'b0;
           item <= evb_item_t'($urandom);
@@ -864,6 +1167,155 @@ module tb_enc;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Cycle rule of the encoder, from the encoder, packer and encoder stall rows
+
+  function automatic int unsigned part_count(item_time_t entry);
+    return (entry.kind == ITEM_RECORD) && entry.kept && (entry.length > PackPartBitsMax) ? 2 : 1;
+  endfunction
+
+  function automatic int unsigned part_length(item_time_t entry, int unsigned part);
+    if (part_count(entry) == 1) begin
+      return entry.length;
+    end
+    return (part == 0) ? PackPartBitsMax : entry.length - PackPartBitsMax;
+  endfunction
+
+  function automatic void check_cycle(string name, logic seen, bit expected);
+    if (seen !== expected) begin
+      fail($sformatf("cycle rule: %s is %b, expected %b", name, seen, expected));
+    end
+  endfunction
+
+  function automatic void reset_model();
+    model_active = 1'b0;
+    model_in.delete();
+    foreach (model_stage_valid[stage]) begin
+      model_stage_valid[stage] = 1'b0;
+    end
+    model_pack_valid = 1'b0;
+    model_pack_part = 0;
+    model_pack_new = 1'b0;
+    model_fill = 0;
+    model_out.delete();
+  endfunction
+
+  function automatic void step_model();
+    bit        in_ready;
+    bit        leave;
+    bit        room;
+    bit        emit;
+    bit        take;
+    bit        move;
+    out_time_t entry;
+
+    // Outputs of this cycle
+    in_ready = model_active && (model_in.size() < InBufferDepth);
+    leave = (model_out.size() != 0) && (model_out[0].marker || out_ready);
+    check_cycle("input ready", item_ready, in_ready);
+    check_cycle("block valid", out_valid, (model_out.size() != 0) && !model_out[0].marker);
+    check_cycle("tag free", free_valid, leave && model_out[0].free_tag);
+    check_cycle("event sent", event_sent, leave && model_out[0].event_end && !model_out[0].marker);
+    check_cycle("loss report", loss_valid, model_pack_new && (model_pack.kind == ITEM_RECORD) &&
+                !model_pack.kept);
+    cycles_checked++;
+
+    // Packer step: second block, partial last block, or the next part of its input
+    room = model_active && (model_out.size() < OutBufferDepth);
+    emit = 1'b0;
+    take = 1'b0;
+    entry = '{1'b0, 1'b0, 1'b0};
+    if (model_fill >= PayloadBits) begin
+      emit = room;
+      if (room) begin
+        model_fill -= PayloadBits;
+      end
+    end else if (model_pack_valid && (model_pack.kind == ITEM_END) && (model_fill != 0)) begin
+      emit = room;
+      if (room) begin
+        model_fill = 0;
+      end
+    end else if (model_pack_valid) begin
+      case (model_pack.kind)
+        ITEM_START: begin
+          take = model_pack.silent || room;
+          emit = !model_pack.silent && room;
+        end
+        ITEM_RECORD: begin
+          if (!model_pack.kept) begin
+            take = 1'b1;
+          end else if (model_fill + part_length(model_pack, model_pack_part) >= PayloadBits) begin
+            take = room;
+            emit = room;
+            if (room) begin
+              model_fill = model_fill + part_length(model_pack, model_pack_part) - PayloadBits;
+            end
+          end else begin
+            take = 1'b1;
+            model_fill += part_length(model_pack, model_pack_part);
+          end
+        end
+        default: begin
+          take = room;
+          emit = room;
+          entry = '{model_pack.silent, model_pack.free_tag, 1'b1};
+        end
+      endcase
+    end
+    if (model_pack_valid && !take) begin
+      stall_cycles++;
+    end
+    if (take && (model_pack_part == 1)) begin
+      cover_two_parts_stalled += (stall_cycles != 0);
+    end
+    if (take) begin
+      stall_cycles = 0;
+    end
+
+    // Output buffer
+    if (leave) begin
+      void'(model_out.pop_front());
+    end
+    if (emit) begin
+      model_out.push_back(entry);
+    end
+
+    // Code stages and input register move when the last part is taken or the input is empty
+    move = !model_pack_valid || (take && (model_pack_part + 1 == part_count(model_pack)));
+    if (take && !move) begin
+      model_pack_part++;
+    end
+    model_pack_new = 1'b0;
+    if (move) begin
+      model_pack_valid = model_stage_valid[3];
+      model_pack = model_stage[3];
+      model_pack_part = 0;
+      model_pack_new = model_stage_valid[3];
+      for (int stage = 3; stage > 0; stage--) begin
+        model_stage_valid[stage] = model_stage_valid[stage-1];
+        model_stage[stage] = model_stage[stage-1];
+      end
+      model_stage_valid[0] = (model_in.size() != 0);
+      if (model_in.size() != 0) begin
+        model_stage[0] = model_in.pop_front();
+      end
+    end
+
+    // Input buffer
+    if (item_valid && in_ready) begin
+      model_in.push_back(item_time);
+    end
+    model_active = 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_model();
+    end else begin
+      step_model();
+    end
+  end
+
   // Stop a hung run
   always @(posedge clk) begin
     if (rst_n && (expect_blocks.size() != 0) && (cycle - last_progress > StallLimit)) begin
@@ -891,6 +1343,7 @@ module tb_enc;
     @(negedge clk);
     rst_n = 1'b0;
     item_queue.delete();
+    time_queue.delete();
     expect_blocks.delete();
     expect_losses.delete();
     expect_frees.delete();
@@ -986,12 +1439,39 @@ module tb_enc;
     check_cover("size cap zero", cover_cap_zero);
     check_cover("discard read", cover_silent);
     check_cover("unknown tag", cover_unknown);
+    check_cover("ToA present", cover_toa_on);
+    check_cover("ToA absent from the event", cover_toa_off);
+    check_cover("ToT and ToA present", cover_both_fields);
+    check_cover("ToT code 0 of a row stored without ToT", cover_tot_zero);
+    check_cover("ToA code 15 of a row stored without ToA", cover_toa_absent);
+    check_cover("stored ToT not sent", cover_tot_stored_unsent);
+    check_cover("stored ToA not sent", cover_toa_stored_unsent);
+    check_cover("record of exactly one part size", cover_part_max);
+    check_cover("record one bit over the part size", cover_part_over);
+    check_cover("record of two parts", cover_two_parts);
+    check_cover("record of two parts dropped", cover_two_parts_dropped);
+    check_cover("second part after a packer stall", cover_two_parts_stalled);
+    foreach (cover_part_word_edge[edge_index]) begin
+      check_cover($sformatf("part boundary at word boundary %0d", int'(edge_index) - 1),
+                  cover_part_word_edge[edge_index]);
+      check_cover($sformatf("two-part record end at word boundary %0d", int'(edge_index) - 1),
+                  cover_end_word_edge[edge_index]);
+    end
+    check_cover("cap at the end of a two-part record", cover_cap_at_end);
+    check_cover("cap one bit before the end of a two-part record", cover_cap_over_end);
+    check_cover("cap at the part boundary", cover_cap_at_part);
+    check_cover("cap inside the second part", cover_cap_in_second_part);
+    if (cycles_checked == 0) begin
+      fail("cycle rule never checked");
+    end
     if (sent_checked != expect_sent) begin
       fail($sformatf("%0d events sent, expected %0d", sent_checked, expect_sent));
     end
 
-    $display("[tb_enc] %0d events, %0d blocks, %0d losses, %0d tag frees", events_queued,
-             blocks_checked, losses_checked, frees_checked);
+    $display("[tb_enc] %0d events, %0d blocks, %0d losses, %0d tag frees, %0d cycles timed",
+             events_queued, blocks_checked, losses_checked, frees_checked, cycles_checked);
+    $display("[tb_enc] cover: two-part records %0d kept, %0d dropped, %0d after a stall",
+             cover_two_parts, cover_two_parts_dropped, cover_two_parts_stalled);
     $display("[tb_enc] cover: full words %0d, spans %0d, two-word records %0d, truncated %0d",
              cover_word_full, cover_span, cover_two_words, cover_truncated);
     $display("[tb_enc] cover: repeated regions %0d, frames per code %0d %0d %0d %0d, truncated %0d",
