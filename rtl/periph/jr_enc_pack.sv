@@ -398,8 +398,11 @@ module jr_enc_pack
   // until the last part of a record is taken
   assign pushed = push && out_room;
   assign take = accept && (!push || out_room);
-  assign take_part = take && !pack_last_q;
   assign advance = !pack_valid_q || (take && pack_last_q);
+
+  // A first part is only ever kept and always completes a word, so its step needs no decode of
+  // the item, which keeps the reload off the select path of the accumulator
+  assign take_part = !pack_last_q && !word_pending && out_room;
   assign acc_enable = push ? out_room : accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
