@@ -143,7 +143,7 @@ module jr_enc_pack_chk
   // The code stages wait until the last part is taken, and nothing is taken in between
   record_whole_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pack_valid && !pack_last |-> !advance && (pack_kind == ITEM_RECORD) && pack_keep);
+      !pack_last |-> pack_valid && !advance && (pack_kind == ITEM_RECORD) && pack_keep);
 
   second_part_next_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
