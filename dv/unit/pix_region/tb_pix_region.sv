@@ -190,6 +190,11 @@ module tb_pix_region;
     return TsWidth'((ts_base + bc) % TsModulus);
   endfunction
 
+  // Slot rows in use at the start of this BC, as the bound checker counts them
+  function automatic int slot_rows_used();
+    return int'(dut.u_jr_pix_region_chk.chk_slot_rows_used);
+  endfunction
+
   function automatic int popcount(logic [RegionPixels-1:0] bits);
     int count = 0;
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
@@ -217,8 +222,10 @@ module tb_pix_region;
     logic [RegionPixels-1:0]      hitmap;
     logic [RegionPixels-1:0]      measuring;
     logic [RegionPixels-1:0][7:0] count;
+    logic [RegionPixels-1:0][3:0] phase;
     int                           mode;
     int                           knee;
+    bit                           toa;
     int                           trig;
     logic [TagWidth-1:0]          tag;
   } ref_row_t;
@@ -227,12 +234,12 @@ module tb_pix_region;
     int                                     window;
     logic [TsWidth-1:0]                     label;
     logic [RegionPixels-1:0]                hitmap;
-    logic [2*SlotsPerRow-1:0][TotWidth-1:0] tot;
-    bit                                     binary;
+    logic [EntrySlotsMax-1:0][TotWidth-1:0] fields;
+    slot_layout_t                           layout;
     int                                     slots;
     bit                                     triggered;
     logic [TagWidth-1:0]                    tag;
-    bit                                     second_sent;
+    int                                     sent;
   } ref_entry_t;
 
   ref_pixel_t                                      ref_pixel         [  RegionPixels];
@@ -288,6 +295,18 @@ module tb_pix_region;
     return (value < 15) ? value : 15;
   endfunction
 
+  // Slot rows of an entry: ceil(hits x fields / 8)
+  function automatic int slot_rows_of(int hits, slot_layout_t layout);
+    int fields = int'(layout.tot) + int'(layout.toa);
+    return (hits * fields + SlotsPerRow - 1) / SlotsPerRow;
+  endfunction
+
+  // Beats of an entry: one per slot row, and one without slot rows
+  function automatic int beats_of_entry(int hits, slot_layout_t layout);
+    int rows = slot_rows_of(hits, layout);
+    return (rows > 0) ? rows : 1;
+  endfunction
+
   function automatic logic [PixCfgBits-1:0] ref_pixel_cfg(int pixel);
     return ref_chain[pixel%RegionPixelCols][(pixel/RegionPixelCols)*PixCfgBits+:PixCfgBits];
   endfunction
@@ -321,20 +340,26 @@ module tb_pix_region;
 
   // Samples of window n-3 as the region sees them
   function automatic void ref_window(int bc, output logic [RegionPixels-1:0] rise,
-                                     output logic [RegionPixels-1:0] last);
+                                     output logic [RegionPixels-1:0] last,
+                                     output logic [RegionPixels-1:0][3:0] phase);
     int window = bc - RegionWindowDelay;
-    int phase = (int'(cfg_applied[bc].window_phase) > 11) ? 11 : int'(cfg_applied[bc].window_phase);
+    int window_phase =
+        (int'(cfg_applied[bc].window_phase) > 11) ? 11 : int'(cfg_applied[bc].window_phase);
     bit blank = periph_rst_at.exists(bc) || shift_at.exists(bc);
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
       logic [PixCfgBits-1:0] pixel_cfg = ref_pixel_cfg(pixel);
       bit masked = blank || pixel_cfg[0];
       bit previous = ref_last_seen[pixel];
       bit seen;
-      rise[pixel] = 1'b0;
+      rise[pixel]  = 1'b0;
+      phase[pixel] = '0;
       for (int position = 0; position < PhasesPerBc; position++) begin
-        int sample = PhasesPerBc * window + phase + position;
+        int sample = PhasesPerBc * window + window_phase + position;
         seen = !masked && (raw_sample(pixel, sample) || (pixel_cfg[1] && inject_sample(sample)));
-        if (seen && !previous) rise[pixel] = 1'b1;
+        if (seen && !previous && !rise[pixel]) begin
+          rise[pixel]  = 1'b1;
+          phase[pixel] = 4'(position);
+        end
         previous = seen;
       end
       last[pixel] = previous;
@@ -342,7 +367,7 @@ module tb_pix_region;
     end
   endfunction
 
-  // Entry a grant of this BC would take: a half-sent entry, else the oldest triggered entry of
+  // Entry a grant of this BC would take: a partly sent entry, else the oldest triggered entry of
   // the read tag, and none while a triggered row of the tag in staging is older still
   function automatic int ref_select(int bc, output bit exp_pend);
     int selected = -1;
@@ -351,8 +376,8 @@ module tb_pix_region;
     foreach (ref_entry[index]) begin
       if (ref_entry[index].triggered && ref_entry[index].tag == read_tag_applied[bc]) begin
         exp_pend = 1'b1;
-        if (selected < 0 || (!ref_entry[selected].second_sent
-            && (ref_entry[index].second_sent || ref_entry[index].window < ref_entry[selected].window)))
+        if (selected < 0 || (ref_entry[selected].sent == 0
+            && (ref_entry[index].sent > 0 || ref_entry[index].window < ref_entry[selected].window)))
           selected = index;
       end
     end
@@ -360,7 +385,7 @@ module tb_pix_region;
       if (ref_row[row].valid && ref_row[row].trig == TrigTriggered
           && ref_row[row].tag == read_tag_applied[bc]) begin
         exp_pend = 1'b1;
-        if (selected >= 0 && !ref_entry[selected].second_sent
+        if (selected >= 0 && ref_entry[selected].sent == 0
             && ref_row[row].window < ref_entry[selected].window)
           selected = -1;
       end
@@ -375,15 +400,14 @@ module tb_pix_region;
     exp_ready = (index >= 0);
     exp_beat  = '0;
     if (index < 0) return;
-    exp_beat.second = ref_entry[index].second_sent;
-    exp_beat.binary = ref_entry[index].binary;
+    exp_beat.index = BeatIndexWidth'(ref_entry[index].sent);
+    exp_beat.layout = ref_entry[index].layout;
     exp_beat.tag = ref_entry[index].tag;
     exp_beat.ts = ref_entry[index].label[BeatTsWidth-1:0];
     exp_beat.hitmap = ref_entry[index].hitmap;
-    if (!ref_entry[index].binary) begin
+    if (ref_entry[index].slots > 0) begin
       for (int slot = 0; slot < SlotsPerRow; slot++) begin
-        exp_beat.tot[slot] =
-            ref_entry[index].tot[slot+(ref_entry[index].second_sent ? SlotsPerRow : 0)];
+        exp_beat.slots[slot] = ref_entry[index].fields[SlotsPerRow*ref_entry[index].sent+slot];
       end
     end
   endfunction
@@ -395,8 +419,10 @@ module tb_pix_region;
     int trigger_window = int'(step_cfg.latency) + TrigDelayK;
     int mode_now = norm_mode(step_cfg.tot_mode);
     int knee_now = norm_knee(step_cfg.tot_knee);
+    bit toa_now = step_cfg.toa_enable;
     logic [RegionPixels-1:0] rise;
     logic [RegionPixels-1:0] last;
+    logic [RegionPixels-1:0][3:0] phase;
     logic [RegionPixels-1:0] edges;
     logic [RegionPixels-1:0] continuing;
     int written = 0;
@@ -413,7 +439,7 @@ module tb_pix_region;
     int drain_index = ref_select(bc, drain_pend);
 
     if (drain_index >= 0) drain_window = ref_entry[drain_index].window;
-    ref_window(bc, rise, last);
+    ref_window(bc, rise, last, phase);
 
     if (!reset_now) begin
       // Trigger match
@@ -473,8 +499,8 @@ module tb_pix_region;
       if (grant_applied[bc]) begin
         for (int index = ref_entry.size() - 1; index >= 0; index--) begin
           if (ref_entry[index].triggered && ref_entry[index].window == drain_window) begin
-            if (ref_entry[index].slots == 2 && !ref_entry[index].second_sent) begin
-              ref_entry[index].second_sent = 1'b1;
+            if (ref_entry[index].sent + 1 < ref_entry[index].slots) begin
+              ref_entry[index].sent++;
             end else begin
               slots_freed += ref_entry[index].slots;
               ref_entry.delete(index);
@@ -499,21 +525,29 @@ module tb_pix_region;
         end else if (row.trig == TrigExpired) begin
           total_expired += hits;
         end else begin
-          int needed = (row.mode == ModeBinary) ? 0 : ((hits > SlotsPerRow) ? 2 : 1);
+          slot_layout_t layout = '{tot: (row.mode != ModeBinary), toa: row.toa};
+          int needed = slot_rows_of(hits, layout);
           if (entries_start < NumEntries && slots_start + needed <= NumSlotRows) begin
             ref_entry_t entry = '0;
-            int slot = 0;
+            int field = 0;
             entry.window = row.window;
             entry.label = row.label;
             entry.hitmap = row.hitmap;
-            entry.binary = (row.mode == ModeBinary);
+            entry.layout = layout;
             entry.slots = needed;
             entry.triggered = (row.trig == TrigTriggered);
             entry.tag = row.tag;
+            // ToT fields in pixel order, then ToA fields in pixel order
             for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-              if (row.hitmap[pixel] && !entry.binary) begin
-                entry.tot[slot] = TotWidth'(tot_of(int'(row.count[pixel]), row.mode, row.knee));
-                slot++;
+              if (row.hitmap[pixel] && layout.tot) begin
+                entry.fields[field] = TotWidth'(tot_of(int'(row.count[pixel]), row.mode, row.knee));
+                field++;
+              end
+            end
+            for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+              if (row.hitmap[pixel] && layout.toa) begin
+                entry.fields[field] = row.phase[pixel];
+                field++;
               end
             end
             ref_entry.push_back(entry);
@@ -600,10 +634,12 @@ module tb_pix_region;
         ref_row[free_row].measuring = continuing;
         ref_row[free_row].mode = mode_now;
         ref_row[free_row].knee = knee_now;
+        ref_row[free_row].toa = toa_now;
         ref_row[free_row].trig = TrigOpen;
         for (int pixel = 0; pixel < RegionPixels; pixel++) begin
           if (edges[pixel]) begin
             ref_row[free_row].count[pixel] = 8'(ref_pixel[pixel].count);
+            ref_row[free_row].phase[pixel] = phase[pixel];
             if (continuing[pixel]) ref_pixel[pixel].row = free_row;
           end
         end
@@ -761,6 +797,8 @@ module tb_pix_region;
       seen_refused += int'(report.lost_refused);
       check(int'(occupancy) == ref_out_occupancy, $sformatf(
             "occupancy %0d, expected %0d", occupancy, ref_out_occupancy));
+      check(slot_rows_used() == ref_slots_used, $sformatf(
+            "%0d slot rows in use, expected %0d", slot_rows_used(), ref_slots_used));
       check(hit_or == ref_out_hit_or, $sformatf("hit_or %b, expected %b", hit_or, ref_out_hit_or));
     end
 
@@ -896,13 +934,18 @@ module tb_pix_region;
     return count;
   endfunction
 
-  function automatic void set_cfg(int bc, int latency, int mode, int knee, int phase);
+  function automatic void set_cfg_toa(int bc, int latency, int mode, int knee, int phase, bit toa);
     matrix_cfg_t value;
     value.latency = LatencyWidth'(latency);
     value.tot_mode = tot_mode_e'(mode);
     value.tot_knee = 4'(knee);
+    value.toa_enable = toa;
     value.window_phase = PhaseWidth'(phase);
     cfg_change_at[bc] = value;
+  endfunction
+
+  function automatic void set_cfg(int bc, int latency, int mode, int knee, int phase);
+    set_cfg_toa(bc, latency, mode, knee, phase, 1'b0);
   endfunction
 
   function automatic void trigger_at(int bc, int window, int tag, bit discard);
@@ -949,6 +992,19 @@ module tb_pix_region;
     wait_bcs(2);
   endtask
 
+  // Wait until every queued read has ended
+  task automatic wait_reads();
+    int limit = bc_now + IdleTimeoutBcs;
+    while (read_queue.size() > 0 || read_active) begin
+      if (bc_now > limit) begin
+        fail("reads did not end");
+        return;
+      end
+      @(negedge clk_bx);
+    end
+    wait_bcs(2);
+  endtask
+
   // Beats logged for one tag since a mark
   function automatic void beats_of(int tag, int from, output col_beat_t beats[$]);
     beats.delete();
@@ -957,34 +1013,83 @@ module tb_pix_region;
     end
   endfunction
 
-  // Check one delivered record against hits worked out from the stimulus
-  function automatic void expect_record(int tag, int from, logic [RegionPixels-1:0] hitmap,
-                                        int tots[RegionPixels], bit binary, string what);
-    col_beat_t beats[$];
+  // Check the beats of one record against fields worked out from the stimulus: max(r, 1) beats
+  // with indices 0 to r - 1, every beat with the hitmap and layout, the ToT fields in pixel order
+  // and then the ToA fields, and zeros past the last field
+  function automatic void check_record_beats(col_beat_t beats[$], int first,
+                                             logic [RegionPixels-1:0] hitmap,
+                                             int tots[RegionPixels], int toas[RegionPixels],
+                                             slot_layout_t layout, string what);
     int hits = popcount(hitmap);
-    int slot = 0;
-    beats_of(tag, from, beats);
-    check(beats.size() == ((binary || hits <= SlotsPerRow) ? 1 : 2), $sformatf(
-          "%s: %0d beats for tag %0d", what, beats.size(), tag));
-    if (beats.size() == 0) return;
-    check(beats[0].hitmap == hitmap, $sformatf(
-          "%s: hitmap %h, expected %h", what, beats[0].hitmap, hitmap));
-    check(beats[0].binary == binary, $sformatf("%s: binary flag %b", what, beats[0].binary));
+    int count = beats_of_entry(hits, layout);
+    logic [EntrySlotsMax-1:0][TotWidth-1:0] fields = '0;
+    int field = 0;
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-      if (hitmap[pixel] && !binary) begin
-        int beat_index = slot / SlotsPerRow;
-        if (beat_index < beats.size()) begin
-          check(int'(beats[beat_index].tot[slot%SlotsPerRow]) == tots[pixel], $sformatf(
-                "%s: pixel %0d ToT %0d, expected %0d",
-                what,
-                pixel,
-                beats[beat_index].tot[slot%SlotsPerRow],
-                tots[pixel]
-                ));
-        end
-        slot++;
+      if (hitmap[pixel] && layout.tot) begin
+        fields[field] = TotWidth'(tots[pixel]);
+        field++;
       end
     end
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      if (hitmap[pixel] && layout.toa) begin
+        fields[field] = TotWidth'(toas[pixel]);
+        field++;
+      end
+    end
+    for (int part = 0; part < count; part++) begin
+      col_beat_t seen;
+      if (first + part >= beats.size()) begin
+        fail($sformatf("%s: beat %0d of %0d missing", what, part, count));
+        return;
+      end
+      seen = beats[first+part];
+      check(int'(seen.index) == part, $sformatf(
+            "%s: beat %0d carries index %0d", what, part, seen.index));
+      check(seen.layout == layout, $sformatf(
+            "%s: beat %0d layout tot %b toa %b, expected tot %b toa %b",
+            what,
+            part,
+            seen.layout.tot,
+            seen.layout.toa,
+            layout.tot,
+            layout.toa
+            ));
+      check(seen.hitmap == hitmap, $sformatf(
+            "%s: beat %0d hitmap %h, expected %h", what, part, seen.hitmap, hitmap));
+      for (int slot = 0; slot < SlotsPerRow; slot++) begin
+        int position = SlotsPerRow * part + slot;
+        check(seen.slots[slot] == fields[position], $sformatf(
+              "%s: beat %0d slot %0d holds %0d, expected %0d (field %0d of %0d)",
+              what,
+              part,
+              slot,
+              seen.slots[slot],
+              fields[position],
+              position,
+              field
+              ));
+      end
+    end
+  endfunction
+
+  // Check one delivered record of a tag with ToT and ToA from the stimulus
+  function automatic void expect_entry(int tag, int from, logic [RegionPixels-1:0] hitmap,
+                                       int tots[RegionPixels], int toas[RegionPixels],
+                                       slot_layout_t layout, string what);
+    col_beat_t beats[$];
+    int count = beats_of_entry(popcount(hitmap), layout);
+    beats_of(tag, from, beats);
+    check(beats.size() == count, $sformatf(
+          "%s: %0d beats for tag %0d, expected %0d", what, beats.size(), tag, count));
+    if (beats.size() == 0) return;
+    check_record_beats(beats, 0, hitmap, tots, toas, layout, what);
+  endfunction
+
+  // Check one delivered record stored without ToA
+  function automatic void expect_record(int tag, int from, logic [RegionPixels-1:0] hitmap,
+                                        int tots[RegionPixels], bit binary, string what);
+    int toas[RegionPixels] = '{default: 0};
+    expect_entry(tag, from, hitmap, tots, toas, '{tot: !binary, toa: 1'b0}, what);
   endfunction
 
   function automatic void expect_no_beats(int tag, int from, string what);
@@ -1807,6 +1912,8 @@ module tb_pix_region;
     int                      offset;
     int                      length;
     int                      tots[RegionPixels];
+    int                      toas[RegionPixels];
+    slot_layout_t            layout;
   } stream_hit_t;
 
   stream_hit_t stream_hits      [           $];
@@ -1840,13 +1947,33 @@ module tb_pix_region;
     hit.hitmap = hitmap;
     hit.offset = offset;
     hit.length = length;
+    hit.layout = '{tot: (norm_mode(cfg_now.tot_mode) != ModeBinary), toa: cfg_now.toa_enable};
     for (int pixel = 0; pixel < RegionPixels; pixel++) begin
       hit.tots[pixel] = 0;
+      hit.toas[pixel] = offset;
       if (hitmap[pixel]) begin
         add_pulse(pixel, start, length);
         stream_pixel_free[pixel] = start + length;
         hit.tots[pixel] = tot_of(count, norm_mode(cfg_now.tot_mode), norm_knee(cfg_now.tot_knee));
       end
+    end
+    stream_hits.push_back(hit);
+  endfunction
+
+  // Plan a row of one window with its own place and length for each pixel, under the ToT mode,
+  // knee and ToA enable that the row will take
+  function automatic void stream_row(int window, logic [RegionPixels-1:0] hitmap, int length_max,
+                                     int mode, int knee, bit toa);
+    stream_hit_t hit;
+    if (hitmap == '0) return;
+    hit.window = window;
+    hit.hitmap = hitmap;
+    hit.offset = -1;
+    hit.length = length_max;
+    hit.layout = '{tot: (mode != ModeBinary), toa: toa};
+    plan_row(window, hitmap, length_max, mode, knee, hit.tots, hit.toas);
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      if (hitmap[pixel]) stream_pixel_free[pixel] = window_sample(window) + PhasesPerBc + length_max;
     end
     stream_hits.push_back(hit);
   endfunction
@@ -1872,30 +1999,28 @@ module tb_pix_region;
     hits.sort() with (item.window);
   endfunction
 
-  // Every window with hits comes out once, oldest first, with its own timestamp bits
+  // Every window with hits comes out once, oldest first, with its own timestamp bits, and the
+  // beats of each entry in a row
   function automatic void expect_frame(int tag, int from, int first, int frame_length, string what);
     col_beat_t beats[$];
     stream_hit_t hits[$];
     int beat_index = 0;
-    bit binary = (norm_mode(cfg_now.tot_mode) == ModeBinary);
     beats_of(tag, from, beats);
     frame_hits(first, frame_length, hits);
     foreach (hits[index]) begin
-      int hit_total = popcount(hits[index].hitmap);
-      int beat_count = (binary || hit_total <= SlotsPerRow) ? 1 : 2;
+      int beat_count = beats_of_entry(popcount(hits[index].hitmap), hits[index].layout);
       logic [BeatTsWidth-1:0] ts_bits = ts_of(hits[index].window + RegionWindowDelay);
-      int slot = 0;
+      if (beat_index + beat_count > beats.size()) begin
+        fail($sformatf(
+             "%s: window %0d missing, %0d beats for tag %0d",
+             what,
+             hits[index].window,
+             beats.size(),
+             tag
+             ));
+        return;
+      end
       for (int part = 0; part < beat_count; part++) begin
-        if (beat_index + part >= beats.size()) begin
-          fail($sformatf(
-               "%s: window %0d missing, %0d beats for tag %0d",
-               what,
-               hits[index].window,
-               beats.size(),
-               tag
-               ));
-          return;
-        end
         check(beats[beat_index+part].ts == ts_bits, $sformatf(
               "%s: beat %0d timestamp bits %0d, expected %0d (window %0d)",
               what,
@@ -1904,35 +2029,10 @@ module tb_pix_region;
               ts_bits,
               hits[index].window
               ));
-        check(beats[beat_index+part].hitmap == hits[index].hitmap, $sformatf(
-              "%s: beat %0d hitmap %h, expected %h (window %0d)",
-              what,
-              beat_index + part,
-              beats[beat_index+part].hitmap,
-              hits[index].hitmap,
-              hits[index].window
-              ));
-        check(beats[beat_index+part].second == (part == 1), $sformatf(
-              "%s: beat %0d second flag %b", what, beat_index + part, beats[beat_index+part].second
-              ));
-        check(beats[beat_index+part].binary == binary, $sformatf(
-              "%s: beat %0d binary flag %b", what, beat_index + part, beats[beat_index+part].binary
-              ));
       end
-      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-        if (hits[index].hitmap[pixel] && !binary) begin
-          col_beat_t seen = beats[beat_index+slot/SlotsPerRow];
-          check(int'(seen.tot[slot%SlotsPerRow]) == hits[index].tots[pixel], $sformatf(
-                "%s: window %0d pixel %0d ToT %0d, expected %0d",
-                what,
-                hits[index].window,
-                pixel,
-                seen.tot[slot%SlotsPerRow],
-                hits[index].tots[pixel]
-                ));
-          slot++;
-        end
-      end
+      check_record_beats(beats, beat_index, hits[index].hitmap, hits[index].tots,
+                         hits[index].toas, hits[index].layout, $sformatf(
+                         "%s: window %0d", what, hits[index].window));
       beat_index += beat_count;
     end
     check(beat_index == beats.size(), $sformatf(
@@ -2201,6 +2301,570 @@ module tb_pix_region;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Time of arrival
+
+  // Random hitmap of a number of pixels
+  function automatic logic [RegionPixels-1:0] pick_pixels(int pixels);
+    logic [RegionPixels-1:0] hitmap = '0;
+    while (popcount(hitmap) < pixels) hitmap[$urandom_range(0, RegionPixels-1)] = 1'b1;
+    return hitmap;
+  endfunction
+
+  // One row: each pixel of the hitmap rises at its own place in the window and stays high up to
+  // a number of samples; its ToT comes from the windows that end high, its ToA is that place
+  function automatic void plan_row(int window, logic [RegionPixels-1:0] hitmap, int length_max,
+                                   int mode, int knee, output int tots[RegionPixels],
+                                   output int toas[RegionPixels]);
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      tots[pixel] = 0;
+      toas[pixel] = 0;
+      if (hitmap[pixel]) begin
+        int offset = $urandom_range(0, PhasesPerBc - 1);
+        int length = $urandom_range(1, length_max);
+        add_pulse(pixel, window_sample(window) + offset, length);
+        tots[pixel] = tot_of(pulse_count(window, window_sample(window) + offset, length), mode, knee);
+        toas[pixel] = offset;
+      end
+    end
+  endfunction
+
+  function automatic slot_layout_t layout_of(int mode, bit toa);
+    return '{tot: (mode != ModeBinary), toa: toa};
+  endfunction
+
+  // Every fine phase, at three window phases, in one row and one pixel at a time
+  task automatic test_toa_phases();
+    int window_phases[3] = '{0, 5, 11};
+    begin_test("ToA at every fine phase");
+    chain_load('0, bc_now + 2);
+    for (int phase_index = 0; phase_index < 3; phase_index++) begin
+      int window;
+      int mark;
+      int tots[RegionPixels] = '{default: 0};
+      int toas[RegionPixels] = '{default: 0};
+      int marks[PhasesPerBc];
+      int single_tots[PhasesPerBc][RegionPixels];
+      int single_toas[PhasesPerBc][RegionPixels];
+      int pixels[PhasesPerBc];
+      logic [RegionPixels-1:0] hitmap = '0;
+      set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, window_phases[phase_index], 1'b1);
+      wait_bcs(4);
+      window = bc_now + 4;
+
+      // Twelve pixels of one row, one per fine phase
+      for (int fine = 0; fine < PhasesPerBc; fine++) begin
+        int pixel = (fine + 3 * phase_index) % RegionPixels;
+        int length = 1 + (7 * fine) % 30;
+        add_pulse(pixel, window_sample(window) + fine, length);
+        hitmap[pixel] = 1'b1;
+        tots[pixel] = tot_of(pulse_count(window, window_sample(window) + fine, length), ModeLinear,
+                             8);
+        toas[pixel] = fine;
+      end
+      trigger_window(window, 1, 1'b0);
+      request_read(1, window + 16 + TrigDelayK + ReadHoldMargin);
+      mark = beat_log.size();
+
+      // One pixel alone in each window, rising at each fine phase
+      for (int fine = 0; fine < PhasesPerBc; fine++) begin
+        int tot;
+        window += 6;
+        pixels[fine] = $urandom_range(0, RegionPixels - 1);
+        single_tots[fine] = '{default: 0};
+        single_toas[fine] = '{default: 0};
+        single_hit(pixels[fine], window, fine, 2 + fine * 3, 2 + fine, tot, marks[fine]);
+        single_tots[fine][pixels[fine]] = tot;
+        single_toas[fine][pixels[fine]] = fine;
+      end
+      wait_idle();
+      expect_entry(1, mark, hitmap, tots, toas, layout_of(ModeLinear, 1'b1), $sformatf(
+                   "window phase %0d, twelve phases in one row", window_phases[phase_index]));
+      for (int fine = 0; fine < PhasesPerBc; fine++) begin
+        expect_entry(2 + fine, marks[fine], RegionPixels'(1) << pixels[fine], single_tots[fine],
+                     single_toas[fine], layout_of(ModeLinear, 1'b1), $sformatf(
+                     "window phase %0d, fine phase %0d alone", window_phases[phase_index], fine));
+      end
+    end
+    end_test();
+  endtask
+
+  // Two rising steps in one window give the first; a pulse high into the window after a masked,
+  // a periphery reset or a matrix reset window rises at fine phase 0 of its first sample seen
+  task automatic test_toa_first_rise();
+    int window;
+    int mark;
+    int tots[RegionPixels];
+    int toas[RegionPixels];
+    begin_test("ToA of the first rising step, after masked and reset windows");
+    chain_load('0, bc_now + 2);
+
+    // Blip, then the pulse that is measured, both in one window
+    for (int pair = 0; pair < 4; pair++) begin
+      int firsts[4] = '{0, 3, 5, 9};
+      int seconds[4] = '{2, 6, 11, 11};
+      int first = firsts[pair];
+      int second = seconds[pair];
+      set_cfg_toa(bc_now + 2, 16, ModeDual, 2, 4, 1'b1);
+      wait_bcs(4);
+      window = bc_now + 4;
+      tots = '{default: 0};
+      toas = '{default: 0};
+      add_pulse(9, window_sample(window) + first, 1);
+      add_pulse(9, window_sample(window) + second, 3 * PhasesPerBc);
+      tots[9] = tot_of(pulse_count(window, window_sample(window) + second, 3 * PhasesPerBc),
+                       ModeDual, 2);
+      toas[9] = first;
+      trigger_window(window, 20, 1'b0);
+      request_read(20, window + 16 + TrigDelayK + ReadHoldMargin);
+      mark = beat_log.size();
+      wait_idle();
+      expect_entry(20, mark, 16'h0200, tots, toas, layout_of(ModeDual, 1'b1), $sformatf(
+                   "rising steps at %0d and %0d", first, second));
+    end
+
+    // A window seen low while the chains shift, then the pulse in the next window
+    set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 7, 1'b1);
+    wait_bcs(4);
+    window = bc_now + 4;
+    tots = '{default: 0};
+    toas = '{default: 0};
+    add_pulse(3, window_sample(window) + 5, 4 * PhasesPerBc);
+    shift_at[window+RegionWindowDelay] = 1'b1;
+    chain_at[window+RegionWindowDelay] = '0;
+    tots[3] = tot_of(pulse_count(window + 1, window_sample(window) + 5, 4 * PhasesPerBc),
+                     ModeLinear, 8);
+    toas[3] = 0;
+    trigger_window(window, 21, 1'b0);
+    trigger_window(window + 1, 22, 1'b0);
+    request_read(21, window + 16 + TrigDelayK + ReadHoldMargin);
+    request_read(22, window + 1 + 16 + TrigDelayK + ReadHoldMargin);
+    mark = beat_log.size();
+    wait_idle();
+    expect_no_beats(21, mark, "masked window");
+    expect_entry(22, mark, 16'h0008, tots, toas, layout_of(ModeLinear, 1'b1),
+                 "first window after a masked one");
+
+    // The same across a periphery reset, which blanks the window it handles
+    set_cfg_toa(bc_now + 2, 16, ModeDual, 1, 2, 1'b1);
+    wait_bcs(4);
+    window = bc_now + 4;
+    tots = '{default: 0};
+    toas = '{default: 0};
+    add_pulse(14, window_sample(window) + 1, 3 * PhasesPerBc);
+    periph_rst_at[window+RegionWindowDelay] = 1'b1;
+    tots[14] = tot_of(pulse_count(window + 1, window_sample(window) + 1, 3 * PhasesPerBc),
+                      ModeDual, 1);
+    toas[14] = 0;
+    trigger_window(window + 1, 23, 1'b0);
+    wait_bc(window + RegionWindowDelay + 1);
+    request_read(23, window + 1 + 16 + TrigDelayK + ReadHoldMargin);
+    mark = beat_log.size();
+    wait_idle();
+    expect_entry(23, mark, 16'h4000, tots, toas, layout_of(ModeDual, 1'b1),
+                 "first window after a periphery reset");
+
+    // A pulse high through a matrix reset rises in the first sample taken after it
+    set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 9, 1'b1);
+    wait_bcs(4);
+    window = bc_now + 4;
+    reset_assert_bc  = window + 6;
+    reset_release_bc = window + 10;
+    add_pulse(0, window_sample(window + 4), 16 * PhasesPerBc);
+    begin
+      int first_sample = PhasesPerBc * reset_release_bc + PhasesPerBc / 2 + 1;
+      int hit_window = (first_sample - int'(cfg_now.window_phase)) / PhasesPerBc;
+      tots = '{default: 0};
+      toas = '{default: 0};
+      tots[0] = tot_of(pulse_count(hit_window, window_sample(window + 4), 16 * PhasesPerBc),
+                       ModeLinear, 8);
+      toas[0] = first_sample - window_sample(hit_window);
+      wait_bc(reset_release_bc + 1);
+      check(sample_blank_until == first_sample, "reset released at another sample");
+      trigger_window(hit_window, 24, 1'b0);
+      request_read(24, hit_window + 16 + TrigDelayK + ReadHoldMargin);
+      mark = beat_log.size();
+      wait_idle();
+      expect_entry(24, mark, 16'h0001, tots, toas, layout_of(ModeLinear, 1'b1),
+                   "pulse high through a matrix reset");
+    end
+    end_test();
+  endtask
+
+  // Digital injection from sample 12 b + c gives fine phase (c - p) mod 12 at window phase p
+  task automatic test_toa_inject();
+    logic [RegionPixelCols-1:0][ChainBits-1:0] bits;
+    int window_phases[3] = '{0, 4, 11};
+    begin_test("ToA of digital injection at every injection phase");
+    bits = '0;
+    // Injection enable on pixels 5 and 10
+    bits[1][1*PixCfgBits+1] = 1'b1;
+    bits[2][2*PixCfgBits+1] = 1'b1;
+    chain_load(bits, bc_now + 2);
+    for (int phase_index = 0; phase_index < 3; phase_index++) begin
+      int phase = window_phases[phase_index];
+      set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, phase, 1'b1);
+      wait_bcs(4);
+      for (int cal_phase = 0; cal_phase < PhasesPerBc; cal_phase++) begin
+        int base = bc_now + 4;
+        int start = PhasesPerBc * base + cal_phase;
+        int hit_window = (cal_phase >= phase) ? base : base - 1;
+        int fine = (cal_phase - phase + PhasesPerBc) % PhasesPerBc;
+        int tag = 30 + cal_phase;
+        int mark;
+        int tots[RegionPixels] = '{default: 0};
+        int toas[RegionPixels] = '{default: 0};
+        for (int sample = start; sample < start + PhasesPerBc; sample++) begin
+          int bc = sample / PhasesPerBc + InjectSampleLag;
+          if (!inject_at.exists(bc)) inject_at[bc] = '0;
+          inject_at[bc][sample%PhasesPerBc] = 1'b1;
+        end
+        note_event(base + 4);
+        check(window_sample(hit_window) <= start && start < window_sample(hit_window + 1),
+              "injection outside the window it was planned for");
+        tots[5] = tot_of(pulse_count(hit_window, start, PhasesPerBc), ModeLinear, 8);
+        tots[10] = tots[5];
+        toas[5] = fine;
+        toas[10] = fine;
+        trigger_window(hit_window, tag, 1'b0);
+        request_read(tag, hit_window + 16 + TrigDelayK + ReadHoldMargin);
+        mark = beat_log.size();
+        wait_idle();
+        expect_entry(tag, mark, 16'h0420, tots, toas, layout_of(ModeLinear, 1'b1), $sformatf(
+                     "injection phase %0d, window phase %0d", cal_phase, phase));
+      end
+    end
+    chain_load('0, bc_now + 2);
+    end_test();
+  endtask
+
+  // Rows of 1 to 16 hits in every ToT mode with ToA on and off, read with slow grants
+  task automatic test_toa_hit_counts();
+    int modes[4] = '{ModeLinear, ModeDual, ModeBinary, 3};
+    begin_test("1 to 16 hits in every ToT mode, ToA on and off");
+    chain_load('0, bc_now + 2);
+    grant_percent = 45;
+    for (int mode_index = 0; mode_index < 4; mode_index++) begin
+      for (int toa = 0; toa < 2; toa++) begin
+        int mode = (modes[mode_index] == 3) ? ModeBinary : modes[mode_index];
+        int knee = 3;
+        int window;
+        int marks[RegionPixels];
+        int tots[RegionPixels][RegionPixels];
+        int toas[RegionPixels][RegionPixels];
+        logic [RegionPixels-1:0] hitmaps[RegionPixels];
+        set_cfg_toa(bc_now + 2, 16, modes[mode_index], knee, 2 + 3 * mode_index, toa[0]);
+        wait_bcs(4);
+        window = bc_now + 4;
+        for (int hits = 1; hits <= RegionPixels; hits++) begin
+          hitmaps[hits-1] = pick_pixels(hits);
+          plan_row(window, hitmaps[hits-1], 5 * PhasesPerBc, mode, knee, tots[hits-1],
+                   toas[hits-1]);
+          trigger_window(window, hits, 1'b0);
+          request_read(hits, window + 16 + TrigDelayK + ReadHoldMargin);
+          marks[hits-1] = beat_log.size();
+          window += 12;
+        end
+        wait_idle();
+        for (int hits = 1; hits <= RegionPixels; hits++) begin
+          expect_entry(hits, marks[hits-1], hitmaps[hits-1], tots[hits-1], toas[hits-1],
+                       layout_of(mode, toa[0]), $sformatf(
+                       "mode %0d ToA %0d, %0d hits", modes[mode_index], toa, hits));
+        end
+      end
+    end
+    grant_percent = 100;
+    end_test();
+  endtask
+
+  // TOT_CTRL written between two rows, one of them still in staging: each entry keeps its own
+  // layout, for every pair of settings
+  task automatic test_toa_layout_writes();
+    int modes[3] = '{ModeLinear, ModeDual, ModeBinary};
+    begin_test("ToA enable and ToT mode written between rows");
+    chain_load('0, bc_now + 2);
+    grant_percent = 70;
+    for (int from = 0; from < 6; from++) begin
+      for (int to = 0; to < 6; to++) begin
+        int first_mode = modes[from/2];
+        int second_mode = modes[to/2];
+        bit first_toa = from[0];
+        bit second_toa = to[0];
+        int knee = 2;
+        int first_window;
+        int second_window;
+        int mark;
+        int tots_first[RegionPixels];
+        int toas_first[RegionPixels];
+        int tots_second[RegionPixels];
+        int toas_second[RegionPixels];
+        logic [RegionPixels-1:0] first_hitmap = pick_pixels($urandom_range(9, 16));
+        logic [RegionPixels-1:0] second_hitmap = ~first_hitmap;
+        if (second_hitmap == '0) second_hitmap = 16'h0001;
+        set_cfg_toa(bc_now + 2, 30, first_mode, knee, 6, first_toa);
+        wait_bcs(4);
+        first_window = bc_now + 4;
+        second_window = first_window + 2;
+        if (second_hitmap == 16'h0001 && first_hitmap[0]) second_window = first_window + 40;
+        // One long pulse keeps the first row in staging across the write
+        plan_row(first_window, first_hitmap, 2 * PhasesPerBc, first_mode, knee, tots_first,
+                 toas_first);
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (first_hitmap[pixel]) begin
+            add_pulse(pixel, window_sample(first_window) + toas_first[pixel], 25 * PhasesPerBc);
+            tots_first[pixel] = tot_of(pulse_count(
+                                       first_window,
+                                       window_sample(first_window) + toas_first[pixel],
+                                       25 * PhasesPerBc
+                                       ), first_mode, knee);
+            break;
+          end
+        end
+        set_cfg_toa(second_window + RegionWindowDelay, 30, second_mode, knee, 6, second_toa);
+        plan_row(second_window, second_hitmap, 3 * PhasesPerBc, second_mode, knee, tots_second,
+                 toas_second);
+        trigger_window(first_window, 2, 1'b0);
+        trigger_window(second_window, 3, 1'b0);
+        request_read(2, first_window + 30 + TrigDelayK + ReadHoldMargin);
+        request_read(3, second_window + 30 + TrigDelayK + ReadHoldMargin);
+        mark = beat_log.size();
+        wait_idle();
+        expect_entry(2, mark, first_hitmap, tots_first, toas_first, layout_of(
+                     first_mode, first_toa), $sformatf(
+                     "row before the write, mode %0d ToA %0d", first_mode, first_toa));
+        expect_entry(3, mark, second_hitmap, tots_second, toas_second, layout_of(
+                     second_mode, second_toa), $sformatf(
+                     "row after the write, mode %0d ToA %0d", second_mode, second_toa));
+      end
+    end
+    grant_percent = 100;
+    end_test();
+  endtask
+
+  // Four-row entries fill the slot pool: BUFFER_FULL takes whole rows, smaller entries fit the
+  // rows that are left, and after the reads the pool is empty and fills again
+  task automatic test_toa_pool_full();
+    int window;
+    int buffer_before;
+    int written_before;
+    int full_entries = NumSlotRows / EntrySlotRowsMax;
+    int tags[$];
+    begin_test("slot pool full of four-row entries");
+    chain_load('0, bc_now + 2);
+    set_cfg_toa(bc_now + 2, 600, ModeLinear, 8, 3, 1'b1);
+    wait_bcs(4);
+    check(slot_rows_used() == 0, $sformatf("%0d slot rows in use at the start", slot_rows_used()));
+    for (int round = 0; round < 2; round++) begin
+      int marks[$];
+      logic [RegionPixels-1:0] hitmaps[$];
+      int row_tots[$][RegionPixels];
+      int row_toas[$][RegionPixels];
+      int hit_list[$];
+      window = bc_now + 4;
+      buffer_before = total_buffer;
+      written_before = total_written;
+      // Six entries of 13 to 16 hits take four rows each and fill the pool; a seventh and a
+      // one-hit row are dropped
+      for (int row = 0; row < full_entries; row++) hit_list.push_back($urandom_range(13, 16));
+      hit_list.push_back(16);
+      hit_list.push_back(1);
+      foreach (hit_list[row]) begin
+        int tots[RegionPixels];
+        int toas[RegionPixels];
+        logic [RegionPixels-1:0] hitmap = pick_pixels(hit_list[row]);
+        plan_row(window + 3 * row, hitmap, 2 * PhasesPerBc, ModeLinear, 8, tots, toas);
+        hitmaps.push_back(hitmap);
+        row_tots.push_back(tots);
+        row_toas.push_back(toas);
+      end
+      wait_bc(window + 3 * hit_list.size() + 8);
+      check(total_buffer - buffer_before == 17, $sformatf(
+            "round %0d: BUFFER_FULL %0d, expected 17", round, total_buffer - buffer_before));
+      check(slot_rows_used() == NumSlotRows, $sformatf(
+            "round %0d: %0d slot rows in use, expected %0d", round, slot_rows_used(), NumSlotRows));
+      check(int'(occupancy) == full_entries, $sformatf(
+            "round %0d: occupancy %0d, expected %0d", round, occupancy, full_entries));
+
+      // A binary row without ToA needs no slot row and still fits
+      set_cfg_toa(bc_now + 2, 600, ModeBinary, 8, 3, 1'b0);
+      wait_bcs(4);
+      add_pulse(7, window_sample(bc_now + 2) + 4, 5);
+      wait_bcs(8);
+      check(int'(occupancy) == full_entries + 1, $sformatf(
+            "round %0d: occupancy %0d after a binary row", round, occupancy));
+      check(total_buffer - buffer_before == 17, "binary row without ToA dropped");
+      set_cfg_toa(bc_now + 2, 600, ModeLinear, 8, 3, 1'b1);
+      wait_bcs(4);
+
+      // Read the stored entries with slow grants
+      grant_percent = 60;
+      for (int row = 0; row < full_entries; row++) begin
+        int trigger_bc = bc_now + 2 + 2 * row;
+        trigger_at(trigger_bc, window + 3 * row, 4 + row, 1'b0);
+        request_read(4 + row, trigger_bc + ReadHoldMargin);
+        marks.push_back(beat_log.size());
+      end
+      wait_reads();
+      for (int row = 0; row < full_entries; row++) begin
+        expect_entry(4 + row, marks[row], hitmaps[row], row_tots[row], row_toas[row],
+                     layout_of(ModeLinear, 1'b1), $sformatf(
+                     "round %0d, four-row entry %0d", round, row));
+      end
+      check(total_written - written_before == hit_list.sum() - 17 + 1, $sformatf(
+            "round %0d: %0d hits written", round, total_written - written_before));
+      check(slot_rows_used() == 0, $sformatf(
+            "round %0d: %0d slot rows in use after the reads", round, slot_rows_used()));
+      grant_percent = 100;
+      // Free the binary entry
+      periph_rst_at[bc_now+2] = 1'b1;
+      wait_bcs(6);
+    end
+
+    // Five four-row entries and a three-row one leave one row: a two-row entry is dropped, a
+    // one-row entry takes the last row, and then a one-hit row is dropped
+    begin
+      int hit_list[$] = '{16, 15, 14, 13, 16, 12, 8, 4, 1};
+      window = bc_now + 4;
+      buffer_before = total_buffer;
+      foreach (hit_list[row]) begin
+        int tots[RegionPixels];
+        int toas[RegionPixels];
+        plan_row(window + 3 * row, pick_pixels(hit_list[row]), 2 * PhasesPerBc, ModeLinear, 8,
+                 tots, toas);
+      end
+      wait_bc(window + 3 * hit_list.size() + 8);
+      check(total_buffer - buffer_before == 9, $sformatf(
+            "BUFFER_FULL %0d, expected 9", total_buffer - buffer_before));
+      check(slot_rows_used() == NumSlotRows, $sformatf(
+            "%0d slot rows in use, expected %0d", slot_rows_used(), NumSlotRows));
+      check(int'(occupancy) == 7, $sformatf("occupancy %0d, expected 7", occupancy));
+    end
+
+    // Let every entry expire, which frees all its rows
+    set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 3, 1'b1);
+    wait_bcs(16 + TrigDelayK + 4);
+    check(int'(occupancy) == 0 && slot_rows_used() == 0, $sformatf(
+          "occupancy %0d and %0d slot rows after expiry", occupancy, slot_rows_used()));
+    end_test();
+  endtask
+
+  // Streaming frames of entries with one to four beats, read with slow grants: every entry's
+  // beats come in consecutive grants, oldest entry first
+  task automatic test_stream_toa();
+    int modes[3] = '{ModeLinear, ModeDual, ModeBinary};
+    begin_test("streaming entries of one to four beats");
+    chain_load('0, bc_now + 2);
+    for (int index = 0; index < 6; index++) begin
+      int first;
+      int mark;
+      int tag = 10 + index;
+      int rows = 0;
+      int mode = modes[index%3];
+      slot_layout_t layout = layout_of(mode, 1'b1);
+      set_cfg_toa(bc_now + 2, 16 + 29 * index, mode, 2, (5 * index) % 12, 1'b1);
+      wait_bcs(4);
+      first = bc_now + 6;
+      stream_hits.delete();
+      grant_percent = 35 + 13 * index;
+      // Windows of 1 to 16 hits while their slot rows fit the pool
+      for (int window = first; window < first + 32; window += 2) begin
+        int pixels = ((window - first) % 6 == 0) ? $urandom_range(13, 16) : $urandom_range(1, 12);
+        logic [RegionPixels-1:0] hitmap = random_hitmap(window, pixels);
+        int needed = slot_rows_of(popcount(hitmap), layout);
+        if (rows + needed <= NumSlotRows) begin
+          stream_row(window, hitmap, 2 * PhasesPerBc, mode, 2, 1'b1);
+          rows += needed;
+        end
+      end
+      stream_frame(first, 32, tag, 1'b0);
+      mark = beat_log.size();
+      wait_idle();
+      expect_frame(tag, mark, first, 32, $sformatf("ToA frame, mode %0d", mode));
+      check(triggered_count() == 0 && slot_rows_used() == 0, $sformatf(
+            "%0d triggered and %0d slot rows left after the frame", triggered_count(),
+            slot_rows_used()));
+    end
+
+    // A frame whose windows change layout: the ToT mode and ToA enable are written every four
+    // windows, and every entry keeps its own
+    begin
+      int first;
+      int mark;
+      set_cfg_toa(bc_now + 2, 16, ModeLinear, 8, 1, 1'b0);
+      wait_bcs(4);
+      first = bc_now + 8;
+      stream_hits.delete();
+      grant_percent = 50;
+      for (int step = 0; step < 8; step++) begin
+        int mode = modes[step%3];
+        bit toa = step[1];
+        int window = first + 4 * step;
+        set_cfg_toa(window + RegionWindowDelay, 16, mode, 8, 1, toa);
+        stream_row(window, random_hitmap(window, $urandom_range(5, 11)), 2 * PhasesPerBc, mode, 8,
+                   toa);
+      end
+      stream_frame(first, 32, 17, 1'b0);
+      mark = beat_log.size();
+      wait_idle();
+      expect_frame(17, mark, first, 32, "frame of mixed layouts");
+      check(triggered_count() == 0 && slot_rows_used() == 0,
+            "triggered entries or slot rows left after the mixed frame");
+    end
+    grant_percent = 100;
+    end_test();
+  endtask
+
+  // Random traffic with ToA and TOT_CTRL writes during traffic, compared BC by BC
+  task automatic test_random_toa(int seed);
+    int latency = $urandom_range(16, 120);
+    int phase = $urandom_range(0, 11);
+    int end_bc;
+    logic [RegionPixelCols-1:0][ChainBits-1:0] bits;
+    begin_test($sformatf("random traffic with ToA and TOT_CTRL writes, seed %0d", seed));
+    bits = '0;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      int column = pixel % RegionPixelCols;
+      int row = pixel / RegionPixelCols;
+      bits[column][row*PixCfgBits+:PixCfgBits] = PixCfgBits'($urandom_range(0, 255));
+      bits[column][row*PixCfgBits] = ($urandom_range(0, 9) == 0);
+    end
+    chain_load(bits, bc_now + 2);
+    set_cfg_toa(bc_now + 2, latency, $urandom_range(0, 3), $urandom_range(0, 15), phase, 1'b1);
+    wait_bcs(4);
+    random_hit_percent = $urandom_range(10, 60);
+    random_trig_percent = $urandom_range(10, 60);
+    random_discard_percent = $urandom_range(0, 10);
+    random_long_percent = $urandom_range(0, 20);
+    random_inject_percent = $urandom_range(0, 10);
+    grant_percent = $urandom_range(30, 100);
+    $display("[tb_pix_region] latency %0d phase %0d hits %0d/1000 triggers %0d%%", latency, phase,
+             random_hit_percent, random_trig_percent);
+    random_on = 1'b1;
+    end_bc = bc_now + RandomBcs / 2;
+    while (bc_now < end_bc) begin
+      if ($urandom_range(0, 59) == 0) begin
+        set_cfg_toa(bc_now + 2, latency, $urandom_range(0, 3), $urandom_range(0, 15), phase,
+                    $urandom_range(0, 2) != 0);
+      end
+      if ($urandom_range(0, 2999) == 0) begin
+        int length = $urandom_range(1, 4);
+        for (int bc = bc_now + 2; bc < bc_now + 2 + length; bc++) periph_rst_at[bc] = 1'b1;
+      end
+      if ((bc_now % 5000) == 0) begin
+        $display(
+            "[tb_pix_region] BC %0d: %0d beats, %0d written, %0d staging, %0d buffer, %0d refused",
+            bc_now, beats_checked, total_written, total_staging, total_buffer, total_refused);
+      end
+      @(negedge clk_bx);
+    end
+    random_on = 1'b0;
+    wait_bcs(latency + TrigDelayK + 80);
+    grant_percent = 100;
+    wait_idle();
+    check(slot_rows_used() == 0, $sformatf("%0d slot rows in use at the end", slot_rows_used()));
+    end_test();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
 
   initial begin
@@ -2279,6 +2943,14 @@ module tb_pix_region;
     if (only == "" || only == "stream_refused") test_stream_refused();
     if (only == "" || only == "stream_wrap") test_stream_wrap();
     if (only == "" || only == "random") test_random(seed);
+    if (only == "" || only == "toa_phases") test_toa_phases();
+    if (only == "" || only == "toa_first_rise") test_toa_first_rise();
+    if (only == "" || only == "toa_inject") test_toa_inject();
+    if (only == "" || only == "toa_hits") test_toa_hit_counts();
+    if (only == "" || only == "toa_writes") test_toa_layout_writes();
+    if (only == "" || only == "toa_pool") test_toa_pool_full();
+    if (only == "" || only == "stream_toa") test_stream_toa();
+    if (only == "" || only == "random_toa") test_random_toa(seed);
 
     $display("[tb_pix_region] %0d scenarios, %0d checks, %0d beats, %0d errors", tests_run, checks,
              beats_checked, errors);
