@@ -37,6 +37,7 @@ struct RunConfig {
   int service_ratio = 16;
   bool monitor = false;
   double cluster_probability = 0.0;
+  int tot_ctrl = 0x080;
 };
 
 // Random pulses, Poisson triggers packed into frames, and a read of each tag some BCs later
@@ -51,8 +52,10 @@ void run(const RunConfig& run_config, Checker& check) {
   bc = bench.write(bc, 0x07, run_config.busy_low);
   bc = bench.write(bc, 0x08, run_config.service_ratio);
   bc = bench.write(bc, 0x0B, run_config.monitor ? 1 : 0);
+  if (run_config.tot_ctrl != 0x080) bc = bench.write(bc, 0x02, run_config.tot_ctrl);
   bench.send(bc, jr::command::bcr());
   bc += 4;
+  const int64_t zero_bc = bc;
 
   std::mt19937_64 random(run_config.seed);
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
@@ -68,11 +71,13 @@ void run(const RunConfig& run_config, Checker& check) {
   int64_t pixel_bcs = (end_bc - start_bc) * pixel_cols * pixel_rows;
   int64_t pulses = 0;
   std::vector<int64_t> next_free(pixel_cols * pixel_rows, 0);
+  std::map<std::pair<int, int>, std::set<int64_t>> rises;
   auto add_pulse = [&](int col, int row, int64_t rise) {
     int pixel = row * pixel_cols + col;
     if (rise < next_free[pixel]) return;
     int64_t length = 4 + static_cast<int64_t>(uniform(random) * 12 * 8);
     bench.pulse(col, row, rise, length);
+    rises[{col, row}].insert(rise);
     next_free[pixel] = rise + length + 2;
     ++pulses;
   };
@@ -103,6 +108,7 @@ void run(const RunConfig& run_config, Checker& check) {
     int tag;
   };
   std::deque<PendingRead> reads;
+  std::map<int, std::deque<int64_t>> windows_of_tag;
   int next_tag = 0;
   int64_t triggers = 0;
   int frame_count = 0;
@@ -121,6 +127,7 @@ void run(const RunConfig& run_config, Checker& check) {
       for (int position = 0; position < 4; ++position) {
         if (pattern & (8 >> position)) {
           reads.push_back({frame_bc + position + run_config.read_delay_bcs, base << 2 | position});
+          windows_of_tag[base << 2 | position].push_back(frame_bc + position - run_config.latency);
           ++triggers;
         }
       }
@@ -152,6 +159,35 @@ void run(const RunConfig& run_config, Checker& check) {
       if (core_a > core_b || (core_a == core_b && q_a > q_b)) ordered = false;
     }
   }
+  // With ToA on, every hit carries the fine phase of the first rise in its window (WINDOW_PHASE 0)
+  bool toa_stored = (run_config.tot_ctrl >> 8) & 1;
+  int64_t toa_checked = 0;
+  bool toa_exact = true;
+  for (const Event& event : model.events()) {
+    // Find the window of the event by its BCID among the triggers of its tag, passing refused ones
+    if (event.tag_unknown || !event.bcid_known) continue;
+    auto& windows = windows_of_tag[event.tag];
+    while (!windows.empty() && (windows.front() - zero_bc) % 4096 != event.bcid) windows.pop_front();
+    if (windows.empty()) {
+      toa_exact = false;
+      continue;
+    }
+    int64_t window = windows.front();
+    windows.pop_front();
+    if (event.toa_present != toa_stored) toa_exact = false;
+    for (const jr::Hit& hit : event.hits) {
+      auto pixel = rises.find({hit.col, hit.row});
+      int64_t rise = -1;
+      if (pixel != rises.end()) {
+        auto found = pixel->second.lower_bound(kEdgesPerBc * window);
+        if (found != pixel->second.end() && *found < kEdgesPerBc * (window + 1)) rise = *found;
+      }
+      int expected = toa_stored ? static_cast<int>(rise - kEdgesPerBc * window) : 0;
+      if (rise < 0 || hit.toa != expected) toa_exact = false;
+      ++toa_checked;
+    }
+  }
+
   bool capped = true;
   int busy_events = 0;
   int truncated_events = 0;
@@ -186,6 +222,8 @@ void run(const RunConfig& run_config, Checker& check) {
               "one event per read, less the dropped reads");
   check.check(capped, "only BUSY events truncated, and none above SIZE_CAP");
   check.check(ordered, "hits in column and region order");
+  check.check(toa_exact, "every hit at a pulse of its window, with the ToA of its fine phase when stored (" +
+                             std::to_string(toa_checked) + " hits)");
   check.check(delivered <= triggered, "no more hits delivered than leading edges on triggered BCs");
   check.check(delivered + losses >= triggered, "every triggered hit delivered or counted");
   // Rows dropped by a discard trigger are neither written nor lost in staging or buffer
@@ -223,6 +261,7 @@ struct StreamConfig {
   // A second stream with another latency and frame length, both written while the first one runs
   int next_latency = 0;
   int next_frame_code = 0;
+  int tot_ctrl = 0x080;
 };
 
 struct StreamSpan {
@@ -254,6 +293,7 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
   bc = bench.write(bc, 0x07, run_config.busy_low);
   bc = bench.write(bc, 0x09, run_config.tag_timeout);
   bc = bench.write(bc, 0x0F, run_config.frame_code);
+  if (run_config.tot_ctrl != 0x080) bc = bench.write(bc, 0x02, run_config.tot_ctrl);
   int64_t zero_bc = bc + 4;
   bench.send(bc, jr::command::bcr());
 
@@ -377,6 +417,7 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
   bool rotation = true;
   bool grid = true;
   bool no_refusal_gap = true;
+  bool toa_exact = true;
   std::set<std::tuple<int, int, int64_t>> seen;
   int64_t duplicates = 0;
   std::map<int, int64_t> tag_end;
@@ -440,6 +481,7 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
       if (pixel != rises.end()) {
         auto rise = pixel->second.lower_bound(kEdgesPerBc * window);
         found = rise != pixel->second.end() && *rise < kEdgesPerBc * (window + 1);
+        if (found && hit.toa != (event.toa_present ? static_cast<int>(*rise - kEdgesPerBc * window) : 0)) toa_exact = false;
       }
       if (!found) known_hits = false;
       if (!seen.insert({hit.col, hit.row, window}).second) ++duplicates;
@@ -481,6 +523,7 @@ void run_stream(const StreamConfig& run_config, Checker& check) {
   check.equal(delivered + losses, model.leading_edges(), "every hit delivered once or counted once");
   check.equal(duplicates, 0, "no hit delivered twice");
   check.check(known_hits, "every delivered hit at a pulse rising in its window");
+  check.check(toa_exact, "every delivered hit with the ToA of its fine phase when stored");
   check.check(ordered, "hits in column, region and window order");
   check.check(capped, "only BUSY events truncated, and none above SIZE_CAP");
   check.check(held, "frame reads queued in phase 11 and held by the last window");
@@ -503,15 +546,18 @@ int main(int argc, char** argv) {
       {bcs / 2, 95.0, 16, 1.0, 60, 4},
       // One lane with every second slot taken by monitor words, beyond its bandwidth
       {bcs / 2, 0.0, 100, 2.0, 40, 5, 0, 4, 24, 8, 2, true, 6.0 / 384},
+      // ToA on at the design point, and on one lane past its bandwidth with four-beat records
+      {bcs, 95.0, 500, 1.0, 200, 7, 2, 256, 48, 16, 16, false, 0.0, 0x180},
+      {bcs / 2, 0.0, 100, 2.0, 40, 8, 0, 4, 24, 8, 2, true, 6.0 / 384, 0x180},
   };
   int failed_runs = 0;
   int checks = 0;
   int failed_checks = 0;
   for (const RunConfig& run_config : runs) {
     std::printf("[model] random run: %.0f kHz per pixel, %.3f clusters per half region, latency %d, %.1f MHz triggers, "
-                "%d lanes setting, seed %u\n",
+                "%d lanes setting, TOT_CTRL 0x%03x, seed %u\n",
                 run_config.pixel_rate_khz, run_config.cluster_probability, run_config.latency,
-                run_config.trigger_rate_mhz, run_config.lanes, run_config.seed);
+                run_config.trigger_rate_mhz, run_config.lanes, run_config.tot_ctrl, run_config.seed);
     Checker check;
     run(run_config, check);
     checks += check.passed() + check.failed();
@@ -528,11 +574,14 @@ int main(int argc, char** argv) {
       {bcs, 4.0, 16, 3, 16, 2, 256, 48, 16, 40, 0.05, 300, 0},
       // Beyond the column bandwidth on one lane: refused frames, BUSY and truncation
       {bcs / 4, 40.0, 500, 3, 13, 0, 2, 1, 0, 4000, 0.02},
+      // ToA on
+      {bcs, 4.0, 16, 1, 17, 2, 256, 48, 16, 20, 0.05, 0, 0, 0x180},
   };
   for (const StreamConfig& run_config : stream_runs) {
-    std::printf("[model] streaming run: %.0f kHz per pixel, latency %d, %d-BC frames, %d lanes setting, seed %u\n",
+    std::printf("[model] streaming run: %.0f kHz per pixel, latency %d, %d-BC frames, %d lanes setting, TOT_CTRL 0x%03x, "
+                "seed %u\n",
                 run_config.pixel_rate_khz, run_config.latency, 8 << run_config.frame_code, run_config.lanes,
-                run_config.seed);
+                run_config.tot_ctrl, run_config.seed);
     if (run_config.next_latency) {
       std::printf("[model]   then latency %d, %d-BC frames written while streaming\n", run_config.next_latency,
                   8 << run_config.next_frame_code);
