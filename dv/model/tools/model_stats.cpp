@@ -28,6 +28,7 @@ using harness::plusarg;
 using stats::kNsPerEdge;
 
 constexpr int kLanesFour = 2;
+constexpr uint16_t kTotCtrlToa = 0x180;
 constexpr int kActiveLanes = 4;
 constexpr int kResetBcs = 24;
 constexpr int kResetReleasePhase = 5;
@@ -111,6 +112,7 @@ int main(int argc, char** argv) {
   int64_t bcs = std::stoll(plusarg(argc, argv, "bcs", "20000"));
   uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed", "1")));
   std::string events_file = plusarg(argc, argv, "events", "");
+  bool toa = plusarg(argc, argv, "toa", "0") != "0";
   std::string name = "model " + size;
   int frame_code = 0;
   while ((8 << frame_code) < frame_bcs && frame_code < 3) frame_code++;
@@ -125,6 +127,7 @@ int main(int argc, char** argv) {
     std::printf("[%s] reference model alone: L = %d, %.0f kHz per pixel, 1 MHz triggers, four lanes, %" PRId64
                 " BCs, seed %u\n", name.c_str(), latency, rate_khz, bcs, seed);
   }
+  if (toa) std::printf("[%s] ToA on (TOT_CTRL.toa = 1)\n", name.c_str());
   auto begin = std::chrono::steady_clock::now();
 
   // Model, registers, command source, front ends and clusters
@@ -155,6 +158,7 @@ int main(int argc, char** argv) {
   int chip_tags_max = 0;
   int64_t chip_tags_sum = 0;
   int64_t tag_samples = 0;
+  std::vector<uint64_t> slot_row_fill(25, 0);
   int64_t edge = 0;
   int64_t loaded_from_window = -1;
   std::string event_lines;
@@ -277,6 +281,13 @@ int main(int argc, char** argv) {
     model.monitor_words().clear();
 
     if (measure_tags) {
+      // Slot rows in use in every region at the start of the BC
+      for (int col = 0; col < core_cols; col++) {
+        for (int q = 0; q < 2 * region_rows; q++) {
+          int used = model.slot_rows_used(col, q, bc);
+          if (used >= 0) slot_row_fill[static_cast<size_t>(std::min(used, 24))]++;
+        }
+      }
       host_tags_max = std::max(host_tags_max, commands.tags().in_use());
       chip_tags_max = std::max(chip_tags_max, model.tags_pending());
       chip_tags_sum += model.tags_pending();
@@ -328,7 +339,29 @@ int main(int argc, char** argv) {
     if (std::string(register_name) == "LATENCY") commands.set_latency(std::max<int>(harness::kLatencyMin, value & 0x3FF));
   };
 
-  // Reset and lock as the harness does, zero the BCID, then four lanes
+  // Print the slot-row fill of the regions, sampled in every BC of the traffic
+  auto print_slot_row_fill = [&]() {
+    uint64_t samples = 0;
+    double sum = 0.0;
+    for (size_t rows = 0; rows < slot_row_fill.size(); rows++) {
+      samples += slot_row_fill[rows];
+      sum += static_cast<double>(rows) * static_cast<double>(slot_row_fill[rows]);
+    }
+    if (samples == 0) return;
+    std::printf("[%s] slot-row fill: %" PRIu64 " region samples, mean %.4f rows\n", name.c_str(), samples,
+                sum / static_cast<double>(samples));
+    uint64_t at_least = samples;
+    for (size_t rows = 0; rows < slot_row_fill.size(); rows++) {
+      if (slot_row_fill[rows] > 0) {
+        std::printf("[%s]   %2zu rows: fraction %.3e, %zu or more %.3e\n", name.c_str(), rows,
+                    static_cast<double>(slot_row_fill[rows]) / static_cast<double>(samples), rows,
+                    static_cast<double>(at_least) / static_cast<double>(samples));
+      }
+      at_least -= slot_row_fill[rows];
+    }
+  };
+
+  // Reset and lock as the harness does, zero the BCID, then four lanes and ToA
   commands.stretch_line(static_cast<int>(seed % 4) * kEdgesPerBc + static_cast<int>(seed / 4 % 3));
   int64_t release = int64_t{kEdgesPerBc} * kResetBcs + kResetReleasePhase;
   model.periph_reset(0, release);
@@ -337,6 +370,7 @@ int main(int argc, char** argv) {
   run_edges(release + kEdgesPerBc);
   commands.queue({{harness::kFrameBcr}, "bcr"});
   write("LANES", kLanesFour);
+  if (toa) write("TOT_CTRL", kTotCtrlToa);
   wait_commands();
 
   // Streaming mode in the order of the chip's streaming runs, so that its frames pair one to one with theirs
@@ -392,6 +426,7 @@ int main(int argc, char** argv) {
     };
     line("event end", frame_end_latencies);
     line("last block (lane estimate)", frame_block_latencies);
+    print_slot_row_fill();
     stats::print_speed(name, edge / kEdgesPerBc, seconds);
     bool written = true;
     if (!events_file.empty()) {
@@ -469,6 +504,7 @@ int main(int argc, char** argv) {
   stats::HistogramComparison fill = stats::compare_fill(counts, predicted, tolerance);
   stats::print_offered_load(name, rates, hold, 24);
   stats::print_fill(name, counts, predicted);
+  print_slot_row_fill();
   std::printf("[%s] fill histogram: %" PRId64 " samples, mean %.3f model, %.3f Poisson, total variation %.4f (limits %.0f%% and %.2f)\n",
               name.c_str(), fill.samples, fill.measured_mean, fill.predicted_mean, fill.total_variation,
               100.0 * tolerance.mean_relative, tolerance.total_variation);
