@@ -28,9 +28,9 @@ Pixel and command inputs change with the falling edge of ``clk_480_i``, and the 
    * - command source
      - Sends sync frames at lock and at least every 32 frames, Poisson triggers at a set rate packed into trigger frames with tag allocation, reads after a set delay, register writes and reads, BCR and CAL. Any frame can be placed at any command BC, trigger frames are placed between the frames of multi-frame commands, and the stream can be shifted by bits and clk_480 cycles. The host never reuses a tag before it has received the tag's event, unless a test places the trigger itself.
    * - lane receiver
-     - De-gearboxes each lane (bit 0 first), finds block lock from 32 good sync headers, descrambles, aligns the lanes by the alignment sequence number, destripes, and decodes event start, data, event end and service blocks. It decodes the hit data into hits and checks the structure (no data outside an event, block count, valid bits, zero padding, hit count, ascending columns and regions, the shortest region code, tag of the event end). In a frame event (STREAM set) it reads the window offset of every record with log2 of the frame length bits, and the step-0 code of a region repeated for a later window, which must carry a higher offset.
+     - De-gearboxes each lane (bit 0 first), finds block lock from 32 good sync headers, descrambles, aligns the lanes by the alignment sequence number, destripes, and decodes event start, data, event end and service blocks. It decodes the hit data into hits and checks the structure (no data outside an event, block count, valid bits, zero padding, hit count, ascending columns and regions, the shortest region code, tag of the event end). In a frame event (STREAM set) it reads the window offset of every record with log2 of the frame length bits, and the step-0 code of a region repeated for a later window, which must carry a higher offset. In an event with TOA_PRESENT it reads the ToA field after the ToT field of every record and refuses the unused codes 12 to 14.
    * - scoreboard
-     - Compares every event (all fields, STREAM and the frame length code included, and every hit with its window offset, in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. Frame events answer no host read, and each must start at a BCID that is a multiple of its frame length. A watchdog fails the test when a predicted event, register read or monitor word has not arrived within a bound, and anything still predicted or unmatched at the end of the test is an error. Monitor words count as progress for the watchdog only while no event or register read is outstanding, so a hung event is not hidden by a running monitor.
+     - Compares every event (all fields, STREAM, the frame length code and TOA_PRESENT included, and every hit with its ToT, ToA and window offset, in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. Frame events answer no host read, and each must start at a BCID that is a multiple of its frame length. A watchdog fails the test when a predicted event, register read or monitor word has not arrived within a bound, and anything still predicted or unmatched at the end of the test is an error. Monitor words count as progress for the watchdog only while no event or register read is outstanding, so a hung event is not hidden by a running monitor.
    * - region check
      - Reads ``chk_triggered_count`` of the bound checker of every region (the number of its entries and staging rows that hold a trigger tag) through the simulator's public access, made public by ``dv/top/region_check.vlt``. The instances are found by iterating the scopes of the design, and the check fails when any region holds a triggered entry, or when the signal is missing from any of the slice's regions.
    * - pin monitors
@@ -73,8 +73,9 @@ The targets of ``dv/top/top.mk`` build with the team simulator unless ``SIM=veri
 A single scenario runs with ``+test=NAME`` on the simulation binary of its suite.
 A failed assertion in the design fails the scenario and the run goes on, so that later failures are seen as well.
 After 200 failed assertions the harness turns assertions off for the rest of the scenario, to keep the log readable.
-Before its first scenario, every run checks the harness's command symbol table against the specification and decodes 279 events from a reference transmitter on 1, 2 and 4 lanes, so a fault in the receiver is not taken for a fault of the chip.
-Of these, 90 are frame events, three of them with records coded by hand from the hit data table, and the decoder must also refuse four malformed frame record streams.
+Before its first scenario, every run checks the harness's command symbol table against the specification and decodes 95 events from a reference transmitter on each of 1, 2 and 4 lanes, so a fault in the receiver is not taken for a fault of the chip.
+Of each 95, 34 are frame events, 44 carry ToA, and five have records coded by hand from the hit data table, two of them with ToA.
+The decoder must also refuse four malformed frame record streams, two records with unused ToA codes and one cut inside its ToA field.
 
 To find where the output of the chip and the model part, run a scenario with ``+slot_trace=PREFIX``.
 The run then writes ``PREFIX-NAME.chip`` and ``PREFIX-NAME.model``, one line per block slot in slot order.
