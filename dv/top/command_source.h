@@ -108,6 +108,7 @@ class CommandSource {
   int64_t next_frame_bc() const { return cursor_edge_ / 12; }
   int64_t frame_start_bc_at_or_after(int64_t bc) const;
   bool idle() const;
+  bool queued_commands_sent() const { return groups_.empty() && placed_frames_.empty(); }
 
   // Results
   HostTags& tags() { return tags_; }

@@ -69,6 +69,14 @@ std::string layout_name(int mode, bool toa, bool suppress) {
   return std::string(mode_name(mode)) + (toa ? ", ToA on" : ", ToA off") + (suppress ? ", ToT suppressed" : "");
 }
 
+// A register write while directed triggers and reads keep the command source busy: run until its
+// frames are on the line, and return the BC by which it has been released
+int64_t write_in_traffic(Harness& h, const std::string& name, uint16_t value) {
+  h.write(name, value);
+  h.run_until([&h] { return h.commands().queued_commands_sent(); }, 2000, "the write of " + name);
+  return h.commands().cursor_edge() / kEdgesPerBc + kBcsPerFrame + 1;
+}
+
 // Reset, lock, latency and lanes, then ToA on in linear mode
 void toa_setup(Harness& h, int latency, int lanes_code) {
   setup(h, latency, lanes_code);
@@ -537,10 +545,15 @@ void layout_writes(Harness& h) {
   h.commands().set_read_delay(6);
   SlotRowWatch watch(h);
   RowTraffic traffic(h, 41);
+  // Triggers at positions 0 and 2 of two frames in three, so the third carries the register writes
   h.set_bc_hook([&h, &watch, &traffic](int64_t bc) {
     watch.sample();
     traffic.place(bc + 6);
-    if (bc % 3 == 0) h.commands().trigger_at(bc + 6 + kDirectedLatency + 8, -1);
+    int64_t frame = h.commands().frame_start_bc_at_or_after(bc + 6 + kDirectedLatency + 8);
+    if ((frame / kBcsPerFrame) % 3 != 2) {
+      h.commands().trigger_at(frame, -1);
+      h.commands().trigger_at(frame + 2, -1);
+    }
   });
 
   // Every combination, first in an order that changes one setting at a time, then in reverse
@@ -569,9 +582,8 @@ void layout_writes(Harness& h) {
   toa_from.push_back({0, true});
   for (const Setting& setting : sequence) {
     int64_t before = h.bc();
-    write_layout(h, setting.mode, setting.toa, setting.suppress);
-    h.wait_commands();
-    int64_t after = h.bc();
+    write_in_traffic(h, "TOT_CTRL", tot_ctrl(h, setting.mode, setting.toa));
+    int64_t after = write_in_traffic(h, "ENC_CTRL", h.registers().field("ENC_CTRL", "tot_suppress", setting.suppress ? 1 : 0));
     unsure.push_back({before - 4, after + 4});
     toa_from.push_back({after + 4, setting.toa});
     h.progress("written: " + layout_name(setting.mode, setting.toa, setting.suppress));
@@ -665,10 +677,11 @@ void saturation_caps(Harness& h) {
   });
   h.commands().set_read_delay(4);
 
+  // Events whose read was taken in the first BCs after a write may still have the cap before it
   std::set<int> cuts;
   for (int cap = 0; cap <= 8; cap++) {
-    h.write("SIZE_CAP", static_cast<uint16_t>(cap));
-    h.wait_commands();
+    write_in_traffic(h, "SIZE_CAP", static_cast<uint16_t>(cap));
+    h.run_bcs(3 * kPeriod);
     size_t first_event = h.scoreboard().received().size();
     run_traffic(h, 400);
 
@@ -697,6 +710,7 @@ void saturation_caps(Harness& h) {
   }
   h.check(column_total(h, kCounterTruncated) > 0, "the model counts no TRUNCATED hit");
   h.set_bc_hook([&watch](int64_t) { watch.sample(); });
+  h.run_bcs(kPeriod + 24);
   h.write("MON_CTRL", 0);
   h.wait_commands();
   conclude_toa(h, &watch);
