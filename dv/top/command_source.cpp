@@ -2,7 +2,9 @@
 
 #include "command_source.h"
 
+#include <algorithm>
 #include <bitset>
+#include <cstddef>
 #include <cstdio>
 
 #include "spec_constants.h"
@@ -141,8 +143,9 @@ void CommandSource::reset_host() {
   tags_.clear();
   reads_.clear();
   scheduled_reads_.clear();
-  if (group_frame_ > 0) groups_.erase(groups_.begin() + 1, groups_.end());
-  else groups_.clear();
+  size_t kept = group_frame_ > 0 ? 1 : 0;
+  groups_queued_ -= static_cast<int64_t>(groups_.size() - std::min(kept, groups_.size()));
+  groups_.erase(groups_.begin() + static_cast<std::ptrdiff_t>(std::min(kept, groups_.size())), groups_.end());
 }
 
 bool CommandSource::idle() const {
@@ -289,6 +292,7 @@ void CommandSource::fill_until(int64_t edge) {
           tags_.read_sent(group.read_tag);
         }
         groups_.pop_front();
+        groups_sent_++;
         group_frame_ = 0;
       }
       continue;

@@ -84,7 +84,10 @@ class CommandSource {
   void set_sync_period(int frames) { sync_period_frames_ = frames; }
 
   // Queued commands, sent in order between trigger frames
-  void queue(const CommandGroup& group) { groups_.push_back(group); }
+  void queue(const CommandGroup& group) {
+    groups_.push_back(group);
+    groups_queued_++;
+  }
   void write_register(int address, uint16_t data);
   void read_register(int address);
   void read_tag(int tag) { queue({{read_frame(tag)}, "read", tag}); }
@@ -108,7 +111,6 @@ class CommandSource {
   int64_t next_frame_bc() const { return cursor_edge_ / 12; }
   int64_t frame_start_bc_at_or_after(int64_t bc) const;
   bool idle() const;
-  bool queued_commands_sent() const { return groups_.empty() && placed_frames_.empty(); }
 
   // Results
   HostTags& tags() { return tags_; }
@@ -116,6 +118,8 @@ class CommandSource {
   const std::vector<TriggerRecord>& trigger_log() const { return trigger_log_; }
   int64_t host_tag_overflows() const { return host_tag_overflows_; }
   int64_t frames_sent() const { return frames_sent_; }
+  int64_t groups_queued() const { return groups_queued_; }
+  int64_t groups_sent() const { return groups_sent_; }
   int64_t directed_triggers_missed() const { return directed_triggers_missed_; }
 
  private:
@@ -147,6 +151,8 @@ class CommandSource {
   std::vector<TriggerRecord> trigger_log_;
   int64_t host_tag_overflows_ = 0;
   int64_t frames_sent_ = 0;
+  int64_t groups_queued_ = 0;
+  int64_t groups_sent_ = 0;
   int64_t directed_triggers_missed_ = 0;
 };
 
