@@ -89,6 +89,7 @@ class Harness : public CommandSink {
   void matrix_reset(int64_t from_edge, int64_t to_edge);
   void periphery_reset(int64_t from_edge, int64_t to_edge);
   bool periphery_in_reset() const { return periphery_reset_active_; }
+  bool matrix_in_reset() const { return matrix_reset_active_; }
 
   // Time
   void run_edges(int64_t edges);
