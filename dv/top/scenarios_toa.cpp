@@ -73,7 +73,8 @@ std::string layout_name(int mode, bool toa, bool suppress) {
 // frames are on the line, and return the BC by which it has been released
 int64_t write_in_traffic(Harness& h, const std::string& name, uint16_t value) {
   h.write(name, value);
-  h.run_until([&h] { return h.commands().queued_commands_sent(); }, 2000, "the write of " + name);
+  int64_t group = h.commands().groups_queued();
+  h.run_until([&h, group] { return h.commands().groups_sent() >= group; }, 2000, "the write of " + name);
   return h.commands().cursor_edge() / kEdgesPerBc + kBcsPerFrame + 1;
 }
 
@@ -209,10 +210,13 @@ class SlotRowWatch {
  public:
   explicit SlotRowWatch(Harness& h) : h_(h), signal_("chk_slot_rows_used", kSlotRowsUsedWidth) {}
 
-  // Call at the start of every BC: the checkers still show the BC before, which the model has just run
+  // Call at the start of every BC: the checkers still show the BC before, which the model has just run.
+  // A matrix reset clears the regions as it falls, within a BC, so the BCs of a matrix reset and the two
+  // after it are not compared.
   void sample() {
     int64_t bc = h_.bc() - 1;
-    if (bc < 1 || failed_) return;
+    if (h_.matrix_in_reset()) matrix_reset_bc_ = bc;
+    if (bc < 1 || failed_ || bc <= matrix_reset_bc_ + 2) return;
     std::string error;
     const auto& values = signal_.read(error);
     size_t regions = static_cast<size_t>(h_.core_cols() * 2 * h_.region_rows());
@@ -263,6 +267,7 @@ class SlotRowWatch {
   Harness& h_;
   RegionSignal signal_;
   bool failed_ = false;
+  int64_t matrix_reset_bc_ = -1;
   int64_t samples_ = 0;
   int64_t mismatches_ = 0;
   int64_t full_samples_ = 0;
@@ -542,15 +547,17 @@ class RowTraffic {
 
 void layout_writes(Harness& h) {
   toa_setup(h, kDirectedLatency, kLanesOne);
+  write_registers(h, {{"BUSY_HIGH", 8}, {"BUSY_LOW", 2}, {"SERVICE_RATIO", 2}, {"MON_CTRL", 1}});
   h.commands().set_read_delay(6);
   SlotRowWatch watch(h);
   RowTraffic traffic(h, 41);
-  // Triggers at positions 0 and 2 of two frames in three, so the third carries the register writes
+
+  // Triggers at positions 0 and 2 of one frame in four, so the other three carry the two reads and the writes
   h.set_bc_hook([&h, &watch, &traffic](int64_t bc) {
     watch.sample();
     traffic.place(bc + 6);
     int64_t frame = h.commands().frame_start_bc_at_or_after(bc + 6 + kDirectedLatency + 8);
-    if ((frame / kBcsPerFrame) % 3 != 2) {
+    if ((frame / kBcsPerFrame) % 4 == 0) {
       h.commands().trigger_at(frame, -1);
       h.commands().trigger_at(frame + 2, -1);
     }
@@ -620,6 +627,8 @@ void layout_writes(Harness& h) {
   h.check(meetings.size() == 4, "not every pairing of TOA_PRESENT and a row stored with or without ToA was seen");
   h.check(h.scoreboard().events_compared() > 0, "no event was compared");
   h.check(tally_events(h).busy > 0, "no event on the one lane carried BUSY");
+  h.write("MON_CTRL", 0);
+  h.wait_commands();
   conclude_toa(h, &watch);
 }
 
