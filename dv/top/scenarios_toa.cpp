@@ -830,6 +830,8 @@ void matrix_reset_mid_record(Harness& h) {
     int64_t from = kEdgesPerBc * (round.trigger_bc + kTriggerDelayK + 10) + 7 * index;
     int64_t to = from + kEdgesPerBc * 4 + 5;
     h.matrix_reset(from, to);
+    h.progress("round " + std::to_string(index) + ": matrix reset from edge " + std::to_string(from) + " (BC " +
+               std::to_string(from / kEdgesPerBc) + ") to edge " + std::to_string(to));
 
     // A hit in the first window the matrix records after the reset, triggered and read
     int64_t first_window = (to + kEdgesPerBc - 1) / kEdgesPerBc + 1;
@@ -870,6 +872,8 @@ void periphery_reset_mid_record(Harness& h) {
     int64_t from = kEdgesPerBc * (round.trigger_bc + kTriggerDelayK + 10) + 23 * index;
     int64_t to = from + kEdgesPerBc * 20 + 7;
     h.periphery_reset(from, to);
+    h.progress(what + ": periphery reset from edge " + std::to_string(from) + " (BC " + std::to_string(from / kEdgesPerBc) +
+               ") to edge " + std::to_string(to));
 
     // A hit in the first window the matrix records after the reset
     int64_t first_window = to / kEdgesPerBc + 10;
