@@ -32,7 +32,7 @@ Pixel and command inputs change with the falling edge of ``clk_480_i``, and the 
    * - scoreboard
      - Compares every event (all fields, STREAM and the frame length code included, and every hit with its window offset, in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. Frame events answer no host read, and each must start at a BCID that is a multiple of its frame length. A watchdog fails the test when a predicted event, register read or monitor word has not arrived within a bound, and anything still predicted or unmatched at the end of the test is an error. Monitor words count as progress for the watchdog only while no event or register read is outstanding, so a hung event is not hidden by a running monitor.
    * - region check
-     - Reads ``chk_triggered_count`` of the bound checker of every region (the number of its entries and staging rows that hold a trigger tag) through the simulator's public access, made public by ``dv/top/region_check.vlt``. The instances are found by iterating the scopes of the design, and the check fails when any region holds a triggered entry, or when the signal is missing from any of the slice's regions.
+     - Reads ``chk_triggered_count`` of the bound checker of every region (the number of its entries and staging rows that hold a trigger tag) through the simulator's public access, made public by ``dv/top/region_check.vlt``. The instances are found by iterating the scopes of the design, and the check fails when any region holds a triggered entry, or when the signal is missing from any of the slice's regions. The ToA scenarios read ``chk_slot_rows_used`` (the slot rows in use at the start of the BC) the same way, once per BC, and take each region's core column and *q* from the generate indices of its scope.
    * - pin monitors
      - Compare ``hit_or_o`` with the model at every edge, ``busy_o`` with the model in every clk_480 cycle (also while either domain is in reset), ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
 
@@ -57,7 +57,7 @@ The run prints a PASS or FAIL line per scenario and ends with the counts of both
    * - ``make test``
      - ``top/jr_top_ci`` with the other tests
    * - ``make -f dv/top/top.mk top-suite SUITE=flow``
-     - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random`` or ``streaming``), outside the test runner
+     - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random``, ``streaming`` or ``toa``), outside the test runner
    * - ``make -f dv/top/top.mk top-reset-sweeps``
      - the reset sweeps of suite ``streaming_long`` (`Reset sweeps`_), one process per scenario on the CI build, outside CI
    * - ``make -f dv/top/top.mk top-full-scenario``
@@ -265,6 +265,45 @@ The checks that the table names (a register value, an event that must hold given
    * - ``stream_register_reads_beside_monitor_words``
      - 16-BC frames on one lane at 20 kHz per pixel with SERVICE_RATIO = 2 and monitor words on, and 150 reads of TAGS_PENDING released 4 to 6 BCs apart, so that the reply of a read meets the service slots decided in phase 0 and phase 1 of the next BC. The reply may take a slot only from the cycle that the specification gives (`Cycle timing of the periphery`, register read word), and every monitor word must carry the counts of the model.
 
+Time of arrival
+~~~~~~~~~~~~~~~
+
+The ``toa`` suite runs on the 2 x 8 slice in the same build, as part of the CI run.
+Every scenario sets TOT_CTRL.toa after the reset unless the table says otherwise, and compares every event, with TOA_PRESENT and the ToA of every hit, every register read, monitor word, counter and cycle of ``busy_o`` with the model, as the other suites do.
+All scenarios but ``toa_digital_phases`` also compare the slot rows in use of every region, read from ``chk_slot_rows_used`` once per BC, with the model's count at the start of the same BC, and check at the end that no region holds a slot row.
+A matrix reset clears the regions as ``rst_bx_ni`` falls, inside a BC, so the BCs of a matrix reset and the two after it are left out of that comparison.
+The checks that the table names are made from the stimulus and the specification alone, besides the comparison with the model.
+Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA must be *j*, or 15 when its row was allocated with TOT_CTRL.toa clear and the event carries TOA_PRESENT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - scenario
+     - what it covers
+   * - ``toa_digital_phases``
+     - Digital injection into a pattern of pixels that gives regions of 1 to 16 hits, at every CAL_PHASE with every WINDOW_PHASE (144 injections, L = 32, four lanes), each triggered in the window that holds the injection's first sample, then one injection with ToA off. Each event must hold every injected pixel with ToA (CAL_PHASE - WINDOW_PHASE) mod 12, and the last one no TOA_PRESENT.
+   * - ``toa_analog_and_clusters``
+     - Analog injection at CAL_AMP 600, 200, 100 and 70, each triggered in the window of its arrival, then 1,500 BCs of clusters at 60 kHz per pixel with WINDOW_PHASE = 3, so that timewalk moves hits across a window boundary. Every ToA must lie between the arrival phase and the front end's largest timewalk after it, the smallest amplitude must arrive later on average than the largest, and the clusters must show at least three ToA values.
+   * - ``toa_every_pixel_one_bc``
+     - Every pixel of the slice hit in one triggered BC at phases that vary by pixel, in linear and binary mode with ToA, dual-slope and binary with ToA and ToT suppressed, and linear without ToA, so every region sends four beats when ToT and ToA are both stored. Each event must hold every pixel with its phase and the flags written, and the slot-row fill must reach four rows.
+   * - ``toa_layout_writes_1_lane``
+     - One lane with every other slot reserved for monitor words, BUSY_HIGH = 8 and BUSY_LOW = 2, L = 32, one or two regions of 1 to 16 hits at random phases in every window, and two triggers in one command frame of four, so the other frames carry their reads and the register writes. TOT_CTRL.toa, the ToT mode and ENC_CTRL.tot_suppress are written during the traffic through all twelve combinations, one setting at a time, and back. Events of windows away from the writes must hold only placed pixels with their phases or code 15, every pairing of TOA_PRESENT with rows stored with and without ToA must be seen, and at least one event must carry BUSY (DR-23, DR-25).
+   * - ``toa_saturation_caps_1_lane``
+     - One lane with every other slot reserved for monitor words, BUSY_HIGH = 16 and BUSY_LOW = 8, all 16 pixels of three regions per core column hit every 16 BCs, each such window triggered, and SIZE_CAP = 0 to 8 for 400 BCs each. From the coded record sizes of the specification, the cap falls in a record's header and hitmap and in each of its four beats. Every BUSY event must keep exactly the records that end within the cap, whole, and each of the five places must be met (DR-24).
+   * - ``toa_tag_timeout_records``
+     - TAG_TIMEOUT = 40 and eight tags of regions with 16, 5 and 1 hits (four, two and one beats), four of them read and four left to time out. The TAG_TIMEOUT counts must equal the hits placed in the tags left unread, TAG_TIMEOUTS must read 4, and the four read tags must give their events (DR-24).
+   * - ``toa_matrix_reset_mid_record``
+     - L = 16, all 16 pixels of the four lowest regions of each core column in one window, triggered and read at once, and a matrix reset of four BCs that starts 7 clk_480 cycles later in each of 36 rounds, across the drain of the four-beat records. A trigger that reaches the regions in BC *m* + 1, the first BC in which the matrix runs again, must give an event with MATRIX_RESET in its start and end, as its window lies before the reset. A hit in the first window that the matrix records after each reset, triggered and read, must be delivered with its phase, or with phase 1 when it rises in the window's first sample, which the matrix reads low. Every region of an event must be whole, and some event must lose records to the reset (DR-24).
+   * - ``toa_periphery_reset_mid_record``
+     - The same traffic with a periphery reset of 20 BCs in six rounds, its start 23 clk_480 cycles later in each. Sync frames run up to the end of the reset and eight after it, and a TOT_CTRL write that sets ToA is the first command. A hit in the first window that the matrix records after the reset, stored with the reset value of TOT_CTRL and triggered at the reset latency, must be delivered with code 15 in an event with TOA_PRESENT.
+   * - ``toa_slot_pool_full``
+     - L = 100, all 16 pixels of four regions per core column hit every other BC and five pixels of one region hit in every BC, with a tenth of the hit BCs triggered, so four-row and two-row entries fill the pool of 24 slot rows. The fill must reach 24 rows, the pool must be seen full, BUFFER_FULL must count, and every region's fill must equal the model in every BC (DR-26).
+   * - ``toa_stream_frame8``, ``_frame16``, ``_frame32``, ``_frame64``
+     - Streaming with ToA at each frame length, L = 16 + 8 code: clusters at 20 kHz per pixel with ToA cleared for 150 BCs in the middle, then all 16 pixels of two regions every 24 BCs. Some frame event must carry TOA_PRESENT, and some region must hold four slot rows or more.
+   * - ``toa_random_7``, ``_19``, ``_31``
+     - Twelve random steps on a fixed seed each, with ToA on from the start: clusters at 10 to 95 kHz, bursts of full regions every two to six BCs with up to 60% of BCs triggered, TOT_CTRL and ENC_CTRL writes (ToA on in four of five), LANES, SIZE_CAP and watermarks, SERVICE_RATIO with monitor words, and one matrix reset and one periphery reset alone at random steps, after which ToA is written on again.
+
 Reset sweeps
 ~~~~~~~~~~~~
 
@@ -328,6 +367,14 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
      - ``idle_matrix_wake``
    * - BCR between a window and its trigger
      - ``bcr_during_traffic``
+   * - ToA at every fine phase and every WINDOW_PHASE
+     - ``toa_digital_phases``
+   * - four-beat entry, and a region's slot pool full
+     - ``toa_every_pixel_one_bc``, ``toa_slot_pool_full``
+   * - TOA_PRESENT with a row stored without ToA (code 15), and without TOA_PRESENT with a row stored with it
+     - ``toa_layout_writes_1_lane``, ``toa_periphery_reset_mid_record``
+   * - size cap in the header and in each beat of a four-beat record
+     - ``toa_saturation_caps_1_lane``
    * - digital and analog injection, and an ignored CAL
      - ``calibration``
    * - service blocks at ratios 2, 5 and 16
