@@ -6,6 +6,7 @@ They worked concrete cases through it and reported faults they could show.
 The table keeps each fault, its severity, the fix taken into the design, and the test or run that covers it.
 A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gate-level upset test.
 The review of triggerless streaming mode, by a reviewer who had no part in it, added DR-18 to DR-22.
+The review of time of arrival, by a reviewer who had no part in it, added DR-23 to DR-26.
 
 .. list-table::
    :header-rows: 1
@@ -126,3 +127,23 @@ The review of triggerless streaming mode, by a reviewer who had no part in it, a
      - critical
      - Each frame's length, first BCID and first timestamp travel with its tag and its read, and the event builder uses those, never the registers. The length is latched at mode entry as in DR-21.
      - Top scenarios ``stream_frame_write_64_to_8`` and ``stream_frame_write_8_to_64`` on one lane, with frames still queued at the new entry; ``stream_exit_entry_backpressure``. The scoreboard compares the frame length code and every hit's window offset with the model, and checks that every frame starts at a BCID that is a multiple of its length.
+   * - DR-23
+     - ToA enabled during traffic. An older 16-hit linear row stored without ToA (two beats) lands in an event with TOA_PRESENT, so its record needs 64 bits of code 15 that no beat brings, and a 16-hit binary row needs 64 bits of ToT zeros. The packer either widens, which lengthens its 480 MHz path, or stalls in a way that the plan leaves open, so two correct designs differ at ``busy_o``.
+     - major
+     - Slots are stored in output order, all ToT fields and then all ToA fields. The packer keeps its width, and a record of more than 118 coded bits takes a second packer step. The specification states the step count as a rule of the record's hits and the event's flags, so the model times ``busy_o`` to the cycle.
+     - Top scenario ``toa_layout_writes_1_lane`` (TOT_CTRL.toa, the ToT mode and ENC_CTRL.tot_suppress written during traffic through all twelve combinations and back, regions of 1 to 16 hits on one lane, every event and cycle of ``busy_o`` equal to the model); ``toa_random_7``, ``_19`` and ``_31``.
+   * - DR-24
+     - Single-lane saturation with ToA, and the size cap falls after beat 2 of a four-beat record. Cutting or counting per beat sends the hitmap and ToT without the ToA that the event start promises, and counts the same hits as delivered and as TRUNCATED.
+     - critical
+     - A record stays whole. Its first beat gives its coded size, the cap keeps or drops whole records, the delivered, TRUNCATED and TAG_TIMEOUT counts take a record's hits once, and a record cut by a matrix reset is dropped whole.
+     - Top scenario ``toa_saturation_caps_1_lane`` (16-hit regions on one lane with SIZE_CAP 0 to 8, so that the cap falls in the header and in each of the four beats of a record, and every BUSY event must keep exactly the records that end within the cap); ``toa_tag_timeout_records`` (four-beat records drained by discard reads); ``toa_matrix_reset_mid_record`` (36 matrix resets stepped across the drain of four-beat records, every region of an event whole).
+   * - DR-25
+     - ToA on in linear mode, a 3-hit row stores ToT and ToA in one slot row. After a write of binary mode, a 3-hit row stores ToA only, also in one slot row. The two beats look alike, so one record is sent with its ToA as ToT.
+     - critical
+     - Each entry keeps its stored layout (ToT stored, ToA stored), and every beat carries it with its beat index.
+     - Top scenario ``toa_layout_writes_1_lane``, where the hits of windows away from the writes are also checked against their placed phases, with code 15 for rows stored without ToA; ``toa_every_pixel_one_bc`` (linear, binary and dual-slope with ToA, with and without ToT suppression).
+   * - DR-26
+     - With ToA the slot pool, not the entry count, becomes the limit (about 0.30% of hit BCs against 0.16% for entries at the design point), and the loss falls on the largest entries. The fill histogram counts entries only, so nothing checks the sizing of the pool.
+     - minor
+     - The pool is sized with a hit-weighted compound-Poisson computation, and the testbench reads the slot-row fill of every region from a checker signal and compares it.
+     - Top scenario ``toa_slot_pool_full`` (four-row and two-row entries fill the pool of 24 rows, BUFFER_FULL counts); the slot rows in use of every region are compared with the model in every BC of the ``toa`` suite. An efficiency run at the design point with ToA on, against the computation, is not part of the suite.
