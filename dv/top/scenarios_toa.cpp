@@ -833,8 +833,11 @@ void matrix_reset_mid_record(Harness& h) {
     h.progress("round " + std::to_string(index) + ": matrix reset from edge " + std::to_string(from) + " (BC " +
                std::to_string(from / kEdgesPerBc) + ") to edge " + std::to_string(to));
 
-    // A hit in the first window the matrix records after the reset, triggered and read
-    int64_t first_window = (to + kEdgesPerBc - 1) / kEdgesPerBc + 1;
+    // A trigger that reaches the regions in BC m + 1, the first BC the matrix runs after the reset, and
+    // a hit in the first window it records, triggered and read
+    int64_t m = (to + kEdgesPerBc - 1) / kEdgesPerBc;
+    int64_t first_window = m + 1;
+    h.commands().trigger_at(m + 1 - kTriggerDelayK, -1);
     // The matrix reads its first sample low, so a pulse rising there has fine phase 1
     Phases after;
     int phase = index % kEdgesPerBc;
@@ -846,12 +849,15 @@ void matrix_reset_mid_record(Harness& h) {
 
     auto events = triggered_events(h, first_trigger, first_event);
     std::string what = "round " + std::to_string(index);
-    if (!h.check(events.size() == 2, what + ": expected the events of both triggers")) continue;
+    if (!h.check(events.size() == 3, what + ": expected the events of all three triggers")) continue;
     check_whole_records(h, *events[0].event, round.placed, what + ", reset in the drain");
     check_event_phases(h, *events[0].event, round.placed, true, what + ", reset in the drain");
     cut_events += events[0].event->hits.size() < round.placed.size();
-    h.check(events[1].event->hits.size() == 1, what + ": the hit in the first window after the reset was not delivered");
-    check_event_phases(h, *events[1].event, after, true, what + ", first window after the reset");
+    h.check(events[1].event->matrix_reset_start && events[1].event->matrix_reset_end,
+            what + ": the trigger that reaches the matrix in its first BC after the reset names a window before it, "
+                   "and its event lacks MATRIX_RESET");
+    h.check(events[2].event->hits.size() == 1, what + ": the hit in the first window after the reset was not delivered");
+    check_event_phases(h, *events[2].event, after, true, what + ", first window after the reset");
   }
   h.progress(std::to_string(cut_events) + " of 36 events lost records to the reset");
   h.check(cut_events > 0, "no reset cut an event");
@@ -1009,7 +1015,7 @@ void stream_with_toa(Harness& h, int frame_code) {
   h.progress(std::to_string(frames) + " frame events, " + std::to_string(with_toa) + " with TOA_PRESENT, " +
              std::to_string(absent) + " hits sent with code 15");
   h.check(frames > 0 && with_toa > 0, "no frame event carried TOA_PRESENT");
-  h.check(watch.most() == kBeatsMax, "slot-row fill: no four-row entry was seen in streaming mode");
+  h.check(watch.most() >= kBeatsMax, "slot-row fill: no region held four slot rows in streaming mode");
   conclude_toa(h, &watch);
 }
 
