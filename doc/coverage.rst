@@ -88,8 +88,8 @@ The harness itself is built unchanged.
 
 Note that a SystemVerilog testbench that stops on ``$fatal`` or on a failed assertion leaves no data, and the target then fails for that run.
 
-The top-level test ``top/jr_top_ci`` runs as eight parts, one per suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random`` and ``streaming``), from one build.
-A scenario takes its seed from its place in the whole list, so the eight parts run exactly the scenarios and seeds of the ``ci`` suite.
+The top-level test ``top/jr_top_ci`` runs as nine parts, one per suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random``, ``streaming`` and ``toa``), from one build.
+A scenario takes its seed from its place in the whole list, so the nine parts run exactly the scenarios and seeds of the ``ci`` suite.
 
 The 16-row core column test ``unit/core_col/tb_core_col`` runs as two parts from one build, its directed cases (``+group=directed``) and its random case (``+group=random``), because a run of both took close to the 600 s test limit on a loaded machine.
 Its streaming cases are a test of their own, ``unit/core_col/tb_core_col_stream``.
