@@ -748,24 +748,34 @@ module tb_core_col;
   endfunction
 
   // Hits of one region in some windows of a frame, at most one new staging row every three
-  // windows, and each pixel only after its last pulse has ended
-  function automatic void frame_region_hits(int q, longint first, int frame_length, int rows,
-                                            ref longint pixel_free[CorePixelCols][NumPixRows],
-                                            ref longint region_free[NumRegions]);
+  // windows, and each pixel only after its last pulse has ended. A row is left out, with the
+  // same random draws, when the entries and slot rows left to the region might not hold it,
+  // because under backpressure the region keeps every entry of the test.
+  function automatic void frame_region_hits(
+      int q, longint first, int frame_length, int rows,
+      ref longint pixel_free[CorePixelCols][NumPixRows], ref longint region_free[NumRegions],
+      ref int entries_left[NumRegions], ref int slot_rows_left[NumRegions]);
     longint window = (region_free[q] > first) ? region_free[q] : first;
     window += $urandom_range(0, 2);
     for (int row = 0; row < rows && window < first + frame_length; row++) begin
       int count = ($urandom_range(0, 4) == 0) ? $urandom_range(9, 16) : $urandom_range(1, 4);
       int length = $urandom_range(1, 3);
       int offset = $urandom_range(0, 11);
+      bit room = (entries_left[q] > 0) && (slot_rows_left[q] >= (count + SlotsPerRow - 1) / SlotsPerRow);
+      int placed = 0;
       for (int h = 0; h < count; h++) begin
         int pixel = $urandom_range(0, RegionPixels - 1);
         int col = 4 * (q % 2) + pixel % 4;
         int pixel_row = 4 * (q / 2) + pixel / 4;
-        if (pixel_free[col][pixel_row] <= PhasesPerBc * window) begin
+        if (room && pixel_free[col][pixel_row] <= PhasesPerBc * window) begin
           hit_pixel(q, pixel, window, offset, length);
           pixel_free[col][pixel_row] = PhasesPerBc * (window + length + 4);
+          placed++;
         end
+      end
+      if (placed > 0) begin
+        entries_left[q]--;
+        slot_rows_left[q] -= (placed + SlotsPerRow - 1) / SlotsPerRow;
       end
       region_free[q] = window + 3;
       window += 3 + $urandom_range(0, frame_length / 8);
@@ -1251,18 +1261,26 @@ module tb_core_col;
     longint hits_before = report_hits_total;
     longint pixel_free[CorePixelCols][NumPixRows];
     longint region_free[NumRegions];
+    int entries_left[NumRegions];
+    int slot_rows_left[NumRegions];
     int lengths[5] = '{8, 16, 32, 64, 16};
     longint first = bc_now + 2;
     longint grants_before = flow_checked;
     begin_test(backpressure ? "stream_backpressure" : "stream_frames");
     foreach (pixel_free[col, row]) pixel_free[col][row] = 0;
     foreach (region_free[q]) region_free[q] = 0;
+    // Only a run under backpressure keeps every entry until the end
+    foreach (entries_left[q])
+      entries_left[q] = backpressure ? NUM_ENTRIES : NumRegions * NUM_ENTRIES;
+    foreach (slot_rows_left[q])
+      slot_rows_left[q] = backpressure ? NUM_SLOT_ROWS : NumRegions * NUM_SLOT_ROWS;
     pop_policy = backpressure ? PopNone : PopAll;
     for (int index = 0; index < 5; index++) begin
       int regions = backpressure ? $urandom_range(6, 12) : $urandom_range(2, 6);
       for (int r = 0; r < regions; r++) begin
         int q = (r == 0) ? 0 : ((r == 1) ? NumRegions - 1 : $urandom_range(0, NumRegions - 1));
-        frame_region_hits(q, first, lengths[index], $urandom_range(2, 6), pixel_free, region_free);
+        frame_region_hits(q, first, lengths[index], $urandom_range(2, 6), pixel_free, region_free,
+                          entries_left, slot_rows_left);
       end
       void'(trigger_frame(first, lengths[index], take_tag(), $urandom_range(0, 3)));
       first += lengths[index];
