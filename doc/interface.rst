@@ -698,6 +698,7 @@ The column therefore delivers a tag's hits in ascending *q* across the whole col
 
 The last beat of a column's part of a tag carries the last flag.
 Every beat of an entry carries the region, the hitmap, the layout and the timestamp bits of its entry, its beat index *k* (0 to 3) and slot row *k*, so the first beat tells the number of beats and the coded size of the entry's record.
+The slots after the entry's last field are 0, and so are all eight slots of the beat of an entry without slot rows.
 A column with no hits for the tag sends one empty marker instead (a beat with the empty and last flags and no hits).
 A column then takes its next tag.
 
