@@ -19,12 +19,14 @@ FORMAL_JOBS := \
   trig/trig:queue \
   core_col/core_col:bounds \
   core_col/core_col:stream_bounds \
+  core_col/core_col:toa_bounds \
   trig/trig:bmc \
   trig/trig:owner \
   trig/trig:frame \
   trig/trig:frame_timeout \
   core_col/core_col:safety \
   core_col/core_col:stream_safety \
+  core_col/core_col:toa_safety \
   core_col/core_col:cover \
   trig/trig:table
 

@@ -21,8 +21,9 @@ module jr_col_segment_drain_sva
 
   localparam int unsigned CountWidth = 16;
 
-  // Two beats for each lower region are the most a region can wait for in triggered mode. In
-  // streaming mode a lower region that sends more beats for the tag adds the beats beyond two.
+  // Two beats for each lower region are the most a region can wait for in triggered mode
+  // without ToA. A lower region that sends more beats for the tag adds the beats beyond two: an
+  // entry with ToA sends up to four, and in streaming mode a region can send several entries.
   localparam int unsigned BeatsPerRegion = 2;
   localparam int unsigned DrainBound = BeatsPerRegion * (NUM_REGIONS - 1);
 

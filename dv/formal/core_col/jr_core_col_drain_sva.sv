@@ -28,9 +28,10 @@ module jr_core_col_drain_sva
   localparam int unsigned CountWidth = 16;
   localparam int unsigned SumWidth = ColCreditWidth + 2;
 
-  // The oldest tag needs two beats per region in triggered mode, and the beat pipeline refills
-  // once per segment. In streaming mode a region that sends more beats for the tag adds the
-  // beats beyond two.
+  // The oldest tag needs two beats per region in triggered mode without ToA, and the beat
+  // pipeline refills once per segment. A region that sends more beats for the tag adds the beats
+  // beyond two: an entry with ToA sends up to four, and in streaming mode a region can send
+  // several entries.
   localparam int unsigned BeatsPerRegion = 2;
   localparam int unsigned CloseBound = BeatsPerRegion * NumRegions + 3 * NumSegments + 4;
 

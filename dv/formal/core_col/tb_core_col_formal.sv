@@ -3,31 +3,34 @@
 module tb_core_col_formal
   import jr_pkg::*;
 #(
-    parameter  int unsigned LOW_REGIONS  = 2,
-    parameter  int unsigned HIGH_REGIONS = 1,
-    parameter  int unsigned NUM_TAGS     = 4,
-    parameter  int unsigned STAGING_WAIT = 2,
-    parameter  int unsigned POP_GAP      = 2,
-    parameter  int unsigned DRAIN_BOUND  = 16,
-    parameter  int unsigned CLOSE_BOUND  = 22,
-    parameter  int unsigned LONG_WAIT    = 12,
-    parameter  bit          STREAM       = 1'b0,
-    localparam int unsigned NumRegions   = LOW_REGIONS + HIGH_REGIONS,
-    localparam int unsigned WaitWidth    = $clog2(STAGING_WAIT + 1)
+    parameter  int unsigned LOW_REGIONS    = 2,
+    parameter  int unsigned HIGH_REGIONS   = 1,
+    parameter  int unsigned NUM_TAGS       = 4,
+    parameter  int unsigned STAGING_WAIT   = 2,
+    parameter  int unsigned POP_GAP        = 2,
+    parameter  int unsigned DRAIN_BOUND    = 16,
+    parameter  int unsigned CLOSE_BOUND    = 22,
+    parameter  int unsigned LONG_WAIT      = 12,
+    parameter  bit          STREAM         = 1'b0,
+    // Beats a region holds for one tag: one entry of up to four beats with ToA
+    parameter  int unsigned MAX_BEATS      = STREAM ? 3 : 2,
+    localparam int unsigned NumRegions     = LOW_REGIONS + HIGH_REGIONS,
+    localparam int unsigned WaitWidth      = $clog2(STAGING_WAIT + 1),
+    localparam int unsigned BeatCountWidth = $clog2(EntrySlotRowsMax + 1)
 ) (
-    input logic                                     clk_bx_i,
-    input logic                                     periph_rst_i,
-    input logic                                     read_valid_i,
-    input logic [      TagWidth-1:0]                read_tag_i,
-    input logic [    NumRegions-1:0][          1:0] load_beats_i,
-    input logic [    NumRegions-1:0][WaitWidth-1:0] load_wait_i,
-    input logic [    NumRegions-1:0]                drop_i,
-    input logic [    NumRegions-1:0][WaitWidth-1:0] restage_wait_i,
-    input logic [ColCreditWidth-1:0]                fifo_pop_i
+    input logic                                          clk_bx_i,
+    input logic                                          periph_rst_i,
+    input logic                                          read_valid_i,
+    input logic [      TagWidth-1:0]                     read_tag_i,
+    input logic [    NumRegions-1:0][BeatCountWidth-1:0] load_beats_i,
+    input logic [    NumRegions-1:0][     WaitWidth-1:0] load_wait_i,
+    input logic [    NumRegions-1:0]                     drop_i,
+    input logic [    NumRegions-1:0][     WaitWidth-1:0] restage_wait_i,
+    input logic [ColCreditWidth-1:0]                     fifo_pop_i
 );
 
   localparam int unsigned NumSegments = 2;
-  localparam logic [1:0] MaxBeats = STREAM ? 2'd3 : 2'd2;
+  localparam logic [BeatCountWidth-1:0] MaxBeats = BeatCountWidth'(MAX_BEATS);
   localparam int unsigned PathStages = 5;
   localparam int unsigned TagIndexWidth = $clog2(NUM_TAGS);
   localparam int unsigned OrderWidth = $clog2(SegTagQueueDepth);
@@ -114,7 +117,7 @@ module tb_core_col_formal
       && (32'(read_tag_i) < NUM_TAGS)
       && !outstanding_q[read_tag_i[TagIndexWidth-1:0]]));
 
-  // Hold at most two beats per tag, three in streaming mode, and leave staging within the wait
+  // Hold at most MAX_BEATS beats per tag, and leave staging within the wait
   for (genvar region = 0; region < NumRegions; region++) begin : g_load
     load_beats_m :
     assume property (@(posedge clk_bx_i) load_beats_i[region] <= MaxBeats);
