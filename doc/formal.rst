@@ -41,6 +41,10 @@ After the read properties were added to the queue harness, the six trig jobs wer
 All passed, in 106 s (queue), 84 s (owner), 16 s (table), 42 s (frame), 42 s (frame_timeout) and 171 s (bmc).
 The three jobs that read ``jr_trig_stream`` (frame, frame_timeout and bmc) passed again, one at a time, after its phase decode changed.
 The table keeps the times of the full run.
+The stand-in regions of the column proof were then given beat indices and entries of up to four beats, and the tasks ``toa_safety`` and ``toa_bounds`` were added.
+The seven core_col jobs were run again by one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` with ``FORMAL_JOBS`` set to them, at a load average near 18.
+All passed, in 5 minutes 33 seconds: 23 s (safety), 100 s (bounds), 33 s (stream_safety), 242 s (stream_bounds), 16 s (cover), 22 s (toa_safety) and 231 s (toa_bounds).
+The rows of the two ToA jobs give the times of that run.
 
 .. list-table::
    :header-rows: 1
@@ -81,6 +85,20 @@ The table keeps the times of the full run.
      - full (k-induction, depth 40)
      - pass
      - 4.3 min
+   * - core_col toa_safety
+     - ``jr_col_segment``, ``jr_col_output``
+     - as above, up to 4 beats per region and tag
+     - smtbmc yices
+     - full (4-induction)
+     - pass
+     - 22 s
+   * - core_col toa_bounds
+     - ``jr_col_segment``, ``jr_col_output``
+     - as above
+     - smtbmc bitwuzla
+     - full (k-induction, depth 40)
+     - pass
+     - 3.9 min
    * - core_col cover
      - ``jr_col_segment``, ``jr_col_output``
      - as above
@@ -152,7 +170,7 @@ Column drain
 
 The harness ``tb_core_col_formal`` builds a column of two segments wired as in ``jr_core_col``: a lower segment with two regions and an upper segment with one, each with its tag queue and repeater, and the column output with its credits.
 The regions are formal stand-ins (``jr_region_standin``).
-When a read tag enters the column, each stand-in takes a free choice of zero, one or two beats for it and of a staging wait of up to two BCs.
+When a read tag enters the column, each stand-in takes a free choice of zero, one or two beats for it (up to four in the ToA tasks) and of a staging wait of up to two BCs.
 It pends while it holds beats for its segment's head tag, is ready once the staging wait has run out, and may drop the tag while still in staging, as a row that finds the buffer full does.
 The periphery FIFO of eight beats is a counter, popped by any number of beats per BC, and the pops of one BC come back as credits in the next.
 Tags are limited to four values, which is enough because at most four are outstanding and each is distinct.
@@ -196,6 +214,10 @@ Its base case then takes about a sixth of the time, but the bounds hold only whe
 The streaming tasks ``stream_safety`` and ``stream_bounds`` repeat the safety and bounds tasks with stand-ins that take up to three beats per tag and may wait on staging again after any grant, as a region with several entries of one tag does.
 In this harness the drain bound becomes 18 BCs and the close bound 25 BCs; a close bound of 24 BCs was left undecided at depth 40.
 In general a region then waits for at most two beats for every entry of the tag in each lower region of its segment, plus the pipeline and the longest staging wait of a row that holds the tag.
+The ToA tasks ``toa_safety`` and ``toa_bounds`` repeat the safety and bounds tasks in triggered mode with stand-ins that take up to four beats per tag, the beats of one entry of four slot rows, which a region with all 16 pixels hit and ToA stored sends.
+Each beat carries its index in the entry.
+In this harness the drain bound becomes 17 BCs and the close bound 27 BCs, proved by 40-induction; a close bound of 26 BCs was left undecided at that depth.
+So with ToA a region waits for at most four beats for the entry of each lower region of its segment, plus the pipeline and the staging wait.
 The cover task runs with a FIFO popped only once in eight BCs and shows that a full tag queue, a beat forwarded from the upper segment, an empty marker, a second beat, a dropped staging row, a credit stall and a wait of four BCs are all reached.
 
 The proof leaves out the broadcast delay stages, the report adders and the configuration chains of ``jr_core_col``, and columns of more than two segments.
@@ -330,7 +352,7 @@ Assertions in simulation
 
 Each formal property also runs in the simulator, either in a copy bound to the design or in the harness itself.
 The copies refer only to the design, so where the harness had a shadow or a stand-in, the copy keeps its own.
-The drain bound becomes a bound on the BCs in which a region waits while a lower region is granted, which is two beats per lower region, and the close bound leaves out BCs without credit or with a row in staging, because a simulation has no bound on either.
+The drain bound becomes a bound on the BCs in which a region waits while a lower region is granted, which is two beats per lower region plus the beats beyond two of a lower region that sends more (an entry with ToA, or several entries in streaming mode), and the close bound leaves out BCs without credit or with a row in staging, because a simulation has no bound on either.
 The event-builder rule that the trigger proofs assume (``free_owner_a``) is checked in simulation against the real event builder.
 
 .. list-table::
