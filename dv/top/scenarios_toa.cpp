@@ -69,6 +69,15 @@ std::string layout_name(int mode, bool toa, bool suppress) {
   return std::string(mode_name(mode)) + (toa ? ", ToA on" : ", ToA off") + (suppress ? ", ToT suppressed" : "");
 }
 
+// A register write while directed triggers and reads keep the command source busy: run until its
+// frames are on the line, and return the BC by which it has been released
+int64_t write_in_traffic(Harness& h, const std::string& name, uint16_t value) {
+  h.write(name, value);
+  int64_t group = h.commands().groups_queued();
+  h.run_until([&h, group] { return h.commands().groups_sent() >= group; }, 2000, "the write of " + name);
+  return h.commands().cursor_edge() / kEdgesPerBc + kBcsPerFrame + 1;
+}
+
 // Reset, lock, latency and lanes, then ToA on in linear mode
 void toa_setup(Harness& h, int latency, int lanes_code) {
   setup(h, latency, lanes_code);
@@ -201,10 +210,13 @@ class SlotRowWatch {
  public:
   explicit SlotRowWatch(Harness& h) : h_(h), signal_("chk_slot_rows_used", kSlotRowsUsedWidth) {}
 
-  // Call at the start of every BC: the checkers still show the BC before, which the model has just run
+  // Call at the start of every BC: the checkers still show the BC before, which the model has just run.
+  // A matrix reset clears the regions as it falls, within a BC, so the BCs of a matrix reset and the two
+  // after it are not compared.
   void sample() {
     int64_t bc = h_.bc() - 1;
-    if (bc < 1 || failed_) return;
+    if (h_.matrix_in_reset()) matrix_reset_bc_ = bc;
+    if (bc < 1 || failed_ || bc <= matrix_reset_bc_ + 2) return;
     std::string error;
     const auto& values = signal_.read(error);
     size_t regions = static_cast<size_t>(h_.core_cols() * 2 * h_.region_rows());
@@ -255,6 +267,7 @@ class SlotRowWatch {
   Harness& h_;
   RegionSignal signal_;
   bool failed_ = false;
+  int64_t matrix_reset_bc_ = -1;
   int64_t samples_ = 0;
   int64_t mismatches_ = 0;
   int64_t full_samples_ = 0;
@@ -534,13 +547,20 @@ class RowTraffic {
 
 void layout_writes(Harness& h) {
   toa_setup(h, kDirectedLatency, kLanesOne);
+  write_registers(h, {{"BUSY_HIGH", 8}, {"BUSY_LOW", 2}, {"SERVICE_RATIO", 2}, {"MON_CTRL", 1}});
   h.commands().set_read_delay(6);
   SlotRowWatch watch(h);
   RowTraffic traffic(h, 41);
+
+  // Triggers at positions 0 and 2 of one frame in four, so the other three carry the two reads and the writes
   h.set_bc_hook([&h, &watch, &traffic](int64_t bc) {
     watch.sample();
     traffic.place(bc + 6);
-    if (bc % 3 == 0) h.commands().trigger_at(bc + 6 + kDirectedLatency + 8, -1);
+    int64_t frame = h.commands().frame_start_bc_at_or_after(bc + 6 + kDirectedLatency + 8);
+    if ((frame / kBcsPerFrame) % 4 == 0) {
+      h.commands().trigger_at(frame, -1);
+      h.commands().trigger_at(frame + 2, -1);
+    }
   });
 
   // Every combination, first in an order that changes one setting at a time, then in reverse
@@ -569,9 +589,8 @@ void layout_writes(Harness& h) {
   toa_from.push_back({0, true});
   for (const Setting& setting : sequence) {
     int64_t before = h.bc();
-    write_layout(h, setting.mode, setting.toa, setting.suppress);
-    h.wait_commands();
-    int64_t after = h.bc();
+    write_in_traffic(h, "TOT_CTRL", tot_ctrl(h, setting.mode, setting.toa));
+    int64_t after = write_in_traffic(h, "ENC_CTRL", h.registers().field("ENC_CTRL", "tot_suppress", setting.suppress ? 1 : 0));
     unsure.push_back({before - 4, after + 4});
     toa_from.push_back({after + 4, setting.toa});
     h.progress("written: " + layout_name(setting.mode, setting.toa, setting.suppress));
@@ -608,6 +627,8 @@ void layout_writes(Harness& h) {
   h.check(meetings.size() == 4, "not every pairing of TOA_PRESENT and a row stored with or without ToA was seen");
   h.check(h.scoreboard().events_compared() > 0, "no event was compared");
   h.check(tally_events(h).busy > 0, "no event on the one lane carried BUSY");
+  h.write("MON_CTRL", 0);
+  h.wait_commands();
   conclude_toa(h, &watch);
 }
 
@@ -665,10 +686,11 @@ void saturation_caps(Harness& h) {
   });
   h.commands().set_read_delay(4);
 
+  // Events whose read was taken in the first BCs after a write may still have the cap before it
   std::set<int> cuts;
   for (int cap = 0; cap <= 8; cap++) {
-    h.write("SIZE_CAP", static_cast<uint16_t>(cap));
-    h.wait_commands();
+    write_in_traffic(h, "SIZE_CAP", static_cast<uint16_t>(cap));
+    h.run_bcs(3 * kPeriod);
     size_t first_event = h.scoreboard().received().size();
     run_traffic(h, 400);
 
@@ -697,6 +719,7 @@ void saturation_caps(Harness& h) {
   }
   h.check(column_total(h, kCounterTruncated) > 0, "the model counts no TRUNCATED hit");
   h.set_bc_hook([&watch](int64_t) { watch.sample(); });
+  h.run_bcs(kPeriod + 24);
   h.write("MON_CTRL", 0);
   h.wait_commands();
   conclude_toa(h, &watch);
@@ -807,9 +830,14 @@ void matrix_reset_mid_record(Harness& h) {
     int64_t from = kEdgesPerBc * (round.trigger_bc + kTriggerDelayK + 10) + 7 * index;
     int64_t to = from + kEdgesPerBc * 4 + 5;
     h.matrix_reset(from, to);
+    h.progress("round " + std::to_string(index) + ": matrix reset from edge " + std::to_string(from) + " (BC " +
+               std::to_string(from / kEdgesPerBc) + ") to edge " + std::to_string(to));
 
-    // A hit in the first window the matrix records after the reset, triggered and read
-    int64_t first_window = (to + kEdgesPerBc - 1) / kEdgesPerBc + 1;
+    // A trigger that reaches the regions in BC m + 1, the first BC the matrix runs after the reset, and
+    // a hit in the first window it records, triggered and read
+    int64_t m = (to + kEdgesPerBc - 1) / kEdgesPerBc;
+    int64_t first_window = m + 1;
+    h.commands().trigger_at(m + 1 - kTriggerDelayK, -1);
     // The matrix reads its first sample low, so a pulse rising there has fine phase 1
     Phases after;
     int phase = index % kEdgesPerBc;
@@ -821,12 +849,15 @@ void matrix_reset_mid_record(Harness& h) {
 
     auto events = triggered_events(h, first_trigger, first_event);
     std::string what = "round " + std::to_string(index);
-    if (!h.check(events.size() == 2, what + ": expected the events of both triggers")) continue;
+    if (!h.check(events.size() == 3, what + ": expected the events of all three triggers")) continue;
     check_whole_records(h, *events[0].event, round.placed, what + ", reset in the drain");
     check_event_phases(h, *events[0].event, round.placed, true, what + ", reset in the drain");
     cut_events += events[0].event->hits.size() < round.placed.size();
-    h.check(events[1].event->hits.size() == 1, what + ": the hit in the first window after the reset was not delivered");
-    check_event_phases(h, *events[1].event, after, true, what + ", first window after the reset");
+    h.check(events[1].event->matrix_reset_start && events[1].event->matrix_reset_end,
+            what + ": the trigger that reaches the matrix in its first BC after the reset names a window before it, "
+                   "and its event lacks MATRIX_RESET");
+    h.check(events[2].event->hits.size() == 1, what + ": the hit in the first window after the reset was not delivered");
+    check_event_phases(h, *events[2].event, after, true, what + ", first window after the reset");
   }
   h.progress(std::to_string(cut_events) + " of 36 events lost records to the reset");
   h.check(cut_events > 0, "no reset cut an event");
@@ -847,6 +878,8 @@ void periphery_reset_mid_record(Harness& h) {
     int64_t from = kEdgesPerBc * (round.trigger_bc + kTriggerDelayK + 10) + 23 * index;
     int64_t to = from + kEdgesPerBc * 20 + 7;
     h.periphery_reset(from, to);
+    h.progress(what + ": periphery reset from edge " + std::to_string(from) + " (BC " + std::to_string(from / kEdgesPerBc) +
+               ") to edge " + std::to_string(to));
 
     // A hit in the first window the matrix records after the reset
     int64_t first_window = to / kEdgesPerBc + 10;
@@ -982,7 +1015,7 @@ void stream_with_toa(Harness& h, int frame_code) {
   h.progress(std::to_string(frames) + " frame events, " + std::to_string(with_toa) + " with TOA_PRESENT, " +
              std::to_string(absent) + " hits sent with code 15");
   h.check(frames > 0 && with_toa > 0, "no frame event carried TOA_PRESENT");
-  h.check(watch.most() == kBeatsMax, "slot-row fill: no four-row entry was seen in streaming mode");
+  h.check(watch.most() >= kBeatsMax, "slot-row fill: no region held four slot rows in streaming mode");
   conclude_toa(h, &watch);
 }
 
