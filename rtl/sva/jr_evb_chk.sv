@@ -97,6 +97,7 @@ module jr_evb_chk
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CoreColWidth-1:0] taken_column;
   logic taken_continues;
+  logic taken_last;
   logic record_take;
   logic record_matches;
 
@@ -515,6 +516,16 @@ module jr_evb_chk
   record_whole_a :
   assert property (@(posedge clk_480_i) disable iff (!rst_ni)
       record_take |-> taken_q.done && record_matches);
+
+  // The record is made in the cycle its last beat is taken, so it is offered in the next one
+  assign taken_last = taken_any && entry_ends(
+      taken_beat.hitmap, taken_beat.layout, taken_beat.index
+  );
+
+  record_offered_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      taken_last && !matrix_in_reset_i |=>
+      drain_enc_item_valid && (drain_enc_item.kind == ITEM_RECORD));
 
   // Held beats stay out of the encoder, and an event starts with nothing held
   record_held_quiet_a :
