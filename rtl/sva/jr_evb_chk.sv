@@ -91,7 +91,7 @@ module jr_evb_chk
   logic [NUM_CORE_COLS-1:0] push_continues;
   entry_model_t taken_q;
   logic taken_any;
-  // Only the entry fields of a taken beat are followed; its flags are checked at the write
+  // Only the entry fields of a taken beat are followed, as its flags are checked at the write
   /* verilator lint_off UNUSEDSIGNAL */
   evb_beat_t taken_beat;
   /* verilator lint_on UNUSEDSIGNAL */
