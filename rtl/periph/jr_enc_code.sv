@@ -115,7 +115,7 @@ module jr_enc_code
   logic           [        TreeBitsMax-1:0]                       tree;
   logic           [       TreeLenWidth-1:0]                       tree_length;
   logic           [       FieldBitsMax-1:0]                       fields;
-  logic           [     FieldLenWidth-1:0]                        fields_length;
+  logic           [      FieldLenWidth-1:0]                       fields_length;
   logic                                                           valid_s3;
   evb_item_kind_e                                                 kind_s3;
   evb_event_t                                                     info_s3;
@@ -126,7 +126,7 @@ module jr_enc_code
   logic           [        TreeBitsMax-1:0]                       tree_s3;
   logic           [       TreeLenWidth-1:0]                       tree_length_s3;
   logic           [       FieldBitsMax-1:0]                       fields_s3;
-  logic           [     FieldLenWidth-1:0]                        fields_length_s3;
+  logic           [      FieldLenWidth-1:0]                       fields_length_s3;
   logic           [      HitCountWidth-1:0]                       hits_s3;
 
   // Stage 4: whole record and its length

@@ -37,94 +37,94 @@ module jr_enc_pack
   localparam int unsigned ShiftStepWidth = $clog2(ShiftSteps);
   localparam int unsigned FineBits = PackPartBitsMax + ShiftSteps - 1;
 
-  logic                                     advance;
+  logic                                      advance;
 
   // Size cap state of the current event
-  logic                                     cap_start;
-  logic                                     cap_record;
-  logic                                     cap_busy_q;
-  logic                                     cap_silent_q;
-  logic                                     cap_truncated_q;
-  logic                                     cap_truncated_d;
-  logic               [   CapBitsWidth-1:0] cap_remaining_q;
-  logic               [   CapBitsWidth-1:0] cap_remaining_d;
-  logic                                     cap_remaining_enable;
-  logic               [EventCountWidth-1:0] cap_hits_q;
-  logic               [EventCountWidth-1:0] cap_hits_d;
-  logic                                     cap_over;
-  logic                                     cap_drop_timeout;
-  logic                                     cap_drop_truncate;
-  logic                                     cap_keep;
-  logic               [EventCountWidth-1:0] cap_hits_sum;
+  logic                                      cap_start;
+  logic                                      cap_record;
+  logic                                      cap_busy_q;
+  logic                                      cap_silent_q;
+  logic                                      cap_truncated_q;
+  logic                                      cap_truncated_d;
+  logic               [    CapBitsWidth-1:0] cap_remaining_q;
+  logic               [    CapBitsWidth-1:0] cap_remaining_d;
+  logic                                      cap_remaining_enable;
+  logic               [ EventCountWidth-1:0] cap_hits_q;
+  logic               [ EventCountWidth-1:0] cap_hits_d;
+  logic                                      cap_over;
+  logic                                      cap_drop_timeout;
+  logic                                      cap_drop_truncate;
+  logic                                      cap_keep;
+  logic               [ EventCountWidth-1:0] cap_hits_sum;
 
   // Packer input register, holding the part of its item that the packer takes next
-  logic                                     pack_valid_q;
-  evb_item_kind_e                           pack_kind_q;
-  evb_event_t                               pack_info_q;
-  logic               [PackPartBitsMax-1:0] pack_record_q;
+  logic                                      pack_valid_q;
+  evb_item_kind_e                            pack_kind_q;
+  evb_event_t                                pack_info_q;
+  logic               [ PackPartBitsMax-1:0] pack_record_q;
   logic               [PackPartLenWidth-1:0] pack_length_q;
   logic               [PackPartLenWidth-1:0] pack_length_d;
-  logic                                     pack_last_q;
-  logic                                     pack_last_d;
-  logic               [    PayloadBits-1:0] pack_completes_q;
-  logic               [    PayloadBits-1:0] pack_completes_d;
-  logic               [       RestBits-1:0] pack_rest_q;
+  logic                                      pack_last_q;
+  logic                                      pack_last_d;
+  logic               [     PayloadBits-1:0] pack_completes_q;
+  logic               [     PayloadBits-1:0] pack_completes_d;
+  logic               [        RestBits-1:0] pack_rest_q;
   logic               [PackPartLenWidth-1:0] pack_rest_length_q;
   logic               [PackPartLenWidth-1:0] pack_rest_length_d;
-  logic               [    PayloadBits-1:0] pack_rest_completes_q;
-  logic               [    PayloadBits-1:0] pack_rest_completes_d;
-  logic                                     word_complete_q;
-  logic                                     word_complete_d;
-  logic                                     word_complete_enable;
-  logic                                     pack_keep_q;
-  logic               [EventCountWidth-1:0] pack_hits_q;
-  logic                                     pack_truncated_q;
+  logic               [     PayloadBits-1:0] pack_rest_completes_q;
+  logic               [     PayloadBits-1:0] pack_rest_completes_d;
+  logic                                      word_complete_q;
+  logic                                      word_complete_d;
+  logic                                      word_complete_enable;
+  logic                                      pack_keep_q;
+  logic               [ EventCountWidth-1:0] pack_hits_q;
+  logic                                      pack_truncated_q;
 
   // Packer state
-  logic               [       PackBits-1:0] acc_q;
-  logic               [       PackBits-1:0] acc_d;
-  logic               [  PackFillWidth-1:0] fill_q;
-  logic               [  PackFillWidth-1:0] fill_d;
-  logic                                     acc_enable;
-  logic               [    PayloadBits-1:0] fill_onehot_q;
-  logic               [    PayloadBits-1:0] fill_onehot_d;
-  logic               [     ShiftSteps-1:0] shift_fine_q;
-  logic               [     ShiftSteps-1:0] shift_fine_d;
-  logic               [     ShiftSteps-1:0] shift_coarse_q;
-  logic               [     ShiftSteps-1:0] shift_coarse_d;
-  logic               [WordOffsetWidth-1:0] offset_d;
-  logic               [       FineBits-1:0] record_fine;
-  logic               [   CombinedBits-1:0] record_shifted;
-  logic               [EventCountWidth-1:0] blocks_q;
-  logic               [EventCountWidth-1:0] blocks_d;
-  logic               [ ValidBitsWidth-1:0] last_valid_q;
-  logic               [ ValidBitsWidth-1:0] last_valid_d;
-  logic                                     count_enable;
-  logic                                     word_pending;
-  logic               [   CombinedBits-1:0] combined;
-  logic               [     TotalWidth-1:0] total;
-  logic                                     flush_word;
-  logic                                     accept;
-  logic                                     take;
-  logic                                     take_part;
-  logic                                     push;
-  logic                                     pushed;
-  logic                                     start_taken;
-  enc_out_entry_t                           push_entry;
-  evb_start_payload_t                       start_payload;
-  evb_end_payload_t                         end_payload;
-  logic                                     out_room;
-  logic                                     out_head_valid;
-  enc_out_entry_t                           out_head;
-  logic                                     out_pop_ready;
-  logic                                     out_leave;
+  logic               [        PackBits-1:0] acc_q;
+  logic               [        PackBits-1:0] acc_d;
+  logic               [   PackFillWidth-1:0] fill_q;
+  logic               [   PackFillWidth-1:0] fill_d;
+  logic                                      acc_enable;
+  logic               [     PayloadBits-1:0] fill_onehot_q;
+  logic               [     PayloadBits-1:0] fill_onehot_d;
+  logic               [      ShiftSteps-1:0] shift_fine_q;
+  logic               [      ShiftSteps-1:0] shift_fine_d;
+  logic               [      ShiftSteps-1:0] shift_coarse_q;
+  logic               [      ShiftSteps-1:0] shift_coarse_d;
+  logic               [ WordOffsetWidth-1:0] offset_d;
+  logic               [        FineBits-1:0] record_fine;
+  logic               [    CombinedBits-1:0] record_shifted;
+  logic               [ EventCountWidth-1:0] blocks_q;
+  logic               [ EventCountWidth-1:0] blocks_d;
+  logic               [  ValidBitsWidth-1:0] last_valid_q;
+  logic               [  ValidBitsWidth-1:0] last_valid_d;
+  logic                                      count_enable;
+  logic                                      word_pending;
+  logic               [    CombinedBits-1:0] combined;
+  logic               [      TotalWidth-1:0] total;
+  logic                                      flush_word;
+  logic                                      accept;
+  logic                                      take;
+  logic                                      take_part;
+  logic                                      push;
+  logic                                      pushed;
+  logic                                      start_taken;
+  enc_out_entry_t                            push_entry;
+  evb_start_payload_t                        start_payload;
+  evb_end_payload_t                          end_payload;
+  logic                                      out_room;
+  logic                                      out_head_valid;
+  enc_out_entry_t                            out_head;
+  logic                                      out_pop_ready;
+  logic                                      out_leave;
 
   // Loss reports
-  logic                                     loss_valid_q;
-  logic               [   CoreColWidth-1:0] loss_column_q;
-  loss_cause_e                              loss_cause_q;
-  logic               [  HitCountWidth-1:0] loss_count_q;
-  logic                                     loss_enable;
+  logic                                      loss_valid_q;
+  logic               [    CoreColWidth-1:0] loss_column_q;
+  loss_cause_e                               loss_cause_q;
+  logic               [   HitCountWidth-1:0] loss_count_q;
+  logic                                      loss_enable;
 
   assign pack_code_advance_o = advance;
 
@@ -229,10 +229,10 @@ module jr_enc_pack
     end
   end
 
-  assign enc_mon_loss_valid_o  = loss_valid_q;
+  assign enc_mon_loss_valid_o = loss_valid_q;
   assign enc_mon_loss_column_o = loss_column_q;
-  assign enc_mon_loss_cause_o  = loss_cause_q;
-  assign enc_mon_loss_count_o  = loss_count_q;
+  assign enc_mon_loss_cause_o = loss_cause_q;
+  assign enc_mon_loss_count_o = loss_count_q;
 
   // Split a kept record past the part size into its first bits and the rest
   assign pack_last_d = !cap_record || !cap_keep ||

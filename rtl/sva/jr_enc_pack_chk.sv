@@ -6,28 +6,28 @@ module jr_enc_pack_chk
 #(
     parameter int unsigned ShiftSteps = 8
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic [   PackFillWidth-1:0] fill,
-    input logic [     PayloadBits-1:0] fill_onehot,
-    input logic [      ShiftSteps-1:0] shift_fine,
-    input logic [      ShiftSteps-1:0] shift_coarse,
-    input logic                        code_valid,
-    input evb_item_kind_e              code_kind,
-    input logic [   RecordBitsMax-1:0] code_record,
-    input logic [  RecordLenWidth-1:0] code_length,
-    input logic                        code_keep,
-    input logic                        advance,
-    input logic                        take,
-    input logic                        pack_valid,
-    input evb_item_kind_e              pack_kind,
-    input logic                        pack_keep,
-    input logic                        pack_last,
-    input logic [ PackPartBitsMax-1:0] pack_record,
-    input logic [PackPartLenWidth-1:0] pack_length,
-    input logic [     PayloadBits-1:0] pack_completes,
-    input logic                        word_pending,
-    input logic                        word_complete
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic           [   PackFillWidth-1:0] fill,
+    input logic           [     PayloadBits-1:0] fill_onehot,
+    input logic           [      ShiftSteps-1:0] shift_fine,
+    input logic           [      ShiftSteps-1:0] shift_coarse,
+    input logic                                  code_valid,
+    input evb_item_kind_e                        code_kind,
+    input logic           [   RecordBitsMax-1:0] code_record,
+    input logic           [  RecordLenWidth-1:0] code_length,
+    input logic                                  code_keep,
+    input logic                                  advance,
+    input logic                                  take,
+    input logic                                  pack_valid,
+    input evb_item_kind_e                        pack_kind,
+    input logic                                  pack_keep,
+    input logic                                  pack_last,
+    input logic           [ PackPartBitsMax-1:0] pack_record,
+    input logic           [PackPartLenWidth-1:0] pack_length,
+    input logic           [     PayloadBits-1:0] pack_completes,
+    input logic                                  word_pending,
+    input logic                                  word_complete
 );
 
   localparam int unsigned ShiftStepWidth = $clog2(ShiftSteps);
@@ -93,8 +93,8 @@ module jr_enc_pack_chk
   // ---------------------------------------------------------------------------
   // Records whole at the packer
 
-  assign record_loaded = advance && code_valid && (code_kind == ITEM_RECORD);
-  assign record_taken = take && pack_valid && (pack_kind == ITEM_RECORD);
+  assign record_loaded  = advance && code_valid && (code_kind == ITEM_RECORD);
+  assign record_taken   = take && pack_valid && (pack_kind == ITEM_RECORD);
   assign item_two_parts = item_kept_q && (32'(item_length_q) > PackPartBitsMax);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

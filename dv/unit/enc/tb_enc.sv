@@ -771,10 +771,10 @@ module tb_enc;
   // Rows stored with or without ToT and ToA, mostly as the event sends them
   function automatic void random_layouts(test_event event_item);
     foreach (event_item.records[index]) begin
-      event_item.records[index].store_tot = ($urandom_range(0, 3) == 0) ?
-          bit'($urandom) : event_item.tot_present;
-      event_item.records[index].store_toa = ($urandom_range(0, 3) == 0) ?
-          bit'($urandom) : event_item.toa_present;
+      event_item.records[index].store_tot = ($urandom_range(0, 3) == 0) ? bit'($urandom) :
+          event_item.tot_present;
+      event_item.records[index].store_toa = ($urandom_range(0, 3) == 0) ? bit'($urandom) :
+          event_item.toa_present;
     end
   endfunction
 
@@ -914,7 +914,9 @@ module tb_enc;
   function automatic bit [RegionPixels-1:0] hitmap_of(int unsigned hits);
     bit [RegionPixels-1:0] hitmap;
     hitmap = '0;
-    while (int'($countones(hitmap)) < int'(hits)) begin
+    while (int'($countones(
+        hitmap
+    )) < int'(hits)) begin
       hitmap[$urandom_range(0, RegionPixels-1)] = 1'b1;
     end
     return hitmap;
@@ -926,8 +928,12 @@ module tb_enc;
     test_event event_item;
     test_record long_record;
     int unsigned hit_counts[6] = '{1, 4, 8, 9, 12, 16};
-    int unsigned part_lengths[4] = '{PackPartBitsMax - 1, PackPartBitsMax, PackPartBitsMax + 1,
-                                     PackPartBitsMax + 2};
+    int unsigned part_lengths[4] = '{
+        PackPartBitsMax - 1,
+        PackPartBitsMax,
+        PackPartBitsMax + 1,
+        PackPartBitsMax + 2
+    };
 
     // Every stored layout under every pair of event flags
     for (int flags = 0; flags < 4; flags++) begin
@@ -986,8 +992,11 @@ module tb_enc;
               break;
             end
           end
-          for (int cap = int'((used + PayloadBits - 1) / PayloadBits);
-               cap <= int'((used + long_length + PayloadBits - 1) / PayloadBits) + 1; cap++) begin
+          for (
+              int cap = int'((used + PayloadBits - 1) / PayloadBits);
+              cap <= int'((used + long_length + PayloadBits - 1) / PayloadBits) + 1;
+              cap++
+          ) begin
             test_record tail;
             event_item = new_event(1, 0);
             event_item.toa_present = 1'b1;
@@ -1216,14 +1225,14 @@ module tb_enc;
     check_cycle("block valid", out_valid, (model_out.size() != 0) && !model_out[0].marker);
     check_cycle("tag free", free_valid, leave && model_out[0].free_tag);
     check_cycle("event sent", event_sent, leave && model_out[0].event_end && !model_out[0].marker);
-    check_cycle("loss report", loss_valid, model_pack_new && (model_pack.kind == ITEM_RECORD) &&
-                !model_pack.kept);
+    check_cycle("loss report", loss_valid,
+                model_pack_new && (model_pack.kind == ITEM_RECORD) && !model_pack.kept);
     cycles_checked++;
 
     // Packer step: second block, partial last block, or the next part of its input
-    room = model_active && (model_out.size() < OutBufferDepth);
-    emit = 1'b0;
-    take = 1'b0;
+    room  = model_active && (model_out.size() < OutBufferDepth);
+    emit  = 1'b0;
+    take  = 1'b0;
     entry = '{1'b0, 1'b0, 1'b0};
     if (model_fill >= PayloadBits) begin
       emit = room;
@@ -1256,8 +1265,8 @@ module tb_enc;
           end
         end
         default: begin
-          take = room;
-          emit = room;
+          take  = room;
+          emit  = room;
           entry = '{model_pack.silent, model_pack.free_tag, 1'b1};
         end
       endcase
