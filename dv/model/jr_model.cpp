@@ -118,10 +118,16 @@ void Model::Impl::capture_reports(int64_t bc) {
   bool in_reset = periph_in_reset(timing::kEdgesPerBc * bc + timing::kReportCapturePhase);
   bool cleared = occupancy_cleared(bc);
 
-  // A matrix reset clears the reports still on their way to the periphery, like the samples
+  // A matrix reset clears the reports still on their way to the periphery, like the samples, and a
+  // periphery reset every report of the BCs before the matrix saw it
   while (!matrix_reports.empty() && matrix_reports.front().bc <= bc) {
     const MatrixReport& report = matrix_reports.front();
-    if (!in_reset && !cleared) columns[report.column].counters[report.counter] += report.amount;
+    bool before_reset = false;
+    for (const Interval& reset : periph_resets) {
+      int64_t seen_bc = ceil_div(reset.from, timing::kEdgesPerBc) + timing::kPeriphResetSeenBcs;
+      if (reset.from <= timing::kEdgesPerBc * bc && report.bc - timing::kReportCaptureBcs < seen_bc) before_reset = true;
+    }
+    if (!in_reset && !cleared && !before_reset) columns[report.column].counters[report.counter] += report.amount;
     matrix_reports.pop_front();
   }
   while (!occupancy_samples.empty() && occupancy_samples.front().first <= bc) {
@@ -315,8 +321,9 @@ bool Model::Impl::matrix_dead(int64_t bc, int64_t seen_edge) const {
 // The matrix sees the periphery in reset in this BC, so no read is issued for its broadcast
 bool Model::Impl::periph_holds_matrix(int64_t bc, int64_t seen_edge) const {
   for (const Interval& reset : periph_resets) {
+    int64_t from_bc = ceil_div(reset.from, timing::kEdgesPerBc) + timing::kPeriphResetSeenBcs;
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetMatrixRunBcs;
-    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (reset.from <= seen_edge && bc >= from_bc && bc < end_bc) return true;
   }
   return false;
 }
@@ -411,7 +418,9 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   block_queue.clear();
   busy_state = busy_out = false;
   next_decision_edge = kNever;
-  triggers.clear();
+  // Triggers already in the column delay line still reach the regions while the matrix runs
+  int64_t last_run_bc = ceil_div(edge, timing::kEdgesPerBc) + timing::kPeriphResetSeenBcs - 1;
+  while (!triggers.empty() && triggers.back().broadcast_bc > last_run_bc) triggers.pop_back();
   config_steps.clear();
   view_steps.clear();
   last_step_bc = -1;

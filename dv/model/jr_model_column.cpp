@@ -36,15 +36,18 @@ void Model::Impl::column_step(Column& column, int64_t bc) {
   }
   if (!work) return;
 
-  // Send the oldest beat of segment 0 into the output register, which writes it into the FIFO
+  // Send the oldest beat of segment 0 into the output register, which writes it into the FIFO unless the
+  // periphery is in reset
   std::deque<Beat>& foot = column.segments[0].repeater;
   if (repeater_start[0] > 0 && column.credits > 0) {
     Beat beat = foot.front();
     foot.pop_front();
     --column.credits;
     int64_t write_edge = timing::kEdgesPerBc * (bc + 1) + timing::kFifoWritePhase;
-    column.fifo.push_back({beat, write_edge + timing::kFifoReadAfterWriteEdges});
-    if (beat.last) column.release_edges.push_back(write_edge);
+    if (!periph_in_reset(write_edge)) {
+      column.fifo.push_back({beat, write_edge + timing::kFifoReadAfterWriteEdges});
+      if (beat.last) column.release_edges.push_back(write_edge);
+    }
   }
 
   for (int s = 0; s < num_segments; ++s) {

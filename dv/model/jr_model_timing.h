@@ -115,6 +115,10 @@ constexpr int kMatrixResetFirstSample = 1;
 constexpr int kMatrixResetSeenEdges = 1;
 constexpr int kMatrixStateSyncEdges = 2;
 
+// The matrix sees the periphery in reset from BC f + 1, clk_bx edge f being the first to sample the fall of
+// rst_480_ni, so it runs BC f as usual
+constexpr int kPeriphResetSeenBcs = 1;
+
 // When clk_480 edge 12 e + j first samples the rise of rst_480_ni, the matrix records hits from window
 // e + 10 and runs again from BC e + 13, and the windows before e + 11 are flagged, for every j
 constexpr int kPeriphResetRecordWindow = 10;

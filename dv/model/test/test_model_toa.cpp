@@ -439,6 +439,26 @@ void test_matrix_reset_record(Checker& check) {
   check.equal(model.slot_rows_used(0, 0, model.now() / 12), 0, "slot rows cleared");
 }
 
+// The matrix frees its rows at a periphery reset from BC f + 1, f being the first clk_bx edge to sample
+// the fall, for a fall in phase 11 (edge 12 f) and in phase 4 of BC f - 1 (edge 12 (f - 1) + 5)
+
+void test_periph_reset_fill(Checker& check) {
+  for (int64_t from : {12 * 110, 12 * 109 + 5}) {
+    Bench bench(slice());
+    int64_t bc = bench.start();
+    bench.write(bc, kTotCtrl, kLinearToa);
+    for (int pixel = 0; pixel < 16; ++pixel) hit(bench, pixel % 4, pixel / 4, 100, 4);
+    bench.model.periph_reset(from, from + 12 * 20);
+    bench.run_to_bc(115);
+    std::string name = "fall sampled at edge " + std::to_string(from);
+    Model& model = bench.model;
+    check.equal(model.slot_rows_used(0, 0, 110), 4, name + ", BC 110");
+    check.equal(model.slot_rows_used(0, 0, 111), 4, name + ", BC 111 after BC f = 110 ran");
+    check.equal(model.slot_rows_used(0, 0, 112), 0, name + ", BC 112 after BC f + 1 freed the rows");
+    check.equal(model.entries_used(0, 0, 112), 0, name + ", entries");
+  }
+}
+
 // A frame event whose region holds rows stored before and after a TOT_CTRL.toa write
 
 void test_stream_layouts(Checker& check) {
@@ -490,6 +510,7 @@ int main() {
       {"truncation of whole records", jr::test::test_truncation},
       {"timeout of a four-beat record", jr::test::test_timeout},
       {"matrix reset in a record", jr::test::test_matrix_reset_record},
+      {"slot rows at a periphery reset", jr::test::test_periph_reset_fill},
       {"stream: layouts in one frame", jr::test::test_stream_layouts},
   };
 
