@@ -678,7 +678,9 @@ int Model::tags_pending() const {
   return static_cast<int>(impl_->read_register(kRegTagsPending, impl_->now, false));
 }
 
-int Model::entries_used(int core_col, int region, int64_t bc) const { return impl_->region_fill(core_col, region, bc, false); }
+int Model::entries_used(int core_col, int region, int64_t bc) const {
+  return impl_->region_fill(core_col, region, bc, false);
+}
 
 int Model::slot_rows_used(int core_col, int region, int64_t bc) const {
   return impl_->region_fill(core_col, region, bc, true);
