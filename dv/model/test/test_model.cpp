@@ -628,6 +628,20 @@ void test_periph_reset_windows(Checker& check) {
               "window e + 11 normal");
 }
 
+// A periphery reset shorter than the report path: the hits written before the matrix saw it are not
+// counted, those of windows from e + 10 are
+
+void test_periph_reset_reports(Checker& check) {
+  Bench bench(slice());
+  bench.start();
+  hit(bench, 0, 0, 100, 4);
+  hit(bench, 1, 0, 102, 4);
+  bench.model.periph_reset(12 * 106, 12 * 107);
+  hit(bench, 2, 0, 117, 4);
+  bench.run_to_bc(300);
+  expect_counters(check, bench.model, 0, {1, 0, 0, 0, 0, 0});
+}
+
 // Monitor words on one lane without hits: offered from phase 1, at most one per BC, each with the
 // counts at the end of the BC before the one in which its slot is decided
 
@@ -1204,6 +1218,7 @@ int main() {
       {"periphery reset flag", jr::test::test_periph_reset_flag},
       {"register reads dropped", jr::test::test_register_reads_dropped},
       {"periphery reset windows", jr::test::test_periph_reset_windows},
+      {"periphery reset reports", jr::test::test_periph_reset_reports},
       {"monitor words", jr::test::test_monitor_words},
       {"stream: 8-BC frame", jr::test::test_stream_frame},
       {"stream: BC reset cuts a frame", jr::test::test_stream_bcr_cut},
