@@ -85,7 +85,7 @@ void toa_setup(Harness& h, int latency, int lanes_code) {
   h.wait_commands();
 }
 
-// The same configuration byte in every pixel of every core column, or one per pixel column and row
+// Load a configuration byte per pixel column of a core column and pixel row, the same in every core column
 void configure_pixels(Harness& h, const std::function<uint8_t(int chain, int row)>& config) {
   h.write("PIXCFG_COL", h.registers().field("PIXCFG_COL", "all", 1));
   h.write("PIXCFG_CTRL", 0);
