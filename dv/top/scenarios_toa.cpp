@@ -301,8 +301,13 @@ void digital_phases(Harness& h) {
   toa_setup(h, kDirectedLatency, kLanesFour);
   h.commands().set_read_delay(8);
 
-  // Injection enable in a pattern that gives regions of 1 to 16 hits
-  auto injected = [](int col, int row) { return (col * 3 + row * 5) % 7 < 3 || (row / 4 == 1 && (col / 4) % 2 == 0); };
+  // Injection enable in regions of 1 to 16 hits, 14 beats per core column with ToA, so that the columns
+  // drain each injection before the next
+  auto injected = [](int col, int row) {
+    static const std::map<int, int> hits_by_region = {{0, 16}, {3, 5}, {6, 1}, {9, 9}, {12, 12}, {15, 3}};
+    auto found = hits_by_region.find(region_of(col, row));
+    return found != hits_by_region.end() && pixel_of(col, row) < found->second;
+  };
   configure_pixels(h, [&injected](int chain, int row) { return injected(chain, row) ? kConfigInject : kConfigQuiet; });
   std::vector<Pixel> pixels;
   for (int col = 0; col < h.pixel_cols(); col++) {
@@ -322,26 +327,37 @@ void digital_phases(Harness& h) {
   std::vector<Shot> shots;
   size_t first_trigger = h.commands().trigger_log().size();
   size_t first_event = h.scoreboard().received().size();
+
+  // The CAL_PHASE write goes out after the CAL frame before it, and each CAL frame after its write, once
+  // the injection before it has ended, and in a slot that no trigger still to be sent holds
+  std::set<int64_t> trigger_slots;
+  int64_t next_cal_bc = 0;
   auto inject = [&](int window_phase, int cal_phase, bool toa) {
-    h.write("CAL_PHASE", static_cast<uint16_t>(cal_phase));
-    h.wait_commands();
-    int64_t frame_bc = place_commands(h, {cal_frame(true, false)}, h.bc() + 4);
+    write_in_traffic(h, "CAL_PHASE", static_cast<uint16_t>(cal_phase));
+    int64_t frame_bc = h.commands().frame_start_bc_at_or_after(std::max(h.commands().next_frame_bc() + kBcsPerFrame, next_cal_bc));
+    while (trigger_slots.count(frame_bc) > 0) frame_bc += kBcsPerFrame;
+    h.commands().place_frame(frame_bc, cal_frame(true, false));
     int64_t first_sample = kEdgesPerBc * (frame_bc + kCalBcOffset) + cal_phase;
     int64_t window = (first_sample - window_phase) / kEdgesPerBc;
-    h.commands().trigger_at(window + kDirectedLatency, -1);
+    int64_t trigger_bc = window + kDirectedLatency;
+    trigger_slots.insert(h.commands().frame_start_bc_at_or_after(trigger_bc - kBcsPerFrame + 1));
+    h.commands().trigger_at(trigger_bc, -1);
     shots.push_back({window_phase, cal_phase, toa, window});
-    run_to_bc(h, window + 4);
+    next_cal_bc = frame_bc + 2 * kCalBcOffset;
+    h.run_until([&h, frame_bc] { return h.commands().cursor_edge() > kEdgesPerBc * frame_bc; }, 200, "the CAL frame");
   };
+
+  // A WINDOW_PHASE write only after the last injected window, as it acts on windows from b - 2
   for (int window_phase = 0; window_phase < kEdgesPerBc; window_phase++) {
-    h.write("WINDOW_PHASE", static_cast<uint16_t>(window_phase));
-    h.wait_commands();
+    if (!shots.empty()) run_to_bc(h, shots.back().window + 4);
+    write_in_traffic(h, "WINDOW_PHASE", static_cast<uint16_t>(window_phase));
     for (int cal_phase = 0; cal_phase < kEdgesPerBc; cal_phase++) inject(window_phase, cal_phase, true);
     h.progress("WINDOW_PHASE " + std::to_string(window_phase) + ": 12 injections");
   }
 
   // Then once with ToA off, after the last event has left, so the event carries no ToA field
   h.run_bcs(kDirectedLatency + 120);
-  h.write("TOT_CTRL", tot_ctrl(h, kTotLinear, false));
+  write_in_traffic(h, "TOT_CTRL", tot_ctrl(h, kTotLinear, false));
   inject(kEdgesPerBc - 1, 4, false);
   h.drain();
 
