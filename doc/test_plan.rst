@@ -283,7 +283,7 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
    * - scenario
      - what it covers
    * - ``toa_digital_phases``
-     - Digital injection into a pattern of pixels that gives regions of 1 to 16 hits, at every CAL_PHASE with every WINDOW_PHASE (144 injections, L = 32, four lanes), each triggered in the window that holds the injection's first sample, then one injection with ToA off. Each event must hold every injected pixel with ToA (CAL_PHASE - WINDOW_PHASE) mod 12, and the last one no TOA_PRESENT.
+     - Digital injection into six regions of each core column with 1, 3, 5, 9, 12 and 16 hits, at every CAL_PHASE with every WINDOW_PHASE (144 injections 24 BCs apart, L = 32, four lanes), each triggered in the window that holds the injection's first sample, then one injection with ToA off. Each event must hold every injected pixel with ToA (CAL_PHASE - WINDOW_PHASE) mod 12, and the last one no TOA_PRESENT.
    * - ``toa_analog_and_clusters``
      - Analog injection at CAL_AMP 600, 200, 100 and 70, each triggered in the window of its arrival, then 1,500 BCs of clusters at 60 kHz per pixel with WINDOW_PHASE = 3, so that timewalk moves hits across a window boundary. Every ToA must lie between the arrival phase and the front end's largest timewalk after it, the smallest amplitude must arrive later on average than the largest, and the clusters must show at least three ToA values.
    * - ``toa_every_pixel_one_bc``
