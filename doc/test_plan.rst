@@ -305,6 +305,9 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
    * - ``toa_random_7``, ``_19``, ``_31``
      - Twelve random steps on a fixed seed each, with ToA on from the start: clusters at 10 to 95 kHz, bursts of full regions every two to six BCs with up to 60% of BCs triggered, TOT_CTRL and ENC_CTRL writes (ToA on in four of five), LANES, SIZE_CAP and watermarks, SERVICE_RATIO with monitor words, and one matrix reset and one periphery reset alone at random steps, after which ToA is written on again.
 
+All 16 scenarios pass with seeds 1 and 2 (``make -f dv/top/top.mk top-suite SUITE=toa SEED=1``, and ``SEED=2``).
+Four of the checks were seen to fail once, each with a wrong expected value planted in a scratch copy of ``dv/top/scenarios_toa.cpp``: the fine phase of the injections, the records that a BUSY event keeps within the cap, the stored layout of the rows in ``toa_layout_writes_1_lane``, and the slot-row fill against the model.
+
 Reset sweeps
 ~~~~~~~~~~~~
 
