@@ -844,8 +844,18 @@ void matrix_reset_mid_record(Harness& h) {
     size_t first_event = h.scoreboard().received().size();
     Round round = full_regions_round(h, kLatency, index);
     int64_t from = kEdgesPerBc * (round.trigger_bc + kTriggerDelayK + 10) + 7 * index;
-    int64_t to = from + kEdgesPerBc * 4 + 5;
+
+    // End the reset, four to five BCs long, in the cycle in which a register read of STATUS is released,
+    // so that the read is the first access after it
+    int64_t access_frame = h.commands().frame_start_bc_at_or_after(
+        (from + 4 * kEdgesPerBc - kCommandReleasePhase + kEdgesPerBc - 1) / kEdgesPerBc - kBcsPerFrame);
+    int64_t to = kEdgesPerBc * (access_frame + kBcsPerFrame) + kCommandReleasePhase;
     h.matrix_reset(from, to);
+    int status = h.registers().address("STATUS");
+    auto status_read = read_register_frames(status);
+    h.scoreboard().expect_register_read(status);
+    h.commands().place_frame(access_frame - kBcsPerFrame, status_read[0]);
+    h.commands().place_frame(access_frame, status_read[1]);
     h.progress("round " + std::to_string(index) + ": matrix reset from edge " + std::to_string(from) + " (BC " +
                std::to_string(from / kEdgesPerBc) + ") to edge " + std::to_string(to));
 
@@ -863,8 +873,14 @@ void matrix_reset_mid_record(Harness& h) {
     h.commands().trigger_at(first_window + kLatency, -1);
     run_to_bc(h, first_window + kLatency + 160);
 
-    auto events = triggered_events(h, first_trigger, first_event);
+    // The periphery sees the matrix in reset up to phase 1 of BC m + 1, so the read shows it
     std::string what = "round " + std::to_string(index);
+    uint32_t value = 0;
+    uint16_t in_reset = h.registers().field("STATUS", "matrix_reset", 1);
+    h.check(h.scoreboard().register_value(status, value) && (value & in_reset) != 0,
+            what + ": STATUS read in the first cycle after the matrix reset does not show STATUS.matrix_reset");
+
+    auto events = triggered_events(h, first_trigger, first_event);
     if (!h.check(events.size() == 3, what + ": expected the events of all three triggers")) continue;
     check_whole_records(h, *events[0].event, round.placed, what + ", reset in the drain");
     check_event_phases(h, *events[0].event, round.placed, true, what + ", reset in the drain");
