@@ -295,7 +295,7 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
    * - ``toa_tag_timeout_records``
      - TAG_TIMEOUT = 40 and eight tags of regions with 16, 5 and 1 hits (four, two and one beats), four of them read and four left to time out. The TAG_TIMEOUT counts must equal the hits placed in the tags left unread, TAG_TIMEOUTS must read 4, and the four read tags must give their events (DR-24).
    * - ``toa_matrix_reset_mid_record``
-     - L = 16, all 16 pixels of the four lowest regions of each core column in one window, triggered and read at once, and a matrix reset of four BCs that starts 7 clk_480 cycles later in each of 36 rounds, across the drain of the four-beat records. A trigger that reaches the regions in BC *m* + 1, the first BC in which the matrix runs again, must give an event with MATRIX_RESET in its start and end, as its window lies before the reset. A hit in the first window that the matrix records after each reset, triggered and read, must be delivered with its phase, or with phase 1 when it rises in the window's first sample, which the matrix reads low. Every region of an event must be whole, and some event must lose records to the reset (DR-24).
+     - L = 16, all 16 pixels of the four lowest regions of each core column in one window, triggered and read at once, and a matrix reset of four to five BCs that starts 7 clk_480 cycles later in each of 36 rounds, across the drain of the four-beat records. Each reset ends in the cycle in which a register read of STATUS is released, and the read must still show STATUS.matrix_reset, as the periphery sees the matrix in reset up to phase 1 of BC *m* + 1. A trigger that reaches the regions in BC *m* + 1, the first BC in which the matrix runs again, must give an event with MATRIX_RESET in its start and end, as its window lies before the reset. A hit in the first window that the matrix records after each reset, triggered and read, must be delivered with its phase, or with phase 1 when it rises in the window's first sample, which the matrix reads low. Every region of an event must be whole, and some event must lose records to the reset (DR-24).
    * - ``toa_periphery_reset_mid_record``
      - The same traffic with a periphery reset of 20 BCs in six rounds, its start 23 clk_480 cycles later in each. Sync frames run up to the end of the reset and eight after it, and a TOT_CTRL write that sets ToA is the first command. A hit in the first window that the matrix records after the reset, stored with the reset value of TOT_CTRL and triggered at the reset latency, must be delivered with code 15 in an event with TOA_PRESENT.
    * - ``toa_slot_pool_full``
