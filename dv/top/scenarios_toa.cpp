@@ -1018,14 +1018,17 @@ void stream_with_toa(Harness& h, int frame_code) {
   // Then every pixel of two regions every 24 BCs at rotating phases, once the cluster pulses have ended
   h.stop_clusters();
   h.run_bcs(64);
-  h.set_bc_hook([&h, &watch](int64_t bc) {
+  std::map<int, Phases> placed_by_bcid;
+  h.set_bc_hook([&h, &watch, &placed_by_bcid](int64_t bc) {
     watch.sample();
     int64_t window = bc + 6;
     if (window % 24 != 0) return;
     for (int region : {3, 10}) {
       for (int pixel = 0; pixel < kPixelsPerRegion; pixel++) {
-        h.hit(region_pixel_col(1, region, pixel), region_pixel_row(region, pixel), window, 1,
-              static_cast<int>((window / 24 + pixel) % kEdgesPerBc));
+        int col = region_pixel_col(1, region, pixel);
+        int row = region_pixel_row(region, pixel);
+        int phase = static_cast<int>((window / 24 + pixel) % kEdgesPerBc);
+        if (h.hit(col, row, window, 1, phase)) placed_by_bcid[h.bcid_of_window(window)][{col, row}] = phase;
       }
     }
   });
@@ -1034,21 +1037,38 @@ void stream_with_toa(Harness& h, int frame_code) {
   h.write("STREAM_CTRL", 0);
   h.wait_commands();
   h.run_bcs(kFrameLengthMax + 4);
+  h.check(watch.most() >= kBeatsMax, "slot-row fill: no region held four slot rows in streaming mode");
+  conclude_toa(h, &watch);
 
+  // Each placed hit once, in the frame of its window at its offset, with its phase
   int frames = 0;
   int with_toa = 0;
   int64_t absent = 0;
+  size_t placed = 0;
+  size_t found = 0;
+  for (const auto& [bcid, phases] : placed_by_bcid) placed += phases.size();
   for (const auto& event : h.scoreboard().received()) {
     if (!event.stream) continue;
     frames++;
     with_toa += event.toa_present;
-    for (const auto& hit : event.hits) absent += event.toa_present && hit.toa == kToaAbsent;
+    for (const auto& hit : event.hits) {
+      absent += event.toa_present && hit.toa == kToaAbsent;
+      auto window = placed_by_bcid.find((event.bcid + hit.offset) % kBcidModulo);
+      if (window == placed_by_bcid.end()) continue;
+      auto pixel = window->second.find({hit.col, hit.row});
+      if (pixel == window->second.end()) continue;
+      found++;
+      h.check(event.toa_present && hit.toa == pixel->second,
+              "pixel (" + std::to_string(hit.col) + "," + std::to_string(hit.row) + ") of BCID " +
+                  std::to_string(window->first) + " has ToA " + std::to_string(hit.toa) + ", placed at phase " +
+                  std::to_string(pixel->second));
+    }
   }
   h.progress(std::to_string(frames) + " frame events, " + std::to_string(with_toa) + " with TOA_PRESENT, " +
-             std::to_string(absent) + " hits sent with code 15");
+             std::to_string(absent) + " hits sent with code 15, " + std::to_string(found) + " of " +
+             std::to_string(placed) + " placed hits found");
   h.check(frames > 0 && with_toa > 0, "no frame event carried TOA_PRESENT");
-  h.check(watch.most() >= kBeatsMax, "slot-row fill: no region held four slot rows in streaming mode");
-  conclude_toa(h, &watch);
+  h.check(placed > 0 && found == placed, "not every placed hit came once in the frame of its window");
 }
 
 // ---------------------------------------------------------------------------
