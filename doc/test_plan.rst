@@ -301,7 +301,7 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
    * - ``toa_slot_pool_full``
      - L = 100, all 16 pixels of four regions per core column hit every other BC and five pixels of one region hit in every BC, with a tenth of the hit BCs triggered, so four-row and two-row entries fill the pool of 24 slot rows. The fill must reach 24 rows, the pool must be seen full, BUFFER_FULL must count, and every region's fill must equal the model in every BC (DR-26).
    * - ``toa_stream_frame8``, ``_frame16``, ``_frame32``, ``_frame64``
-     - Streaming with ToA at each frame length, L = 16 + 8 code: clusters at 20 kHz per pixel with ToA cleared for 150 BCs in the middle, then all 16 pixels of two regions every 24 BCs. Some frame event must carry TOA_PRESENT, and some region must hold four slot rows or more.
+     - Streaming with ToA at each frame length, L = 16 + 8 code: clusters at 20 kHz per pixel with ToA cleared for 150 BCs in the middle, then all 16 pixels of two regions every 24 BCs. Some frame event must carry TOA_PRESENT, some region must hold four slot rows or more, and every placed hit must come once, in the frame event of its window at its window offset, with its phase.
    * - ``toa_random_7``, ``_19``, ``_31``
      - Twelve random steps on a fixed seed each, with ToA on from the start: clusters at 10 to 95 kHz, bursts of full regions every two to six BCs with up to 60% of BCs triggered, TOT_CTRL and ENC_CTRL writes (ToA on in four of five), LANES, SIZE_CAP and watermarks, SERVICE_RATIO with monitor words, and one matrix reset and one periphery reset alone at random steps, after which ToA is written on again.
 
