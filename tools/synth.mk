@@ -165,7 +165,7 @@ endef
 # ------------------------------------------------------------------------------
 # Equivalence of synthesized periphery units against their RTL
 
-EQ_UNITS ?= jr_cmd jr_trig jr_enc jr_out jr_mon
+EQ_UNITS ?= jr_cmd jr_trig jr_evb jr_enc jr_out jr_mon
 EQ_DIR := $(SYNTH_DIR)/eq
 
 # Every unit is proved with golden_x: free, in which the netlist must match
