@@ -12,11 +12,17 @@
 
 namespace stats {
 
+namespace {
+constexpr int kPixelsPerRegion = harness::kPixelRowsPerRegion * harness::kPixelColsPerRegion;
+}  // namespace
+
 RegionRates::RegionRates(int pixel_cols, int pixel_rows)
     : pixel_rows_(pixel_rows), region_rows_(pixel_rows / harness::kPixelRowsPerRegion) {
   size_t regions = static_cast<size_t>(pixel_cols / harness::kPixelColsPerRegion * region_rows_);
   hit_bcs_.assign(regions, 0);
   last_crossing_.assign(regions, -1);
+  pixels_now_.assign(regions, 0);
+  row_hits_.assign(static_cast<size_t>(region_rows_), std::vector<int64_t>(kPixelsPerRegion + 1, 0));
 }
 
 void RegionRates::crossing(const std::vector<harness::Deposit>& deposits, const std::vector<double>& thresholds) {
@@ -25,10 +31,22 @@ void RegionRates::crossing(const std::vector<harness::Deposit>& deposits, const 
     if (deposit.electrons <= thresholds[static_cast<size_t>(deposit.col * pixel_rows_ + deposit.row)]) continue;
     size_t region = static_cast<size_t>(deposit.col / harness::kPixelColsPerRegion * region_rows_ +
                                         deposit.row / harness::kPixelRowsPerRegion);
-    if (last_crossing_[region] == crossings_) continue;
+    if (last_crossing_[region] == crossings_) {
+      pixels_now_[region]++;
+      continue;
+    }
     last_crossing_[region] = crossings_;
     hit_bcs_[region]++;
+    pixels_now_[region] = 1;
+    touched_.push_back(region);
   }
+
+  // Add the pixel count of every region hit in this crossing
+  for (size_t region : touched_) {
+    int pixels = std::min(pixels_now_[region], kPixelsPerRegion);
+    row_hits_[region % static_cast<size_t>(region_rows_)][static_cast<size_t>(pixels)]++;
+  }
+  touched_.clear();
   crossings_++;
 }
 
@@ -145,6 +163,88 @@ void print_offered_load(const std::string& name, const RegionRates& rates, doubl
 void print_speed(const std::string& name, int64_t bcs, double seconds) {
   std::printf("[%s] %" PRId64 " BCs in %.1f s (%.1f BCs per second)\n", name.c_str(), bcs, seconds,
               seconds > 0 ? static_cast<double>(bcs) / seconds : 0.0);
+}
+
+SlotData::SlotData(int region_rows, int slot_rows)
+    : slot_rows_(slot_rows), entry_hits_(static_cast<size_t>(region_rows), std::vector<int64_t>(kPixelsPerRegion + 1, 0)) {}
+
+void SlotData::add_regions(std::vector<std::pair<int, int>>& regions) {
+  // Count the hits of each region of the event, which is one entry of its triggered BC
+  std::sort(regions.begin(), regions.end());
+  for (size_t first = 0; first < regions.size();) {
+    size_t next = first;
+    while (next < regions.size() && regions[next] == regions[first]) next++;
+    size_t row = static_cast<size_t>(regions[first].second);
+    int hits = std::min(static_cast<int>(next - first), kPixelsPerRegion);
+    if (row < entry_hits_.size()) entry_hits_[row][static_cast<size_t>(hits)]++;
+    first = next;
+  }
+  events_++;
+}
+
+void SlotData::add_fill(const std::string& name, int slot_rows) {
+  auto fill = std::find_if(fills_.begin(), fills_.end(), [&name](const auto& item) { return item.first == name; });
+  if (fill == fills_.end()) {
+    fills_.emplace_back(name, std::vector<int64_t>(static_cast<size_t>(slot_rows_) + 1, 0));
+    fill = fills_.end() - 1;
+  }
+  int bin = std::max(0, std::min(slot_rows, slot_rows_));
+  fill->second[static_cast<size_t>(bin)]++;
+}
+
+int64_t SlotData::entries() const {
+  int64_t total = 0;
+  for (const auto& row : entry_hits_) {
+    for (int64_t count : row) total += count;
+  }
+  return total;
+}
+
+int64_t SlotData::fill_samples(const std::string& name) const {
+  int64_t total = 0;
+  for (const auto& fill : fills_) {
+    if (fill.first != name) continue;
+    for (int64_t count : fill.second) total += count;
+  }
+  return total;
+}
+
+bool SlotData::write(const std::string& path, const RegionRates& rates, int latency, double hold_bcs, int entries, bool toa,
+                     const char* tot_mode, const std::vector<uint64_t>& counters) const {
+  std::FILE* file = std::fopen(path.c_str(), "w");
+  if (file == nullptr) return false;
+  int regions_per_row = rates.region_rows() > 0 ? rates.regions() / rates.region_rows() : 0;
+  std::fprintf(file, "# latency=%d hold_bcs=%.1f entries=%d slot_rows=%d toa=%d tot=%s\n", latency, hold_bcs, entries, slot_rows_,
+               toa ? 1 : 0, tot_mode);
+  std::fprintf(file, "kind,region_row,regions,samples,counts\n");
+
+  // Region hit BCs by pixels over threshold, over every crossing
+  for (int row = 0; row < rates.region_rows(); row++) {
+    std::fprintf(file, "deposits,%d,%d,%" PRId64, row, regions_per_row, rates.crossings());
+    for (int64_t count : rates.row_hit_counts(row)) std::fprintf(file, ",%" PRId64, count);
+    std::fprintf(file, "\n");
+  }
+
+  // Entries of triggered BCs by hits, from the events
+  for (size_t row = 0; row < entry_hits_.size(); row++) {
+    std::fprintf(file, "entries,%zu,%d,%" PRId64, row, regions_per_row, events_);
+    for (int64_t count : entry_hits_[row]) std::fprintf(file, ",%" PRId64, count);
+    std::fprintf(file, "\n");
+  }
+
+  // Slot rows in use, one sample per region and BC
+  for (const auto& fill : fills_) {
+    std::fprintf(file, "%s,-1,%d,%" PRId64, fill.first.c_str(), rates.regions(), fill_samples(fill.first));
+    for (int64_t count : fill.second) std::fprintf(file, ",%" PRId64, count);
+    std::fprintf(file, "\n");
+  }
+
+  // Column counters summed over the columns
+  std::fprintf(file, "counters,-1,%d,%" PRId64, rates.regions(), rates.crossings());
+  for (uint64_t count : counters) std::fprintf(file, ",%" PRIu64, count);
+  std::fprintf(file, "\n");
+  bool written = std::ferror(file) == 0;
+  return std::fclose(file) == 0 && written;
 }
 
 bool write_events(const std::string& path, const char* header, const std::string& lines) {

@@ -4,6 +4,7 @@
 
 #include <cstdint>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "../../model/jr_model.h"
@@ -30,13 +31,54 @@ class RegionRates {
   double row_hit_bcs_per_bc(int region) const;
   double mean_hit_bcs_per_bc() const;
   int64_t total_hit_bcs() const;
+  int region_rows() const { return region_rows_; }
+
+  // Region hit BCs of a region row by the number of pixels over threshold (index 0 unused)
+  const std::vector<int64_t>& row_hit_counts(int region_row) const { return row_hits_[static_cast<size_t>(region_row)]; }
 
  private:
   int pixel_rows_;
   int region_rows_;
   std::vector<int64_t> hit_bcs_;
   std::vector<int64_t> last_crossing_;
+  std::vector<int> pixels_now_;
+  std::vector<size_t> touched_;
+  std::vector<std::vector<int64_t>> row_hits_;
   int64_t crossings_ = 0;
+};
+
+// Hits per latency-buffer entry and slot-row fill of a run, written for dv/top/stats/slot_pool.py
+class SlotData {
+ public:
+  SlotData(int region_rows, int slot_rows);
+
+  // Add the hits of one triggered event, one entry per region that holds any
+  template <typename HitList>
+  void add_event(const HitList& hits) {
+    std::vector<std::pair<int, int>> regions;
+    for (const auto& hit : hits) regions.emplace_back(hit.col / kRegionCols, hit.row / kRegionRows);
+    add_regions(regions);
+  }
+
+  // Add one sample of the slot rows a region holds, to the fill named
+  void add_fill(const std::string& name, int slot_rows);
+
+  int64_t entries() const;
+  int64_t fill_samples(const std::string& name) const;
+
+  // Counter totals of the run (hits, STAGING_FULL, BUFFER_FULL and so on) go in a line of their own
+  bool write(const std::string& path, const RegionRates& rates, int latency, double hold_bcs, int entries, bool toa,
+             const char* tot_mode, const std::vector<uint64_t>& counters) const;
+
+ private:
+  static constexpr int kRegionCols = 4;
+  static constexpr int kRegionRows = 4;
+  void add_regions(std::vector<std::pair<int, int>>& regions);
+
+  int slot_rows_;
+  int64_t events_ = 0;
+  std::vector<std::vector<int64_t>> entry_hits_;
+  std::vector<std::pair<std::string, std::vector<int64_t>>> fills_;
 };
 
 // Occupancy of an Erlang loss system of N entries with offered load A

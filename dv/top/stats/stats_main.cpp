@@ -13,6 +13,7 @@
 
 #include "../../model/jr_model.h"
 #include "../harness.h"
+#include "../region_check.h"
 #include "../spec_constants.h"
 #include "statistics.h"
 
@@ -50,6 +51,8 @@ constexpr double kDesignRateKhz = 95.0;
 constexpr int64_t kProgressBcs = 1000;
 constexpr int kTagTableSize = 64;
 constexpr int kDefaultKnee = 8;
+constexpr int kSlotRowsUsedWidth = 8;
+constexpr int kMismatchesShown = 5;
 
 // Streaming mode: the target's frame length, latency and rate
 constexpr int kStreamFrameBcs = 16;
@@ -80,8 +83,10 @@ struct Point {
   bool histogram_check = true;
   bool counters = true;
   bool stream = false;
+  bool toa = false;
   int frame_bcs = kStreamFrameBcs;
   std::string events_file;
+  std::string slots_file;
 };
 
 std::string repository_path(const std::string& relative) {
@@ -116,7 +121,8 @@ std::vector<Point> read_points(const std::string& path) {
 // Everything the run watches once per BC, ahead of the scoreboard
 class Observer {
  public:
-  Observer(Harness& h, int pixel_cols, int pixel_rows) : h_(h), rates_(pixel_cols, pixel_rows) {}
+  Observer(Harness& h, int pixel_cols, int pixel_rows)
+      : h_(h), rates_(pixel_cols, pixel_rows), slots_(pixel_rows / harness::kPixelRowsPerRegion, h.num_slot_rows()) {}
 
   void start_clusters(const harness::ClusterConfig& config, uint32_t seed) {
     // Twin of the harness generator: same seed and start, so the same crossings
@@ -140,6 +146,12 @@ class Observer {
   }
   void set_loaded_until_window(int64_t window) { loaded_until_window_ = window; }
 
+  // Slot rows in use in every region checker, sampled every BC and compared with the model
+  void measure_slot_rows(bool on) {
+    if (on && !slot_signal_) slot_signal_ = std::make_unique<harness::RegionSignal>("chk_slot_rows_used", kSlotRowsUsedWidth);
+    measure_slot_rows_ = on;
+  }
+
   void bc(int64_t) {
     // Count region hit BCs of this crossing
     if (clusters_) {
@@ -147,6 +159,8 @@ class Observer {
       clusters_->crossing(deposits_);
       rates_.crossing(deposits_, thresholds_);
     }
+
+    if (measure_slot_rows_) sample_slot_rows();
 
     // Keep the latest value of every fill-histogram bin, and in streaming runs of every column counter
     for (const auto& word : h_.stream().service_words()) {
@@ -179,6 +193,7 @@ class Observer {
       if (sent == read_sent_edge_.end()) continue;
       bool loaded = read_loaded_[event.tag];
       if (loaded) chip_loaded_latencies_.push_back(event.end_edge - sent->second);
+      if (loaded && !event.tag_unknown) slots_.add_event(event.hits);
       char line[160];
       std::snprintf(line, sizeof(line), "%zu,%d,%d,%d,%" PRId64 ",%" PRId64 ",%d\n", received_seen_, event.tag,
                     event.hit_count, event.data_blocks, sent->second, event.end_edge, loaded ? 1 : 0);
@@ -206,6 +221,12 @@ class Observer {
   size_t bins_seen() const { return bins_.size(); }
 
   const stats::RegionRates& rates() const { return rates_; }
+  const stats::SlotData& slots() const { return slots_; }
+  int64_t slot_samples() const { return slot_samples_; }
+  int64_t slot_mismatches() const { return slot_mismatches_; }
+  int slot_rows_most() const { return slot_rows_most_; }
+  double slot_rows_mean() const { return slot_samples_ ? static_cast<double>(slot_rows_sum_) / slot_samples_ : 0.0; }
+  const std::string& slot_error() const { return slot_error_; }
   const std::map<int, uint32_t>& counter_words() const { return counter_words_; }
   const std::vector<int64_t>& frame_latencies() const { return frame_latencies_; }
   int64_t frame_events() const { return frame_events_; }
@@ -231,6 +252,34 @@ class Observer {
     return -1;
   }
 
+  // The checkers still show the BC before, which the model has just run
+  void sample_slot_rows() {
+    int64_t bc = h_.bc() - 1;
+    if (bc < 1 || !slot_error_.empty()) return;
+    std::string error;
+    const auto& values = slot_signal_->read(error);
+    size_t regions = static_cast<size_t>(rates_.regions());
+    if (!error.empty() || values.size() != regions) {
+      slot_error_ = error.empty() ? std::to_string(values.size()) + " region checkers expose chk_slot_rows_used, the matrix has " +
+                                        std::to_string(regions) + " regions"
+                                  : error;
+      return;
+    }
+    for (const auto& region : values) {
+      int expected = h_.model().slot_rows_used(region.core_col, region.region, bc);
+      slots_.add_fill("chip_fill", region.value);
+      slot_samples_++;
+      slot_rows_sum_ += region.value;
+      slot_rows_most_ = std::max(slot_rows_most_, region.value);
+      if (expected == region.value) continue;
+      slot_mismatches_++;
+      if (slot_mismatches_ <= kMismatchesShown) {
+        h_.error("slot-row fill of " + region.scope + " at the start of BC " + std::to_string(bc) + " is " +
+                 std::to_string(region.value) + ", the model holds " + std::to_string(expected));
+      }
+    }
+  }
+
   void record_frame(const harness::ReceivedEvent& event) {
     if (!event.stream) {
       other_events_++;
@@ -254,6 +303,14 @@ class Observer {
 
   Harness& h_;
   stats::RegionRates rates_;
+  stats::SlotData slots_;
+  std::unique_ptr<harness::RegionSignal> slot_signal_;
+  bool measure_slot_rows_ = false;
+  std::string slot_error_;
+  int64_t slot_samples_ = 0;
+  int64_t slot_mismatches_ = 0;
+  int64_t slot_rows_sum_ = 0;
+  int slot_rows_most_ = 0;
   std::unique_ptr<harness::ClusterGenerator> clusters_;
   std::vector<harness::Deposit> deposits_;
   std::vector<double> thresholds_;
@@ -295,6 +352,16 @@ void run_traffic(Harness& h, int64_t bcs, const std::string& what) {
 
 const char* mode_name(int mode) { return mode == harness::kTotDualSlope ? "dual_slope" : "linear"; }
 
+// ToT mode, knee and ToA enable, written only when they differ from the reset value
+void write_tot_ctrl(Harness& h, const Point& point) {
+  if (point.tot_mode == harness::kTotLinear && !point.toa) return;
+  const harness::RegisterMap& map = h.registers();
+  uint16_t value = static_cast<uint16_t>(map.field("TOT_CTRL", "mode", static_cast<uint16_t>(point.tot_mode)) |
+                                         map.field("TOT_CTRL", "knee", kDefaultKnee) |
+                                         map.field("TOT_CTRL", "toa", point.toa ? 1 : 0));
+  h.write("TOT_CTRL", value);
+}
+
 // Clusters at the point's pixel rate, on the chip and in the observer's twin generator
 void start_clusters(Harness& h, Observer& observer, const Point& point, uint32_t seed) {
   harness::ClusterConfig clusters;
@@ -316,9 +383,7 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   // Set up four lanes, the latency, the ToT mode and monitor words
   h.start(kLanesFour);
   h.write("LATENCY", static_cast<uint16_t>(point.latency));
-  if (point.tot_mode != harness::kTotLinear) {
-    h.write("TOT_CTRL", static_cast<uint16_t>(point.tot_mode | (kDefaultKnee << 4)));
-  }
+  write_tot_ctrl(h, point);
   h.write("MON_CTRL", 1);
   h.wait_commands();
 
@@ -335,7 +400,10 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   run_traffic(h, warmup, "warm-up");
   std::vector<uint64_t> first = observer.bins(h.num_entries());
   bool first_complete = observer.bins_seen() == static_cast<size_t>(h.num_entries()) + 1;
+  bool slot_rows = !point.slots_file.empty();
+  observer.measure_slot_rows(slot_rows);
   run_traffic(h, point.bcs, "traffic");
+  observer.measure_slot_rows(false);
   std::vector<uint64_t> last = observer.bins(h.num_entries());
   observer.stop_clusters();
   observer.measure_tags(false);
@@ -394,6 +462,23 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
               "cannot write " + point.events_file)) {
     h.progress("events written to " + point.events_file);
   }
+
+  // Slot rows in use against the model, and the data of the slot pool computation
+  if (slot_rows) {
+    std::printf("[%s] slot-row fill: %" PRId64 " samples, mean %.3f, most %d of %d rows, %" PRId64
+                " differ from the model; %" PRId64 " triggered entries counted\n",
+                name.c_str(), observer.slot_samples(), observer.slot_rows_mean(), observer.slot_rows_most(), h.num_slot_rows(),
+                observer.slot_mismatches(), observer.slots().entries());
+    h.check(observer.slot_error().empty(), "slot-row fill: " + observer.slot_error());
+    h.check(observer.slot_samples() > 0, "slot-row fill: no sample was read");
+    h.check(observer.slot_mismatches() == 0,
+            "slot-row fill differs from the model in " + std::to_string(observer.slot_mismatches()) + " samples");
+    if (h.check(observer.slots().write(point.slots_file, rates, point.latency, hold_bcs(point.latency), h.num_entries(),
+                                       point.toa, mode_name(point.tot_mode), stats::column_totals(h.model(), h.core_cols())),
+                "cannot write " + point.slots_file)) {
+      h.progress("hits per entry and slot-row fill written to " + point.slots_file);
+    }
+  }
   h.check(!chip_latencies.empty(), "no event with clusters arrived");
   h.check(stats::percentile(chip_latencies, 0.99) * kNsPerEdge < 10000.0, "read to last block is 10 us or more at p99");
   if (point.latency * point.rate_khz <= kDesignLatency * kDesignRateKhz) {
@@ -401,13 +486,14 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   }
 
   // One line for the table
-  std::printf("RESULT latency=%d rate_khz=%.0f tot=%s efficiency=%.5f delivered=%" PRId64 " triggered=%" PRId64
+  std::printf("RESULT latency=%d rate_khz=%.0f tot=%s toa=%d efficiency=%.5f delivered=%" PRId64 " triggered=%" PRId64
               " events=%" PRId64 " p50_ns=%.0f p99_ns=%.0f loaded_p99_ns=%.0f pending_tags_max=%d fill_mean=%.3f"
-              " fill_predicted=%.3f fill_tv=%.4f bcs=%" PRId64 " errors=%d\n",
-              point.latency, point.rate_khz, mode_name(point.tot_mode), metrics.efficiency, metrics.delivered_hits,
-              metrics.triggered_edges, metrics.events, metrics.latency_p50_ns, metrics.latency_p99_ns,
+              " fill_predicted=%.3f fill_tv=%.4f slot_rows_mean=%.3f slot_rows_most=%d bcs=%" PRId64 " errors=%d\n",
+              point.latency, point.rate_khz, mode_name(point.tot_mode), point.toa ? 1 : 0, metrics.efficiency,
+              metrics.delivered_hits, metrics.triggered_edges, metrics.events, metrics.latency_p50_ns, metrics.latency_p99_ns,
               stats::percentile(chip_latencies, 0.99) * kNsPerEdge, observer.chip_tags_max(), fill.measured_mean,
-              fill.predicted_mean, fill.total_variation, h.bc(), h.errors());
+              fill.predicted_mean, fill.total_variation, observer.slot_rows_mean(), observer.slot_rows_most(), h.bc(),
+              h.errors());
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
   stats::print_speed(name, h.bc(), seconds);
   return h.finish();
@@ -427,6 +513,7 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
   h.start(kLanesFour);
   h.write("LATENCY", static_cast<uint16_t>(point.latency));
   h.write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
+  write_tot_ctrl(h, point);
   h.wait_commands();
 
   // Zero the BCID at least L + 4 BCs before the entry, so that every frame starts on a known BCID
@@ -569,6 +656,8 @@ int main(int argc, char** argv) {
     point.bcs = std::stoll(plusarg(argc, argv, "bcs", "20000"));
     point.counters = plusarg(argc, argv, "counters", "1") != "0";
     point.events_file = plusarg(argc, argv, "events", "");
+    point.toa = plusarg(argc, argv, "toa", "0") != "0";
+    point.slots_file = plusarg(argc, argv, "slots", "");
     points.push_back(point);
     numbers.push_back(0);
   } else {
@@ -598,7 +687,8 @@ int main(int argc, char** argv) {
     if (point.stream) {
       std::snprintf(name, sizeof(name), "stream F%d L%d %gkHz", point.frame_bcs, point.latency, point.rate_khz);
     } else {
-      std::snprintf(name, sizeof(name), "L%d %.0fkHz %s", point.latency, point.rate_khz, mode_name(point.tot_mode));
+      std::snprintf(name, sizeof(name), "L%d %.0fkHz %s%s", point.latency, point.rate_khz, mode_name(point.tot_mode),
+                    point.toa ? " toa" : "");
     }
     harness::HarnessOptions options = harness::build_options(name, seed * 1000u + static_cast<uint32_t>(numbers[i]));
     options.watchdog_edges = 200000;

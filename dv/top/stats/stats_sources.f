@@ -8,4 +8,7 @@ dv/top/front_end.cpp
 dv/top/cluster_generator.cpp
 dv/top/register_map.cpp
 dv/top/receiver_selftest.cpp
+dv/top/region_check.cpp
+dv/top/region_check.vlt
+--vpi
 -f dv/top/model_sources.f
