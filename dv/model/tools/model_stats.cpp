@@ -39,6 +39,7 @@ constexpr int kReadDelayBcs = 40;
 constexpr double kTriggerMhz = 1.0;
 constexpr int64_t kProgressBcs = 1000;
 constexpr int64_t kWarmupMarginBcs = 64;
+constexpr int kDefaultKnee = 8;
 
 // Latencies are taken over events whose window is this many BCs after the clusters start
 constexpr int64_t kLoadedAfterBcs = 10;
@@ -111,6 +112,8 @@ int main(int argc, char** argv) {
   int64_t bcs = std::stoll(plusarg(argc, argv, "bcs", "20000"));
   uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed", "1")));
   std::string events_file = plusarg(argc, argv, "events", "");
+  bool toa = plusarg(argc, argv, "toa", "0") != "0";
+  std::string slots_file = plusarg(argc, argv, "slots", "");
   std::string name = "model " + size;
   int frame_code = 0;
   while ((8 << frame_code) < frame_bcs && frame_code < 3) frame_code++;
@@ -125,6 +128,7 @@ int main(int argc, char** argv) {
     std::printf("[%s] reference model alone: L = %d, %.0f kHz per pixel, 1 MHz triggers, four lanes, %" PRId64
                 " BCs, seed %u\n", name.c_str(), latency, rate_khz, bcs, seed);
   }
+  if (toa) std::printf("[%s] ToA on (TOT_CTRL.toa written with the latency)\n", name.c_str());
   auto begin = std::chrono::steady_clock::now();
 
   // Model, registers, command source, front ends and clusters
@@ -139,6 +143,8 @@ int main(int argc, char** argv) {
   front_end.set_trim_source([&model](int col, int row) { return model.pixel_config(col, row) >> 3; });
   std::unique_ptr<harness::ClusterGenerator> clusters;
   stats::RegionRates rates(pixel_cols, pixel_rows);
+  stats::SlotData slots(region_rows, config.num_slot_rows);
+  bool measure_slot_rows = false;
   std::vector<double> thresholds;
   std::vector<harness::Deposit> deposits;
   std::vector<harness::Pulse> pulses;
@@ -270,11 +276,19 @@ int main(int argc, char** argv) {
       event_lines += text;
       if (event.tag_unknown) unknown++;
       else delivered += static_cast<int64_t>(event.hits.size());
+      if (loaded && !event.tag_unknown) slots.add_event(event.hits);
       if (match->after_trigger) commands.tags().answered(match->tag);
       reads.erase(match);
     }
     model.register_reads().clear();
     model.monitor_words().clear();
+
+    // Slot rows of every region in the BC before, as the chip's checkers show them
+    if (measure_slot_rows && bc > 0) {
+      for (int col = 0; col < core_cols; col++) {
+        for (int region = 0; region < 2 * region_rows; region++) slots.add_fill("model_fill", model.slot_rows_used(col, region, bc - 1));
+      }
+    }
 
     if (measure_tags) {
       host_tags_max = std::max(host_tags_max, commands.tags().in_use());
@@ -328,6 +342,13 @@ int main(int argc, char** argv) {
     if (std::string(register_name) == "LATENCY") commands.set_latency(std::max<int>(harness::kLatencyMin, value & 0x3FF));
   };
 
+  // ToA on in linear mode with the default knee, in the place of the chip's statistical runs
+  auto write_tot_ctrl = [&]() {
+    if (!toa) return;
+    write("TOT_CTRL", static_cast<uint16_t>(registers.field("TOT_CTRL", "mode", 0) | registers.field("TOT_CTRL", "knee", kDefaultKnee) |
+                                            registers.field("TOT_CTRL", "toa", 1)));
+  };
+
   // Reset and lock as the harness does, zero the BCID, then four lanes
   commands.stretch_line(static_cast<int>(seed % 4) * kEdgesPerBc + static_cast<int>(seed / 4 % 3));
   int64_t release = int64_t{kEdgesPerBc} * kResetBcs + kResetReleasePhase;
@@ -343,6 +364,7 @@ int main(int argc, char** argv) {
   if (stream) {
     write("LATENCY", static_cast<uint16_t>(latency));
     write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
+    write_tot_ctrl();
     wait_commands();
     commands.queue({{harness::kFrameBcr}, "bcr"});
     wait_commands();
@@ -416,6 +438,7 @@ int main(int argc, char** argv) {
 
   // Latency and monitor words, as the statistical runs of the design set them
   write("LATENCY", static_cast<uint16_t>(latency));
+  write_tot_ctrl();
   write("MON_CTRL", 1);
   wait_commands();
 
@@ -432,7 +455,9 @@ int main(int argc, char** argv) {
   run_bcs(static_cast<int64_t>(hold) + kWarmupMarginBcs + monitor_cycle, "warm-up");
   std::vector<uint64_t> first(25), last(25);
   for (int bin = 0; bin <= 24; bin++) first[static_cast<size_t>(bin)] = model.fill_histogram(bin);
+  measure_slot_rows = !slots_file.empty();
   run_bcs(bcs, "traffic");
+  measure_slot_rows = false;
   for (int bin = 0; bin <= 24; bin++) last[static_cast<size_t>(bin)] = model.fill_histogram(bin);
   measure_tags = false;
 
@@ -479,6 +504,12 @@ int main(int argc, char** argv) {
                           event_lines)) {
     std::printf("[%s] events written to %s\n", name.c_str(), events_file.c_str());
   }
+  bool slots_written = true;
+  if (!slots_file.empty()) {
+    slots_written = slots.write(slots_file, rates, latency, hold, 24, toa, "linear", stats::column_totals(model, core_cols));
+    std::printf("[%s] %" PRId64 " triggered entries and %" PRId64 " slot-row samples %s %s\n", name.c_str(), slots.entries(),
+                slots.fill_samples("model_fill"), slots_written ? "written to" : "NOT written to", slots_file.c_str());
+  }
 
   // Design-point targets of the prediction
   int passed = 0;
@@ -492,6 +523,7 @@ int main(int argc, char** argv) {
   target(stats::percentile(last_block_latencies, 0.99) * kNsPerEdge < 10000.0, "read to last block under 10 us at p99");
   target(fill.passed, "fill histogram within its limits of the Poisson prediction");
   target(commands.reads().empty(), "every read answered");
+  if (!slots_file.empty()) target(slots_written && slots.entries() > 0, "hits per entry and slot-row fill written");
   std::printf("model prediction: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
