@@ -1,10 +1,12 @@
 # Top-level harness: long statistical runs and the receiver self-test
 #
-# make -f dv/top/top.mk top-efficiency        design point on the 2 x 96 slice, with the fill histogram
+# make -f dv/top/top.mk top-efficiency        design point on the 2 x 96 slice on EFFICIENCY_SEEDS side by side, with
+#                                             the fill histograms of entries and slot rows (TOA=1: ToA on)
 # make -f dv/top/top.mk top-efficiency-table  latency and rate table on the 2 x 96 slice
 # make -f dv/top/top.mk top-full              design point on the full 50 x 96 matrix, without counter reads
 # make -f dv/top/top.mk top-full-latency      read-to-last-block percentile over FULL_SEEDS run side by side
 # make -f dv/top/top.mk model-stats           reference model alone at the design point (MODEL_SIZE=50x96)
+# make -f dv/top/top.mk slot-pool-table       slot pool loss with ToA from the hits per entry of the model alone
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random,
 #                                             streaming, toa)
@@ -45,6 +47,14 @@ FULL_BUILD ?= 1
 FULL_NICE ?= 10
 MODEL_SIZE ?= 50x96
 MODEL_BCS ?= 20000
+EFFICIENCY_SEEDS ?= $(SEED)
+EFFICIENCY_NICE ?= 5
+
+# TOA=1 writes TOT_CTRL.toa at the start of the statistical runs and of the model alone, and their files
+# carry -toa in their names
+TOA ?= 0
+TOA_OPTIONS := $(if $(filter 1,$(TOA)),+toa=1)
+RUN_SUFFIX := $(if $(filter 1,$(TOA)),-toa)
 
 -include tools/tools.mk
 SIM ?= $(TEAM_SIM)
@@ -61,11 +71,23 @@ TOP_RUN = ulimit -v $(MEMORY_LIMIT_KB) && $(call $(SIM)_run_cpp,$(1),jr_top,$(TO
 .PHONY: top-efficiency top-efficiency-table top-full top-full-latency top-full-latency-report model-stats \
   compare-events top-suite top-selftest top-full-scenario top-wide-scenario top-tall-scenario
 
+# One process per seed of EFFICIENCY_SEEDS, all side by side on one build, then the merged efficiency with
+# its lower bound and the slot-row fill against the slot pool computation
+EFFICIENCY_LOG := $(TOP_DIR)/$(SIM)/jr_top_efficiency
+.PHONY: top-efficiency-report slot-pool-table
 top-efficiency:
 	$(call TOP_BUILD,dv/top/jr_top_efficiency.f,jr_top_efficiency)
-	$(call TOP_RUN,dv/top/jr_top_efficiency.f,jr_top_efficiency) +bcs=$(DESIGN_POINT_BCS) \
-	  +events=$(TOP_DIR)/$(SIM)/jr_top_efficiency/events-$(SEED).csv 2>&1 | \
-	  tee $(TOP_DIR)/$(SIM)/jr_top_efficiency/run-$(SEED).log
+	printf '%s\n' $(EFFICIENCY_SEEDS) | xargs -P $(words $(EFFICIENCY_SEEDS)) -I{} sh -c \
+	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(EFFICIENCY_NICE) $(call $(SIM)_run_cpp,,jr_top,$(EFFICIENCY_LOG),{}) \
+	   +bcs=$(DESIGN_POINT_BCS) $(TOA_OPTIONS) +events=$(EFFICIENCY_LOG)/events$(RUN_SUFFIX)-{}.csv \
+	   +slots=$(EFFICIENCY_LOG)/slots$(RUN_SUFFIX)-{}.csv > $(EFFICIENCY_LOG)/run$(RUN_SUFFIX)-{}.log 2>&1; \
+	   echo "seed {}: exit $$? $$(grep -h "^RESULT" $(EFFICIENCY_LOG)/run$(RUN_SUFFIX)-{}.log)"'
+	$(MAKE) -f dv/top/top.mk top-efficiency-report
+
+top-efficiency-report:
+	python3 dv/top/stats/design_point_report.py $(foreach seed,$(EFFICIENCY_SEEDS),$(EFFICIENCY_LOG)/run$(RUN_SUFFIX)-$(seed).log)
+	python3 dv/top/stats/slot_pool.py --check-fill chip_fill \
+	  $(foreach seed,$(EFFICIENCY_SEEDS),$(EFFICIENCY_LOG)/slots$(RUN_SUFFIX)-$(seed).csv)
 
 # One process per point, TABLE_JOBS at a time, then the table from their logs. TABLE_SELECT lists the
 # point numbers to run (all by default), for example to split the table between two machines.
@@ -92,15 +114,16 @@ top-full-latency:
 	$(if $(filter 0,$(FULL_BUILD)),@echo "using the build in $(FULL_LOG)",$(call TOP_BUILD,dv/top/stats/jr_top_full.f,jr_top_full,$(FULL_MEMORY_LIMIT_KB)))
 	printf '%s\n' $(FULL_SEEDS) | xargs -P $(words $(FULL_SEEDS)) -I{} sh -c \
 	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(FULL_NICE) $(call $(SIM)_run_cpp,,jr_top,$(FULL_LOG),{}) \
-	   +bcs=$(FULL_BCS) +counters=0 +events=$(FULL_LOG)/events-{}.csv > $(FULL_LOG)/run-{}.log 2>&1; \
-	   echo "seed {}: $$(tail -n 1 $(FULL_LOG)/run-{}.log)"'
+	   +bcs=$(FULL_BCS) +counters=0 $(TOA_OPTIONS) +events=$(FULL_LOG)/events$(RUN_SUFFIX)-{}.csv \
+	   > $(FULL_LOG)/run$(RUN_SUFFIX)-{}.log 2>&1; \
+	   echo "seed {}: $$(tail -n 1 $(FULL_LOG)/run$(RUN_SUFFIX)-{}.log)"'
 	$(MAKE) -f dv/top/top.mk top-full-latency-report
 
 # Merge the event files of FULL_SEEDS, with the model's events of the same seeds when they exist
 top-full-latency-report:
-	python3 dv/top/stats/latency_percentile.py --chip $(foreach seed,$(FULL_SEEDS),$(FULL_LOG)/events-$(seed).csv) \
-	  --logs $(foreach seed,$(FULL_SEEDS),$(FULL_LOG)/run-$(seed).log) \
-	  --model $(wildcard $(foreach seed,$(FULL_SEEDS),$(MODEL_DIR)/events-50x96-$(seed).csv))
+	python3 dv/top/stats/latency_percentile.py --chip $(foreach seed,$(FULL_SEEDS),$(FULL_LOG)/events$(RUN_SUFFIX)-$(seed).csv) \
+	  --logs $(foreach seed,$(FULL_SEEDS),$(FULL_LOG)/run$(RUN_SUFFIX)-$(seed).log) \
+	  --model $(wildcard $(foreach seed,$(FULL_SEEDS),$(MODEL_DIR)/events-50x96$(RUN_SUFFIX)-$(seed).csv))
 
 # The reference model without the design, cycle-timed at the periphery. It draws the stimulus of the
 # design-point runs of the same SEED, so its events pair one to one with theirs.
@@ -115,9 +138,20 @@ $(MODEL_DIR)/model_stats: $(MODEL_SOURCES) $(wildcard dv/model/*.h dv/top/*.h dv
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/top -o $@ $(MODEL_SOURCES)
 
 model-stats: $(MODEL_DIR)/model_stats
-	ulimit -v $(MEMORY_LIMIT_KB) && $(MODEL_DIR)/model_stats +size=$(MODEL_SIZE) +bcs=$(MODEL_BCS) \
-	  +seed=$$(( $(SEED) * 1000 )) +events=$(MODEL_DIR)/events-$(MODEL_SIZE)-$(SEED).csv 2>&1 | \
-	  tee $(MODEL_DIR)/run-$(MODEL_SIZE)-$(SEED).log
+	ulimit -v $(MEMORY_LIMIT_KB) && $(MODEL_DIR)/model_stats +size=$(MODEL_SIZE) +bcs=$(MODEL_BCS) $(TOA_OPTIONS) \
+	  +seed=$$(( $(SEED) * 1000 )) +events=$(MODEL_DIR)/events-$(MODEL_SIZE)$(RUN_SUFFIX)-$(SEED).csv \
+	  +slots=$(MODEL_DIR)/slots-$(MODEL_SIZE)$(RUN_SUFFIX)-$(SEED).csv 2>&1 | \
+	  tee $(MODEL_DIR)/run-$(MODEL_SIZE)$(RUN_SUFFIX)-$(SEED).log
+
+# The table of README "Slot pool sizing with ToA": the model alone with ToA on at the design point on
+# MODEL_SEEDS, then the hit-weighted loss over the hits per entry of their triggered entries
+MODEL_SEEDS ?= 1 2
+slot-pool-table: $(MODEL_DIR)/model_stats
+	printf '%s\n' $(MODEL_SEEDS) | xargs -P 2 -I{} sh -c \
+	  'ulimit -v $(MEMORY_LIMIT_KB); $(MODEL_DIR)/model_stats +size=$(MODEL_SIZE) +bcs=$(MODEL_BCS) +toa=1 +seed=$$(( {} * 1000 )) \
+	   +slots=$(MODEL_DIR)/slots-$(MODEL_SIZE)-toa-{}.csv > $(MODEL_DIR)/run-$(MODEL_SIZE)-toa-{}.log 2>&1; \
+	   echo "model seed {}: $$(tail -n 1 $(MODEL_DIR)/run-$(MODEL_SIZE)-toa-{}.log)"'
+	python3 dv/top/stats/slot_pool.py --check-fill model_fill $(foreach seed,$(MODEL_SEEDS),$(MODEL_DIR)/slots-$(MODEL_SIZE)-toa-$(seed).csv)
 
 # Chip events of a design-point run against the model's, e.g. COMPARE=jr_top_efficiency MODEL_SIZE=2x96
 COMPARE ?= jr_top_efficiency
@@ -230,7 +264,7 @@ STREAM_RATE_KHZ ?= 4
 STREAM_FRAME ?= 16
 STREAM_LATENCY ?= 16
 STREAM_LOG := $(TOP_DIR)/$(SIM)/$(STREAM_BUILD_NAME)
-STREAM_OPTIONS = +stream=1 +frame=$(STREAM_FRAME) +latency=$(STREAM_LATENCY)
+STREAM_OPTIONS = +stream=1 +frame=$(STREAM_FRAME) +latency=$(STREAM_LATENCY) $(TOA_OPTIONS)
 STREAM_BUILD = $(if $(filter 0,$(FULL_BUILD)),@echo "using the build in $(STREAM_LOG)",$(call TOP_BUILD,$(STREAM_LIST),$(STREAM_BUILD_NAME),$(FULL_MEMORY_LIMIT_KB)))
 
 # Chip run of one seed and rate, called as $(call STREAM_RUN,seed,rate,bcs,file stem)
@@ -246,19 +280,19 @@ STREAM_MODEL = ulimit -v $(MEMORY_LIMIT_KB); $(MODEL_DIR)/model_stats +size=$(ST
 top-full-stream: $(MODEL_DIR)/model_stats
 	$(STREAM_BUILD)
 	printf '%s\n' $(STREAM_SEEDS) | xargs -P $(words $(STREAM_SEEDS)) -I{} sh -c \
-	  '$(call STREAM_RUN,{},$(STREAM_RATE_KHZ),$(STREAM_BCS),stream-$(STREAM_RATE_KHZ)khz-{}); \
-	   echo "seed {}: $$(grep -h "^RESULT\|PASS with\|FAIL with" $(STREAM_LOG)/stream-$(STREAM_RATE_KHZ)khz-{}.log | tr "\n" " ")"'
+	  '$(call STREAM_RUN,{},$(STREAM_RATE_KHZ),$(STREAM_BCS),stream-$(STREAM_RATE_KHZ)khz$(RUN_SUFFIX)-{}); \
+	   echo "seed {}: $$(grep -h "^RESULT\|PASS with\|FAIL with" $(STREAM_LOG)/stream-$(STREAM_RATE_KHZ)khz$(RUN_SUFFIX)-{}.log | tr "\n" " ")"'
 	$(MAKE) -f dv/top/top.mk model-stats-stream top-full-stream-report
 
 model-stats-stream: $(MODEL_DIR)/model_stats
 	printf '%s\n' $(STREAM_SEEDS) | xargs -P 2 -I{} sh -c \
-	  '$(call STREAM_MODEL,{},$(STREAM_RATE_KHZ),$(STREAM_BCS),stream-$(STREAM_SIZE)-$(STREAM_RATE_KHZ)khz-{}); \
-	   echo "model seed {}: $$(tail -n 1 $(MODEL_DIR)/stream-$(STREAM_SIZE)-$(STREAM_RATE_KHZ)khz-{}.log)"'
+	  '$(call STREAM_MODEL,{},$(STREAM_RATE_KHZ),$(STREAM_BCS),stream-$(STREAM_SIZE)-$(STREAM_RATE_KHZ)khz$(RUN_SUFFIX)-{}); \
+	   echo "model seed {}: $$(tail -n 1 $(MODEL_DIR)/stream-$(STREAM_SIZE)-$(STREAM_RATE_KHZ)khz$(RUN_SUFFIX)-{}.log)"'
 
 top-full-stream-report:
 	python3 dv/top/stats/stream_report.py summary \
-	  $(foreach seed,$(STREAM_SEEDS),--chip $(STREAM_LOG)/stream-$(STREAM_RATE_KHZ)khz-$(seed) \
-	    --model $(MODEL_DIR)/stream-$(STREAM_SIZE)-$(STREAM_RATE_KHZ)khz-$(seed))
+	  $(foreach seed,$(STREAM_SEEDS),--chip $(STREAM_LOG)/stream-$(STREAM_RATE_KHZ)khz$(RUN_SUFFIX)-$(seed) \
+	    --model $(MODEL_DIR)/stream-$(STREAM_SIZE)-$(STREAM_RATE_KHZ)khz$(RUN_SUFFIX)-$(seed))
 
 # Rate scan: one chip process per rate of SCAN_RATES, SCAN_JOBS at a time, SCAN_BCS BCs of clusters each, on
 # seed SEED, then the model alone on the same stimulus and over SCAN_MODEL_BCS BCs, and the highest rate at
@@ -272,20 +306,20 @@ SCAN_MODEL_BCS ?= 40000
 top-full-stream-scan: $(MODEL_DIR)/model_stats
 	$(STREAM_BUILD)
 	printf '%s\n' $(SCAN_RATES) | xargs -P $(SCAN_JOBS) -I{} sh -c \
-	  'if grep -qs "^RESULT.* traffic_bcs=$(SCAN_BCS) " $(STREAM_LOG)/stream-{}khz-$(SEED).log; then \
+	  'if grep -qs "^RESULT.* traffic_bcs=$(SCAN_BCS) " $(STREAM_LOG)/stream-{}khz$(RUN_SUFFIX)-$(SEED).log; then \
 	     echo "{} kHz: a finished run of $(SCAN_BCS) BCs is reused"; \
-	   else $(call STREAM_RUN,$(SEED),{},$(SCAN_BCS),stream-{}khz-$(SEED)); fi; \
-	   echo "{} kHz: $$(grep -h "^RESULT\|PASS with\|FAIL with" $(STREAM_LOG)/stream-{}khz-$(SEED).log | tr "\n" " ")"'
+	   else $(call STREAM_RUN,$(SEED),{},$(SCAN_BCS),stream-{}khz$(RUN_SUFFIX)-$(SEED)); fi; \
+	   echo "{} kHz: $$(grep -h "^RESULT\|PASS with\|FAIL with" $(STREAM_LOG)/stream-{}khz$(RUN_SUFFIX)-$(SEED).log | tr "\n" " ")"'
 	$(MAKE) -f dv/top/top.mk model-stats-stream-scan top-full-stream-scan-report
 
 model-stats-stream-scan: $(MODEL_DIR)/model_stats
 	printf '%s\n' $(SCAN_RATES) | xargs -P 2 -I{} sh -c \
-	  '$(call STREAM_MODEL,$(SEED),{},$(SCAN_BCS),stream-$(STREAM_SIZE)-{}khz-$(SEED)); \
-	   $(call STREAM_MODEL,$(SEED),{},$(SCAN_MODEL_BCS),stream-long-$(STREAM_SIZE)-{}khz-$(SEED)); \
-	   echo "model {} kHz: $$(tail -n 1 $(MODEL_DIR)/stream-long-$(STREAM_SIZE)-{}khz-$(SEED).log)"'
+	  '$(call STREAM_MODEL,$(SEED),{},$(SCAN_BCS),stream-$(STREAM_SIZE)-{}khz$(RUN_SUFFIX)-$(SEED)); \
+	   $(call STREAM_MODEL,$(SEED),{},$(SCAN_MODEL_BCS),stream-long-$(STREAM_SIZE)-{}khz$(RUN_SUFFIX)-$(SEED)); \
+	   echo "model {} kHz: $$(tail -n 1 $(MODEL_DIR)/stream-long-$(STREAM_SIZE)-{}khz$(RUN_SUFFIX)-$(SEED).log)"'
 
 top-full-stream-scan-report:
 	python3 dv/top/stats/stream_report.py scan \
-	  $(foreach rate,$(SCAN_RATES),--chip $(STREAM_LOG)/stream-$(rate)khz-$(SEED) \
-	    --model $(MODEL_DIR)/stream-$(STREAM_SIZE)-$(rate)khz-$(SEED) \
-	    --long $(MODEL_DIR)/stream-long-$(STREAM_SIZE)-$(rate)khz-$(SEED))
+	  $(foreach rate,$(SCAN_RATES),--chip $(STREAM_LOG)/stream-$(rate)khz$(RUN_SUFFIX)-$(SEED) \
+	    --model $(MODEL_DIR)/stream-$(STREAM_SIZE)-$(rate)khz$(RUN_SUFFIX)-$(SEED) \
+	    --long $(MODEL_DIR)/stream-long-$(STREAM_SIZE)-$(rate)khz$(RUN_SUFFIX)-$(SEED))
