@@ -237,8 +237,8 @@ module jr_enc_pack
   // Split a kept record past the part size into its first bits and the rest
   assign pack_last_d = !cap_record || !cap_keep ||
       (code_pack_length_i <= RecordLenWidth'(PackPartBitsMax));
-  assign pack_length_d = pack_last_d ? PackPartLenWidth'(code_pack_length_i) :
-      PackPartLenWidth'(PackPartBitsMax);
+  assign pack_length_d = (code_pack_length_i > RecordLenWidth'(PackPartBitsMax)) ?
+      PackPartLenWidth'(PackPartBitsMax) : PackPartLenWidth'(code_pack_length_i);
   assign pack_rest_length_d = PackPartLenWidth'(code_pack_length_i - RecordLenWidth'(PackPartBitsMax));
 
   // Mark each word fill from which each part of the incoming record completes the word
@@ -398,8 +398,11 @@ module jr_enc_pack
   // until the last part of a record is taken
   assign pushed = push && out_room;
   assign take = accept && (!push || out_room);
-  assign take_part = take && !pack_last_q;
   assign advance = !pack_valid_q || (take && pack_last_q);
+
+  // A first part is only ever kept and always completes a word, so its step needs no decode of
+  // the item, which keeps the reload off the select path of the accumulator
+  assign take_part = !pack_last_q && !word_pending && out_room;
   assign acc_enable = push ? out_room : accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

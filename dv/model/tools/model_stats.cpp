@@ -161,6 +161,7 @@ int main(int argc, char** argv) {
   int chip_tags_max = 0;
   int64_t chip_tags_sum = 0;
   int64_t tag_samples = 0;
+  std::vector<uint64_t> slot_row_fill(25, 0);
   int64_t edge = 0;
   int64_t loaded_from_window = -1;
   std::string event_lines;
@@ -291,6 +292,13 @@ int main(int argc, char** argv) {
     }
 
     if (measure_tags) {
+      // Slot rows in use in every region at the start of the BC
+      for (int col = 0; col < core_cols; col++) {
+        for (int q = 0; q < 2 * region_rows; q++) {
+          int used = model.slot_rows_used(col, q, bc);
+          if (used >= 0) slot_row_fill[static_cast<size_t>(std::min(used, 24))]++;
+        }
+      }
       host_tags_max = std::max(host_tags_max, commands.tags().in_use());
       chip_tags_max = std::max(chip_tags_max, model.tags_pending());
       chip_tags_sum += model.tags_pending();
@@ -347,6 +355,28 @@ int main(int argc, char** argv) {
     if (!toa) return;
     write("TOT_CTRL", static_cast<uint16_t>(registers.field("TOT_CTRL", "mode", 0) | registers.field("TOT_CTRL", "knee", kDefaultKnee) |
                                             registers.field("TOT_CTRL", "toa", 1)));
+  };
+
+  // Print the slot-row fill of the regions, sampled in every BC of the traffic
+  auto print_slot_row_fill = [&]() {
+    uint64_t samples = 0;
+    double sum = 0.0;
+    for (size_t rows = 0; rows < slot_row_fill.size(); rows++) {
+      samples += slot_row_fill[rows];
+      sum += static_cast<double>(rows) * static_cast<double>(slot_row_fill[rows]);
+    }
+    if (samples == 0) return;
+    std::printf("[%s] slot-row fill: %" PRIu64 " region samples, mean %.4f rows\n", name.c_str(), samples,
+                sum / static_cast<double>(samples));
+    uint64_t at_least = samples;
+    for (size_t rows = 0; rows < slot_row_fill.size(); rows++) {
+      if (slot_row_fill[rows] > 0) {
+        std::printf("[%s]   %2zu rows: fraction %.3e, %zu or more %.3e\n", name.c_str(), rows,
+                    static_cast<double>(slot_row_fill[rows]) / static_cast<double>(samples), rows,
+                    static_cast<double>(at_least) / static_cast<double>(samples));
+      }
+      at_least -= slot_row_fill[rows];
+    }
   };
 
   // Reset and lock as the harness does, zero the BCID, then four lanes
@@ -414,6 +444,7 @@ int main(int argc, char** argv) {
     };
     line("event end", frame_end_latencies);
     line("last block (lane estimate)", frame_block_latencies);
+    print_slot_row_fill();
     stats::print_speed(name, edge / kEdgesPerBc, seconds);
     bool written = true;
     if (!events_file.empty()) {
@@ -494,6 +525,7 @@ int main(int argc, char** argv) {
   stats::HistogramComparison fill = stats::compare_fill(counts, predicted, tolerance);
   stats::print_offered_load(name, rates, hold, 24);
   stats::print_fill(name, counts, predicted);
+  print_slot_row_fill();
   std::printf("[%s] fill histogram: %" PRId64 " samples, mean %.3f model, %.3f Poisson, total variation %.4f (limits %.0f%% and %.2f)\n",
               name.c_str(), fill.samples, fill.measured_mean, fill.predicted_mean, fill.total_variation,
               100.0 * tolerance.mean_relative, tolerance.total_variation);
