@@ -246,7 +246,7 @@ def main():
             design_on = on_losses[pools.index(rows)]
 
     # Smallest pool that holds the design point
-    needed = next((size for size in range(entries, 4 * entries + 1) if matrix.loss(hold, 2, entries, size)[0] <= args.budget), None)
+    needed = next((size for size in range(1, 4 * entries + 1) if matrix.loss(hold, 2, entries, size)[0] <= args.budget), None)
     print()
     print(f"design point with ToA on: {percent(design_on)} of hits lost with {rows} slot rows "
           f"(limit {percent(args.budget)}, a tenth of the 1% budget); {needed} rows are the fewest within the limit")
