@@ -146,4 +146,4 @@ The review of time of arrival, by a reviewer who had no part in it, added DR-23 
      - With ToA the slot pool, not the entry count, becomes the limit (about 0.30% of hit BCs against 0.16% for entries at the design point), and the loss falls on the largest entries. The fill histogram counts entries only, so nothing checks the sizing of the pool.
      - minor
      - The pool is sized with a hit-weighted compound-Poisson computation, and the testbench reads the slot-row fill of every region from a checker signal and compares it.
-     - Top scenario ``toa_slot_pool_full`` (four-row and two-row entries fill the pool of 24 rows, BUFFER_FULL counts); the slot rows in use of every region are compared with the model in every BC of the ``toa`` suite. An efficiency run at the design point with ToA on, against the computation, is not part of the suite.
+     - Top scenario ``toa_slot_pool_full`` (four-row and two-row entries fill the pool of 24 rows, BUFFER_FULL counts); the slot rows in use of every region are compared with the model in every BC of the ``toa`` suite. ``top-efficiency TOA=1`` compares the slot-row fill of the design point on the 2 x 96 slice with the computation and with the model, and ``slot-pool-table`` gives the computed loss (README, measured results).
