@@ -409,7 +409,8 @@ module jr_pix_region_chk
 
   logic         [ NUM_SLOT_ROWS-1:0][HolderWidth-1:0] slot_holders;
   logic         [ NUM_SLOT_ROWS-1:0][HolderWidth-1:0] slot_releases;
-  logic                                               slot_rows_exclusive;
+  logic                                               slot_single_owner;
+  logic                                               slot_used_union;
   logic                                               slot_release_once;
   logic                                               entry_rows_formed;
   logic         [ NUM_SLOT_ROWS-1:0]                  slot_used_expected_q;
@@ -447,13 +448,12 @@ module jr_pix_region_chk
         entry_rows_formed = 1'b0;
       end
     end
-    slot_rows_exclusive = 1'b1;
-    slot_release_once   = 1'b1;
+    slot_single_owner = 1'b1;
+    slot_used_union   = 1'b1;
+    slot_release_once = 1'b1;
     for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
-      if (slot_holders[slot] > HolderWidth'(1) || ((slot_holders[slot] != '0) != slot_used_q[slot]))
-      begin
-        slot_rows_exclusive = 1'b0;
-      end
+      if (slot_holders[slot] > HolderWidth'(1)) slot_single_owner = 1'b0;
+      if ((slot_holders[slot] != '0) != slot_used_q[slot]) slot_used_union = 1'b0;
       if (slot_releases[slot] > HolderWidth'(1) || ((slot_releases[slot] != '0)
           != slot_released[slot])) begin
         slot_release_once = 1'b0;
@@ -461,8 +461,11 @@ module jr_pix_region_chk
     end
   end
 
-  slot_rows_exclusive_a :
-  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) slot_rows_exclusive);
+  slot_single_owner_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) slot_single_owner);
+
+  slot_used_union_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) slot_used_union);
 
   slot_release_once_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) slot_release_once);
@@ -470,8 +473,11 @@ module jr_pix_region_chk
   entry_rows_formed_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) entry_rows_formed);
 
-  slot_rows_exclusive_f :
-  assert property (@(posedge clk_bx_i) !rst_bx_ni || slot_rows_exclusive);
+  slot_single_owner_f :
+  assert property (@(posedge clk_bx_i) !rst_bx_ni || slot_single_owner);
+
+  slot_used_union_f :
+  assert property (@(posedge clk_bx_i) !rst_bx_ni || slot_used_union);
 
   slot_release_once_f :
   assert property (@(posedge clk_bx_i) !rst_bx_ni || slot_release_once);
