@@ -1,9 +1,10 @@
-# Region trigger matching: staging rows, compressor and latency buffer of one region with
-# four entries and four slot rows, with ToA on or off, at every latency from 0 to 1,023.
+# Region trigger matching and slot rows: staging rows, compressor and latency buffer of one
+# region with four entries and six slot rows, with ToA on or off, at every latency from 0 to 1,023.
 # prove: full proof by 2-induction, including that a region done with the read of a tag holds
-#   no triggered row or entry of it until the tag is triggered again.
-# cover: reaches a legal expiry at latency 0 in BC 14, and the last beat of a four-row entry in
-#   BC 7.
+#   no triggered row or entry of it until the tag is triggered again, and that every slot row is
+#   held by at most one entry and released once when its entry is freed.
+# cover: reaches a legal expiry at latency 0 in BC 14, the last beat of a four-row entry in BC 7,
+#   and a row dropped for want of slot rows with every slot row held in BC 5.
 
 [tasks]
 prove

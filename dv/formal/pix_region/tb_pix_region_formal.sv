@@ -5,7 +5,7 @@ module tb_pix_region_formal
   import jr_pix_region_pkg::*;
 #(
     parameter int unsigned NUM_ENTRIES = 4,
-    parameter int unsigned NUM_SLOT_ROWS = 4,
+    parameter int unsigned NUM_SLOT_ROWS = 6,
     parameter int unsigned PIXELS_USED = 13,
     parameter int unsigned TAGS_USED = 2
 ) (
@@ -93,6 +93,10 @@ module tb_pix_region_formal
   logic                                                 expiry_in_time;
   logic                                                 expiry_bound;
   logic                                                 slots_owned;
+  logic         [    NUM_SLOT_ROWS-1:0][OwnerWidth-1:0] slot_releases;
+  logic                                                 slot_single_owner;
+  logic                                                 slot_used_union;
+  logic                                                 slot_release_once;
   logic                                                 first_tag_kept;
   logic                                                 state_known;
   logic                                                 occupancy_known;
@@ -317,6 +321,21 @@ module tb_pix_region_formal
     end
   end
 
+  // Count the releases of each slot row by the entries freed in this BC
+  always_comb begin
+    for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
+      slot_releases[slot] = '0;
+      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+        for (int unsigned row = 0; row < EntrySlotRowsMax; row++) begin
+          if (u_lbuf.entry_freed[entry] && u_lbuf.entry_q[entry].slot_valid[row]
+              && u_lbuf.entry_q[entry].slot[row] == SlotIndexWidth'(slot)) begin
+            slot_releases[slot] = slot_releases[slot] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Checks
 
@@ -358,8 +377,17 @@ module tb_pix_region_formal
 
   always_comb begin
     slots_owned = 1'b1;
+    slot_single_owner = 1'b1;
+    slot_used_union = 1'b1;
+    slot_release_once = 1'b1;
     for (int unsigned slot = 0; slot < NUM_SLOT_ROWS; slot++) begin
       if (slot_owners[slot] != OwnerWidth'(u_lbuf.slot_used_q[slot])) slots_owned = 1'b0;
+      if (slot_owners[slot] > OwnerWidth'(1)) slot_single_owner = 1'b0;
+      if ((slot_owners[slot] != '0) != u_lbuf.slot_used_q[slot]) slot_used_union = 1'b0;
+      if ((slot_releases[slot] > OwnerWidth'(1))
+          || ((slot_releases[slot] != '0) != u_lbuf.slot_released[slot])) begin
+        slot_release_once = 1'b0;
+      end
     end
   end
 
@@ -564,6 +592,18 @@ module tb_pix_region_formal
   slots_owned_f :
   assert property (@(posedge clk_i) !rst_ni || slots_owned);
 
+  // No slot row is held by two entries
+  slot_single_owner_f :
+  assert property (@(posedge clk_i) !rst_ni || slot_single_owner);
+
+  // The slot rows in use are exactly the rows of the held entries
+  slot_used_union_f :
+  assert property (@(posedge clk_i) !rst_ni || slot_used_union);
+
+  // A freed entry releases each of its slot rows once, and no other row is released
+  slot_release_once_f :
+  assert property (@(posedge clk_i) !rst_ni || slot_release_once);
+
   // A triggered row or entry keeps the tag of its first trigger, and a beat carries the read tag
   first_tag_kept_f :
   assert property (@(posedge clk_i) !rst_ni || first_tag_kept);
@@ -607,5 +647,10 @@ module tb_pix_region_formal
   four_beats_c :
   cover property (@(posedge clk_i) rst_ni && grant_i && !periph_rst_i
       && (lbuf_beat.index == BeatIndexWidth'(EntrySlotRowsMax - 1)));
+
+  // Reach a row dropped for want of slot rows while every slot row is held
+  pool_full_c :
+  cover property (@(posedge clk_i) rst_ni && !periph_rst_i && (u_lbuf.slot_used_q == '1)
+      && u_lbuf.entry_available && (lbuf_lost_buffer != '0));
 
 endmodule
