@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Four parts of the readout are proved at small sizes with SymbiYosys and the ``read_slang`` front end of Yosys: the trigger matching of the region buffers, the read drain of a core column, the ownership of tags in the trigger unit, and the emptiness of the regions once their column has ended the read of a tag.
+Four parts of the readout are proved at small sizes with SymbiYosys and the ``read_slang`` front end of Yosys: the trigger matching and slot-row ownership of the region buffers, the read drain of a core column, the ownership of tags in the trigger unit, and the emptiness of the regions once their column has ended the read of a tag.
 Each job drives the RTL from a harness in ``dv/formal/<job>/`` whose inputs are free except for the assumptions listed below, so the solver tries every stimulus that the environment allows.
 A harness also keeps a shadow of what the ports have done (tags issued, reads handed over, beats sent), and the properties compare the design with that shadow.
 Every property is a clocked assertion of one expression, which is the only form the front end takes, and each is also run as a concurrent assertion in simulation (`Assertions in simulation`_).
@@ -42,6 +42,7 @@ All passed, in 106 s (queue), 84 s (owner), 16 s (table), 42 s (frame), 42 s (fr
 The three jobs that read ``jr_trig_stream`` (frame, frame_timeout and bmc) passed again, one at a time, after its phase decode changed.
 When the region took time of arrival, its harness grew from two to four slot rows and from nine to 13 pixels, and its two jobs were run again by one such command with ``FORMAL_JOBS`` set to them.
 Both passed, in 38 s (prove) and 83 s (cover).
+The slot-row properties were then added and the harness grew to six slot rows, and the prove job passed in 61 s, beside a cover run, and the cover job in 81 s alone.
 The table keeps the times of the full run.
 The stand-in regions of the column proof were then given beat indices and entries of up to four beats, and the tasks ``toa_safety`` and ``toa_bounds`` were added.
 The seven core_col jobs were run again by one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` with ``FORMAL_JOBS`` set to them, at a load average near 18.
@@ -152,7 +153,7 @@ The rows of the two ToA jobs give the times of that run.
      - 229 s
    * - pix_region prove
      - ``jr_region_staging``, ``jr_region_compress``, ``jr_region_lbuf``
-     - 4 entries, 4 slot rows, latency 0 to 1,023
+     - 4 entries, 6 slot rows, latency 0 to 1,023
      - smtbmc bitwuzla
      - full (2-induction)
      - pass
@@ -165,7 +166,7 @@ The rows of the two ToA jobs give the times of that run.
      - pass
      - 4.2 min
 
-The region cover task reaches a legal expiry at latency 0 in BC 14, which shows that the region assumptions leave expiry reachable, and the last beat of an entry of four slot rows in BC 7.
+The region cover task reaches a legal expiry at latency 0 in BC 14, which shows that the region assumptions leave expiry reachable, the last beat of an entry of four slot rows in BC 7, and a row dropped for want of slot rows while every slot row is held, with an entry free, in BC 5.
 
 Column drain
 ------------
@@ -286,9 +287,10 @@ A bound of 16 cycles took more than four times as long.
 Region trigger matching
 -----------------------
 
-The job ``pix_region`` drives the staging rows, the compressor and the latency buffer of one region with four entries and four slot rows.
+The job ``pix_region`` drives the staging rows, the compressor and the latency buffer of one region with four entries and six slot rows.
 The trigger latency is chosen freely in reset and then held, so the proof covers every latency from 0 to 1,023.
-Edges arrive on 13 pixels, which with ToA still fill four slot rows, trigger and read tags take two values, and ToT and ToA values are zero because no property depends on them.
+Edges arrive on 13 pixels, which with ToA still fill four slot rows, so an entry of four rows and one of two can fill the pool.
+Trigger and read tags take two values, and ToT and ToA values are zero because no property depends on them.
 The segment grants only a ready region, and every other input is free in every BC, including the ToT mode, the ToA enable and the periphery reset.
 
 The harness keeps a shadow of each staging row (held, and the tag of the first trigger that named it) and of each entry (held, triggered, label and first tag), built from the allocate, leave, match and free events.
@@ -307,6 +309,12 @@ The harness keeps a shadow of each staging row (held, and the tag of the first t
      - No open row or waiting entry is kept beyond the BC after its window ends.
    * - ``slots_owned_f``
      - Every slot row in use belongs to exactly one entry, and no free slot row belongs to any.
+   * - ``slot_single_owner_f``
+     - No slot row is held by two entries, or twice by one.
+   * - ``slot_used_union_f``
+     - The slot rows marked in use are exactly the rows of the held entries.
+   * - ``slot_release_once_f``
+     - In a BC in which entries are freed, each slot row of a freed entry is released once, and no other row is released.
    * - ``first_tag_kept_f``
      - A triggered row or entry keeps the tag of its first trigger, also when the row moves into the buffer, and a beat carries the read tag.
    * - ``state_known_f``
@@ -332,7 +340,7 @@ The proof is split at the ports between a region and its segment, where both see
 A region is *done* with a tag in a BC in which its segment reads the tag, the periphery is not in reset, and the region does not pend.
 
 1. The region proof (``done_empty_f`` in the job pix_region prove) shows that from that BC on, the region holds no triggered row or entry of the tag until a trigger of the tag without the discard flag reaches it.
-   It runs on the real staging rows, compressor and latency buffer at the size of `Region trigger matching`_: three staging rows, four entries, four slot rows, 13 pixels and two tags.
+   It runs on the real staging rows, compressor and latency buffer at the size of `Region trigger matching`_: three staging rows, four entries, six slot rows, 13 pixels and two tags.
    Triggers of either tag arrive in any BC, so a region holds several entries of one tag, as in streaming mode.
    The harness forms the pend line from the staging rows and the latency buffer as ``jr_pix_region`` does.
 2. The column proof (``closed_done_f`` in the jobs core_col safety and stream_safety) shows that the column output closes a tag, with its last beat or empty marker, only after every region of the column has been done with the tag since the tag was sent to the column.
@@ -388,7 +396,16 @@ The properties of reads and frames have their copies in the bound checkers of ``
      - ``done_empty_a``
      - ``jr_pix_region_chk``
    * - ``slots_owned_f``
-     - ``slot_rows_exclusive_a``
+     - ``slot_single_owner_a``, ``slot_used_union_a``
+     - ``jr_pix_region_chk``
+   * - ``slot_single_owner_f``
+     - ``slot_single_owner_a``
+     - ``jr_pix_region_chk``
+   * - ``slot_used_union_f``
+     - ``slot_used_union_a``
+     - ``jr_pix_region_chk``
+   * - ``slot_release_once_f``
+     - ``slot_release_once_a``
      - ``jr_pix_region_chk``
    * - ``closed_done_f``
      - ``closed_done_a``
