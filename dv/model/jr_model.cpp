@@ -87,11 +87,18 @@ void Model::Impl::reset_registers() {
   for (const RegisterField& field : kStoredRegisters) regs[field.address] = field.reset;
   mon_data_hi = 0;
   periph_latency = regs[kRegLatency];
-  int64_t bc = std::max<int64_t>(matrix_bc + 1, 0);
-  set_matrix_value(matrix_latency, bc, regs[kRegLatency]);
-  set_matrix_value(matrix_tot_ctrl, bc, regs[kRegTotCtrl]);
-  set_matrix_value(matrix_phase, bc, regs[kRegWindowPhase]);
+  reset_matrix_config(std::max<int64_t>(matrix_bc + 1, 0));
   monitor_enabled = false;
+}
+
+// The matrix's copy of LATENCY, TOT_CTRL and WINDOW_PHASE is cleared with the registers, so the regions
+// use the reset values from the BC in which rst_480_ni falls
+void Model::Impl::reset_matrix_config(int64_t bc) {
+  for (const RegisterField& field : kStoredRegisters) {
+    if (field.address == kRegLatency) set_matrix_value(matrix_latency, bc, field.reset);
+    if (field.address == kRegTotCtrl) set_matrix_value(matrix_tot_ctrl, bc, field.reset);
+    if (field.address == kRegWindowPhase) set_matrix_value(matrix_phase, bc, field.reset);
+  }
 }
 
 int Model::Impl::matrix_value(const std::vector<std::pair<int64_t, int>>& history, int64_t bc) const {
@@ -467,9 +474,13 @@ void Model::Impl::end_periph_reset(int64_t edge) {
 void Model::Impl::step_edge(int64_t edge) {
   now = edge;
 
-  // Close the BC for the monitor, then run the matrix BC that ends at this edge
+  // Close the BC for the monitor, then run the matrix BC that ends at this edge. A periphery reset that
+  // falls in its last phase has already cleared the configuration it uses.
   if (edge % timing::kEdgesPerBc == 0) {
     start_bc(edge);
+    for (const Interval& reset : periph_resets) {
+      if (reset.from == edge) reset_matrix_config(edge / timing::kEdgesPerBc - 1);
+    }
     matrix_step(edge / timing::kEdgesPerBc - 1);
     capture_reports(edge / timing::kEdgesPerBc);
   }

@@ -560,6 +560,7 @@ struct Model::Impl {
 
   // Registers
   void reset_registers();
+  void reset_matrix_config(int64_t bc);
   void write_register(int address, int value, int64_t edge);
   uint32_t read_register(int address, int64_t edge, bool side_effects);
   int matrix_value(const std::vector<std::pair<int64_t, int>>& history, int64_t bc) const;
