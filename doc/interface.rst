@@ -1132,6 +1132,7 @@ Periphery reset (``rst_480_ni``)
    No events are sent for the tags that were in flight.
    An event has left the chip only when the last byte of its event end block was on ``lane_data_o`` in a cycle before the clk_480 edge that first samples the fall, and the same holds for a service block.
    The matrix sees the periphery in reset from BC *f* + 1, where clk_bx edge *f* is the first to sample the fall, so from within two BCs of the fall.
+   Until then it runs as usual, except that the copy of LATENCY, TOT_CTRL and WINDOW_PHASE from which it takes its configuration (`Writes during traffic`_) is cleared with the registers, so the regions use the reset values of these registers from the BC in which ``rst_480_ni`` falls (BC *f* - 1).
    Let clk_480 edge 12 *e* + *j* (*j* from 0 to 11) be the first to sample the rise, so BC *e* is the BC in which ``rst_480_ni`` rises, or the next one when it rises in phase 11.
    The periphery leaves reset at edge 12 *e* + *j* + 1 and finds the phase in BC *e* + 3 (`Clocks and resets`_).
    The matrix sees the periphery in reset until BC *e* + 12 and running from BC *e* + 13, for every *j*, because the first broadcast word with a running timestamp must first pass the column delay line.
