@@ -642,6 +642,29 @@ void test_periph_reset_reports(Checker& check) {
   expect_counters(check, bench.model, 0, {1, 0, 0, 0, 0, 0});
 }
 
+// A periphery reset clears the matrix's copy of LATENCY from the BC in which it falls: an entry due to
+// expire in BC 135 at L = 20 stays when the reset falls in that BC, in any phase, until the matrix frees it
+
+void test_periph_reset_latency_copy(Checker& check) {
+  struct Case {
+    int64_t from;
+    int held;
+  };
+  for (const Case& item : {Case{12 * 135 + 3, 1}, Case{12 * 136, 1}, Case{12 * 136 + 1, 0}}) {
+    Bench bench(slice());
+    int64_t bc = bench.start();
+    bench.write(bc, kLatency, 20);
+    hit(bench, 0, 0, 100, 4);
+    bench.model.periph_reset(item.from, item.from + 12 * 20);
+    bench.run_to_bc(140);
+    std::string name = "fall sampled at edge " + std::to_string(item.from);
+    Model& model = bench.model;
+    check.equal(model.entries_used(0, 0, 135), 1, name + ", entry before its expiry BC");
+    check.equal(model.entries_used(0, 0, 136), item.held, name + ", entry after BC 135");
+    check.equal(model.entries_used(0, 0, 139), 0, name + ", entry freed by the reset");
+  }
+}
+
 // Monitor words on one lane without hits: offered from phase 1, at most one per BC, each with the
 // counts at the end of the BC before the one in which its slot is decided
 
@@ -1219,6 +1242,7 @@ int main() {
       {"register reads dropped", jr::test::test_register_reads_dropped},
       {"periphery reset windows", jr::test::test_periph_reset_windows},
       {"periphery reset reports", jr::test::test_periph_reset_reports},
+      {"periphery reset and the latency copy", jr::test::test_periph_reset_latency_copy},
       {"monitor words", jr::test::test_monitor_words},
       {"stream: 8-BC frame", jr::test::test_stream_frame},
       {"stream: BC reset cuts a frame", jr::test::test_stream_bcr_cut},
