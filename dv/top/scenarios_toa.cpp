@@ -85,7 +85,7 @@ void toa_setup(Harness& h, int latency, int lanes_code) {
   h.wait_commands();
 }
 
-// The same configuration byte in every pixel of every core column, or one per pixel column and row
+// Load a configuration byte per pixel column of a core column and pixel row, the same in every core column
 void configure_pixels(Harness& h, const std::function<uint8_t(int chain, int row)>& config) {
   h.write("PIXCFG_COL", h.registers().field("PIXCFG_COL", "all", 1));
   h.write("PIXCFG_CTRL", 0);
@@ -301,8 +301,13 @@ void digital_phases(Harness& h) {
   toa_setup(h, kDirectedLatency, kLanesFour);
   h.commands().set_read_delay(8);
 
-  // Injection enable in a pattern that gives regions of 1 to 16 hits
-  auto injected = [](int col, int row) { return (col * 3 + row * 5) % 7 < 3 || (row / 4 == 1 && (col / 4) % 2 == 0); };
+  // Injection enable in regions of 1 to 16 hits, 14 beats per core column with ToA, so that the columns
+  // drain each injection before the next
+  auto injected = [](int col, int row) {
+    static const std::map<int, int> hits_by_region = {{0, 16}, {3, 5}, {6, 1}, {9, 9}, {12, 12}, {15, 3}};
+    auto found = hits_by_region.find(region_of(col, row));
+    return found != hits_by_region.end() && pixel_of(col, row) < found->second;
+  };
   configure_pixels(h, [&injected](int chain, int row) { return injected(chain, row) ? kConfigInject : kConfigQuiet; });
   std::vector<Pixel> pixels;
   for (int col = 0; col < h.pixel_cols(); col++) {
@@ -322,26 +327,37 @@ void digital_phases(Harness& h) {
   std::vector<Shot> shots;
   size_t first_trigger = h.commands().trigger_log().size();
   size_t first_event = h.scoreboard().received().size();
+
+  // The CAL_PHASE write goes out after the CAL frame before it, and each CAL frame after its write, once
+  // the injection before it has ended, and in a slot that no trigger still to be sent holds
+  std::set<int64_t> trigger_slots;
+  int64_t next_cal_bc = 0;
   auto inject = [&](int window_phase, int cal_phase, bool toa) {
-    h.write("CAL_PHASE", static_cast<uint16_t>(cal_phase));
-    h.wait_commands();
-    int64_t frame_bc = place_commands(h, {cal_frame(true, false)}, h.bc() + 4);
+    write_in_traffic(h, "CAL_PHASE", static_cast<uint16_t>(cal_phase));
+    int64_t frame_bc = h.commands().frame_start_bc_at_or_after(std::max(h.commands().next_frame_bc() + kBcsPerFrame, next_cal_bc));
+    while (trigger_slots.count(frame_bc) > 0) frame_bc += kBcsPerFrame;
+    h.commands().place_frame(frame_bc, cal_frame(true, false));
     int64_t first_sample = kEdgesPerBc * (frame_bc + kCalBcOffset) + cal_phase;
     int64_t window = (first_sample - window_phase) / kEdgesPerBc;
-    h.commands().trigger_at(window + kDirectedLatency, -1);
+    int64_t trigger_bc = window + kDirectedLatency;
+    trigger_slots.insert(h.commands().frame_start_bc_at_or_after(trigger_bc - kBcsPerFrame + 1));
+    h.commands().trigger_at(trigger_bc, -1);
     shots.push_back({window_phase, cal_phase, toa, window});
-    run_to_bc(h, window + 4);
+    next_cal_bc = frame_bc + 2 * kCalBcOffset;
+    h.run_until([&h, frame_bc] { return h.commands().cursor_edge() > kEdgesPerBc * frame_bc; }, 200, "the CAL frame");
   };
+
+  // A WINDOW_PHASE write only after the last injected window, as it acts on windows from b - 2
   for (int window_phase = 0; window_phase < kEdgesPerBc; window_phase++) {
-    h.write("WINDOW_PHASE", static_cast<uint16_t>(window_phase));
-    h.wait_commands();
+    if (!shots.empty()) run_to_bc(h, shots.back().window + 4);
+    write_in_traffic(h, "WINDOW_PHASE", static_cast<uint16_t>(window_phase));
     for (int cal_phase = 0; cal_phase < kEdgesPerBc; cal_phase++) inject(window_phase, cal_phase, true);
     h.progress("WINDOW_PHASE " + std::to_string(window_phase) + ": 12 injections");
   }
 
   // Then once with ToA off, after the last event has left, so the event carries no ToA field
   h.run_bcs(kDirectedLatency + 120);
-  h.write("TOT_CTRL", tot_ctrl(h, kTotLinear, false));
+  write_in_traffic(h, "TOT_CTRL", tot_ctrl(h, kTotLinear, false));
   inject(kEdgesPerBc - 1, 4, false);
   h.drain();
 
@@ -828,8 +844,18 @@ void matrix_reset_mid_record(Harness& h) {
     size_t first_event = h.scoreboard().received().size();
     Round round = full_regions_round(h, kLatency, index);
     int64_t from = kEdgesPerBc * (round.trigger_bc + kTriggerDelayK + 10) + 7 * index;
-    int64_t to = from + kEdgesPerBc * 4 + 5;
+
+    // End the reset, four to five BCs long, in the cycle in which a register read of STATUS is released,
+    // so that the read is the first access after it
+    int64_t access_frame = h.commands().frame_start_bc_at_or_after(
+        (from + 4 * kEdgesPerBc - kCommandReleasePhase + kEdgesPerBc - 1) / kEdgesPerBc - kBcsPerFrame);
+    int64_t to = kEdgesPerBc * (access_frame + kBcsPerFrame) + kCommandReleasePhase;
     h.matrix_reset(from, to);
+    int status = h.registers().address("STATUS");
+    auto status_read = read_register_frames(status);
+    h.scoreboard().expect_register_read(status);
+    h.commands().place_frame(access_frame - kBcsPerFrame, status_read[0]);
+    h.commands().place_frame(access_frame, status_read[1]);
     h.progress("round " + std::to_string(index) + ": matrix reset from edge " + std::to_string(from) + " (BC " +
                std::to_string(from / kEdgesPerBc) + ") to edge " + std::to_string(to));
 
@@ -847,8 +873,14 @@ void matrix_reset_mid_record(Harness& h) {
     h.commands().trigger_at(first_window + kLatency, -1);
     run_to_bc(h, first_window + kLatency + 160);
 
-    auto events = triggered_events(h, first_trigger, first_event);
+    // The periphery sees the matrix in reset up to phase 1 of BC m + 1, so the read shows it
     std::string what = "round " + std::to_string(index);
+    uint32_t value = 0;
+    uint16_t in_reset = h.registers().field("STATUS", "matrix_reset", 1);
+    h.check(h.scoreboard().register_value(status, value) && (value & in_reset) != 0,
+            what + ": STATUS read in the first cycle after the matrix reset does not show STATUS.matrix_reset");
+
+    auto events = triggered_events(h, first_trigger, first_event);
     if (!h.check(events.size() == 3, what + ": expected the events of all three triggers")) continue;
     check_whole_records(h, *events[0].event, round.placed, what + ", reset in the drain");
     check_event_phases(h, *events[0].event, round.placed, true, what + ", reset in the drain");
@@ -986,14 +1018,17 @@ void stream_with_toa(Harness& h, int frame_code) {
   // Then every pixel of two regions every 24 BCs at rotating phases, once the cluster pulses have ended
   h.stop_clusters();
   h.run_bcs(64);
-  h.set_bc_hook([&h, &watch](int64_t bc) {
+  std::map<int, Phases> placed_by_bcid;
+  h.set_bc_hook([&h, &watch, &placed_by_bcid](int64_t bc) {
     watch.sample();
     int64_t window = bc + 6;
     if (window % 24 != 0) return;
     for (int region : {3, 10}) {
       for (int pixel = 0; pixel < kPixelsPerRegion; pixel++) {
-        h.hit(region_pixel_col(1, region, pixel), region_pixel_row(region, pixel), window, 1,
-              static_cast<int>((window / 24 + pixel) % kEdgesPerBc));
+        int col = region_pixel_col(1, region, pixel);
+        int row = region_pixel_row(region, pixel);
+        int phase = static_cast<int>((window / 24 + pixel) % kEdgesPerBc);
+        if (h.hit(col, row, window, 1, phase)) placed_by_bcid[h.bcid_of_window(window)][{col, row}] = phase;
       }
     }
   });
@@ -1002,21 +1037,38 @@ void stream_with_toa(Harness& h, int frame_code) {
   h.write("STREAM_CTRL", 0);
   h.wait_commands();
   h.run_bcs(kFrameLengthMax + 4);
+  h.check(watch.most() >= kBeatsMax, "slot-row fill: no region held four slot rows in streaming mode");
+  conclude_toa(h, &watch);
 
+  // Each placed hit once, in the frame of its window at its offset, with its phase
   int frames = 0;
   int with_toa = 0;
   int64_t absent = 0;
+  size_t placed = 0;
+  size_t found = 0;
+  for (const auto& [bcid, phases] : placed_by_bcid) placed += phases.size();
   for (const auto& event : h.scoreboard().received()) {
     if (!event.stream) continue;
     frames++;
     with_toa += event.toa_present;
-    for (const auto& hit : event.hits) absent += event.toa_present && hit.toa == kToaAbsent;
+    for (const auto& hit : event.hits) {
+      absent += event.toa_present && hit.toa == kToaAbsent;
+      auto window = placed_by_bcid.find((event.bcid + hit.offset) % kBcidModulo);
+      if (window == placed_by_bcid.end()) continue;
+      auto pixel = window->second.find({hit.col, hit.row});
+      if (pixel == window->second.end()) continue;
+      found++;
+      h.check(event.toa_present && hit.toa == pixel->second,
+              "pixel (" + std::to_string(hit.col) + "," + std::to_string(hit.row) + ") of BCID " +
+                  std::to_string(window->first) + " has ToA " + std::to_string(hit.toa) + ", placed at phase " +
+                  std::to_string(pixel->second));
+    }
   }
   h.progress(std::to_string(frames) + " frame events, " + std::to_string(with_toa) + " with TOA_PRESENT, " +
-             std::to_string(absent) + " hits sent with code 15");
+             std::to_string(absent) + " hits sent with code 15, " + std::to_string(found) + " of " +
+             std::to_string(placed) + " placed hits found");
   h.check(frames > 0 && with_toa > 0, "no frame event carried TOA_PRESENT");
-  h.check(watch.most() >= kBeatsMax, "slot-row fill: no region held four slot rows in streaming mode");
-  conclude_toa(h, &watch);
+  h.check(placed > 0 && found == placed, "not every placed hit came once in the frame of its window");
 }
 
 // ---------------------------------------------------------------------------
