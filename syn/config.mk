@@ -47,7 +47,7 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))place_regions.tcl
 export MACRO_PLACE_HALO = 2 2
 
-# Leave 18 um beside and 12 um between the region macros. Rows narrower than about 14 um
+# Leave about 21 um beside and 14 um between the region macros. Rows narrower than about 14 um
 # beside a macro get no tap cells, so the side channels are kept wider than that.
 export CORE_UTILIZATION = 63
 export CORE_ASPECT_RATIO = 3.5
