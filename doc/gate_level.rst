@@ -304,7 +304,8 @@ The drain at the end of the stream waits for that event until the scoreboard wat
 Results
 -------
 
-The results below come from seed 1 on the current RTL, which holds the read queue change of ``jr_trig_queue`` (an owner read starts no earlier than the BC after it entered the queue) and the packer completion change of ``jr_enc_pack``.
+The results below come from seed 1 on the RTL with streaming mode, which holds the read queue change of ``jr_trig_queue`` (an owner read starts no earlier than the BC after it entered the queue) and the packer completion change of ``jr_enc_pack``.
+They were not taken again on the RTL with time of arrival, which changed the region, the event builder, the encoder and the ToA enable bit of ``jr_cfg``, so neither the slice netlist of the reset test nor the ``jr_cfg`` netlist of the harness runs holds time of arrival.
 The netlists were synthesized before the last change of ``jr_trig_stream``, which moves the stream's phase decode for timing and changes no behaviour, so the ``jr_trig`` netlist predates it.
 The steps of ``make netlist-test`` were started one at a time on a machine shared with other jobs, so that the upset build started only once enough memory was free.
 They were ``make netlist-prepare``, ``make -o netlist-prepare netlist-flow``, ``make netlist-synth-slice``, ``make netlist-reset`` and ``make -o netlist-prepare netlist-upset-build``, and then the ten upset runs of ``netlist-upset`` four at a time (``make -k -j 4 -o netlist-upset-build``), the two controls that were stopped in the run before first.

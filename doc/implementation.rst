@@ -31,6 +31,7 @@ The timing exceptions are multicycle paths, each with its reason in the SDC:
 * 11 clk_480 cycles for setup (10 for hold) from clk_bx to the chain readback register ``read_data_q`` of ``jr_cfg_pixcfg``, which captures the chain tails at the end of phase 10, and the same budget on the tail ports of the matrix and periphery constraints.
 
 Streaming mode made the matrix copy take its latency from ``jr_trig``, which latches it at mode entry, but the copy still loads only in the last clk_480 cycle of a BC, so the reason holds.
+Time of arrival added the ToA enable bit of TOT_CTRL to the matrix copy, where it loads with the other fields under the same enable, so the reason holds for it as well.
 If that RTL changes again, the exceptions must be removed or their reasons checked again.
 
 Synthesis
@@ -41,35 +42,31 @@ It uses the RVT cells of the slow corner (SS, 0.63 V, 100 C).
 The slack columns give the worst setup slack to registers of each capturing clock, with ideal clocks and wires estimated by fan-out, before any layout repair.
 In the column and chip runs the input pins of the region and column abstracts are counted under both clocks, so both columns show the same path.
 
-The table comes from one ``make synth SYNTH_JOBS=1 SYNTH_THREADS=2``, one run at a time with two threads each, on the RTL with streaming mode.
+The table comes from one ``make synth SYNTH_JOBS=1 SYNTH_THREADS=2`` on commit 9fddf60, the RTL with time of arrival, one run at a time with two threads each, on a loaded machine.
 Each time is that of the synthesis step alone.
-Inside the same call, ``make abstract-region`` took 19 s and ``make abstract-col96`` 491 s to write the timing abstracts of the region and the 96-row column.
-The BC timer was then changed to take a periphery reset released one clk_480 cycle early, and ``jr_top`` to hold the matrix in periphery reset through short resets, so the ``jr_bx_timer`` row comes from ``make synth-jr_bx_timer`` after that change.
-Before that change, the same ``make synth`` call gave 821,672 cells and 140 ps on clk_480 for the slice, and 315,979 cells and 83 ps for the chip.
-The payload packer of ``jr_enc`` was then changed to close the slice miss described below, and the read queue and the phase decode of the stream of ``jr_trig`` were changed last.
-The ``jr_enc`` row comes from ``make synth-jr_enc`` after the packer change, and the ``slice`` and ``chip`` rows from ``make synth-slice SYNTH_THREADS=3`` and ``make synth-chip SYNTH_THREADS=3`` on the final RTL, after all these changes, on a loaded machine.
-``make synth-chip`` also synthesized ``region`` and ``col96`` again with the figures of the table, and kept their abstracts, because their netlists were unchanged.
-The ``jr_evb`` row, whose unit holds the encoder, comes from ``make synth-jr_evb SYNTH_THREADS=2`` and the ``jr_trig`` row from ``make synth-jr_trig SYNTH_THREADS=2``, both on the final RTL.
+That call kept the timing abstracts of the region and the 96-row column, because their netlists were unchanged.
+They had been written by an earlier ``make synth-chip SYNTH_THREADS=2``, started on commit ddd1e57, whose matrix RTL is the same as that of 9fddf60.
+In that call ``make abstract-region`` took 24 s and ``make abstract-col96`` 873 s, and its chip run, which read the RTL of 9fddf60, gave the figures of the table apart from its time.
 
-=============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
-run             module            size                  cells   registers area       clk_480 clk_bx ports copies time (s)
-=============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
-``jr_bx_timer`` ``jr_bx_timer``   unit                  277     55        41         1395    24816  1236  pass   0
-``jr_cmd``      ``jr_cmd``        unit                  2,583   454       372        762     -      1076  pass   1
-``jr_trig``     ``jr_trig``       unit                  105,731 19,233    16,003     94      -      228   pass   16
-``jr_cfg``      ``jr_cfg``        50 columns            5,012   957       744        667     -      454   pass   1
-``jr_cal``      ``jr_cal``        unit                  1,207   211       177        623     -      623   pass   0
-``jr_evb``      ``jr_evb``        50 columns            119,447 29,888    17,140     179     -      247   none   78
-``jr_enc``      ``jr_enc``        unit                  9,004   1,869     1,283      140     -      629   none   2
-``jr_out``      ``jr_out``        unit                  7,472   1,906     1,436      107     -      103   none   1
-``jr_mon``      ``jr_mon``        50 columns            71,173  18,175    10,518     149     -      291   none   7
-``region``      ``jr_pix_region`` block                 20,070  3,259     2,825      1397    1887   42    none   7
-``col8``        ``jr_core_col``   8 region rows         3,521   968       45,769     1396    1020   1020  none   2
-``col16``       ``jr_core_col``   16 region rows        4,725   1,001     91,133     1396    1010   1010  none   2
-``col96``       ``jr_core_col``   96 region rows        23,328  3,812     545,928    1396    1007   1007  none   21
-``slice``       ``jr_top``        2 x 8, flat           812,807 134,591   114,265    94      1497   1230  pass   332
-``chip``        ``jr_top``        50 x 96, on abstracts 315,948 70,887    27,342,920 64      1396   1229  pass   328
-=============== ================= ===================== ======= ========= ========== ======= ====== ===== ====== ========
+=============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
+run             module            size                  cells     registers area       clk_480 clk_bx ports copies time (s)
+=============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
+``jr_bx_timer`` ``jr_bx_timer``   unit                  277       55        41         1395    24816  1236  pass   0
+``jr_cmd``      ``jr_cmd``        unit                  2,583     454       372        762     -      1076  pass   0
+``jr_trig``     ``jr_trig``       unit                  105,731   19,233    16,003     94      -      228   pass   16
+``jr_cfg``      ``jr_cfg``        50 columns            5,034     963       748        565     -      454   pass   1
+``jr_cal``      ``jr_cal``        unit                  1,207     211       177        623     -      623   pass   1
+``jr_evb``      ``jr_evb``        50 columns            130,747   31,668    18,720     41      -      195   none   40
+``jr_enc``      ``jr_enc``        unit                  12,031    2,412     1,698      464     -      629   none   5
+``jr_out``      ``jr_out``        unit                  7,514     1,906     1,437      186     -      104   none   2
+``jr_mon``      ``jr_mon``        50 columns            71,655    18,175    10,527     205     -      297   none   11
+``region``      ``jr_pix_region`` block                 27,059    3,878     3,736      1397    1886   61    none   44
+``col8``        ``jr_core_col``   8 region rows         3,544     976       60,357     1396    1013   1013  none   2
+``col16``       ``jr_core_col``   16 region rows        4,796     1,009     120,308    1396    1007   1007  none   2
+``col96``       ``jr_core_col``   96 region rows        23,701    3,850     720,956    1396    1007   1007  none   13
+``slice``       ``jr_top``        2 x 8, flat           1,097,269 155,053   148,157    241     1519   1229  pass   600
+``chip``        ``jr_top``        50 x 96, on abstracts 324,702   72,673    36,095,647 82      1396   1229  pass   462
+=============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
 The copies column gives the result of the triplication check, or ``none`` where the run holds no triplicated register.
@@ -82,23 +79,25 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         315,898     70,887
-``jr_core_col`` logic         50        23,136      3,812
-``jr_pix_region``             9,600     20,070      3,259
-full chip                     1         194,144,698 31,547,887
+``jr_top`` with the periphery 1         324,652     72,673
+``jr_core_col`` logic         50        23,509      3,850
+``jr_pix_region``             9,600     27,059      3,878
+full chip                     1         261,266,502 37,493,973
 ============================= ========= =========== ==============
 
 Failing paths
 ~~~~~~~~~~~~~
 
 Every run meets setup at the slow corner.
-In the slice the worst clk_480 path, at 94 ps, runs from the BC counter of ``jr_trig`` to the tag age subtraction of its tag table (``u_trig.u_bcast.u_bc_count.u_copy_a/value_q[0]`` to ``u_trig.u_table.age_q[50]``).
-In the chip the worst, at 64 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[4].update_old_s1_q[0]`` to ``update_word_s2_q[31]``).
-The worst path of that counter update had 50 ps, 122 ps and 64 ps in the three ``make synth-chip`` runs after the packer change, whose synthesized RTL differed only in ``jr_trig``, so its margin depends on how synthesis structures the whole chip.
-No path into the packer of ``jr_enc`` is among the 20 worst clk_480 endpoints that ``make synth-slice`` and ``make synth-chip`` report, and the 20th of them has 200 ps in the slice and 138 ps in the chip.
-In ``jr_enc`` alone the worst path, at 140 ps, runs from the fill count through the stall of the encoder to the size-cap count (``u_pack.fill_q[2]`` to ``u_pack.cap_remaining_q[7]``), and the worst path into the accumulator has 162 ps.
-Before the reset change the chip's worst path, at 83 ps, ran inside the counter update of ``jr_mon``, and the slice's, at 140 ps, from the BC counter of ``jr_trig`` to the matrix reset record of its tag table.
-The region meets its port path from the read tag through the choice of its oldest entry to the beat with 42 ps in synthesis, and the worst setup path of its layout ends at the same beat outputs, with 482 ps at WC.
+In the slice the worst clk_480 path, at 241 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[0].update_increment_s1_q[48]`` to ``update_word_s2_q[159]``), and the tag age subtraction of ``jr_trig`` follows with 245 ps.
+In the chip the worst, at 82 ps, runs from the record kind of the payload packer of ``jr_enc`` into its accumulator (``u_evb.u_enc.u_pack.pack_kind_q[1]`` to ``u_evb.u_enc.u_pack.acc_q[100]``), and all 20 worst clk_480 endpoints that ``make synth-chip`` reports lie in that accumulator, the 20th with 110 ps.
+In ``jr_enc`` alone the worst path, at 464 ps, runs from the read pointer of the input FIFO to the region code of the first coding stage (``u_in_fifo.read_pointer_q`` to ``u_code.region_code_s1[14]``), and no path into the accumulator is among the 20 worst endpoints, the 20th of which has 547 ps.
+The margin of the packer therefore depends on how synthesis structures the whole chip.
+In ``jr_evb`` alone, at 50 columns, the worst path, at 41 ps, runs from the read pointer of the beat FIFO of column 0 to the count of the beat FIFO of column 22 (``g_column[0].u_col_fifo.read_pointer_q[2]`` to ``g_column[22].u_col_fifo.count_q[3]``).
+None of the 20 worst clk_480 endpoints of the chip lies in that FIFO count.
+The region meets its port path from the read tag through the choice of its oldest entry to the beat with 61 ps in synthesis, and the worst setup path of its layout ends at the same beat outputs, with 446 ps at WC.
+
+Before time of arrival, on the RTL with streaming mode, the worst paths had 94 ps in the slice (from the BC counter of ``jr_trig`` to its tag age subtraction), 64 ps in the chip (in the counter update of ``jr_mon``, with 50 ps to 122 ps in three runs whose RTL differed only in ``jr_trig``), 179 ps in ``jr_evb`` and 140 ps in ``jr_enc``.
 
 Earlier misses were closed in the RTL:
 
@@ -120,8 +119,8 @@ The check also fails when a register listed for the top in ``syn/tmr_required.tx
 The list holds every triplicated register of the design: the 26 registers and arrays of ``jr_trig`` and the 2, 8, 2 and 4 registers of ``jr_bx_timer``, ``jr_cmd``, ``jr_cfg`` and ``jr_cal``, each for the unit alone and inside ``jr_top``.
 So every one of the 42 instances of the slice and the chip is required.
 
-The synthesis rows come from the runs of the synthesis table, and the routed rows from the ``make pnr`` of the layout table.
-The ``jr_trig`` rows come from ``make synth-jr_trig`` and ``make pnr PNR_BLOCKS=jr_trig`` on the final RTL, whose stream holds its phase marks in a 26th triplicated register of 6 copy bits.
+The synthesis rows come from the ``make synth`` of the synthesis table, and the routed rows from the ``make pnr`` calls of the layout table.
+The matrix copy and the global registers of ``jr_cfg`` each hold the ToA enable bit of TOT_CTRL, so ``jr_cfg``, the slice and the chip count 6 copy bits more than before time of arrival.
 Copy bits count each bit once in each of its three copies.
 
 ====================== ==================== ========= ======== ========= ================ ======
@@ -130,19 +129,19 @@ run                    target               instances required copy bits flip-fl
 ``jr_bx_timer``        ``make synth``       2         2        48        48               pass
 ``jr_cmd``             ``make synth``       8         8        363       363              pass
 ``jr_trig``            ``make synth``       26        26       18,633    18,633           pass
-``jr_cfg``             ``make synth``       2         2        480       480              pass
+``jr_cfg``             ``make synth``       2         2        486       486              pass
 ``jr_cal``             ``make synth``       4         4        189       189              pass
-``slice``              ``make synth-slice`` 42        42       19,713    19,713           pass
-``chip``               ``make synth-chip``  42        42       19,713    19,713           pass
+``slice``              ``make synth``       42        42       19,719    19,719           pass
+``chip``               ``make synth``       42        42       19,719    19,719           pass
 ``jr_bx_timer`` routed ``make pnr``         2         2        48        48               pass
 ``jr_cmd`` routed      ``make pnr``         8         8        363       363              pass
 ``jr_trig`` routed     ``make pnr``         26        26       18,633    18,633           pass
-``jr_cfg`` routed      ``make pnr``         2         2        480       480              pass
+``jr_cfg`` routed      ``make pnr``         2         2        486       486              pass
 ``jr_cal`` routed      ``make pnr``         4         4        189       189              pass
 ====================== ==================== ========= ======== ========= ================ ======
 
 The check fails when a copy flip-flop is missing.
-On this RTL, the routed ``jr_cfg`` netlist with the flip-flop of ``u_global.u_copy_c`` bit 5 deleted failed it with that bit named, and the synthesized ``jr_cfg`` netlist checked against a record of the source without ``u_matrix`` failed the required list with that register named.
+On the RTL with time of arrival, the routed ``jr_cfg`` netlist with the flip-flop of ``u_global.u_copy_c`` bit 5 deleted failed it with that bit named (485 of 486 copy bits found), and the synthesized ``jr_cfg`` netlist checked against a record of the source without ``u_matrix`` failed the required list with that register named.
 A copy of a one-bit register has a flip-flop named ``value_q`` with no index, which the check takes as bit 0.
 On earlier RTL a ``jr_cal`` netlist without the flip-flop of its one-bit copies failed it with the six copies of ``u_busy`` and ``u_strobe`` named, and on the slice netlist a copy of the list in which ``u_cmd.u_decode.u_hold_valid`` was misspelt failed it with the misspelt name.
 
@@ -150,34 +149,33 @@ Layout
 ------
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
-The slice as a whole holds 812,807 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
+The slice as a whole holds 1,097,269 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
 ``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (see below).
 ``jr_enc`` is laid out alone and also as part of ``jr_evb``, which holds it.
 Each block goes to ``finish``: routed, filled and merged to GDS.
 The routed netlist is then checked for its triplicated registers and proved equal to the RTL of the block at the same size.
 Setup (``max``) and hold (``min``) slack are the worst over all path groups, recovery and removal included, after extraction, at the WC corner (SS, 0.63 V, 100 C) and the BC corner (FF, 0.77 V, 25 C).
 
-The table comes from one ``make pnr BUILD_DIR=build/pnrall PNR_JOBS=2 SYNTH_THREADS=2``, two blocks at a time with two threads each, on the RTL of the synthesis table.
-Earlier calls of ``make pnr`` on the same RTL, with one block at a time, gave the same figures apart from the times.
-The ``jr_bx_timer`` row comes from ``make pnr PNR_BLOCKS=jr_bx_timer`` after the change of its reset above.
-The ``jr_enc`` row comes from ``make pnr PNR_BLOCKS=jr_enc SYNTH_THREADS=2`` after the packer change, and the ``jr_evb`` row, whose unit holds the encoder, from ``make pnr PNR_BLOCKS=jr_evb SYNTH_THREADS=2`` on the final RTL.
-The ``jr_trig`` row comes from ``make pnr PNR_BLOCKS=jr_trig SYNTH_THREADS=2`` on the final RTL of the unit, at a load average of about 23.
-Each time is that of the flow alone, on a loaded machine.
+The table comes from three calls on the RTL with time of arrival, with two threads a block and at most two blocks at a time.
+``make pnr-jr_pix_region SYNTH_THREADS=2`` ran on commit ddd1e57, whose region RTL is the same as that of 9fddf60, and the synthesis of the region in ``make synth`` on 9fddf60 gave the same netlist.
+``make pnr PNR_BLOCKS="jr_core_col jr_evb jr_enc jr_cfg" PNR_JOBS=2 SYNTH_THREADS=2`` ran on 9fddf60 with that region layout, and ``make pnr PNR_BLOCKS="jr_trig jr_bx_timer jr_cmd jr_cal jr_out jr_mon" PNR_JOBS=2 SYNTH_THREADS=2`` on 2771ee8, whose RTL is that of 9fddf60.
+``make pnr-table`` with all eleven blocks printed the table from the results in place.
+Each time is that of the flow alone, on a machine shared with other builds and simulations.
 
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 block             cells   flops  area    WC setup WC hold BC setup BC hold faults copies equivalence time (s)
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
-``jr_pix_region`` 22,294  3,259  3,036   482      42      1148     9       0      -      proved      216
-``jr_core_col``   26,490  968    103,428 302      17      921      9       0      -      proved      146
-``jr_bx_timer``   379     55     49      1160     49      1303     11      0      pass   proved      41
-``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      101
-``jr_trig``       129,969 19,233 17,422  558      47      1025     12      0      pass   proved      717
-``jr_cfg``        5,094   861    701     481      29      661      20      0      pass   proved      119
-``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      112
-``jr_evb``        15,917  3,395  2,232   599      29      720      11      0      -      proved      438
-``jr_enc``        9,964   1,869  1,363   627      30      733      12      0      -      proved      90
-``jr_out``        8,500   1,906  1,529   72       32      467      15      0      -      proved      104
-``jr_mon``        10,775  2,504  1,525   444      44      1100     11      0      -      proved      97
+``jr_pix_region`` 31,111  3,878  4,074   446      27      1144     11      0      -      proved      259
+``jr_core_col``   29,762  976    134,376 338      39      921      9       0      -      proved      300
+``jr_bx_timer``   379     55     49      1160     49      1303     11      0      pass   proved      83
+``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      75
+``jr_trig``       129,969 19,233 17,422  558      47      1025     12      0      pass   proved      412
+``jr_cfg``        5,123   867    707     516      32      680      15      0      pass   proved      130
+``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      64
+``jr_evb``        19,527  4,023  2,712   572      26      707      12      0      -      proved      204
+``jr_enc``        13,377  2,412  1,797   635      29      738      12      0      -      proved      157
+``jr_out``        8,612   1,906  1,535   139      47      496      15      0      -      proved      80
+``jr_mon``        10,763  2,504  1,523   435      41      1028     12      0      -      proved      80
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and every block that holds copies kept them.
@@ -208,29 +206,29 @@ The region pins lie on M4 and M5 at its edges, where ``place_pins`` put them in 
 Ten bits of the region beat are constant in the region netlist (tie cells), so its views give them no timing arc, and the layout tool warns of them (STA-9716).
 
 The regions are placed by ``syn/place_regions.tcl`` in two columns of eight, region row 0 at the bottom, spread evenly over the core.
-With a core utilization of 63 % and an aspect ratio of 3.5, the die is 221.8 x 756.5 um, and the channels are 18.5 um wide beside the regions and 12.8 um high between them.
+With a core utilization of 63 % and an aspect ratio of 3.5, the die is 252.2 x 862.6 um, and the channels are 21.1 um wide beside the regions and 14.5 um high between them.
 Rows narrower than about 14 um beside a macro get no tap cells, so you should keep the side channels wider than that if you change the utilization.
 The column logic and its buffers stand in the channels.
-In the layout table the cells and area of ``jr_core_col`` include its 16 region macros, and its time excludes the region layout and the 58 s taken by its views.
+In the layout table the cells and area of ``jr_core_col`` include its 16 region macros, and its time excludes the region layout and the 140 s taken by its views.
 
 ===================================== ====================================
 figure                                value
 ===================================== ====================================
-region macros                         16 of 79.16 x 79.16 um, 100,261 um2
-standard cells, without fill and taps 26,474 cells, 2,681 um2
-repair buffers among them             22,805
-flip-flops                            968
-clock tree sinks of clk_bx            984 (968 flip-flops and 16 regions)
+region macros                         16 of 90.44 x 90.44 um, 130,867 um2
+standard cells, without fill and taps 29,746 cells, 2,948 um2
+repair buffers among them             26,058
+flip-flops                            976
+clock tree sinks of clk_bx            992 (976 flip-flops and 16 regions)
 clock tree sinks of clk_480           16 (the regions)
 ===================================== ====================================
 
-Most of the cells are buffers that the repair steps insert, 8,322 of them for hold (5,828 after clock tree synthesis and 2,494 after global routing).
-The Liberty view of a region carries its own clock tree delay in the hold time of each input, while a column port has a minimum delay of only 100 ps, so 4,847 hold buffers sit on the pixel inputs of the regions and 363 on their configuration inputs.
-Another 2,055 sit in front of column flip-flops and 971 in front of other column logic.
+Most of the cells are buffers that the repair steps insert, 10,256 of them for hold (6,110 after clock tree synthesis and 4,146 after global routing).
+The Liberty view of a region carries its own clock tree delay in the hold time of each input, while a column port has a minimum delay of only 100 ps, so most hold buffers sit on the region inputs.
+Counted by the first load past the hold and repair buffers, 5,839 hold buffers sit on the pixel inputs of the regions, 566 on their configuration inputs and 44 on their reset inputs, 2,325 in front of column flip-flops and 1,482 in front of other column logic.
 
-The worst setup path of clk_480 ends at ``rst_bx_ni`` of the regions (302 ps at WC), because the matrix reset has the 600 ps budget of the periphery inputs and also clears the region samplers.
-The worst setup path of clk_bx ends at the credit counter of ``jr_col_output``, which takes ``evb_col_credit_i`` from clk_480 (557 ps at WC).
-The worst hold paths end at the report adder of the first segment at WC (17 ps) and at the broadcast pad registers at BC (9 ps).
+The worst setup path of clk_480 ends at ``rst_bx_ni`` of the regions (338 ps at WC), because the matrix reset has the 600 ps budget of the periphery inputs and also clears the region samplers.
+The worst setup path of clk_bx ends at the first broadcast stage at the foot of the column (``u_bcast_foot.data_q``), which takes ``bcast_i`` from clk_480 (487 ps at WC).
+The worst hold paths end at the broadcast pad registers of the first segment, with 39 ps at WC and 9 ps at BC.
 The hold repair after clock tree synthesis stopped at its buffer limit with hold paths still open (RSZ-0508), and the repair after global routing inserted the rest.
 The routed column meets hold at both corners.
 The column holds no triplicated register, so it has no copy check.
@@ -240,28 +238,30 @@ The routed netlist is proved equal to the column RTL at 8 region rows, with the 
 Equivalence
 -----------
 
-``make equiv`` proves the synthesized netlists of ``jr_cmd``, ``jr_trig``, ``jr_out`` and ``jr_mon`` at full size equal to their RTL, and ``make pnr`` proves the routed netlist of each block at its slice size.
+``make equiv`` proves the synthesized netlists of ``jr_cmd``, ``jr_trig``, ``jr_evb``, ``jr_enc``, ``jr_out`` and ``jr_mon`` at full size equal to their RTL, and ``make pnr`` proves the routed netlist of each block at its slice size.
 The register file macro of ``jr_out`` is compared at its pins.
 
 Every unit is proved with the strict setting, in which the netlist must match every value of an x of the RTL.
 ``jr_mon`` and ``jr_trig`` index arrays whose depth is not a power of two (the 7-word banks of the fill histogram and the 80 places of the trigger read queue), and an earlier RTL read x past their end, which the strict setting could not prove within its budget.
 Both now keep every read in range by construction: the register read of the histogram takes word 0 for a bin past the last word of a bank, and the read queue reads and writes its places through a comparison with each place number.
 
-===================================== ============================== ================================= ========
-netlist                               target                         result                            time (s)
-===================================== ============================== ================================= ========
-``jr_cmd``, synthesized at full size  ``make equiv``                 proved equal                      4
-``jr_trig``, synthesized at full size ``make equiv``                 proved equal                      211
-``jr_out``, synthesized at full size  ``make equiv``                 proved equal, 1 macro at its pins 7
-``jr_mon``, synthesized at full size  ``make equiv``                 proved equal                      76
-``jr_enc``, synthesized at full size  ``make equiv EQ_UNITS=jr_enc`` proved equal                      4
-routed blocks of the slice            ``make pnr``                   see the layout table
-===================================== ============================== ================================= ========
+===================================== ============== ================================= ========
+netlist                               target         result                            time (s)
+===================================== ============== ================================= ========
+``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      3
+``jr_trig``, synthesized at full size ``make equiv`` proved equal                      66
+``jr_evb``, synthesized at full size  ``make equiv`` proved equal                      59
+``jr_enc``, synthesized at full size  ``make equiv`` proved equal                      7
+``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 4
+``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      43
+routed blocks of the slice            ``make pnr``   see the layout table
+===================================== ============== ================================= ========
 
-The other rows come from one ``make equiv SYNTH_THREADS=2``, which synthesized each unit again with its stages and then ran the proof, one unit at a time, and each time is that of the proof alone.
-The ``jr_trig`` row comes from ``make equiv-jr_trig SYNTH_THREADS=2`` on the final RTL of the unit, on a loaded machine.
-The ``jr_enc`` row comes from ``make equiv EQ_UNITS=jr_enc SYNTH_THREADS=2`` after the packer change, because the default list of ``make equiv`` leaves the encoder out.
-Copies of the routed ``jr_mon``, ``jr_trig`` and ``jr_core_col`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 9 s, 140 s and 9 s, and so did such a copy of the routed ``jr_enc`` netlist after the packer change, after 6 s.
+The table comes from one ``make equiv SYNTH_THREADS=2`` on commit 2771ee8, whose RTL is that of 9fddf60, which synthesized each unit again with its stages and then ran the proof, one unit at a time.
+Each time is that of the proof alone, on a machine shared with other builds.
+``jr_evb``, which holds the encoder, and ``jr_enc`` joined the list of ``make equiv`` with time of arrival, and an earlier ``make equiv EQ_UNITS="jr_enc jr_evb"`` on the same RTL proved them in 9 s and 96 s.
+Copies of the routed ``jr_pix_region``, ``jr_core_col``, ``jr_evb``, ``jr_enc`` and ``jr_cfg`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 7 s, 4 s, 9 s, 12 s and 3 s.
+On the RTL with streaming mode, such copies of the routed ``jr_mon`` and ``jr_trig`` netlists did so after 9 s and 140 s.
 
 What was not run
 ----------------
@@ -269,10 +269,11 @@ What was not run
 ==================================================== ==================================================================================================================
 item                                                 reason
 ==================================================== ==================================================================================================================
-Layout of the whole slice                            It holds 812,807 cells, far beyond what a block laid out whole can hold here.
-Flat synthesis of the full chip                      Some 195 million cells do not fit in 24 GiB, so the chip is built on abstracts.
+Layout of the whole slice                            It holds 1,097,269 cells, far beyond what a block laid out whole can hold here.
+Flat synthesis of the full chip                      Some 261 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
 Faulted netlists of every block                      A changed cell and a deleted copy flip-flop were run on this RTL for the blocks named above only.
+Gate-level tests on the RTL with time of arrival     ``make netlist-test`` was left out for lack of memory on a machine shared with other builds, so ``doc/gate_level.rst`` gives the results of the RTL with streaming mode.
 ==================================================== ==================================================================================================================
