@@ -283,7 +283,7 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
    * - scenario
      - what it covers
    * - ``toa_digital_phases``
-     - Digital injection into a pattern of pixels that gives regions of 1 to 16 hits, at every CAL_PHASE with every WINDOW_PHASE (144 injections, L = 32, four lanes), each triggered in the window that holds the injection's first sample, then one injection with ToA off. Each event must hold every injected pixel with ToA (CAL_PHASE - WINDOW_PHASE) mod 12, and the last one no TOA_PRESENT.
+     - Digital injection into six regions of each core column with 1, 3, 5, 9, 12 and 16 hits, at every CAL_PHASE with every WINDOW_PHASE (144 injections 24 BCs apart, L = 32, four lanes), each triggered in the window that holds the injection's first sample, then one injection with ToA off. Each event must hold every injected pixel with ToA (CAL_PHASE - WINDOW_PHASE) mod 12, and the last one no TOA_PRESENT.
    * - ``toa_analog_and_clusters``
      - Analog injection at CAL_AMP 600, 200, 100 and 70, each triggered in the window of its arrival, then 1,500 BCs of clusters at 60 kHz per pixel with WINDOW_PHASE = 3, so that timewalk moves hits across a window boundary. Every ToA must lie between the arrival phase and the front end's largest timewalk after it, the smallest amplitude must arrive later on average than the largest, and the clusters must show at least three ToA values.
    * - ``toa_every_pixel_one_bc``
@@ -295,15 +295,18 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
    * - ``toa_tag_timeout_records``
      - TAG_TIMEOUT = 40 and eight tags of regions with 16, 5 and 1 hits (four, two and one beats), four of them read and four left to time out. The TAG_TIMEOUT counts must equal the hits placed in the tags left unread, TAG_TIMEOUTS must read 4, and the four read tags must give their events (DR-24).
    * - ``toa_matrix_reset_mid_record``
-     - L = 16, all 16 pixels of the four lowest regions of each core column in one window, triggered and read at once, and a matrix reset of four BCs that starts 7 clk_480 cycles later in each of 36 rounds, across the drain of the four-beat records. A trigger that reaches the regions in BC *m* + 1, the first BC in which the matrix runs again, must give an event with MATRIX_RESET in its start and end, as its window lies before the reset. A hit in the first window that the matrix records after each reset, triggered and read, must be delivered with its phase, or with phase 1 when it rises in the window's first sample, which the matrix reads low. Every region of an event must be whole, and some event must lose records to the reset (DR-24).
+     - L = 16, all 16 pixels of the four lowest regions of each core column in one window, triggered and read at once, and a matrix reset of four to five BCs that starts 7 clk_480 cycles later in each of 36 rounds, across the drain of the four-beat records. Each reset ends in the cycle in which a register read of STATUS is released, and the read must still show STATUS.matrix_reset, as the periphery sees the matrix in reset up to phase 1 of BC *m* + 1. A trigger that reaches the regions in BC *m* + 1, the first BC in which the matrix runs again, must give an event with MATRIX_RESET in its start and end, as its window lies before the reset. A hit in the first window that the matrix records after each reset, triggered and read, must be delivered with its phase, or with phase 1 when it rises in the window's first sample, which the matrix reads low. Every region of an event must be whole, and some event must lose records to the reset (DR-24).
    * - ``toa_periphery_reset_mid_record``
      - The same traffic with a periphery reset of 20 BCs in six rounds, its start 23 clk_480 cycles later in each. Sync frames run up to the end of the reset and eight after it, and a TOT_CTRL write that sets ToA is the first command. A hit in the first window that the matrix records after the reset, stored with the reset value of TOT_CTRL and triggered at the reset latency, must be delivered with code 15 in an event with TOA_PRESENT.
    * - ``toa_slot_pool_full``
      - L = 100, all 16 pixels of four regions per core column hit every other BC and five pixels of one region hit in every BC, with a tenth of the hit BCs triggered, so four-row and two-row entries fill the pool of 24 slot rows. The fill must reach 24 rows, the pool must be seen full, BUFFER_FULL must count, and every region's fill must equal the model in every BC (DR-26).
    * - ``toa_stream_frame8``, ``_frame16``, ``_frame32``, ``_frame64``
-     - Streaming with ToA at each frame length, L = 16 + 8 code: clusters at 20 kHz per pixel with ToA cleared for 150 BCs in the middle, then all 16 pixels of two regions every 24 BCs. Some frame event must carry TOA_PRESENT, and some region must hold four slot rows or more.
+     - Streaming with ToA at each frame length, L = 16 + 8 code: clusters at 20 kHz per pixel with ToA cleared for 150 BCs in the middle, then all 16 pixels of two regions every 24 BCs. Some frame event must carry TOA_PRESENT, some region must hold four slot rows or more, and every placed hit must come once, in the frame event of its window at its window offset, with its phase.
    * - ``toa_random_7``, ``_19``, ``_31``
      - Twelve random steps on a fixed seed each, with ToA on from the start: clusters at 10 to 95 kHz, bursts of full regions every two to six BCs with up to 60% of BCs triggered, TOT_CTRL and ENC_CTRL writes (ToA on in four of five), LANES, SIZE_CAP and watermarks, SERVICE_RATIO with monitor words, and one matrix reset and one periphery reset alone at random steps, after which ToA is written on again.
+
+All 16 scenarios pass with seeds 1 and 2 (``make -f dv/top/top.mk top-suite SUITE=toa SEED=1``, and ``SEED=2``).
+Four of the checks were seen to fail once, each with a wrong expected value planted in a scratch copy of ``dv/top/scenarios_toa.cpp``: the fine phase of the injections, the records that a BUSY event keeps within the cap, the stored layout of the rows in ``toa_layout_writes_1_lane``, and the slot-row fill against the model.
 
 Reset sweeps
 ~~~~~~~~~~~~
