@@ -48,7 +48,7 @@ That call kept the timing abstracts of the region and the 96-row column, because
 They had been written by an earlier ``make synth-chip SYNTH_THREADS=2``, started on commit ddd1e57, whose matrix RTL is the same as that of 9fddf60.
 In that call ``make abstract-region`` took 24 s and ``make abstract-col96`` 873 s, and its chip run, which read the RTL of 9fddf60, gave the figures of the table apart from its time.
 The synthesized RTL of commit b6ac090 differs from that of 9fddf60 only in the formatting of the encoder sources (whitespace).
-``make synth-jr_enc synth-jr_evb`` and ``make synth-slice synth-chip SYNTH_THREADS=2`` on b6ac090 wrote netlists identical to those of the table, with the same figures and copy checks, so the figures on this page hold for b6ac090 too.
+``make synth-jr_enc synth-jr_evb`` and ``make synth-slice synth-chip SYNTH_THREADS=2`` on b6ac090 wrote netlists identical to those of the table, with the same figures and copy checks, and so did ``make pnr-synth-jr_enc pnr-synth-jr_evb`` for the netlists that layout starts from, so the figures on this page hold for b6ac090 too.
 
 =============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells     registers area       clk_480 clk_bx ports copies time (s)
