@@ -24,9 +24,10 @@ constexpr int kSmallBusyHigh = 1;
 constexpr int kSmallBusyLow = 0;
 constexpr int kTriggersAfterEventBcs = 400;
 
-// Bound on the whole-matrix event: a region sends at most two slot rows, and
-// a region row holds two regions
+// Bound on the whole-matrix event: a region sends at most two slot rows, four
+// with ToA, and a region row holds two regions
 constexpr int kBeatsPerRegionRow = 4;
+constexpr int kBeatsPerRegionRowToa = 8;
 constexpr int kEventBcsPerBeat = 2;
 
 struct WholeMatrix {
@@ -37,6 +38,7 @@ struct WholeMatrix {
   bool staggered = false;  // a quarter of the pixel columns in each BC, with long pulses
   int band_rows = 0;       // only the pixel rows below this one, when not 0
   double trigger_mhz = 0;  // random triggers through the event, when not 0
+  bool toa = false;        // ToA on in linear mode
 };
 
 // Events that answer the trigger sent in a command BC: those of its tag that
@@ -77,6 +79,10 @@ void whole_matrix(Harness& h, const WholeMatrix& setting) {
     h.write("BUSY_LOW", kSmallBusyLow);
     h.write("SERVICE_RATIO", 2);
     h.write("MON_CTRL", 1);
+  }
+  if (setting.toa) {
+    const RegisterMap& map = h.registers();
+    h.write("TOT_CTRL", static_cast<uint16_t>(map.by_name("TOT_CTRL").reset_value() | map.field("TOT_CTRL", "toa", 1)));
   }
   h.wait_commands();
   h.commands().set_read_delay(6);
@@ -140,7 +146,8 @@ void whole_matrix(Harness& h, const WholeMatrix& setting) {
 
   // Keep the random triggers going until the event has arrived, and for a while after it
   if (random_triggers) {
-    int64_t limit = h.bc() + kEventBcsPerBeat * h.core_cols() * h.region_rows() * kBeatsPerRegionRow + 4000;
+    int beats = setting.toa ? kBeatsPerRegionRowToa : kBeatsPerRegionRow;
+    int64_t limit = h.bc() + kEventBcsPerBeat * h.core_cols() * h.region_rows() * beats + 4000;
     while (events_of_trigger(h, first).empty() && h.bc() < limit && !h.scoreboard().hung()) {
       h.run_bcs(std::min(kProgressBcs, limit - h.bc()));
       h.progress("waiting for the whole-matrix event: " + std::to_string(h.commands().trigger_log().size()) +
@@ -243,10 +250,14 @@ std::vector<Scenario> full_matrix_scenarios() {
   band.band_rows = 2 * kPixelRowsPerRegion;
   WholeMatrix triggered{kLanesFour, false, 1};
   triggered.trigger_mhz = 1.0;
+  WholeMatrix triggered_toa = triggered;
+  triggered_toa.toa = true;
   return {{"whole_matrix_bc_full_chip", "full", [full](Harness& h) { whole_matrix(h, full); }, 2000000},
           {"bottom_band_bc_full_chip", "full", [band](Harness& h) { whole_matrix(h, band); }, 2000000},
           {"whole_matrix_bc_random_triggers", "full", [triggered](Harness& h) { whole_matrix(h, triggered); },
-           2000000}};
+           2000000},
+          {"whole_matrix_bc_random_triggers_toa", "full",
+           [triggered_toa](Harness& h) { whole_matrix(h, triggered_toa); }, 2000000}};
 }
 
 }  // namespace harness

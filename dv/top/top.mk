@@ -16,7 +16,7 @@
 # make -f dv/top/top.mk top-full-scenario     every pixel of the full 50 x 96 matrix hit in one triggered BC
 #                                             (FULL_SCENARIO=bottom_band_bc_full_chip: the two lowest region rows)
 # make -f dv/top/top.mk top-wide-scenario     every pixel of a 50 x 8 matrix hit in one BC under 1 MHz random triggers
-# make -f dv/top/top.mk top-tall-scenario     the same on the 2 x 96 slice
+# make -f dv/top/top.mk top-tall-scenario     the same on the 2 x 96 slice (TOA=1 for both: with ToA on)
 # make -f dv/top/top.mk top-selftest          lane receiver against a reference transmitter
 #
 # SIM=verilator or the team simulator (the default, see tools/). The 2 x 96
@@ -232,13 +232,14 @@ top-full-scenario:
 
 # The whole-matrix event under random triggers on the 50-column merge with
 # every column full, and on the full-height slice with every segment full
-WIDE_SCENARIO ?= whole_matrix_bc_random_triggers
+# (TOA=1: with ToA on, four beats per region)
+WIDE_SCENARIO ?= whole_matrix_bc_random_triggers$(if $(filter 1,$(TOA)),_toa)
 top-wide-scenario:
 	$(call TOP_BUILD,dv/top/jr_top_wide_scenarios.f,jr_top_wide_scenarios,$(FULL_MEMORY_LIMIT_KB))
 	$(call TOP_RUN,dv/top/jr_top_wide_scenarios.f,jr_top_wide_scenarios) +test=$(WIDE_SCENARIO) 2>&1 | \
 	  tee $(TOP_DIR)/$(SIM)/jr_top_wide_scenarios/run-$(WIDE_SCENARIO)-$(SEED).log
 
-TALL_SCENARIO ?= whole_matrix_bc_random_triggers
+TALL_SCENARIO ?= whole_matrix_bc_random_triggers$(if $(filter 1,$(TOA)),_toa)
 top-tall-scenario:
 	$(call TOP_BUILD,dv/top/jr_top_tall_scenarios.f,jr_top_tall_scenarios)
 	$(call TOP_RUN,dv/top/jr_top_tall_scenarios.f,jr_top_tall_scenarios) +test=$(TALL_SCENARIO) 2>&1 | \
