@@ -173,7 +173,7 @@ module tb_jr_cfg;
     end
     define(RegChipIdAddr, ACCESS_RO, '0, 16'h4A52);
     define(RegLatencyAddr, ACCESS_RW, 16'h03FF, 16'd500);
-    define(RegTotCtrlAddr, ACCESS_RW, 16'h00F3, 16'h0080);
+    define(RegTotCtrlAddr, ACCESS_RW, 16'h01F3, 16'h0080);
     define(RegWindowPhaseAddr, ACCESS_RW, 16'h000F, 16'h0000);
     define(RegLanesAddr, ACCESS_RW, 16'h0003, 16'h0002);
     define(RegSizeCapAddr, ACCESS_RW, 16'h0FFF, 16'd256);
@@ -374,6 +374,7 @@ module tb_jr_cfg;
     expected.latency = matrix_latency[9:0];
     expected.tot_mode = matrix_tot_ctrl[1] ? TOT_BINARY : tot_mode_e'(matrix_tot_ctrl[1:0]);
     expected.tot_knee = matrix_tot_ctrl[7:4];
+    expected.toa_enable = matrix_tot_ctrl[8];
     expected.window_phase = matrix_window_phase[3:0];
     return expected;
   endfunction
@@ -392,10 +393,11 @@ module tb_jr_cfg;
       matrix_checks++;
       if (matrix != matrix_expected()) begin
         fail($sformatf(
-             "matrix copy holds latency %0d mode %0d knee %0d phase %0d, expected %p",
+             "matrix copy holds latency %0d mode %0d knee %0d toa %0d phase %0d, expected %p",
              matrix.latency,
              matrix.tot_mode,
              matrix.tot_knee,
+             matrix.toa_enable,
              matrix.window_phase,
              matrix_expected()
              ));
@@ -540,6 +542,7 @@ module tb_jr_cfg;
     mode = stored[RegTotCtrlAddr][1] ? TOT_BINARY : tot_mode_e'(stored[RegTotCtrlAddr][1:0]);
     if ((periph.latency != stored[RegLatencyAddr][9:0]) || (periph.tot_mode != mode)
         || (periph.tot_knee != stored[RegTotCtrlAddr][7:4])
+        || (periph.toa_enable != stored[RegTotCtrlAddr][8])
         || (periph.window_phase != stored[RegWindowPhaseAddr][3:0])
         || (periph.lanes != stored[RegLanesAddr][1:0])
         || (periph.size_cap != stored[RegSizeCapAddr][11:0])
