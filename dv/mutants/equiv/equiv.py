@@ -5,6 +5,8 @@ Both copies of the module start from the same power-up state and one reset, see 
 inputs, and must give the same outputs. The registers of the two copies are exposed and
 asserted equal as well (except those named with --exclude), which makes the property
 inductive; --invariant adds SystemVerilog expressions over gold_<reg> and gate_<reg>.
+--assume restricts the proof to states that the rest of the chip lets the module reach, and
+the row's note must say why those are the only ones.
 """
 
 import argparse
@@ -59,6 +61,7 @@ def main():
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--exclude", action="append", default=[])
     parser.add_argument("--invariant", action="append", default=[])
+    parser.add_argument("--assume", action="append", default=[], help="constraint on reachable states")
     parser.add_argument("--expose", action="append", default=[], help="further wires to expose")
     parser.add_argument("--unchanged", action="store_true", help="miter the gold design with itself")
     arguments = parser.parse_args()
@@ -122,6 +125,8 @@ def main():
             lines.append(f"  always @* if (started) assert (gold_{plain(n)} == gate_{plain(n)});")
     for expression in arguments.invariant:
         lines.append(f"  always @* if (started) assert ({expression});")
+    for expression in arguments.assume:
+        lines.append(f"  always @* if (started) assume ({expression});")
     lines.append("endmodule")
     open(os.path.join(work, "miter_top.sv"), "w").write("\n".join(lines) + "\n")
 
