@@ -200,6 +200,7 @@ A mutant is a one-line fault planted in a copy of the RTL.
 A row is killed when that test fails, its cycle watchdog included.
 A build error, or a run past four times the time of the unchanged test (at least 60 s), is not a kill.
 A surviving row passes only with a note that starts with ``equivalent:`` or ``waived:``, and ``make mutants-equiv`` runs the miter proof of every equivalent row from ``dv/mutants/equiv/``.
+A miter can be limited to the states that the rest of the chip lets its module reach, and the row's note then gives that limit and its reason.
 
 ``dv/mutants/draw.py`` draws the rows, and the table is committed before any of them is run.
 The first draw took 30 rows by the unit shares of ``dv/mutants/units.txt``.
@@ -216,6 +217,18 @@ It takes the lines changed after the release 1.0 record and leaves out the two t
 That gives 212 candidate lines: 140 in the trigger unit, 33 in the pixel region, 25 in the encoder, 9 in the register unit and 5 in the event builder.
 The first draw had 30 rows for 1,407 candidate lines, counted on the RTL at each unit's draw, so the same proportion would give this one four or five rows, and it was given six.
 Each such draw is recorded with its seed in ``dv/mutants/draws.txt``, and the same range and seed cannot be drawn twice.
+
+The draw over time of arrival was made with this command:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --units dv/mutants/units.txt --table dv/mutants/mutants.csv \
+     --since 50296e5 --exclude 1fc54c1 --rows 8 --seed time-of-arrival
+
+It takes the lines that the commits after the ToA specification commit added or changed, and leaves out the encoder commit that only reformatted the packer and the coder (no candidate line depends on that exclusion, as the pool is the same without it).
+The register unit's ToA lines came with the specification commit itself, so they fall outside the range.
+That gives 119 candidate lines: 65 in the pixel region, 29 in the encoder and 25 in the event builder.
+The proportion of the first draw would give this pool two or three rows, and it was given eight, four of them control lines.
 
 .. list-table::
    :header-rows: 1
@@ -236,10 +249,15 @@ Each such draw is recorded with its seed in ``dv/mutants/draws.txt``, and the sa
      - 6
      - 0
      - 0
+   * - time-of-arrival lines
+     - 8
+     - 6
+     - 2
+     - 0
    * - total
-     - 36
-     - 31
-     - 4
+     - 44
+     - 37
+     - 6
      - 1
 
 The streaming rows and what caught each are listed below.
@@ -277,4 +295,53 @@ The streaming rows and what caught each are listed below.
      - ``tb_pix_region``
      - unknown ToT of two-beat entries in a streaming frame
 
-With ``JOBS=2`` on a shared machine, ``make mutants`` took about 8 minutes for the 36 rows and passed, and ``make mutants-equiv`` proved all four equivalent rows again in about a minute.
+The rows drawn over the time-of-arrival lines are listed below.
+Rows 42 and 44 survive their test and are equivalent, each shown by a miter proof of its module in ``dv/mutants/equiv/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 18 42
+
+   * - row
+     - fault
+     - test
+     - first failure or proof
+   * - 37
+     - ``jr_evb_drain.sv``, held beat flag loaded when the stage does not move
+     - ``tb_evb``
+     - held beats offered to the encoder (``record_held_quiet_a``), both seeds
+   * - 38
+     - ``jr_evb.sv``, field count of a column beat reads one pixel past the hitmap
+     - ``tb_evb``
+     - entry-last mark of a column beat (``col_entry_last_mark_a``), both seeds
+   * - 39
+     - ``jr_enc_pack.sv``, rest of a record reloaded when the input register holds the last part, not the first
+     - ``tb_enc``
+     - completion marks of the held part (``completes_decode_a``), every seed
+   * - 40
+     - ``jr_enc_code.sv``, record length with the field length subtracted
+     - ``tb_enc``
+     - coded record longer than its length (``record_length_a``), every seed
+   * - 41
+     - ``jr_region_lbuf.sv``, an entry freed at a beat with more to follow, and kept at its last
+     - ``tb_pix_region``
+     - occupancy and slot rows in use one above the model in the ToT test, every seed
+   * - 42
+     - ``jr_pix_window.sv``, late-part ToA of a window without a late rising step set to all ones
+     - none
+     - equivalent, because the value is chosen only when the window rises in its late part, where the search overwrites it; the miter compares the ToA wherever the window rises (``row42.sh``), and the same miter fails when the ToA is compared in every window
+   * - 43
+     - ``jr_region_lbuf.sv``, slot rows released for every entry slot except those of freed entries
+     - ``tb_pix_region``
+     - slot row released while unused (``slot_release_used_a``), every seed
+   * - 44
+     - ``jr_region_lbuf.sv``, read rank of an entry at exactly half the label range from the reference taken as early
+     - none
+     - equivalent in every state the chip can reach (``row44.sh``), see below
+
+Row 44 changes the read order only when two triggered entries of the read tag hold labels exactly 1,024 BCs apart.
+The matrix timestamp is free running, a tag names the windows of one frame of at most 64 BCs (one window in triggered mode), the trigger unit does not issue a tag again before its read, and a region holds no entry of a tag once the read of that tag is done, so the labels of one tag lie within 64 BCs.
+The miter of ``jr_region_lbuf`` assumes that state and proves both copies equal from one reset, at four entries and six slot rows, the size of the region proof.
+With the half range in that assumption replaced by 512 BCs, the induction fails, so the proof rests on that condition alone.
+
+With ``JOBS=2`` on a shared machine, ``make mutants`` took about 3 minutes for the 44 rows and passed (37 killed, 6 equivalent and 1 waived), and ``make mutants-equiv`` proved all six equivalent rows in 75 s.
