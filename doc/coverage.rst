@@ -341,7 +341,8 @@ Rows 42 and 44 survive their test and are equivalent, each shown by a miter proo
 
 Row 44 changes the read order only when two triggered entries of the read tag hold labels exactly 1,024 BCs apart.
 The matrix timestamp is free running, a tag names the windows of one frame of at most 64 BCs (one window in triggered mode), the trigger unit does not issue a tag again before its read, and a region holds no entry of a tag once the read of that tag is done, so the labels of one tag lie within 64 BCs.
-The miter of ``jr_region_lbuf`` assumes that state and proves both copies equal from one reset, at four entries and six slot rows, the size of the region proof.
+The miter of ``jr_region_lbuf`` assumes that state and proves both copies equal from one reset, at four entries and six slot rows, the size of the region proof, in about 10 s.
+It was also run once at the chip's 24 entries and 24 slot rows (``ENTRIES=24 SLOT_ROWS=24 bash dv/mutants/equiv/row44.sh``), which passed in about 7 minutes and is left out of ``make mutants-equiv`` for its time.
 With the half range in that assumption replaced by 512 BCs, the induction fails, so the proof rests on that condition alone.
 
 With ``JOBS=2`` on a shared machine, ``make mutants`` took about 3 minutes for the 44 rows and passed (37 killed, 6 equivalent and 1 waived), and ``make mutants-equiv`` proved all six equivalent rows in 75 s.
