@@ -87,11 +87,18 @@ void Model::Impl::reset_registers() {
   for (const RegisterField& field : kStoredRegisters) regs[field.address] = field.reset;
   mon_data_hi = 0;
   periph_latency = regs[kRegLatency];
-  int64_t bc = std::max<int64_t>(matrix_bc + 1, 0);
-  set_matrix_value(matrix_latency, bc, regs[kRegLatency]);
-  set_matrix_value(matrix_tot_ctrl, bc, regs[kRegTotCtrl]);
-  set_matrix_value(matrix_phase, bc, regs[kRegWindowPhase]);
+  reset_matrix_config(std::max<int64_t>(matrix_bc + 1, 0));
   monitor_enabled = false;
+}
+
+// The matrix's copy of LATENCY, TOT_CTRL and WINDOW_PHASE is cleared with the registers, so the regions
+// use the reset values from the BC in which rst_480_ni falls
+void Model::Impl::reset_matrix_config(int64_t bc) {
+  for (const RegisterField& field : kStoredRegisters) {
+    if (field.address == kRegLatency) set_matrix_value(matrix_latency, bc, field.reset);
+    if (field.address == kRegTotCtrl) set_matrix_value(matrix_tot_ctrl, bc, field.reset);
+    if (field.address == kRegWindowPhase) set_matrix_value(matrix_phase, bc, field.reset);
+  }
 }
 
 int Model::Impl::matrix_value(const std::vector<std::pair<int64_t, int>>& history, int64_t bc) const {
@@ -118,10 +125,16 @@ void Model::Impl::capture_reports(int64_t bc) {
   bool in_reset = periph_in_reset(timing::kEdgesPerBc * bc + timing::kReportCapturePhase);
   bool cleared = occupancy_cleared(bc);
 
-  // A matrix reset clears the reports still on their way to the periphery, like the samples
+  // A matrix reset clears the reports still on their way to the periphery, like the samples, and a
+  // periphery reset every report of the BCs before the matrix saw it
   while (!matrix_reports.empty() && matrix_reports.front().bc <= bc) {
     const MatrixReport& report = matrix_reports.front();
-    if (!in_reset && !cleared) columns[report.column].counters[report.counter] += report.amount;
+    bool before_reset = false;
+    for (const Interval& reset : periph_resets) {
+      int64_t seen_bc = ceil_div(reset.from, timing::kEdgesPerBc) + timing::kPeriphResetSeenBcs;
+      if (reset.from <= timing::kEdgesPerBc * bc && report.bc - timing::kReportCaptureBcs < seen_bc) before_reset = true;
+    }
+    if (!in_reset && !cleared && !before_reset) columns[report.column].counters[report.counter] += report.amount;
     matrix_reports.pop_front();
   }
   while (!occupancy_samples.empty() && occupancy_samples.front().first <= bc) {
@@ -315,8 +328,9 @@ bool Model::Impl::matrix_dead(int64_t bc, int64_t seen_edge) const {
 // The matrix sees the periphery in reset in this BC, so no read is issued for its broadcast
 bool Model::Impl::periph_holds_matrix(int64_t bc, int64_t seen_edge) const {
   for (const Interval& reset : periph_resets) {
+    int64_t from_bc = ceil_div(reset.from, timing::kEdgesPerBc) + timing::kPeriphResetSeenBcs;
     int64_t end_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetMatrixRunBcs;
-    if (reset.from <= seen_edge && bc >= floor_div(reset.from, timing::kEdgesPerBc) && bc < end_bc) return true;
+    if (reset.from <= seen_edge && bc >= from_bc && bc < end_bc) return true;
   }
   return false;
 }
@@ -411,7 +425,9 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   block_queue.clear();
   busy_state = busy_out = false;
   next_decision_edge = kNever;
-  triggers.clear();
+  // Triggers already in the column delay line still reach the regions while the matrix runs
+  int64_t last_run_bc = ceil_div(edge, timing::kEdgesPerBc) + timing::kPeriphResetSeenBcs - 1;
+  while (!triggers.empty() && triggers.back().broadcast_bc > last_run_bc) triggers.pop_back();
   config_steps.clear();
   view_steps.clear();
   last_step_bc = -1;
@@ -458,9 +474,13 @@ void Model::Impl::end_periph_reset(int64_t edge) {
 void Model::Impl::step_edge(int64_t edge) {
   now = edge;
 
-  // Close the BC for the monitor, then run the matrix BC that ends at this edge
+  // Close the BC for the monitor, then run the matrix BC that ends at this edge. A periphery reset that
+  // falls in its last phase has already cleared the configuration it uses.
   if (edge % timing::kEdgesPerBc == 0) {
     start_bc(edge);
+    for (const Interval& reset : periph_resets) {
+      if (reset.from == edge) reset_matrix_config(edge / timing::kEdgesPerBc - 1);
+    }
     matrix_step(edge / timing::kEdgesPerBc - 1);
     capture_reports(edge / timing::kEdgesPerBc);
   }
@@ -669,7 +689,9 @@ int Model::tags_pending() const {
   return static_cast<int>(impl_->read_register(kRegTagsPending, impl_->now, false));
 }
 
-int Model::entries_used(int core_col, int region, int64_t bc) const { return impl_->region_fill(core_col, region, bc, false); }
+int Model::entries_used(int core_col, int region, int64_t bc) const {
+  return impl_->region_fill(core_col, region, bc, false);
+}
 
 int Model::slot_rows_used(int core_col, int region, int64_t bc) const {
   return impl_->region_fill(core_col, region, bc, true);
