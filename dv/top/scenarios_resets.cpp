@@ -1,6 +1,8 @@
 // Reset start sweeps
 
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "scenario_helpers.h"
 #include "scenarios.h"
@@ -157,10 +159,95 @@ void periphery_reset_offset(Harness& h, int offset, int phase) {
   conclude(h);
 }
 
+// TOT_CTRL at its reset value with the ToA bit set or cleared
+uint16_t tot_ctrl_with_toa(Harness& h, bool toa) {
+  const RegisterMap& map = h.registers();
+  uint16_t value = map.by_name("TOT_CTRL").reset_value();
+  value &= static_cast<uint16_t>(~map.field("TOT_CTRL", "toa", 0xFFFF));
+  return static_cast<uint16_t>(value | map.field("TOT_CTRL", "toa", toa ? 1 : 0));
+}
+
+// Pixels held high through the release of a matrix reset, at every
+// WINDOW_PHASE, with ToA on in every second round. Each pulse rises before
+// rst_bx_ni falls and falls in BC m + 8, where BC m starts at the clk_bx edge
+// that first samples the rise, and each pixel pulses again in window m + 20.
+// Windows m + 1 to m + 3 and m + 20 are triggered and read, and the events
+// are compared with the model as they arrive.
+void matrix_reset_pulse_held_phases(Harness& h) {
+  constexpr int kHeldFallBc = 8;
+  constexpr int kLaterWindow = 20;
+  setup(h, kShortLatency, kLanesFour);
+  h.commands().set_read_delay(30);
+  const std::vector<std::pair<int, int>> pixels = {
+      {region_pixel_col(0, 0, 5), region_pixel_row(0, 5)},
+      {region_pixel_col(1, 3, 10), region_pixel_row(3, 10)},
+      {region_pixel_col(0, 10, 15), region_pixel_row(10, 15)},
+      {region_pixel_col(1, 15, 0), region_pixel_row(15, 0)},
+  };
+  std::string summary;
+
+  for (int phase = 0; phase < kEdgesPerBc; phase++) {
+    bool toa = phase % 2 == 1;
+    write_registers(h, {{"WINDOW_PHASE", static_cast<uint16_t>(phase)}, {"TOT_CTRL", tot_ctrl_with_toa(h, toa)}});
+    int errors = h.errors();
+    size_t received_before = h.scoreboard().received().size();
+
+    // Reset, held pulses, later pulses and triggers
+    int64_t from_bc = h.commands().frame_start_bc_at_or_after(h.bc() + 40);
+    int64_t from = kEdgesPerBc * from_bc + 3;
+    int64_t to = kEdgesPerBc * (from_bc + 20) + 6;
+    int64_t release_bc = (to + kEdgesPerBc - 1) / kEdgesPerBc;
+    h.matrix_reset(from, to);
+    for (auto [col, row] : pixels) {
+      h.pulse(col, row, kEdgesPerBc * (from_bc - 2) + 4, kEdgesPerBc * (release_bc + kHeldFallBc) + 5);
+      h.hit(col, row, release_bc + kLaterWindow, 2);
+    }
+    std::vector<int64_t> windows = {release_bc + 1, release_bc + 2, release_bc + 3, release_bc + kLaterWindow};
+    for (int64_t window : windows) h.commands().trigger_at(window + kShortLatency, -1);
+    run_to_bc(h, release_bc + kLaterWindow + kShortLatency + 120);
+
+    // Report the hits of each triggered window
+    std::string outcome;
+    const auto& received = h.scoreboard().received();
+    for (int64_t window : windows) {
+      std::string name = "m+" + std::to_string(window - release_bc);
+      int tag = -1;
+      for (const auto& record : h.commands().trigger_log()) {
+        if (record.window == window) tag = record.tag;
+      }
+      auto event = std::find_if(received.begin() + static_cast<std::ptrdiff_t>(received_before), received.end(),
+                                [tag](const ReceivedEvent& item) { return item.tag == tag && !item.tag_unknown; });
+      if (!h.check(tag >= 0 && event != received.end(), "WINDOW_PHASE " + std::to_string(phase) + ", window " +
+                                                             name + ": no event received")) {
+        continue;
+      }
+      std::string codes;
+      for (const auto& hit : event->hits) {
+        codes += (codes.empty() ? "" : ",") + std::to_string(hit.tot);
+        if (event->toa_present) codes += "/" + std::to_string(hit.toa);
+      }
+      if (!codes.empty()) codes = (event->toa_present ? " (ToT/ToA " : " (ToT ") + codes + ")";
+      outcome += " " + name + ": " + std::to_string(event->hits.size()) + " hits" + codes +
+                 (event->matrix_reset_start ? " MR-start" : "") + (event->matrix_reset_end ? " MR-end" : "") +
+                 (event->toa_present ? " TOA" : "") + ";";
+    }
+    std::string line = "WINDOW_PHASE " + std::to_string(phase) + (toa ? ", ToA on," : ", ToA off,") + outcome +
+                       (h.errors() == errors ? " no error" : " " + std::to_string(h.errors() - errors) + " errors");
+    h.progress(line);
+    summary += "\n  " + line;
+  }
+
+  h.drain();
+  h.check_counters();
+  h.check(h.commands().directed_triggers_missed() == 0, "a directed trigger was placed too late");
+  h.progress("held pulses through the matrix reset release:" + summary);
+}
+
 }  // namespace
 
 std::vector<Scenario> reset_sweep_scenarios() {
   std::vector<Scenario> list;
+  list.push_back({"matrix_reset_pulse_held_phases", "resets", matrix_reset_pulse_held_phases, 50000});
   for (int phase : kMatrixPhases) {
     for (int offset = 0; offset <= kLastOffset; offset++) {
       list.push_back({"matrix_reset_offset" + std::to_string(offset) + "_phase" + std::to_string(phase), "resets",
