@@ -189,6 +189,9 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``matrix_reset_release_phases``
      - resets
      - 24 matrix resets of ten BCs under 30 kHz clusters at L = 16, each first sampled at one of the 12 clk_480 phases and released at the same phase and at the mirrored one (11 minus it), so every release phase comes twice. Around each start, three owner reads are due on the broadcast in phase 10 of the BC before, the BC of and the BC after the start, and five triggers name the windows from *m* - 1 to *m* + 3 around the BC *m* that starts at the clk_bx edge first sampling the release. The event of each of these reads must carry MATRIX_RESET in its end only when the read is issued up to the edge that first samples the fall, counting from the release of its read command, and in its start and end otherwise. Monitor words run throughout and MON_CLEAR follows each reset. Every event, monitor word, counter and cycle of ``busy_o`` must equal the model.
+   * - ``matrix_reset_pulse_held_phases``
+     - resets
+     - Twelve matrix resets of 20 BCs at L = 100, one at each WINDOW_PHASE, with TOT_CTRL.toa set in every second one. Four pixels in four regions of both core columns are held high from two BCs before the reset until BC *m* + 8, where BC *m* starts at the clk_bx edge first sampling the release, and pulse again in window *m* + 20. Windows *m* + 1 to *m* + 3 and *m* + 20 are triggered and read. Every event, counter and cycle of ``busy_o`` must equal the model, and the hits of each window are printed for each phase.
    * - ``periphery_reset_release_phases``
      - resets
      - Twelve periphery resets of 44 clk_480 cycles under 20 kHz clusters, one from each clk_480 phase, so they end in every phase. After each, the host locks again, reads STREAM_CTRL, sets L = 16, sends a BC reset and triggers six BCs five apart, each with a hit, and at least five of their events must reach the host and equal the model.
@@ -389,6 +392,8 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
      - ``matrix_reset_release``, ``periphery_reset_release``
    * - a matrix reset first sampled at each clk_480 phase and released at each, with a read issued at the edge that first samples it
      - ``matrix_reset_release_phases``
+   * - a pixel held high through the release of a matrix reset, at each WINDOW_PHASE
+     - ``matrix_reset_pulse_held_phases``
    * - a periphery reset released at each clk_480 phase, and events after it
      - ``periphery_reset_release_phases``
    * - frame events of 8, 16, 32 and 64 BCs on 1, 2 and 4 lanes
