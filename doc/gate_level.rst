@@ -28,7 +28,7 @@ Results, logs and netlists go to ``build/netlist/``.
    * - ``netlist-reset``
      - the reset test on the slice netlist
    * - ``netlist-flow``
-     - one triggered and two streaming top-level scenarios with the periphery netlists
+     - one triggered, one time-of-arrival and two streaming top-level scenarios with the periphery netlists
    * - ``netlist-upset``
      - the forced upsets with the periphery netlists, one copy of every site in triggered and in streaming mode, and the eight negative controls
    * - ``netlist-upset-rtl``
@@ -56,6 +56,9 @@ You can set these variables on the command line.
    * - ``NETLIST_SCENARIO``
      - ``e2e_low_rate_4_lanes``
      - Triggered scenario of the top-level harness for ``netlist-flow``.
+   * - ``NETLIST_TOA_SCENARIOS``
+     - ``toa_layout_writes_1_lane``
+     - Time-of-arrival scenarios for ``netlist-flow``, each a step of its own.
    * - ``NETLIST_STREAM_SCENARIOS``
      - ``stream_frame16_4_lanes stream_last_window_frame16``
      - Streaming scenarios for ``netlist-flow``, each a step of its own.
@@ -137,6 +140,8 @@ Synthesis places element 0 of such an array in the most significant bits, as a b
      - stimulus
    * - ``e2e_low_rate_4_lanes``
      - Triggered mode on four lanes with clusters at 10 kHz per pixel and random triggers at 1 MHz (LATENCY 100, reads 40 BCs after their triggers), for 1,500 BCs.
+   * - ``toa_layout_writes_1_lane``
+     - Triggered mode on one lane at LATENCY 32 with the monitor on. TOT_CTRL and ENC_CTRL are written during traffic through every combination of ToT mode, ToA enable and ToT suppression, one setting changing at a time and then in reverse order (24 settings, 90 BCs of traffic after each). Each hit's ToA away from the writes is checked against the setting its row took, and the slot rows in use of every region against the model.
    * - ``stream_frame16_4_lanes``
      - Streaming mode with 16-BC frames at LATENCY 36 on four lanes, clusters at 60 kHz per pixel and the monitor on, for 1,200 BCs. The stream is then left and read out, and every region must be empty at the end.
    * - ``stream_last_window_frame16``
@@ -304,8 +309,48 @@ The drain at the end of the stream waits for that event until the scoreboard wat
 Results
 -------
 
+With time of arrival
+~~~~~~~~~~~~~~~~~~~~
+
+On the RTL with time of arrival (commit 1905d40), ``make netlist-reset`` and ``make netlist-flow SYNTH_THREADS=2`` were run with seed 1, side by side, on a machine shared with other jobs.
+The reset test took the slice netlist of ``make synth`` (``build/synth/slice/net.v``, 1,097,269 cells, 155,053 of them registers), which is the netlist of the synthesis table of ``doc/implementation.rst``.
+``netlist-flow`` synthesized the five periphery netlists again, and every copy check passed: ``jr_bx_timer`` 277 cells (55 registers), ``jr_cmd`` 2,583 (454), ``jr_trig`` 105,731 (19,233) with 18,633 copy bits in 26 registers, ``jr_cfg`` at two core columns 4,101 (867) with 486 copy bits, the ToA enable bit included, and ``jr_cal`` 1,207 (211).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - step
+     - result
+     - time (s)
+   * - reset from X, slice netlist (``make netlist-reset``)
+     - pass, every output known for 64 BCs after reset
+     - 8
+   * - harness build with the periphery netlists
+     - pass
+     - 21
+   * - ``e2e_low_rate_4_lanes``
+     - pass, 45 events equal to the model over 2,290 BCs
+     - 324
+   * - ``toa_layout_writes_1_lane``
+     - pass, 384 events with 4,358 hits and 2,659 monitor words equal to the model over 3,991 BCs, and the slot rows in use of every region equal to the model in all 120,960 samples
+     - 617
+   * - ``stream_frame16_4_lanes``
+     - pass, 77 frame events with 1,120 hits and 1,234 monitor words equal to the model, every region empty at the end
+     - 321
+   * - ``stream_last_window_frame16``
+     - pass, 52 frame events with 84 hits equal to the model
+     - 244
+
+``netlist-synth-slice``, the upset build, every upset run of ``netlist-upset`` and ``netlist-upset-rtl`` were not run again on the RTL with time of arrival, because the upset build needs 14 GB on a machine shared with other builds.
+Their results below are those of the RTL with streaming mode.
+Since then the RTL of the five units with triplicated registers has changed only by the ToA enable bit of ``jr_cfg``, which the upset sites do not include.
+That bit lies below the LATENCY field in the word of ``u_cfg.u_global``, so the field moved up by one bit, and the upset test, which reads the field in copy a before it forces a bit, will fail that check if its position is stale.
+
+With streaming mode
+~~~~~~~~~~~~~~~~~~~
+
 The results below come from seed 1 on the RTL with streaming mode, which holds the read queue change of ``jr_trig_queue`` (an owner read starts no earlier than the BC after it entered the queue) and the packer completion change of ``jr_enc_pack``.
-They were not taken again on the RTL with time of arrival, which changed the region, the event builder, the encoder and the ToA enable bit of ``jr_cfg``, so neither the slice netlist of the reset test nor the ``jr_cfg`` netlist of the harness runs holds time of arrival.
 The netlists were synthesized before the last change of ``jr_trig_stream``, which moves the stream's phase decode for timing and changes no behaviour, so the ``jr_trig`` netlist predates it.
 The steps of ``make netlist-test`` were started one at a time on a machine shared with other jobs, so that the upset build started only once enough memory was free.
 They were ``make netlist-prepare``, ``make -o netlist-prepare netlist-flow``, ``make netlist-synth-slice``, ``make netlist-reset`` and ``make -o netlist-prepare netlist-upset-build``, and then the ten upset runs of ``netlist-upset`` four at a time (``make -k -j 4 -o netlist-upset-build``), the two controls that were stopped in the run before first.

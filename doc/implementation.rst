@@ -49,6 +49,7 @@ They had been written by an earlier ``make synth-chip SYNTH_THREADS=2``, started
 In that call ``make abstract-region`` took 24 s and ``make abstract-col96`` 873 s, and its chip run, which read the RTL of 9fddf60, gave the figures of the table apart from its time.
 The synthesized RTL of commit b6ac090 differs from that of 9fddf60 only in the formatting of the encoder sources (whitespace).
 ``make synth-jr_enc synth-jr_evb`` and ``make synth-slice synth-chip SYNTH_THREADS=2`` on b6ac090 wrote netlists identical to those of the table, with the same figures and copy checks, and so did ``make pnr-synth-jr_enc pnr-synth-jr_evb`` for the netlists that layout starts from, so the figures on this page hold for b6ac090 too.
+The synthesized RTL of commit 1905d40 is that of b6ac090.
 
 =============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells     registers area       clk_480 clk_bx ports copies time (s)
@@ -277,5 +278,5 @@ Hold in synthesis                                    Synthesis times setup only.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
 Faulted netlists of every block                      A changed cell and a deleted copy flip-flop were run on this RTL for the blocks named above only.
-Gate-level tests on the RTL with time of arrival     ``make netlist-test`` was left out for lack of memory on a machine shared with other builds, so ``doc/gate_level.rst`` gives the results of the RTL with streaming mode.
+Upset tests on the RTL with time of arrival          The upset build of ``make netlist-test`` was left out for lack of memory on a machine shared with other builds, so ``doc/gate_level.rst`` gives its results on the RTL with streaming mode.
 ==================================================== ==================================================================================================================
