@@ -702,12 +702,16 @@ void saturation_caps(Harness& h) {
   });
   h.commands().set_read_delay(4);
 
-  // Events whose read was taken in the first BCs after a write may still have the cap before it
+  // Events follow the triggers one for one, and an event whose trigger came before the write was
+  // released may have been read under the cap before it, however late it arrives
   std::set<int> cuts;
   for (int cap = 0; cap <= 8; cap++) {
-    write_in_traffic(h, "SIZE_CAP", static_cast<uint16_t>(cap));
+    int64_t released = write_in_traffic(h, "SIZE_CAP", static_cast<uint16_t>(cap));
     h.run_bcs(3 * kPeriod);
-    size_t first_event = h.scoreboard().received().size();
+    size_t first_event = 0;
+    for (const auto& trigger : h.commands().trigger_log()) {
+      if (trigger.command_bc <= released) first_event++;
+    }
     run_traffic(h, 400);
 
     // A BUSY event keeps the records that end within the cap, whole
