@@ -124,7 +124,7 @@ Keep exclusions to code that cannot run in simulation, never to code that the te
 
    * - waiver
      - reason
-   * - skip ``model/test/test_model``, ``model/test/test_model_random``
+   * - skip ``model/test/test_model``, ``model/test/test_model_random``, ``model/test/test_model_toa``
      - The reference model self-tests run around an empty top and hold no design code.
    * - skip ``unit/core_col/tb_core_col_96``
      - The full-height column runs the same modules as ``tb_core_col`` and ``tb_core_col_8`` with more segments, and its coverage build passed 3.7 GB of memory within 90 s of conversion.
@@ -136,10 +136,10 @@ Keep exclusions to code that cannot run in simulation, never to code that the te
 Results
 -------
 
-The figures below come from the coverage step of one ``.ci/run`` (``make ci JOBS=8``) on a clean checkout with an empty home folder, on an 8-core machine that was running other long simulations at the same time (load average 15 to 25).
-The checkout held the final RTL, and the reference model and the scenarios before the last model change (the cycle of a register read's reply word) and the scenario added with it.
-All 17 tests were built and run side by side with the other CI steps, and the step took 40 minutes from the first build to the report, 26 of them for the Verilator build of the top-level harness.
-The top-level test ran all 150 scenarios of seed 1 in its eight suites, and every test passed.
+The figures below come from the coverage step of one ``.ci/run`` (``make ci JOBS=8``) on a clean checkout with an empty home folder, on an 8-core machine that was running other long simulations at the same time (load average 8 to 20).
+The checkout held the RTL with time of arrival as released, and the scenarios before the held-pulse matrix reset scenario and the last fix of the size-cap check of ``toa_saturation_caps_1_lane``.
+The step took 42 minutes from the first build to the report, 22 of them for the Verilator build of the top-level harness.
+The top-level test ran all 167 scenarios of seed 1 in its nine suites, and every test passed, but the report failed because the new model self-test ``test_model_toa`` wrote no coverage data and was not yet skipped; the skip has been added since, and the figures below are those of that report.
 
 .. list-table::
    :header-rows: 1
@@ -149,11 +149,11 @@ The top-level test ran all 150 scenarios of seed 1 in its eight suites, and ever
      - lines
      - branches
    * - ``rtl/matrix``
-     - 588 of 588 (100%)
-     - 201 of 201 (100%)
+     - 636 of 636 (100%)
+     - 218 of 218 (100%)
    * - ``rtl/periph``
-     - 2,101 of 2,101 (100%)
-     - 900 of 902 (99.7%)
+     - 2,148 of 2,148 (100%)
+     - 915 of 917 (99.7%)
    * - ``rtl/lib``
      - 69 of 69 (100%)
      - 34 of 34 (100%)
@@ -161,11 +161,11 @@ The top-level test ran all 150 scenarios of seed 1 in its eight suites, and ever
      - 8 of 8 (100%)
      - 6 of 6 (100%)
    * - total
-     - 2,766 of 2,766 (100%)
-     - 1,141 of 1,143 (99.8%)
+     - 2,861 of 2,861 (100%)
+     - 1,173 of 1,175 (99.8%)
 
 Both figures meet the goal of 90%.
-The same two branch arms as in release 1.0 are left, both in ``jr_enc_pack.sv``.
+The same two branch arms as in release 1.0 are left, both in ``jr_enc_pack.sv``, whose lines moved with time of arrival.
 
 .. list-table::
    :header-rows: 1
