@@ -759,6 +759,7 @@ Its region records are coded in order until the first record whose coded bits wo
 That record and every later record of the event are dropped, their beats are still drained from the columns, and their hits are counted TRUNCATED in their core column.
 A record is kept or dropped whole, with all its beats, and its hits are counted once, as delivered, TRUNCATED or TAG_TIMEOUT.
 The event end carries the TRUNCATED flag when at least one record was dropped.
+In a clustered event the cap keeps or drops items of runs instead of records (`Size cap and counting`_).
 Lane backpressure therefore reaches the columns only through full FIFOs.
 
 Output data
@@ -788,7 +789,7 @@ Unused payload bits are 0.
      - [9:8] lane index, [11:10] LANES.count, [31:16] alignment sequence number
    * - event start
      - 0x78
-     - [13:8] tag, [27:16] BCID, [28] BUSY, [29] TAG_UNKNOWN, [30] MATRIX_RESET, [31] TOT_PRESENT, [32] STREAM, [34:33] frame length code, [35] TOA_PRESENT
+     - [13:8] tag, [27:16] BCID, [28] BUSY, [29] TAG_UNKNOWN, [30] MATRIX_RESET, [31] TOT_PRESENT, [32] STREAM, [34:33] frame length code, [35] TOA_PRESENT, [36] CLUSTERED
    * - event end
      - 0xB4
      - [13:8] tag, [31:16] number of hits in the data, [38:32] valid bits of the last data block (0 when there is none), [40] TRUNCATED, [41] MATRIX_RESET, [42] TAG_UNKNOWN, [59:44] number of data blocks
@@ -797,6 +798,7 @@ Unused payload bits are 0.
      - [15:8] kind (0x01 register read, 0x02 monitor word), [31:16] index, [63:32] value
 
 TOT_PRESENT is the inverse of ENC_CTRL.tot_suppress, and TOA_PRESENT is TOT_CTRL.toa, both sampled with BUSY.
+CLUSTERED is ENC_CTRL.cluster, sampled with BUSY, and 0 in the event of a frame (`Cluster compression`_).
 STREAM is set in the event of a frame (`Streaming mode`_), whose BCID field holds the BCID of the frame's first window and whose frame length code is the latched FRAME_LENGTH.code of the frame (frame length 8 x 2^code); both are 0 in every other event.
 The number of hits counts the hits in the sent data, saturating at 65,535.
 
@@ -808,7 +810,7 @@ Stream bit *j* of a data block is payload bit *j* mod 64, so the first bit of th
 Multi-bit fields are written most significant bit first.
 The last data block is padded with zeros, and the event end gives the number of valid bits in it.
 
-The stream is a sequence of region records, one per region with hits, in the order of the event: core columns in ascending order, and within a core column regions in ascending *q*.
+In an event without the CLUSTERED flag the stream is a sequence of region records, one per region with hits, in the order of the event: core columns in ascending order, and within a core column regions in ascending *q*.
 An entry gives one record, whatever its number of beats.
 In a frame event a region gives one record per window with hits, in ascending window offset, and the step of 0 codes every record of the region after its first.
 
@@ -842,6 +844,7 @@ In a frame event a region gives one record per window with hits, in ascending wi
      - Only when TOA_PRESENT. The ToA of each hit pixel in ascending pixel order, 15 for a hit stored without ToA.
 
 Stored fields that the event does not send are dropped, so a record carries ToT, ToA, both or neither, and its coded size depends only on its hitmap, its place in the event and the event's flags.
+A clustered event sends run records instead (`Run records`_).
 
 The hitmap tree splits the 16 pixels in halves four times: pixels 0 to 7 and 8 to 15 (region pixel rows 0 and 1, and 2 and 3), then each pixel row, then pixel columns 0 and 1, and 2 and 3, then single pixels.
 Every split whose node has at least one hit writes a code for its two halves: ``0`` when only the first half has hits, ``10`` when only the second has, and ``11`` when both have.
@@ -1099,7 +1102,7 @@ Every hit on a triggered BC is either delivered once, in the event of its trigge
    * - TAG_TIMEOUT
      - The hits of a tag drained by a discard read.
    * - TRUNCATED
-     - The hits of records dropped by the size cap.
+     - The hits of records dropped by the size cap, and in a clustered event the hits of dropped items.
 
 The only hits that are neither delivered nor counted are those of the reset exemption (`Resets`_), those lost to a register write during traffic (`Writes during traffic`_), and those masked while a configuration chain shifts.
 
@@ -1119,6 +1122,7 @@ Matrix reset (``rst_bx_ni``)
    An event whose owner read was issued (in phase 10, `Tags`_) in cycle *a* or earlier carries the MATRIX_RESET flag in its event end when its end is sent after cycle *a* + 1 (`Cycle timing of the periphery`_, event end), and the reset does not flag its event start.
    This includes a read issued in cycle *a*, after ``rst_bx_ni`` fell.
    A region record cut by the reset after its first beat is dropped whole.
+   In a clustered event the event end sends the runs still open as its item, so every hit of the records taken is sent or counted (`Runs`_).
    Every tag that is pending in cycle *a* + 1, every tag whose owner read is still in the read queue then, and every trigger whose window names a BC before BC *m* + 2 gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is issued while the periphery sees the matrix in reset.
    The matrix takes reads and triggers again from BC *m* + 1 and records hits from window *m* + 1.
@@ -1132,7 +1136,7 @@ Matrix reset (``rst_bx_ni``)
 Periphery reset (``rst_480_ni``)
    The tag table, the read queue, the registers, the counters, the event builder and the output path are cleared as ``rst_480_ni`` falls.
    While the matrix sees the periphery in reset, it frees every staging row and entry and clears the segment tag queues, the repeaters, the skid buffers and the column credits, which restart at eight.
-   No events are sent for the tags that were in flight.
+   No events are sent for the tags that were in flight, and the open runs of a clustered event are cleared with the encoder.
    An event has left the chip only when the last byte of its event end block was on ``lane_data_o`` in a cycle before the clk_480 edge that first samples the fall, and the same holds for a service block.
    The matrix sees the periphery in reset from BC *f* + 1, where clk_bx edge *f* is the first to sample the fall, so from within two BCs of the fall.
    Until then it runs as usual, except that the copy of LATENCY, TOT_CTRL and WINDOW_PHASE from which it takes its configuration (`Writes during traffic`_) is cleared with the registers, so the regions use the reset values of these registers from the BC in which ``rst_480_ni`` falls (BC *f* - 1).
@@ -1288,6 +1292,109 @@ A periphery reset alone clears STREAM_CTRL and FRAME_LENGTH with every other reg
 The matrix frees every staging row and entry while it sees the periphery in reset (`Resets`_), so no entry of a frame's tag is left behind.
 After the reset the chip is in triggered mode.
 
+Cluster compression
+-------------------
+
+Clusters on this chip are long along the pixel columns and narrow across them, so a cluster of a few pixels usually spans two regions of one region column and costs two region records.
+With ENC_CTRL.cluster set, the encoder sends the hits of a triggered event as *runs* along the pixel columns instead of region records.
+The compression is lossless: every hit is sent once with its ToT and ToA fields, or counted once, as in any event.
+The matrix, the core columns and the column readout work as in any event, and an event without the CLUSTERED flag is sent exactly as without this feature.
+
+Clustered events
+~~~~~~~~~~~~~~~~
+
+ENC_CTRL.cluster is sampled with BUSY in the cycle in which the event builder takes the read (`Busy and truncation`_), and the event start carries it as CLUSTERED, so an event is clustered whole or not at all.
+A frame event of streaming mode is never clustered, and its CLUSTERED flag is 0 whatever ENC_CTRL.cluster holds.
+A non-owner read sends its event start and end as in any event, with CLUSTERED as sampled, and a discard read sends nothing, so ENC_CTRL.cluster changes neither.
+A write of ENC_CTRL.cluster therefore acts from the next event start, and an event already taken keeps its flag.
+
+Runs
+~~~~
+
+Pixel column *k* (0 to 7) of core column *j* is the chip's pixel column 8 *j* + *k*.
+It lies in region column floor(*k* / 4) of the core column, at region pixel column *k* mod 4, so pixel *i* of region *q* lies in pixel column 4 (*q* mod 2) + (*i* mod 4) and pixel row 4 floor(*q* / 2) + floor(*i* / 4) of its core column.
+
+A run is a set of vertically consecutive hit pixels of one pixel column of one core column in one event, at most 16 pixels long.
+It starts at a hit pixel whose pixel below is not hit, or is the last pixel of a run of 16, and it takes every hit pixel above it up to the first pixel without a hit or up to its 16th pixel.
+So a hit pixel right above a run of 16 starts a new run.
+A cluster wider than one pixel column gives one run per pixel column, and runs never cross a core column.
+
+The encoder finds the runs from the region records of a core column, which arrive in ascending *q* (`Core column readout`_).
+It keeps at most one *open run* per pixel column of the core column.
+A record touches only the runs of its own region column, and a record *ends* a run when the run is sent, in that record's item (below).
+For each of its four pixel columns, a record of region *q* does the following.
+
+1. If the pixel column has an open run, the record continues it when the run's last pixel is in pixel row 4 floor(*q* / 2) - 1 (the top row of the region directly below in the same region column) and the record's bottom pixel of that pixel column is hit. Otherwise the record ends the open run first.
+2. The hit pixels of the record's pixel column, from its bottom row up, extend the continued run or start runs. A run ends in this record when its 16th pixel is added, or when the pixel above its last pixel is a pixel of this record and is not hit.
+3. A run whose last pixel is the record's top row, and that has fewer than 16 pixels, stays open for the next record of its region column.
+
+The record that carries the column's last beat (`Core column readout`_), the *last record* of the core column's part of the event, also ends every run still open after step 3, in both region columns.
+The event end ends every run that is still open, which happens only in an event cut by a matrix reset (`Resets`_), because every other event has taken the last record of each core column with hits.
+So no run stays open past the last record of its core column's part, and a run that waits above a region without hits ends at the next record of its region column.
+
+Run records
+~~~~~~~~~~~
+
+The hit data of a clustered event is a sequence of run records instead of region records, in the order of the items that hold them (below).
+Within a pixel column of a core column the runs are sent in ascending row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - field
+     - bits
+     - meaning
+   * - new column
+     - 1
+     - 1 for the first run record of a core column in the event (so always for the first run record), else 0
+   * - core column
+     - 6
+     - Only after new column = 1. Core column index.
+   * - pixel column
+     - 3
+     - The run's pixel column *k* in the core column.
+   * - row step
+     - 2, 5 or 10
+     - The run's first pixel row minus the *reference row* of its pixel column: ``00`` for a step of 0; ``01`` and 3 bits of step - 1 for a step of 1 to 8; ``1`` and 9 bits of the step otherwise.
+   * - length
+     - 3 or 5
+     - The number of pixels *n* (1 to 16): ``0`` and 2 bits of *n* - 1 for 1 to 4; ``1`` and 4 bits of *n* - 1 for 5 to 16.
+   * - ToT
+     - 4 per pixel
+     - Only when TOT_PRESENT. The ToT of each pixel of the run in ascending row, 0 for a hit stored without ToT.
+   * - ToA
+     - 4 per pixel
+     - Only when TOA_PRESENT. The ToA of each pixel of the run in ascending row, 15 for a hit stored without ToA.
+
+The reference row of a pixel column is 0 for the first run record of that pixel column in the core column's part of the event, and after each run record it is the row above that run's last pixel.
+So every step is at least 0, a run that follows a run of 16 directly has the step 0, and a receiver places every run from the stream alone.
+A run record of *n* pixels takes 9 to 25 bits and 4 *n* bits for each of TOT_PRESENT and TOA_PRESENT.
+A vertical cluster costs less than as region records, but some patterns cost more (a horizontal line of hits in one region gives four runs of one pixel), so busy and truncation can come earlier with clustering for such patterns.
+
+Items
+~~~~~
+
+The runs that one record ends form that record's *item*, in ascending pixel column and, within a pixel column, ascending row.
+A record that ends no run gives an empty item.
+The event end of a clustered event gives the item of the runs it ends, which is empty except in an event cut by a matrix reset.
+Every run of an item lies in the core column of the item's record, because the last record of a core column ends its open runs before the next core column starts.
+The bits of an item are the run records of its runs in order, and its hits are the pixels of its runs.
+
+The packer takes an item of *b* bits in max(1, ceil(*b* / 118)) steps, each taking the next 118 bits of the item (the last step takes the rest), in place of the region record (`Cycle timing of the periphery`_, packer).
+The item of an event end takes ceil(*b* / 118) steps, none when it is empty, before the event end itself.
+
+Size cap and counting
+~~~~~~~~~~~~~~~~~~~~~
+
+In a clustered event the event builder passes every record to the encoder, and the packer alone applies the size cap, per item.
+In an event with BUSY, the items are sent in order until the first non-empty item whose bits would end beyond SIZE_CAP x 64 bits of hit data.
+That item and every later item of the event, the item of the event end included, are dropped, and the hits of their runs are counted TRUNCATED in the item's core column.
+An item is kept or dropped whole, and its hits are counted once.
+Because every item after the first dropped one is dropped too, the row steps of the sent runs stay exact.
+The event end's number of hits counts the pixels of the sent runs, and it carries the TRUNCATED flag when at least one non-empty item was dropped.
+Counting a record's hits by its first beat (`Busy and truncation`_) applies to unclustered events only.
+
 Meeting requests
 ----------------
 
@@ -1343,6 +1450,14 @@ Meeting requests
      - Rows allocated from the BC after the write store ToA as written. An event whose read is taken after the write carries TOA_PRESENT as written, sends code 15 for every hit stored without ToA, and drops the ToA of hits stored with it when TOA_PRESENT is 0.
    * - TOT_CTRL mode or ToA write between two rows of one region
      - Each entry keeps the layout of its own row, and every beat carries it, so the event builder reads each record's slots by its own layout.
+   * - ENC_CTRL.cluster write during traffic
+     - Acts at the next event start; an event taken before keeps its CLUSTERED flag, and a frame event is never clustered.
+   * - records of both region columns of a core column in consecutive cycles
+     - Each record touches only the runs of its own region column, so their order decides nothing; records of one region column in consecutive cycles need no hold (`Cycle timing of the periphery`_, cluster stage).
+   * - size cap and a clustered item
+     - The cap is decided on the whole item; the first item that would end beyond it is dropped with every later item of the event.
+   * - matrix reset in a clustered event
+     - The records already taken are whole; the event end ends every open run and sends them as its item, unless the cap drops it.
 
 Cycle timing of the periphery
 -----------------------------
@@ -1377,7 +1492,9 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - encoder
      - The builder makes at most one item per cycle: an event start, a region record (in the cycle its last beat is taken) or an event end. An item made in cycle *x* is held in the builder's output register in cycle *x* + 1, passes a two-item input buffer, four code stages and the packer's input register, and is handled by the packer from cycle *x* + 7. A block that the packer emits in cycle *y* waits in an output buffer of four places and enters the block queue from cycle *y* + 1. So when nothing stalls, the blocks of an item made in cycle *x* enter the queue from cycle *x* + 8, and an event without data whose last marker is taken in cycle *p* + 2 sends its end block to the queue in cycle *p* + 11.
    * - packer
-     - In each cycle the packer does the first of these that applies: it emits the second block completed by the part it took before; it emits a partial last data block when its input holds an event end, and keeps the end; it takes the next part of the item at its input and emits the block that the part completes, if any. An event start or end is one part, and so is a region record of at most 118 coded bits. A longer record, which only ToA makes possible, is two parts, its first 118 bits and then the rest, taken in two steps. So a record takes two steps when its header, hitmap and fields (4 bits per hit for each of TOT_PRESENT and TOA_PRESENT) exceed 118 bits, whatever it stored. The size cap is decided, and a dropped record reported, on the whole record in its first step, and a dropped record takes one step however long it is. A dropped record and the start of a discard read emit nothing, and the end of a discard read emits a marker, which leaves the output buffer in the next cycle without entering the block queue. The packer emits only in a cycle that starts with a free place in the output buffer, and does nothing in a cycle in which it would have to emit and cannot. A block leaves the output buffer while the block queue holds fewer than 128 blocks.
+     - In each cycle the packer does the first of these that applies: it emits the second block completed by the part it took before; it emits a partial last data block when its input holds an event end, and keeps the end; it takes the next part of the item at its input and emits the block that the part completes, if any. An event start or end is one part, and so is a region record of at most 118 coded bits. A longer record, which only ToA makes possible, is two parts, its first 118 bits and then the rest, taken in two steps. So a record takes two steps when its header, hitmap and fields (4 bits per hit for each of TOT_PRESENT and TOA_PRESENT) exceed 118 bits, whatever it stored. In a clustered event an item of *b* bits is max(1, ceil(*b* / 118)) parts of 118 bits (the last one the rest) in place of its record, and an event end is the ceil(*b* / 118) parts of its item followed by the end itself, so it emits its partial last data block and its end block after the last part of its item. The size cap is decided, and a dropped record or item reported, on the whole record or item in its first step, and a dropped record or item takes one step however long it is. A dropped record and the start of a discard read emit nothing, and the end of a discard read emits a marker, which leaves the output buffer in the next cycle without entering the block queue. The packer emits only in a cycle that starts with a free place in the output buffer, and does nothing in a cycle in which it would have to emit and cannot. A block leaves the output buffer while the block queue holds fewer than 128 blocks.
+   * - cluster stage
+     - In a clustered event every record passes the builder's output register, the input buffer, the code stages and the packer's input register in the same cycles as in any event, and reaches the packer as its item (`Items`_). The runs are updated once per record as it passes the code stages, and the update of one record is complete before the next record's, so records of one region column in consecutive cycles need no hold and the stage never adds a cycle. The event end reaches the packer with the item of the runs it ends.
    * - encoder stalls
      - The code stages and the packer's input register move one place together in every cycle in which the packer takes the last part of its item or its input is empty, and all of them hold otherwise, empty stages included. When they move, the oldest item of the input buffer enters the first code stage. The builder's output register passes its item to the input buffer, and the builder takes its next step, only in a cycle that starts with that register empty or with fewer than two items in the input buffer. The held beats of an entry before its last one occupy the register but do not enter the buffer. Every cycle in which the builder cannot step delays all its later steps by one cycle.
    * - tag free
@@ -1389,7 +1506,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - register read word
      - A register read released in cycle *d* is pending from cycle *d* + 3, so a slot decided in that cycle or later can take its service word. With the release in phase 10, that is phase 1 of the next BC.
    * - counters
-     - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record is held in the packer's input register, and counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports. EVENTS_SENT counts an event in the cycle in which its event end block enters the block queue, as the tag is freed, so a register read released in a later cycle includes it. A discard read sends no end block and is not counted.
+     - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record, or the item of a clustered event (the event end for its own item), is held in the packer's input register, with all the hits of that record or item; an empty item makes no report. The report counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports. EVENTS_SENT counts an event in the cycle in which its event end block enters the block queue, as the tag is freed, so a register read released in a later cycle includes it. A discard read sends no end block and is not counted.
    * - MON_DATA
      - The selected counter is sampled in phase 11 of every BC.
    * - streaming mode

@@ -61,6 +61,7 @@ module jr_cfg
     logic [RegServiceRatioRatioWidth-1:0]     service_ratio;
     logic [RegTagTimeoutBcsWidth-1:0]         tag_timeout;
     logic [RegEncCtrlTotSuppressWidth-1:0]    tot_suppress;
+    logic [RegEncCtrlClusterWidth-1:0]        cluster;
     logic [RegMonCtrlEnableWidth-1:0]         mon_enable;
     logic [RegAlignPeriodStripesWidth-1:0]    align_period;
     logic [RegHitorMaskLinesWidth-1:0]        hitor_mask;
@@ -92,6 +93,7 @@ module jr_cfg
       service_ratio: RegServiceRatioReset[RegServiceRatioRatioLsb+:RegServiceRatioRatioWidth],
       tag_timeout: RegTagTimeoutReset[RegTagTimeoutBcsLsb+:RegTagTimeoutBcsWidth],
       tot_suppress: RegEncCtrlReset[RegEncCtrlTotSuppressLsb+:RegEncCtrlTotSuppressWidth],
+      cluster: RegEncCtrlReset[RegEncCtrlClusterLsb+:RegEncCtrlClusterWidth],
       mon_enable: RegMonCtrlReset[RegMonCtrlEnableLsb+:RegMonCtrlEnableWidth],
       align_period: RegAlignPeriodReset[RegAlignPeriodStripesLsb+:RegAlignPeriodStripesWidth],
       hitor_mask: RegHitorMaskReset[RegHitorMaskLinesLsb+:RegHitorMaskLinesWidth],
@@ -206,6 +208,7 @@ module jr_cfg
       end
       RegEncCtrlAddr: begin
         global_d.tot_suppress = write_data[RegEncCtrlTotSuppressLsb+:RegEncCtrlTotSuppressWidth];
+        global_d.cluster = write_data[RegEncCtrlClusterLsb+:RegEncCtrlClusterWidth];
       end
       RegMonCtrlAddr: begin
         global_d.mon_enable = write_data[RegMonCtrlEnableLsb+:RegMonCtrlEnableWidth];
@@ -294,6 +297,7 @@ module jr_cfg
     cfg_periph_o.service_ratio = global_q.service_ratio;
     cfg_periph_o.tag_timeout = global_q.tag_timeout;
     cfg_periph_o.tot_suppress = global_q.tot_suppress;
+    cfg_periph_o.cluster = global_q.cluster;
     cfg_periph_o.mon_enable = global_q.mon_enable;
     cfg_periph_o.align_period = global_q.align_period;
     cfg_periph_o.hitor_mask = global_q.hitor_mask;
@@ -520,6 +524,7 @@ module jr_cfg
       end
       RegEncCtrlAddr: begin
         read_value[RegEncCtrlTotSuppressLsb+:RegEncCtrlTotSuppressWidth] = global_q.tot_suppress;
+        read_value[RegEncCtrlClusterLsb+:RegEncCtrlClusterWidth] = global_q.cluster;
       end
       RegMonCtrlAddr: begin
         read_value[RegMonCtrlEnableLsb+:RegMonCtrlEnableWidth] = global_q.mon_enable;

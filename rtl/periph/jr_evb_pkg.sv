@@ -71,6 +71,7 @@ package jr_evb_pkg;
     logic                      toa_present;
     logic                      stream;
     logic [FrameCodeWidth-1:0] frame_code;
+    logic                      clustered;
     logic                      silent;
     logic                      free_tag;
   } evb_event_t;
@@ -79,6 +80,7 @@ package jr_evb_pkg;
   // its hits in pixel order and then their ToA fields, as its layout says
   typedef struct packed {
     logic [CoreColWidth-1:0]                column;
+    logic                                   column_last;
     logic [RegionIndexWidth-1:0]            region;
     logic [BeatTsWidth-1:0]                 offset;
     logic [RegionPixels-1:0]                hitmap;
@@ -95,7 +97,8 @@ package jr_evb_pkg;
 
   // Event start block payload
   typedef struct packed {
-    logic [27:0]               unused_high;
+    logic [26:0]               unused_high;
+    logic                      clustered;
     logic                      toa_present;
     logic [FrameCodeWidth-1:0] frame_code;
     logic                      stream;

@@ -127,6 +127,7 @@ package jr_pkg;
     logic [7:0]                service_ratio;
     logic [15:0]               tag_timeout;
     logic                      tot_suppress;
+    logic                      cluster;
     logic                      mon_enable;
     logic [7:0]                align_period;
     logic [NumHitOrLines-1:0]  hitor_mask;

@@ -73,6 +73,8 @@ package jr_regs_pkg;
   localparam logic [15:0] RegEncCtrlReset = 16'h0000;
   localparam int unsigned RegEncCtrlTotSuppressLsb = 0;
   localparam int unsigned RegEncCtrlTotSuppressWidth = 1;
+  localparam int unsigned RegEncCtrlClusterLsb = 1;
+  localparam int unsigned RegEncCtrlClusterWidth = 1;
 
   // MON_CTRL
   localparam logic [7:0] RegMonCtrlAddr = 8'h0B;
