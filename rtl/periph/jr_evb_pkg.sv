@@ -35,6 +35,11 @@ package jr_evb_pkg;
   localparam int unsigned PackPartBitsMax = HeaderBitsMax + TreeBitsMax + TotBitsMax;
   localparam int unsigned PackPartLenWidth = $clog2(PackPartBitsMax + 1);
 
+  // A clustered item holds at most 19 hits in each pixel column of its own region column and
+  // 15 in each of the other, so a loss report can count up to 136 hits
+  localparam int unsigned ClusterItemHitsMax = 136;
+  localparam int unsigned LossReportWidth = $clog2(ClusterItemHitsMax + 1);
+
   // Packer holds at most one partial word plus one record
   localparam int unsigned PackBits = 2 * PayloadBits;
   localparam int unsigned CombinedBits = PayloadBits + PackBits;
