@@ -3,6 +3,7 @@ rtl/pkg/jr_regs_pkg.sv
 rtl/matrix/jr_pix_region_pkg.sv
 rtl/periph/jr_evb_pkg.sv
 rtl/periph/jr_trig_pkg.sv
+rtl/periph/jr_enc_cluster_pkg.sv
 rtl/lib/jr_sync.sv
 rtl/lib/jr_reset_sync.sv
 rtl/lib/jr_clock_gate.sv
@@ -36,6 +37,10 @@ rtl/periph/jr_cmd.sv
 rtl/periph/jr_cmd_decode.sv
 rtl/periph/jr_cmd_framer.sv
 rtl/periph/jr_cmd_sampler.sv
+rtl/periph/jr_enc_cluster_runs.sv
+rtl/periph/jr_enc_cluster_slots.sv
+rtl/periph/jr_enc_cluster_item.sv
+rtl/periph/jr_enc_cluster.sv
 rtl/periph/jr_enc.sv
 rtl/periph/jr_enc_code.sv
 rtl/periph/jr_enc_pack.sv

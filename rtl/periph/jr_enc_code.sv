@@ -43,7 +43,10 @@ module jr_enc_code
   logic                                                           advance;
   logic                                                           in_start;
   logic                                                           in_record;
+  // The column's last record matters to the cluster stage only
+  // verilator lint_off UNUSEDSIGNAL
   evb_record_t                                                    in_record_data;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                           first_q;
   logic                                                           first_d;
   logic                                                           first_enable;

@@ -3,33 +3,36 @@
 module jr_enc_pack
   import jr_pkg::*;
   import jr_evb_pkg::*;
+  import jr_enc_cluster_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                code_pack_valid_i,
-    input  evb_item_kind_e                      code_pack_kind_i,
-    input  evb_event_t                          code_pack_info_i,
-    input  logic           [  SizeCapWidth-1:0] code_pack_size_cap_i,
-    input  logic           [ RecordBitsMax-1:0] code_pack_record_i,
-    input  logic           [RecordLenWidth-1:0] code_pack_length_i,
-    input  logic           [ HitCountWidth-1:0] code_pack_hits_i,
-    input  logic           [  CoreColWidth-1:0] code_pack_column_i,
-    output logic                                pack_code_advance_o,
-    output logic                                enc_out_valid_o,
-    output block_t                              enc_out_block_o,
-    input  logic                                out_enc_ready_i,
-    output logic                                enc_trig_tag_free_valid_o,
-    output logic           [      TagWidth-1:0] enc_trig_tag_free_tag_o,
-    output logic                                enc_cfg_event_sent_o,
-    output logic                                enc_mon_loss_valid_o,
-    output logic           [  CoreColWidth-1:0] enc_mon_loss_column_o,
-    output loss_cause_e                         enc_mon_loss_cause_o,
-    output logic           [ HitCountWidth-1:0] enc_mon_loss_count_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 code_pack_valid_i,
+    input  evb_item_kind_e                       code_pack_kind_i,
+    input  evb_event_t                           code_pack_info_i,
+    input  logic           [   SizeCapWidth-1:0] code_pack_size_cap_i,
+    input  logic           [    ItemBitsMax-1:0] code_pack_record_i,
+    input  logic           [   ItemLenWidth-1:0] code_pack_length_i,
+    input  logic           [   ItemLenWidth-1:0] code_pack_tail_length_i,
+    input  logic           [ ItemPartsWidth-1:0] code_pack_parts_i,
+    input  logic                                 code_pack_end_item_i,
+    input  logic           [LossReportWidth-1:0] code_pack_hits_i,
+    input  logic           [   CoreColWidth-1:0] code_pack_column_i,
+    output logic                                 pack_code_advance_o,
+    output logic                                 enc_out_valid_o,
+    output block_t                               enc_out_block_o,
+    input  logic                                 out_enc_ready_i,
+    output logic                                 enc_trig_tag_free_valid_o,
+    output logic           [       TagWidth-1:0] enc_trig_tag_free_tag_o,
+    output logic                                 enc_cfg_event_sent_o,
+    output logic                                 enc_mon_loss_valid_o,
+    output logic           [   CoreColWidth-1:0] enc_mon_loss_column_o,
+    output loss_cause_e                          enc_mon_loss_cause_o,
+    output logic           [LossReportWidth-1:0] enc_mon_loss_count_o
 );
 
   localparam int unsigned OutFifoDepth = 4;
   localparam int unsigned TotalWidth = $clog2(PayloadBits + PackPartBitsMax);
-  localparam int unsigned RestBits = RecordBitsMax - PackPartBitsMax;
   localparam logic [EventCountWidth-1:0] EventCountMax = '1;
   localparam logic [ValidBitsWidth-1:0] FullWordBits = ValidBitsWidth'(PayloadBits);
   localparam logic [PackFillWidth-1:0] WordBits = PackFillWidth'(PayloadBits);
@@ -41,7 +44,7 @@ module jr_enc_pack
 
   // Size cap state of the current event
   logic                                      cap_start;
-  logic                                      cap_record;
+  logic                                      cap_item;
   logic                                      cap_busy_q;
   logic                                      cap_silent_q;
   logic                                      cap_truncated_q;
@@ -57,27 +60,34 @@ module jr_enc_pack
   logic                                      cap_keep;
   logic               [ EventCountWidth-1:0] cap_hits_sum;
 
-  // Packer input register, holding the part of its item that the packer takes next
+  // Packer input register, holding the item and the part of it that the packer takes next
   logic                                      pack_valid_q;
   evb_item_kind_e                            pack_kind_q;
   evb_event_t                                pack_info_q;
+  logic               [     ItemBitsMax-1:0] pack_item_q;
   logic               [ PackPartBitsMax-1:0] pack_record_q;
   logic               [PackPartLenWidth-1:0] pack_length_q;
   logic               [PackPartLenWidth-1:0] pack_length_d;
   logic                                      pack_last_q;
   logic                                      pack_last_d;
+  logic                                      pack_part_q;
+  logic                                      pack_end_part_q;
   logic               [     PayloadBits-1:0] pack_completes_q;
   logic               [     PayloadBits-1:0] pack_completes_d;
-  logic               [        RestBits-1:0] pack_rest_q;
-  logic               [PackPartLenWidth-1:0] pack_rest_length_q;
-  logic               [PackPartLenWidth-1:0] pack_rest_length_d;
-  logic               [     PayloadBits-1:0] pack_rest_completes_q;
-  logic               [     PayloadBits-1:0] pack_rest_completes_d;
+  logic               [  ItemPartsWidth-1:0] pack_parts_q;
+  logic               [  ItemPartsWidth-1:0] pack_parts_d;
+  logic                                      pack_next_last_q;
+  logic               [PackPartLenWidth-1:0] pack_tail_length_q;
+  logic               [PackPartLenWidth-1:0] pack_tail_length_d;
+  logic               [     PayloadBits-1:0] pack_tail_completes_q;
+  logic               [     PayloadBits-1:0] pack_tail_completes_d;
+  logic               [     PayloadBits-1:0] pack_next_completes;
   logic                                      word_complete_q;
   logic                                      word_complete_d;
   logic                                      word_complete_enable;
   logic                                      pack_keep_q;
   logic               [ EventCountWidth-1:0] pack_hits_q;
+  logic                                      part_end;
   logic                                      pack_truncated_q;
 
   // Packer state
@@ -123,7 +133,7 @@ module jr_enc_pack
   logic                                      loss_valid_q;
   logic               [    CoreColWidth-1:0] loss_column_q;
   loss_cause_e                               loss_cause_q;
-  logic               [   HitCountWidth-1:0] loss_count_q;
+  logic               [ LossReportWidth-1:0] loss_count_q;
   logic                                      loss_enable;
 
   assign pack_code_advance_o = advance;
@@ -131,10 +141,12 @@ module jr_enc_pack
   // ---------------------------------------------------------------------------
   // Size cap
 
+  // The cap acts on every record, and on the item of an event end that ends runs
   assign cap_start = code_pack_valid_i && (code_pack_kind_i == ITEM_START);
-  assign cap_record = code_pack_valid_i && (code_pack_kind_i == ITEM_RECORD);
+  assign cap_item = code_pack_valid_i && ((code_pack_kind_i == ITEM_RECORD) ||
+      ((code_pack_kind_i == ITEM_END) && code_pack_end_item_i));
 
-  // Drop every record of a discard read, and records past the cap of a busy event
+  // Drop every record of a discard read, and records or items past the cap of a busy event
   assign cap_over = CapBitsWidth'(code_pack_length_i) > cap_remaining_q;
   assign cap_drop_timeout = cap_silent_q;
   assign cap_drop_truncate = !cap_silent_q && cap_busy_q && (cap_truncated_q || cap_over);
@@ -154,7 +166,7 @@ module jr_enc_pack
     cap_truncated_d = cap_truncated_q;
     if (cap_start) begin
       cap_truncated_d = 1'b0;
-    end else if (cap_record && cap_drop_truncate) begin
+    end else if (cap_item && cap_drop_truncate) begin
       cap_truncated_d = 1'b1;
     end
   end
@@ -168,7 +180,7 @@ module jr_enc_pack
   end
 
   // Bits of hit data left under the cap
-  assign cap_remaining_enable = advance && (cap_start || (cap_record && cap_keep && cap_busy_q));
+  assign cap_remaining_enable = advance && (cap_start || (cap_item && cap_keep && cap_busy_q));
 
   always_comb begin
     if (cap_start) begin
@@ -193,7 +205,7 @@ module jr_enc_pack
     cap_hits_d = cap_hits_q;
     if (cap_start) begin
       cap_hits_d = '0;
-    end else if (cap_record && cap_keep) begin
+    end else if (cap_item && cap_keep) begin
       cap_hits_d = (cap_hits_sum < cap_hits_q) ? EventCountMax : cap_hits_sum;
     end
   end
@@ -206,14 +218,14 @@ module jr_enc_pack
     end
   end
 
-  // Report each dropped record
-  assign loss_enable = advance && cap_record;
+  // Report each dropped record, and each dropped item with hits
+  assign loss_enable = advance && cap_item;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loss_valid_q <= 1'b0;
     end else begin
-      loss_valid_q <= loss_enable && !cap_keep;
+      loss_valid_q <= loss_enable && !cap_keep && (code_pack_hits_i != '0);
     end
   end
 
@@ -234,32 +246,41 @@ module jr_enc_pack
   assign enc_mon_loss_cause_o = loss_cause_q;
   assign enc_mon_loss_count_o = loss_count_q;
 
-  // Split a kept record past the part size into its first bits and the rest
-  assign pack_last_d = !cap_record || !cap_keep ||
-      (code_pack_length_i <= RecordLenWidth'(PackPartBitsMax));
-  assign pack_length_d = (code_pack_length_i > RecordLenWidth'(PackPartBitsMax)) ?
+  // Split a kept record or item past the part size into parts of that size and a last part
+  assign pack_last_d = !cap_item || !cap_keep || (code_pack_parts_i <= ItemPartsWidth'(1));
+  assign pack_length_d = (code_pack_length_i > ItemLenWidth'(PackPartBitsMax)) ?
       PackPartLenWidth'(PackPartBitsMax) : PackPartLenWidth'(code_pack_length_i);
-  assign pack_rest_length_d = PackPartLenWidth'(code_pack_length_i - RecordLenWidth'(PackPartBitsMax));
+  assign pack_tail_length_d = PackPartLenWidth'(code_pack_tail_length_i);
+  assign pack_parts_d = code_pack_parts_i - 1'b1;
 
-  // Mark each word fill from which each part of the incoming record completes the word
+  // Mark each word fill from which the first and the last part complete the word
   always_comb begin
     for (int start = 0; start < PayloadBits; start++) begin
-      pack_completes_d[start] = code_pack_length_i >= RecordLenWidth'(PayloadBits - start);
-      pack_rest_completes_d[start] = code_pack_length_i >=
-          RecordLenWidth'(PackPartBitsMax + PayloadBits - start);
+      pack_completes_d[start] = code_pack_length_i >= ItemLenWidth'(PayloadBits - start);
+      pack_tail_completes_d[start] = code_pack_tail_length_i >= ItemLenWidth'(PayloadBits - start);
     end
   end
 
-  // Load the packer input register with the next item, or with the rest of its record
+  // Load the packer input register with the next item, or step it to the next part
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pack_valid_q <= 1'b0;
-      pack_last_q  <= 1'b1;
+      pack_valid_q    <= 1'b0;
+      pack_last_q     <= 1'b1;
+      pack_part_q     <= 1'b0;
+      pack_end_part_q <= 1'b0;
     end else if (advance) begin
-      pack_valid_q <= code_pack_valid_i;
-      pack_last_q  <= pack_last_d;
-    end else if (take_part) begin
-      pack_last_q <= 1'b1;
+      pack_valid_q    <= code_pack_valid_i;
+      pack_last_q     <= pack_last_d;
+      pack_part_q     <= cap_item;
+      pack_end_part_q <= cap_item && (code_pack_kind_i == ITEM_END);
+    end else begin
+      if (take_part) begin
+        pack_last_q <= pack_next_last_q;
+      end
+      if (part_end) begin
+        pack_part_q     <= 1'b0;
+        pack_end_part_q <= 1'b0;
+      end
     end
   end
 
@@ -268,25 +289,33 @@ module jr_enc_pack
       pack_kind_q <= code_pack_kind_i;
       pack_info_q <= code_pack_info_i;
       pack_keep_q <= cap_keep;
-      pack_hits_q <= cap_hits_q;
-      pack_truncated_q <= cap_truncated_q;
-      pack_rest_q <= code_pack_record_i[PackPartBitsMax+:RestBits];
-      pack_rest_length_q <= pack_rest_length_d;
-      pack_rest_completes_q <= pack_rest_completes_d;
+      pack_hits_q <= cap_hits_d;
+      pack_truncated_q <= cap_truncated_d;
+      pack_tail_length_q <= pack_tail_length_d;
+      pack_tail_completes_q <= pack_tail_completes_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      pack_record_q <= code_pack_record_i[PackPartBitsMax-1:0];
+      pack_item_q <= code_pack_record_i;
       pack_length_q <= pack_length_d;
       pack_completes_q <= pack_completes_d;
+      pack_parts_q <= pack_parts_d;
+      pack_next_last_q <= (pack_parts_d <= ItemPartsWidth'(1));
     end else if (take_part) begin
-      pack_record_q <= PackPartBitsMax'(pack_rest_q);
-      pack_length_q <= pack_rest_length_q;
-      pack_completes_q <= pack_rest_completes_q;
+      pack_item_q <= pack_item_q >> PackPartBitsMax;
+      pack_length_q <= pack_next_last_q ? pack_tail_length_q : PackPartLenWidth'(PackPartBitsMax);
+      pack_completes_q <= pack_next_completes;
+      pack_parts_q <= pack_parts_q - 1'b1;
+      pack_next_last_q <= (pack_parts_q <= ItemPartsWidth'(2));
     end
   end
+
+  assign pack_record_q = pack_item_q[PackPartBitsMax-1:0];
+
+  // Every part before the last is a full part, which completes a word from any fill
+  assign pack_next_completes = pack_next_last_q ? pack_tail_completes_q : '1;
 
   // ---------------------------------------------------------------------------
   // Packer
@@ -294,7 +323,8 @@ module jr_enc_pack
   // A partial word holds fewer than 64 bits whenever a record is packed
   assign word_pending = (fill_q >= WordBits);
   assign total = TotalWidth'(fill_q[WordOffsetWidth-1:0]) + TotalWidth'(pack_length_q);
-  assign flush_word = !word_pending && pack_valid_q && (pack_kind_q == ITEM_END) && (fill_q != '0);
+  assign flush_word = !word_pending && pack_valid_q && (pack_kind_q == ITEM_END) && !pack_part_q &&
+      (fill_q != '0);
 
   // Shift the record by the fill in two one-hot steps, by bits and then by bytes. The
   // selects are registered decodes, because the path from the count through the fill
@@ -329,6 +359,7 @@ module jr_enc_pack
     start_payload.stream = pack_info_q.stream;
     start_payload.frame_code = pack_info_q.frame_code;
     start_payload.toa_present = pack_info_q.toa_present;
+    start_payload.clustered = pack_info_q.clustered;
   end
 
   always_comb begin
@@ -360,48 +391,46 @@ module jr_enc_pack
       push_entry.block.payload = acc_q[PayloadBits-1:0];
       acc_d = '0;
       fill_d = '0;
+    end else if (pack_valid_q && pack_part_q) begin
+      accept = 1'b1;
+      if (pack_keep_q) begin
+        if (word_complete_q) begin
+          push = 1'b1;
+          push_entry.block.payload = combined[PayloadBits-1:0];
+          acc_d = combined[PayloadBits+:PackBits];
+          fill_d = PackFillWidth'(total - TotalWidth'(PayloadBits));
+        end else begin
+          acc_d  = combined[PackBits-1:0];
+          fill_d = PackFillWidth'(total);
+        end
+      end
+    end else if (pack_valid_q && (pack_kind_q == ITEM_START)) begin
+      accept = 1'b1;
+      push = !pack_info_q.silent;
+      push_entry.block.ctrl = 1'b1;
+      push_entry.block.payload = start_payload;
     end else if (pack_valid_q) begin
       accept = 1'b1;
-      unique case (pack_kind_q)
-        ITEM_RECORD: begin
-          if (pack_keep_q) begin
-            if (word_complete_q) begin
-              push = 1'b1;
-              push_entry.block.payload = combined[PayloadBits-1:0];
-              acc_d = combined[PayloadBits+:PackBits];
-              fill_d = PackFillWidth'(total - TotalWidth'(PayloadBits));
-            end else begin
-              acc_d  = combined[PackBits-1:0];
-              fill_d = PackFillWidth'(total);
-            end
-          end
-        end
-        ITEM_START: begin
-          push = !pack_info_q.silent;
-          push_entry.block.ctrl = 1'b1;
-          push_entry.block.payload = start_payload;
-        end
-        ITEM_END: begin
-          push = 1'b1;
-          push_entry.marker = pack_info_q.silent;
-          push_entry.event_end = 1'b1;
-          push_entry.free_tag = pack_info_q.free_tag;
-          push_entry.tag = pack_info_q.tag;
-          push_entry.block.ctrl = 1'b1;
-          push_entry.block.payload = end_payload;
-        end
-      endcase
+      push = 1'b1;
+      push_entry.marker = pack_info_q.silent;
+      push_entry.event_end = 1'b1;
+      push_entry.free_tag = pack_info_q.free_tag;
+      push_entry.tag = pack_info_q.tag;
+      push_entry.block.ctrl = 1'b1;
+      push_entry.block.payload = end_payload;
     end
   end
 
   // Stall the whole encoder while a needed block cannot be queued, and hold the code stages
-  // until the last part of a record is taken
+  // until the last part of a record or item is taken. An event end with an item of its own
+  // stays after that part for its partial block and end block.
   assign pushed = push && out_room;
   assign take = accept && (!push || out_room);
-  assign advance = !pack_valid_q || (take && pack_last_q);
+  assign part_end = take && pack_part_q && pack_last_q;
+  assign advance = !pack_valid_q || (take && pack_last_q && !pack_end_part_q);
 
-  // A first part is only ever kept and always completes a word, so its step needs no decode of
-  // the item, which keeps the reload off the select path of the accumulator
+  // A part before the last is only ever kept and always completes a word, so its step needs no
+  // decode of the item, which keeps the reload off the select path of the accumulator
   assign take_part = !pack_last_q && !word_pending && out_room;
   assign acc_enable = push ? out_room : accept;
 
@@ -448,7 +477,7 @@ module jr_enc_pack
     if (acc_enable && advance) begin
       word_complete_d = |(fill_onehot_d & pack_completes_d);
     end else if (take_part) begin
-      word_complete_d = |(fill_onehot_d & pack_rest_completes_q);
+      word_complete_d = |(fill_onehot_d & pack_next_completes);
     end else if (acc_enable) begin
       word_complete_d = |(fill_onehot_d & pack_completes_q);
     end else begin

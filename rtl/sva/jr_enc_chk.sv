@@ -4,29 +4,29 @@ module jr_enc_chk
   import jr_pkg::*;
   import jr_evb_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                evb_enc_item_valid_i,
-    input evb_item_t                           evb_enc_item_i,
-    input logic                                enc_evb_item_ready_o,
-    input logic                                enc_out_valid_o,
-    input block_t                              enc_out_block_o,
-    input logic                                out_enc_ready_i,
-    input logic                                enc_trig_tag_free_valid_o,
-    input logic                                enc_cfg_event_sent_o,
-    input logic                                enc_mon_loss_valid_o,
-    input loss_cause_e                         enc_mon_loss_cause_o,
-    input logic           [ HitCountWidth-1:0] enc_mon_loss_count_o,
-    input logic                                code_pack_valid,
-    input evb_item_kind_e                      code_pack_kind,
-    input logic           [ RecordBitsMax-1:0] code_pack_record,
-    input logic           [RecordLenWidth-1:0] code_pack_length,
-    input logic           [ HitCountWidth-1:0] code_pack_hits,
-    input logic                                pack_code_advance,
-    input logic           [      PackBits-1:0] pack_acc,
-    input logic           [ PackFillWidth-1:0] pack_fill,
-    input logic                                out_leave,
-    input logic                                out_head_end
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 evb_enc_item_valid_i,
+    input evb_item_t                            evb_enc_item_i,
+    input logic                                 enc_evb_item_ready_o,
+    input logic                                 enc_out_valid_o,
+    input block_t                               enc_out_block_o,
+    input logic                                 out_enc_ready_i,
+    input logic                                 enc_trig_tag_free_valid_o,
+    input logic                                 enc_cfg_event_sent_o,
+    input logic                                 enc_mon_loss_valid_o,
+    input loss_cause_e                          enc_mon_loss_cause_o,
+    input logic           [LossReportWidth-1:0] enc_mon_loss_count_o,
+    input logic                                 code_pack_valid,
+    input evb_item_kind_e                       code_pack_kind,
+    input logic           [  RecordBitsMax-1:0] code_pack_record,
+    input logic           [ RecordLenWidth-1:0] code_pack_length,
+    input logic           [  HitCountWidth-1:0] code_pack_hits,
+    input logic                                 pack_code_advance,
+    input logic           [       PackBits-1:0] pack_acc,
+    input logic           [  PackFillWidth-1:0] pack_fill,
+    input logic                                 out_leave,
+    input logic                                 out_head_end
 );
 
   localparam int unsigned RecordBitsMin = 1 + 1 + 4;
@@ -222,7 +222,7 @@ module jr_enc_chk
   loss_report_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       enc_mon_loss_valid_o |->
-      (enc_mon_loss_count_o != '0) && (32'(enc_mon_loss_count_o) <= RegionPixels) &&
+      (enc_mon_loss_count_o != '0) && (32'(enc_mon_loss_count_o) <= ClusterItemHitsMax) &&
       (enc_mon_loss_cause_o inside {LOSS_TAG_TIMEOUT, LOSS_TRUNCATED}));
 
   // Nothing leaves in reset

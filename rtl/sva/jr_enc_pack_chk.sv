@@ -3,35 +3,34 @@
 module jr_enc_pack_chk
   import jr_pkg::*;
   import jr_evb_pkg::*;
+  import jr_enc_cluster_pkg::*;
 #(
     parameter int unsigned ShiftSteps = 8
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic           [   PackFillWidth-1:0] fill,
-    input logic           [     PayloadBits-1:0] fill_onehot,
-    input logic           [      ShiftSteps-1:0] shift_fine,
-    input logic           [      ShiftSteps-1:0] shift_coarse,
-    input logic                                  code_valid,
-    input evb_item_kind_e                        code_kind,
-    input logic           [   RecordBitsMax-1:0] code_record,
-    input logic           [  RecordLenWidth-1:0] code_length,
-    input logic                                  code_keep,
-    input logic                                  advance,
-    input logic                                  take,
-    input logic                                  pack_valid,
-    input evb_item_kind_e                        pack_kind,
-    input logic                                  pack_keep,
-    input logic                                  pack_last,
-    input logic           [ PackPartBitsMax-1:0] pack_record,
-    input logic           [PackPartLenWidth-1:0] pack_length,
-    input logic           [     PayloadBits-1:0] pack_completes,
-    input logic                                  word_pending,
-    input logic                                  word_complete
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic [   PackFillWidth-1:0] fill,
+    input logic [     PayloadBits-1:0] fill_onehot,
+    input logic [      ShiftSteps-1:0] shift_fine,
+    input logic [      ShiftSteps-1:0] shift_coarse,
+    input logic                        code_item,
+    input logic [     ItemBitsMax-1:0] code_record,
+    input logic [    ItemLenWidth-1:0] code_length,
+    input logic                        code_keep,
+    input logic                        advance,
+    input logic                        take,
+    input logic                        pack_valid,
+    input logic                        pack_part,
+    input logic                        pack_keep,
+    input logic                        pack_last,
+    input logic [ PackPartBitsMax-1:0] pack_record,
+    input logic [PackPartLenWidth-1:0] pack_length,
+    input logic [     PayloadBits-1:0] pack_completes,
+    input logic                        word_pending,
+    input logic                        word_complete
 );
 
   localparam int unsigned ShiftStepWidth = $clog2(ShiftSteps);
-  localparam int unsigned RestBits = RecordBitsMax - PackPartBitsMax;
 
   logic [WordOffsetWidth-1:0] offset;
   logic [    PayloadBits-1:0] completes_expected;
@@ -39,14 +38,14 @@ module jr_enc_pack_chk
   logic                       record_taken;
   logic                       record_loaded;
 
-  // Whole record in the input register, and the parts taken of it
-  logic [  RecordBitsMax-1:0] item_record_q;
-  logic [ RecordLenWidth-1:0] item_length_q;
+  // Whole record or item in the input register, and the parts taken of it
+  logic [    ItemBitsMax-1:0] item_record_q;
+  logic [   ItemLenWidth-1:0] item_length_q;
   logic                       item_kept_q;
-  logic [                1:0] item_parts_q;
-  logic [ RecordLenWidth-1:0] item_taken_q;
+  logic [ ItemPartsWidth-1:0] item_parts_q;
+  logic [   ItemLenWidth-1:0] item_taken_q;
   logic [PackPartBitsMax-1:0] part_expected;
-  logic                       item_two_parts;
+  logic [ ItemPartsWidth-1:0] item_parts_expected;
 
   assign offset = fill[WordOffsetWidth-1:0];
   assign word_reached = (32'(offset) + 32'(pack_length)) >= PayloadBits;
@@ -93,9 +92,18 @@ module jr_enc_pack_chk
   // ---------------------------------------------------------------------------
   // Records whole at the packer
 
-  assign record_loaded  = advance && code_valid && (code_kind == ITEM_RECORD);
-  assign record_taken   = take && pack_valid && (pack_kind == ITEM_RECORD);
-  assign item_two_parts = item_kept_q && (32'(item_length_q) > PackPartBitsMax);
+  assign record_loaded = advance && code_item;
+  assign record_taken  = take && pack_valid && pack_part;
+
+  // A kept record or item takes one step per 118 bits or part of them, and at least one
+  always_comb begin
+    item_parts_expected = ItemPartsWidth'(1);
+    for (int unsigned part = 1; part < ItemPartsMax; part++) begin
+      if (item_kept_q && (32'(item_length_q) > part * PackPartBitsMax)) begin
+        item_parts_expected = ItemPartsWidth'(part + 1);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,30 +120,30 @@ module jr_enc_pack_chk
       item_taken_q  <= '0;
     end else if (record_taken) begin
       item_parts_q <= item_parts_q + 1'b1;
-      item_taken_q <= item_taken_q + RecordLenWidth'(pack_length);
+      item_taken_q <= item_taken_q + ItemLenWidth'(pack_length);
     end
   end
 
-  assign part_expected = (item_parts_q == '0) ? item_record_q[PackPartBitsMax-1:0] :
-      PackPartBitsMax'(item_record_q[PackPartBitsMax+:RestBits]);
+  assign part_expected = PackPartBitsMax'(item_record_q >> (32'(item_parts_q) * PackPartBitsMax));
 
-  // Each part is the next slice of its record: the first part bits, then the rest
+  // Each part is the next slice of its record or item
   part_bits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      record_taken && pack_keep |-> (pack_record == part_expected) && (item_parts_q < 2'd2));
+      record_taken && pack_keep |-> (pack_record == part_expected) &&
+      (item_parts_q < item_parts_expected));
 
-  // A kept record takes one step, or two steps when it is longer than a part
+  // A kept record or item takes its parts in order, the last one ending it
   record_parts_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       record_taken && pack_keep |->
-      (pack_last == (item_parts_q == (item_two_parts ? 2'd1 : 2'd0))) &&
+      (pack_last == (item_parts_q + 1'b1 == item_parts_expected)) &&
       (!pack_last || (32'(item_taken_q) + 32'(pack_length) == 32'(item_length_q))));
 
   first_part_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       record_taken && !pack_last |-> 32'(pack_length) == PackPartBitsMax);
 
-  // A dropped record takes one step
+  // A dropped record or item takes one step
   record_dropped_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       record_taken && !pack_keep |-> pack_last && !item_kept_q);
@@ -143,11 +151,11 @@ module jr_enc_pack_chk
   // The code stages wait until the last part is taken, and nothing is taken in between
   record_whole_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !pack_last |-> pack_valid && !advance && (pack_kind == ITEM_RECORD) && pack_keep);
+      !pack_last |-> pack_valid && !advance && pack_part && pack_keep);
 
   second_part_next_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      record_taken && !pack_last |=> pack_valid && pack_last && (pack_kind == ITEM_RECORD));
+      record_taken && !pack_last |=> pack_valid && pack_part);
 
   two_parts_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) record_taken && pack_keep && !pack_last);
@@ -158,11 +166,15 @@ module jr_enc_pack_chk
 
   second_part_word_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      record_taken && pack_last && (item_parts_q == 2'd1) && word_reached);
+      record_taken && pack_last && (item_parts_q == ItemPartsWidth'(1)) && word_reached);
 
   long_record_dropped_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       record_taken && !pack_keep && (32'(item_length_q) > PackPartBitsMax));
+
+  many_parts_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      record_taken && pack_keep && pack_last && (item_parts_q >= ItemPartsWidth'(2)));
 
 endmodule
 
@@ -175,15 +187,14 @@ bind jr_enc_pack jr_enc_pack_chk #(
     .fill_onehot   (fill_onehot_q),
     .shift_fine    (shift_fine_q),
     .shift_coarse  (shift_coarse_q),
-    .code_valid    (code_pack_valid_i),
-    .code_kind     (code_pack_kind_i),
+    .code_item     (cap_item),
     .code_record   (code_pack_record_i),
     .code_length   (code_pack_length_i),
     .code_keep     (cap_keep),
     .advance       (advance),
     .take          (take),
     .pack_valid    (pack_valid_q),
-    .pack_kind     (pack_kind_q),
+    .pack_part     (pack_part_q),
     .pack_keep     (pack_keep_q),
     .pack_last     (pack_last_q),
     .pack_record   (pack_record_q),

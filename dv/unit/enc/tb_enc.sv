@@ -207,7 +207,7 @@ module tb_enc;
   logic loss_valid;
   logic [CoreColWidth-1:0] loss_column;
   loss_cause_e loss_cause;
-  logic [HitCountWidth-1:0] loss_count;
+  logic [LossReportWidth-1:0] loss_count;
 
   evb_item_t item_queue[$];
   item_time_t time_queue[$];

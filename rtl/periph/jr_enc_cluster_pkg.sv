@@ -1,0 +1,152 @@
+// Cluster stage types
+
+package jr_enc_cluster_pkg;
+
+  import jr_pkg::*;
+  import jr_evb_pkg::*;
+
+  // Runs and their place in the core column
+  localparam int unsigned RunPixelsMax = 16;
+  localparam int unsigned RunLengthWidth = $clog2(RunPixelsMax + 1);
+  localparam int unsigned OpenLengthWidth = $clog2(RunPixelsMax);
+  localparam int unsigned RegionRowWidth = RegionIndexWidth - 1;
+  localparam int unsigned PixelRowWidth = RegionRowWidth + $clog2(RegionPixelRows);
+  localparam int unsigned PixelColWidth = $clog2(CorePixelCols);
+  localparam int unsigned GroupColumns = RegionPixelCols;
+  localparam int unsigned FieldWidth = TotWidth + ToaWidth;
+
+  // Run record codes
+  localparam int unsigned StepZeroBits = 2;
+  localparam int unsigned StepShortBits = 5;
+  localparam int unsigned StepLongBits = 10;
+  localparam int unsigned StepShortMax = 8;
+  localparam int unsigned LengthShortBits = 3;
+  localparam int unsigned LengthLongBits = 5;
+  localparam int unsigned LengthShortMax = 4;
+  localparam int unsigned RunHeaderBitsMax = 1 + PixelColWidth + StepLongBits + LengthLongBits;
+  localparam int unsigned RunCodeBitsMax = CoreColWidth + RunHeaderBitsMax;
+  localparam int unsigned RunCodeLenWidth = $clog2(RunCodeBitsMax + 1);
+  localparam int unsigned RunFieldBitsMax = RunPixelsMax * TotWidth;
+  localparam int unsigned RunBitsMax = RunCodeBitsMax + 2 * RunFieldBitsMax;
+  localparam int unsigned RunLenWidth = $clog2(RunBitsMax + 1);
+
+  // A record ends up to three runs in each pixel column of its own region column: the run
+  // below it and two of its own. Only its last record ends the runs of the other region column.
+  localparam int unsigned OwnRuns = 3;
+  localparam int unsigned OwnColumnHitsMax = RunPixelsMax - 1 + RegionPixelRows;
+  localparam int unsigned OtherColumnHitsMax = RunPixelsMax - 1;
+  localparam int unsigned FreshPixelsMax = RegionPixelRows;
+  localparam int unsigned FreshBitsMax = RunCodeBitsMax + 2 * FreshPixelsMax * TotWidth;
+  localparam int unsigned FreshLenWidth = $clog2(FreshBitsMax + 1);
+
+  // Coded bits of a pixel column, a pair, a group of four and a whole item
+  localparam int unsigned OwnColumnBitsMax =
+      CoreColWidth + OwnRuns * RunHeaderBitsMax + OwnColumnHitsMax * FieldWidth;
+  localparam int unsigned OtherColumnBitsMax =
+      CoreColWidth + RunHeaderBitsMax + OtherColumnHitsMax * FieldWidth;
+  localparam int unsigned OwnPairBitsMax =
+      CoreColWidth + 2 * OwnRuns * RunHeaderBitsMax + 2 * OwnColumnHitsMax * FieldWidth;
+  localparam int unsigned OtherPairBitsMax =
+      CoreColWidth + 2 * RunHeaderBitsMax + 2 * OtherColumnHitsMax * FieldWidth;
+  localparam int unsigned OwnGroupBitsMax = CoreColWidth +
+      GroupColumns * OwnRuns * RunHeaderBitsMax + GroupColumns * OwnColumnHitsMax * FieldWidth;
+  localparam int unsigned OtherGroupBitsMax = CoreColWidth +
+      GroupColumns * RunHeaderBitsMax + GroupColumns * OtherColumnHitsMax * FieldWidth;
+  localparam int unsigned ItemRunsMax = GroupColumns * (OwnRuns + 1);
+  localparam int unsigned ItemBitsMax = CoreColWidth + ItemRunsMax * RunHeaderBitsMax +
+      ClusterItemHitsMax * FieldWidth;
+  localparam int unsigned OwnColumnLenWidth = $clog2(OwnColumnBitsMax + 1);
+  localparam int unsigned OwnPairLenWidth = $clog2(OwnPairBitsMax + 1);
+  localparam int unsigned GroupLenWidth = $clog2(OwnGroupBitsMax + 1);
+  localparam int unsigned ItemLenWidth = $clog2(ItemBitsMax + 1);
+  localparam int unsigned ItemPartsMax = (ItemBitsMax + PackPartBitsMax - 1) / PackPartBitsMax;
+  localparam int unsigned ItemPartsWidth = $clog2(ItemPartsMax + 1);
+
+  // Open run of one pixel column; its last pixel is the top row of region row next_row - 1
+  typedef struct packed {
+    logic                                    open;
+    logic [OpenLengthWidth-1:0]              length;
+    logic [PixelRowWidth-1:0]                start;
+    logic [RegionRowWidth-1:0]               next_row;
+    logic [RunPixelsMax-1:0][FieldWidth-1:0] fields;
+  } open_run_t;
+
+  // Open run as the record that may end it sees it
+  typedef struct packed {
+    logic                                    open;
+    logic [OpenLengthWidth-1:0]              length;
+    logic [PixelRowWidth-1:0]                start;
+    logic [RunPixelsMax-1:0][FieldWidth-1:0] fields;
+  } held_run_t;
+
+  // Sent ToT and ToA of one pixel, with 0 and 15 for fields the row did not store
+  typedef struct packed {
+    logic [TotWidth-1:0] tot;
+    logic [ToaWidth-1:0] toa;
+  } pixel_field_t;
+
+  // Record or event end as it leaves the run update: the runs it may end, before the update
+  typedef struct packed {
+    logic                                                         first;
+    logic                                                         last;
+    logic                                                         tot_present;
+    logic                                                         toa_present;
+    logic                                                         region_col;
+    logic [RegionRowWidth-1:0]                                    region_row;
+    logic [CoreColWidth-1:0]                                      column;
+    logic [GroupColumns-1:0][RegionPixelRows-1:0]                 hits;
+    logic [GroupColumns-1:0][RegionPixelRows-1:0][FieldWidth-1:0] fields;
+    logic [GroupColumns-1:0]                                      adjacent;
+    held_run_t [GroupColumns-1:0]                                 own;
+    held_run_t [GroupColumns-1:0]                                 other;
+  } update_t;
+
+  // Run record of a sent run: its code (new column, pixel column, row step, length), its ToT
+  // and ToA fields, where its ToA fields start, and its whole length, 0 when it is not sent
+  typedef struct packed {
+    logic [RunCodeBitsMax-1:0]  code;
+    logic [RunCodeLenWidth-1:0] code_length;
+    logic [RunFieldBitsMax-1:0] tot;
+    logic [RunFieldBitsMax-1:0] toa;
+    logic [RunLenWidth-1:0]     toa_offset;
+    logic [RunLenWidth-1:0]     length;
+  } run_code_t;
+
+  // Run record of a run that starts in the record, at most four pixels long
+  typedef struct packed {
+    logic [RunCodeBitsMax-1:0]          code;
+    logic [RunCodeLenWidth-1:0]         code_length;
+    logic [FreshPixelsMax*TotWidth-1:0] tot;
+    logic [FreshPixelsMax*TotWidth-1:0] toa;
+    logic [FreshLenWidth-1:0]           toa_offset;
+    logic [FreshLenWidth-1:0]           length;
+  } fresh_code_t;
+
+  // How a record's hits of one pixel column meet the open run below them: the climb is the
+  // number of hits from the bottom row up, and fresh the hits left to start runs of their own
+  // once the open run has taken its share
+  typedef struct packed {
+    logic                       continued;
+    logic                       full;
+    logic [2:0]                 climb;
+    logic [RunLengthWidth-1:0]  total;
+    logic [RegionPixelRows-1:0] fresh;
+  } column_step_t;
+
+  function automatic column_step_t column_step(input logic adjacent,
+                                               input logic [RegionPixelRows-1:0] hits,
+                                               input logic [OpenLengthWidth-1:0] length);
+    logic [2:0] taken;
+    column_step.continued = adjacent && hits[0];
+    column_step.climb = 3'd0;
+    for (int row = RegionPixelRows - 1; row >= 0; row--) begin
+      column_step.climb = hits[row] ? column_step.climb + 1'b1 : 3'd0;
+    end
+    column_step.total = RunLengthWidth'(length) + RunLengthWidth'(column_step.climb);
+    column_step.full = column_step.total >= RunLengthWidth'(RunPixelsMax);
+    taken = column_step.full ? 3'(RunPixelsMax - 32'(length)) : column_step.climb;
+    column_step.fresh = column_step.continued ?
+        hits & ~((RegionPixelRows'(1) << taken) - 1'b1) : hits;
+  endfunction
+
+endpackage

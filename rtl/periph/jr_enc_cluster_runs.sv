@@ -1,0 +1,262 @@
+// Cluster stage open runs and run update
+
+module jr_enc_cluster_runs
+  import jr_pkg::*;
+  import jr_evb_pkg::*;
+  import jr_enc_cluster_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      advance_i,
+    input  logic      in_item_valid_i,
+    // Only the event flags and the record are read here
+    // verilator lint_off UNUSEDSIGNAL
+    input  evb_item_t in_item_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      update_valid_o,
+    output update_t   update_o
+);
+
+  logic                                                                   in_start;
+  logic                                                                   in_record;
+  logic                                                                   in_end;
+  logic                                                                   clustered_q;
+  logic                                                                   first_q;
+  logic                                                                   tot_present_q;
+  logic                                                                   toa_present_q;
+  logic                                                                   clustered_d;
+  logic                                                                   update_enable;
+  logic                                                                   update_record;
+  logic                                                                   update_end;
+  logic                                                                   last;
+  logic                                                                   region_col;
+  logic         [RegionRowWidth-1:0]                                      region_row;
+  logic         [RegionRowWidth-1:0]                                      next_row;
+  logic         [  CoreColWidth-1:0]                                      column_q;
+  logic         [  CoreColWidth-1:0]                                      column;
+  logic         [ HitCountWidth-1:0]                                      hit_count;
+  logic         [  RegionPixels-1:0][  HitCountWidth-1:0]                 rank;
+  pixel_field_t [  RegionPixels-1:0]                                      pixel_fields;
+  logic         [ CorePixelCols-1:0]                                      open_q;
+  open_run_t    [ CorePixelCols-1:0]                                      data_q;
+  open_run_t    [ CorePixelCols-1:0]                                      runs_q;
+  open_run_t    [ CorePixelCols-1:0]                                      runs_d;
+  open_run_t    [  GroupColumns-1:0]                                      own;
+  open_run_t    [  GroupColumns-1:0]                                      other;
+  open_run_t    [  GroupColumns-1:0]                                      own_next;
+  held_run_t    [  GroupColumns-1:0]                                      own_held;
+  held_run_t    [  GroupColumns-1:0]                                      other_held;
+  logic         [  GroupColumns-1:0][RegionPixelRows-1:0]                 column_hits;
+  logic         [  GroupColumns-1:0][RegionPixelRows-1:0][FieldWidth-1:0] column_fields;
+  logic         [  GroupColumns-1:0]                                      adjacent;
+  logic                                                                   update_valid_q;
+  update_t                                                                update_d;
+  update_t                                                                update_q;
+
+  assign in_start = in_item_valid_i && (in_item_i.kind == ITEM_START);
+  assign in_record = in_item_valid_i && (in_item_i.kind == ITEM_RECORD);
+  assign in_end = in_item_valid_i && (in_item_i.kind == ITEM_END);
+
+  // Hold the event's clustering from its start; a discard read is never clustered
+  assign clustered_d = in_item_i.info.clustered && !in_item_i.info.silent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clustered_q   <= 1'b0;
+      tot_present_q <= 1'b1;
+      toa_present_q <= 1'b0;
+    end else if (advance_i && in_start) begin
+      clustered_q   <= clustered_d;
+      tot_present_q <= in_item_i.info.tot_present;
+      toa_present_q <= in_item_i.info.toa_present;
+    end
+  end
+
+  assign update_record = clustered_q && in_record;
+  assign update_end = clustered_q && in_end;
+  assign update_enable = advance_i && (update_record || update_end);
+
+  // The event end closes every run as the last record of region column 0 without hits
+  assign last = update_end || in_item_i.record.column_last;
+  assign region_col = update_end ? 1'b0 : in_item_i.record.region[0];
+  assign region_row = in_item_i.record.region[RegionIndexWidth-1:1];
+  assign next_row = region_row + 1'b1;
+  assign column = update_end ? column_q : in_item_i.record.column;
+
+  // Mark the first record of the event, which starts a new core column
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= 1'b1;
+    end else if (advance_i && (in_start || update_record)) begin
+      first_q <= in_start;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_q <= '0;
+    end else if (advance_i && update_record) begin
+      column_q <= in_item_i.record.column;
+    end
+  end
+
+  // Find the sent fields of every pixel: its ToT slot by its rank among the hits, and its
+  // ToA slot behind the stored ToT fields
+  always_comb begin
+    hit_count = HitCountWidth'($countones(in_item_i.record.hitmap));
+    for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+      logic [RegionPixels-1:0] below;
+      below = in_item_i.record.hitmap & ((RegionPixels'(1) << pixel) - 1'b1);
+      rank[pixel] = HitCountWidth'($countones(below));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
+      logic [$clog2(EntrySlotsMax)-1:0] toa_slot;
+      toa_slot = rank[pixel];
+      if (in_item_i.record.layout.tot) begin
+        toa_slot = toa_slot + hit_count;
+      end
+      pixel_fields[pixel].tot = in_item_i.record.layout.tot ?
+          in_item_i.record.slots[rank[pixel]] : '0;
+      pixel_fields[pixel].toa = in_item_i.record.layout.toa ?
+          in_item_i.record.slots[toa_slot] : ToaAbsent;
+    end
+  end
+
+  // Pick the runs of the record's own region column and of the other one
+  always_comb begin
+    for (int unsigned index = 0; index < GroupColumns; index++) begin
+      own[index] = region_col ? runs_q[GroupColumns+index] : runs_q[index];
+      other[index] = region_col ? runs_q[index] : runs_q[GroupColumns+index];
+      own_held[index] = '{own[index].open, own[index].length, own[index].start, own[index].fields};
+      other_held[index] = '{
+          other[index].open,
+          other[index].length,
+          other[index].start,
+          other[index].fields
+      };
+      for (int unsigned row = 0; row < RegionPixelRows; row++) begin
+        column_hits[index][row] = update_end ? 1'b0 :
+            in_item_i.record.hitmap[row*RegionPixelCols+index];
+        column_fields[index][row] = pixel_fields[row*RegionPixelCols+index];
+      end
+      adjacent[index] = own[index].open && (own[index].next_row == region_row);
+    end
+  end
+
+  // Update the run of each own pixel column: continue it, end it at its 16th pixel or at a
+  // row without a hit, and keep open the run that reaches the record's top row
+  always_comb begin
+    for (int unsigned index = 0; index < GroupColumns; index++) begin
+      column_step_t step;
+      logic [1:0] fresh_start;
+      step = column_step(adjacent[index], column_hits[index], own[index].length);
+
+      // Find the lowest row of the fresh hits that reach the top row
+      fresh_start = 2'd3;
+      for (int row = RegionPixelRows - 2; row >= 0; row--) begin
+        if (step.fresh[row] && (fresh_start == 2'(row + 1))) begin
+          fresh_start = 2'(row);
+        end
+      end
+
+      own_next[index] = own[index];
+      if (last) begin
+        own_next[index].open = 1'b0;
+      end else if (step.continued && !step.full && (step.climb == 3'(RegionPixelRows))) begin
+        own_next[index].length   = OpenLengthWidth'(step.total);
+        own_next[index].next_row = next_row;
+        for (int unsigned pixel = 0; pixel < RunPixelsMax; pixel++) begin
+          for (int unsigned row = 0; row < RegionPixelRows; row++) begin
+            if (pixel == 32'(own[index].length) + row) begin
+              own_next[index].fields[pixel] = column_fields[index][row];
+            end
+          end
+        end
+      end else if (step.fresh[RegionPixelRows-1]) begin
+        own_next[index].open = 1'b1;
+        own_next[index].length = OpenLengthWidth'(RegionPixelRows - 32'(fresh_start));
+        own_next[index].start = {region_row, fresh_start};
+        own_next[index].next_row = next_row;
+        for (int unsigned pixel = 0; pixel < RegionPixelRows; pixel++) begin
+          own_next[index].fields[pixel] = column_fields[index][2'(32'(fresh_start)+pixel)];
+        end
+      end else begin
+        own_next[index].open = 1'b0;
+      end
+    end
+  end
+
+  // Write back both region columns; the last record also closes the other one
+  always_comb begin
+    runs_d = runs_q;
+    for (int unsigned index = 0; index < GroupColumns; index++) begin
+      if (region_col) begin
+        runs_d[GroupColumns+index] = own_next[index];
+        runs_d[index].open = runs_q[index].open && !last;
+      end else begin
+        runs_d[index] = own_next[index];
+        runs_d[GroupColumns+index].open = runs_q[GroupColumns+index].open && !last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (update_enable) begin
+      for (int unsigned index = 0; index < CorePixelCols; index++) begin
+        open_q[index] <= runs_d[index].open;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (update_enable) begin
+      data_q <= runs_d;
+    end
+  end
+
+  always_comb begin
+    runs_q = data_q;
+    for (int unsigned index = 0; index < CorePixelCols; index++) begin
+      runs_q[index].open = open_q[index];
+    end
+  end
+
+  // Pass the record with the runs as they stood before it
+  always_comb begin
+    update_d.first = first_q;
+    update_d.last = last;
+    update_d.tot_present = tot_present_q;
+    update_d.toa_present = toa_present_q;
+    update_d.region_col = region_col;
+    update_d.region_row = region_row;
+    update_d.column = column;
+    update_d.hits = column_hits;
+    update_d.fields = column_fields;
+    update_d.adjacent = adjacent;
+    update_d.own = own_held;
+    update_d.other = other_held;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+    end else if (advance_i) begin
+      update_valid_q <= update_record || update_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      update_q <= update_d;
+    end
+  end
+
+  assign update_valid_o = update_valid_q;
+  assign update_o = update_q;
+
+endmodule
