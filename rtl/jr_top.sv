@@ -3,6 +3,7 @@
 module jr_top
   import jr_pkg::*;
   import jr_trig_pkg::*;
+  import jr_evb_pkg::LossReportWidth;
 #(
     parameter int unsigned NUM_CORE_COLS = 2,
     parameter int unsigned NUM_REGION_ROWS = 8,
@@ -141,75 +142,75 @@ module jr_top
   );
 
   // Periphery signals
-  logic          [   PhaseWidth-1:0]                     bx_phase;
-  logic                                                  bx_start;
-  logic          [      TsWidth-1:0]                     bx_ts;
+  logic          [     PhaseWidth-1:0]                     bx_phase;
+  logic                                                    bx_start;
+  logic          [        TsWidth-1:0]                     bx_ts;
 
-  cmd_trig_t                                             cmd_trig_trigger;
-  logic                                                  cmd_trig_read_valid;
-  logic          [     TagWidth-1:0]                     cmd_trig_read_tag;
-  logic                                                  cmd_trig_bcr;
-  reg_req_t                                              cmd_cfg_reg;
-  logic                                                  cmd_cal_valid;
-  logic          [              1:0]                     cmd_cal_mode;
-  logic                                                  cmd_cfg_locked;
-  logic                                                  cmd_cfg_bad_frame;
-  logic                                                  cmd_cfg_lock_loss;
+  cmd_trig_t                                               cmd_trig_trigger;
+  logic                                                    cmd_trig_read_valid;
+  logic          [       TagWidth-1:0]                     cmd_trig_read_tag;
+  logic                                                    cmd_trig_bcr;
+  reg_req_t                                                cmd_cfg_reg;
+  logic                                                    cmd_cal_valid;
+  logic          [                1:0]                     cmd_cal_mode;
+  logic                                                    cmd_cfg_locked;
+  logic                                                    cmd_cfg_bad_frame;
+  logic                                                    cmd_cfg_lock_loss;
 
-  periph_cfg_t                                           cfg_periph;
-  matrix_cfg_t                                           cfg_col_matrix_cfg;
-  pixcfg_ctrl_t                                          cfg_col_pixcfg          [NUM_CORE_COLS];
-  logic          [CorePixelCols-1:0]                     col_cfg_tail            [NUM_CORE_COLS];
-  logic                                                  cfg_out_svc_valid;
-  svc_word_t                                             cfg_out_svc;
-  logic                                                  out_cfg_svc_ready;
-  logic          [ CoreColWidth-1:0]                     cfg_mon_sel_column;
-  logic          [              2:0]                     cfg_mon_sel_counter;
-  logic          [             31:0]                     mon_cfg_value;
-  logic                                                  cfg_mon_clear;
+  periph_cfg_t                                             cfg_periph;
+  matrix_cfg_t                                             cfg_col_matrix_cfg;
+  pixcfg_ctrl_t                                            cfg_col_pixcfg          [NUM_CORE_COLS];
+  logic          [  CorePixelCols-1:0]                     col_cfg_tail            [NUM_CORE_COLS];
+  logic                                                    cfg_out_svc_valid;
+  svc_word_t                                               cfg_out_svc;
+  logic                                                    out_cfg_svc_ready;
+  logic          [   CoreColWidth-1:0]                     cfg_mon_sel_column;
+  logic          [                2:0]                     cfg_mon_sel_counter;
+  logic          [               31:0]                     mon_cfg_value;
+  logic                                                    cfg_mon_clear;
 
-  logic          [  PhasesPerBc-1:0]                     cal_trig_inject_samples;
+  logic          [    PhasesPerBc-1:0]                     cal_trig_inject_samples;
 
-  bcast_t                                                trig_col_bcast;
-  logic                                                  trig_evb_desc_valid;
-  read_desc_t                                            trig_evb_desc;
-  logic                                                  evb_trig_desc_ready;
-  logic                                                  evb_trig_issue_ok;
-  logic                                                  evb_trig_tag_free_valid;
-  logic          [     TagWidth-1:0]                     evb_trig_tag_free_tag;
-  logic          [              2:0]                     trig_cfg_accepted;
-  logic          [              2:0]                     trig_cfg_refused;
-  logic          [              2:0]                     trig_cfg_ignored;
-  logic                                                  trig_cfg_streaming;
-  logic          [ LatencyWidth-1:0]                     trig_cfg_latency;
-  stream_write_t                                         cfg_trig_stream_write;
-  logic                                                  trig_cfg_timeout;
-  logic                                                  trig_cfg_read_unknown;
-  logic                                                  trig_cfg_read_dropped;
-  logic          [       TagWidth:0]                     trig_cfg_tags_pending;
+  bcast_t                                                  trig_col_bcast;
+  logic                                                    trig_evb_desc_valid;
+  read_desc_t                                              trig_evb_desc;
+  logic                                                    evb_trig_desc_ready;
+  logic                                                    evb_trig_issue_ok;
+  logic                                                    evb_trig_tag_free_valid;
+  logic          [       TagWidth-1:0]                     evb_trig_tag_free_tag;
+  logic          [                2:0]                     trig_cfg_accepted;
+  logic          [                2:0]                     trig_cfg_refused;
+  logic          [                2:0]                     trig_cfg_ignored;
+  logic                                                    trig_cfg_streaming;
+  logic          [   LatencyWidth-1:0]                     trig_cfg_latency;
+  stream_write_t                                           cfg_trig_stream_write;
+  logic                                                    trig_cfg_timeout;
+  logic                                                    trig_cfg_read_unknown;
+  logic                                                    trig_cfg_read_dropped;
+  logic          [         TagWidth:0]                     trig_cfg_tags_pending;
 
-  logic          [NUM_CORE_COLS-1:0]                     col_evb_beat_valid;
-  col_beat_t     [NUM_CORE_COLS-1:0]                     col_evb_beat;
-  logic          [NUM_CORE_COLS-1:0][ColCreditWidth-1:0] evb_col_credit;
-  logic                                                  evb_cfg_event_sent;
-  logic                                                  out_evb_busy;
-  logic                                                  out_cfg_busy;
-  logic                                                  enc_out_valid;
-  block_t                                                enc_out_block;
-  logic                                                  out_enc_ready;
-  logic                                                  evb_mon_loss_valid;
-  logic          [ CoreColWidth-1:0]                     evb_mon_loss_column;
-  loss_cause_e                                           evb_mon_loss_cause;
-  logic          [HitCountWidth-1:0]                     evb_mon_loss_count;
+  logic          [  NUM_CORE_COLS-1:0]                     col_evb_beat_valid;
+  col_beat_t     [  NUM_CORE_COLS-1:0]                     col_evb_beat;
+  logic          [  NUM_CORE_COLS-1:0][ColCreditWidth-1:0] evb_col_credit;
+  logic                                                    evb_cfg_event_sent;
+  logic                                                    out_evb_busy;
+  logic                                                    out_cfg_busy;
+  logic                                                    enc_out_valid;
+  block_t                                                  enc_out_block;
+  logic                                                    out_enc_ready;
+  logic                                                    evb_mon_loss_valid;
+  logic          [   CoreColWidth-1:0]                     evb_mon_loss_column;
+  loss_cause_e                                             evb_mon_loss_cause;
+  logic          [LossReportWidth-1:0]                     evb_mon_loss_count;
 
-  logic                                                  mon_out_svc_valid;
-  svc_word_t                                             mon_out_svc;
-  logic                                                  out_mon_svc_ready;
+  logic                                                    mon_out_svc_valid;
+  svc_word_t                                               mon_out_svc;
+  logic                                                    out_mon_svc_ready;
 
-  col_report_t   [NUM_CORE_COLS-1:0]                     col_mon_report;
-  col_report_t   [NUM_CORE_COLS-1:0]                     col_mon_report_counted;
-  logic          [NUM_CORE_COLS-1:0][OccupancyWidth-1:0] col_mon_occupancy;
-  logic          [NUM_CORE_COLS-1:0][ NumHitOrLines-1:0] col_mon_hit_or;
+  col_report_t   [  NUM_CORE_COLS-1:0]                     col_mon_report;
+  col_report_t   [  NUM_CORE_COLS-1:0]                     col_mon_report_counted;
+  logic          [  NUM_CORE_COLS-1:0][OccupancyWidth-1:0] col_mon_occupancy;
+  logic          [  NUM_CORE_COLS-1:0][ NumHitOrLines-1:0] col_mon_hit_or;
 
   // BC phase and timestamp
   jr_bx_timer u_bx_timer (

@@ -6,33 +6,33 @@ module jr_evb
 #(
     parameter int unsigned NUM_CORE_COLS = 2
 ) (
-    input  logic                                                clk_480_i,
-    input  logic                                                rst_ni,
-    input  logic        [   PhaseWidth-1:0]                     bx_phase_i,
-    input  logic                                                bx_start_i,
+    input  logic                                                  clk_480_i,
+    input  logic                                                  rst_ni,
+    input  logic        [     PhaseWidth-1:0]                     bx_phase_i,
+    input  logic                                                  bx_start_i,
     // Only the size cap, ToT suppression and ToA enable are read here
     // verilator lint_off UNUSEDSIGNAL
-    input  periph_cfg_t                                         cfg_i,
+    input  periph_cfg_t                                           cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                                matrix_in_reset_i,
-    input  logic        [NUM_CORE_COLS-1:0]                     col_evb_beat_valid_i,
-    input  col_beat_t   [NUM_CORE_COLS-1:0]                     col_evb_beat_i,
-    output logic        [NUM_CORE_COLS-1:0][ColCreditWidth-1:0] evb_col_credit_o,
-    input  logic                                                trig_evb_desc_valid_i,
-    input  read_desc_t                                          trig_evb_desc_i,
-    output logic                                                evb_trig_desc_ready_o,
-    output logic                                                evb_trig_issue_ok_o,
-    output logic                                                evb_trig_tag_free_valid_o,
-    output logic        [     TagWidth-1:0]                     evb_trig_tag_free_tag_o,
-    output logic                                                evb_cfg_event_sent_o,
-    input  logic                                                out_evb_busy_i,
-    output logic                                                enc_out_valid_o,
-    output block_t                                              enc_out_block_o,
-    input  logic                                                out_enc_ready_i,
-    output logic                                                evb_mon_loss_valid_o,
-    output logic        [ CoreColWidth-1:0]                     evb_mon_loss_column_o,
-    output loss_cause_e                                         evb_mon_loss_cause_o,
-    output logic        [HitCountWidth-1:0]                     evb_mon_loss_count_o
+    input  logic                                                  matrix_in_reset_i,
+    input  logic        [  NUM_CORE_COLS-1:0]                     col_evb_beat_valid_i,
+    input  col_beat_t   [  NUM_CORE_COLS-1:0]                     col_evb_beat_i,
+    output logic        [  NUM_CORE_COLS-1:0][ColCreditWidth-1:0] evb_col_credit_o,
+    input  logic                                                  trig_evb_desc_valid_i,
+    input  read_desc_t                                            trig_evb_desc_i,
+    output logic                                                  evb_trig_desc_ready_o,
+    output logic                                                  evb_trig_issue_ok_o,
+    output logic                                                  evb_trig_tag_free_valid_o,
+    output logic        [       TagWidth-1:0]                     evb_trig_tag_free_tag_o,
+    output logic                                                  evb_cfg_event_sent_o,
+    input  logic                                                  out_evb_busy_i,
+    output logic                                                  enc_out_valid_o,
+    output block_t                                                enc_out_block_o,
+    input  logic                                                  out_enc_ready_i,
+    output logic                                                  evb_mon_loss_valid_o,
+    output logic        [   CoreColWidth-1:0]                     evb_mon_loss_column_o,
+    output loss_cause_e                                           evb_mon_loss_cause_o,
+    output logic        [LossReportWidth-1:0]                     evb_mon_loss_count_o
 );
 
   localparam int unsigned DescFifoDepth = 8;

@@ -2,33 +2,33 @@
 
 module jr_mon
   import jr_pkg::*;
+  import jr_evb_pkg::LossReportWidth;
 #(
     parameter  int unsigned NUM_CORE_COLS  = 2,
     parameter  int unsigned NUM_ENTRIES    = DefaultNumEntries,
     localparam int unsigned OccupancyWidth = $clog2(NUM_ENTRIES + 1),
-    localparam int unsigned LossCountWidth = 5,
     localparam int unsigned CounterWidth   = 32
 ) (
-    input  logic                                                 clk_480_i,
-    input  logic                                                 rst_ni,
-    input  logic        [    PhaseWidth-1:0]                     bx_phase_i,
-    input  logic                                                 bx_start_i,
-    input  periph_cfg_t                                          cfg_i,
-    input  col_report_t [ NUM_CORE_COLS-1:0]                     col_mon_report_i,
-    input  logic        [ NUM_CORE_COLS-1:0][OccupancyWidth-1:0] col_mon_occupancy_i,
-    input  logic        [ NUM_CORE_COLS-1:0][ NumHitOrLines-1:0] col_mon_hit_or_i,
-    input  logic                                                 evb_mon_loss_valid_i,
-    input  logic        [  CoreColWidth-1:0]                     evb_mon_loss_column_i,
-    input  loss_cause_e                                          evb_mon_loss_cause_i,
-    input  logic        [LossCountWidth-1:0]                     evb_mon_loss_count_i,
-    input  logic        [  CoreColWidth-1:0]                     cfg_mon_sel_column_i,
-    input  logic        [               2:0]                     cfg_mon_sel_counter_i,
-    output logic        [  CounterWidth-1:0]                     mon_cfg_value_o,
-    input  logic                                                 cfg_mon_clear_i,
-    output logic                                                 mon_out_svc_valid_o,
-    output svc_word_t                                            mon_out_svc_o,
-    input  logic                                                 out_mon_svc_ready_i,
-    output logic        [ NumHitOrLines-1:0]                     hit_or_o
+    input  logic                                                  clk_480_i,
+    input  logic                                                  rst_ni,
+    input  logic        [     PhaseWidth-1:0]                     bx_phase_i,
+    input  logic                                                  bx_start_i,
+    input  periph_cfg_t                                           cfg_i,
+    input  col_report_t [  NUM_CORE_COLS-1:0]                     col_mon_report_i,
+    input  logic        [  NUM_CORE_COLS-1:0][OccupancyWidth-1:0] col_mon_occupancy_i,
+    input  logic        [  NUM_CORE_COLS-1:0][ NumHitOrLines-1:0] col_mon_hit_or_i,
+    input  logic                                                  evb_mon_loss_valid_i,
+    input  logic        [   CoreColWidth-1:0]                     evb_mon_loss_column_i,
+    input  loss_cause_e                                           evb_mon_loss_cause_i,
+    input  logic        [LossReportWidth-1:0]                     evb_mon_loss_count_i,
+    input  logic        [   CoreColWidth-1:0]                     cfg_mon_sel_column_i,
+    input  logic        [                2:0]                     cfg_mon_sel_counter_i,
+    output logic        [   CounterWidth-1:0]                     mon_cfg_value_o,
+    input  logic                                                  cfg_mon_clear_i,
+    output logic                                                  mon_out_svc_valid_o,
+    output svc_word_t                                             mon_out_svc_o,
+    input  logic                                                  out_mon_svc_ready_i,
+    output logic        [  NumHitOrLines-1:0]                     hit_or_o
 );
 
   localparam int unsigned NumCounters = 6;
@@ -49,39 +49,39 @@ module jr_mon
       WordReadPhase == '0 ? PhaseWidth'(PhasesPerBc - 1) : WordReadPhase - 1'b1;
   localparam logic [PhaseWidth-1:0] HitOrPhase = PhaseWidth'(11);
 
-  col_report_t [ NUM_CORE_COLS-1:0]                     report_capture_q;
-  logic        [ NUM_CORE_COLS-1:0][OccupancyWidth-1:0] occupancy_capture_q;
-  logic        [ NUM_CORE_COLS-1:0][ NumHitOrLines-1:0] hit_or_capture_q;
+  col_report_t [  NUM_CORE_COLS-1:0]                     report_capture_q;
+  logic        [  NUM_CORE_COLS-1:0][OccupancyWidth-1:0] occupancy_capture_q;
+  logic        [  NUM_CORE_COLS-1:0][ NumHitOrLines-1:0] hit_or_capture_q;
 
-  logic                                                 pass_read;
-  logic        [               2:0]                     pass_address;
-  logic                                                 pass_clear_q;
-  logic                                                 pass_armed_q;
-  logic                                                 clear_request_q;
-  logic                                                 counters_valid_q;
-  logic                                                 register_slot_q;
-  logic                                                 pass_window_q;
-  logic        [               2:0]                     pass_address_q;
-  logic                                                 word_slot_q;
-  logic                                                 refresh_slot_q;
+  logic                                                  pass_read;
+  logic        [                2:0]                     pass_address;
+  logic                                                  pass_clear_q;
+  logic                                                  pass_armed_q;
+  logic                                                  clear_request_q;
+  logic                                                  counters_valid_q;
+  logic                                                  register_slot_q;
+  logic                                                  pass_window_q;
+  logic        [                2:0]                     pass_address_q;
+  logic                                                  word_slot_q;
+  logic                                                  refresh_slot_q;
 
-  logic                                                 loss_valid_q;
-  logic        [  CoreColWidth-1:0]                     loss_column_q;
-  logic                                                 loss_truncated_q;
-  logic        [LossCountWidth-1:0]                     loss_count_q;
+  logic                                                  loss_valid_q;
+  logic        [   CoreColWidth-1:0]                     loss_column_q;
+  logic                                                  loss_truncated_q;
+  logic        [LossReportWidth-1:0]                     loss_count_q;
 
-  logic        [  CoreColWidth-1:0]                     read_column;
-  logic        [     WordWidth-1:0]                     counters_read_word;
-  logic        [   NumCounters-1:0][  CounterWidth-1:0] register_counters;
-  logic        [  CounterWidth-1:0]                     register_value;
-  logic        [  CounterWidth-1:0]                     register_value_q;
-  logic        [  CoreColWidth-1:0]                     words_counters_column;
-  logic        [      BinWidth-1:0]                     words_hist_bin;
-  logic        [  CounterWidth-1:0]                     hist_read_value;
+  logic        [   CoreColWidth-1:0]                     read_column;
+  logic        [      WordWidth-1:0]                     counters_read_word;
+  logic        [    NumCounters-1:0][  CounterWidth-1:0] register_counters;
+  logic        [   CounterWidth-1:0]                     register_value;
+  logic        [   CounterWidth-1:0]                     register_value_q;
+  logic        [   CoreColWidth-1:0]                     words_counters_column;
+  logic        [       BinWidth-1:0]                     words_hist_bin;
+  logic        [   CounterWidth-1:0]                     hist_read_value;
 
-  logic        [ NumHitOrLines-1:0]                     hit_or_any;
-  logic        [ NumHitOrLines-1:0]                     hit_or_q;
-  logic                                                 cfg_unused_fields;
+  logic        [  NumHitOrLines-1:0]                     hit_or_any;
+  logic        [  NumHitOrLines-1:0]                     hit_or_q;
+  logic                                                  cfg_unused_fields;
 
   // Capture the column inputs once per BC
   always_ff @(posedge clk_480_i or negedge rst_ni) begin
@@ -282,6 +282,7 @@ module jr_mon
     cfg_i.service_ratio,
     cfg_i.tag_timeout,
     cfg_i.tot_suppress,
+    cfg_i.cluster,
     cfg_i.align_period,
     cfg_i.cal_delay,
     cfg_i.cal_phase,

@@ -2,32 +2,32 @@
 
 module jr_mon_counters
   import jr_pkg::*;
+  import jr_evb_pkg::LossReportWidth;
 #(
-    parameter  int unsigned NUM_CORE_COLS  = 2,
-    localparam int unsigned CounterWidth   = 32,
-    localparam int unsigned NumCounters    = 6,
-    localparam int unsigned WordWidth      = NumCounters * CounterWidth,
-    localparam int unsigned LossCountWidth = 5
+    parameter  int unsigned NUM_CORE_COLS = 2,
+    localparam int unsigned CounterWidth  = 32,
+    localparam int unsigned NumCounters   = 6,
+    localparam int unsigned WordWidth     = NumCounters * CounterWidth
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             pass_read_i,
-    input  logic        [               2:0] pass_address_i,
-    input  logic                             pass_clear_i,
-    input  col_report_t [ NUM_CORE_COLS-1:0] capture_counters_report_i,
-    input  logic                             evb_counters_valid_i,
-    input  logic        [  CoreColWidth-1:0] evb_counters_column_i,
-    input  logic                             evb_counters_truncated_i,
-    input  logic        [LossCountWidth-1:0] evb_counters_count_i,
-    input  logic        [  CoreColWidth-1:0] read_counters_column_i,
-    output logic        [     WordWidth-1:0] counters_read_word_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              pass_read_i,
+    input  logic        [                2:0] pass_address_i,
+    input  logic                              pass_clear_i,
+    input  col_report_t [  NUM_CORE_COLS-1:0] capture_counters_report_i,
+    input  logic                              evb_counters_valid_i,
+    input  logic        [   CoreColWidth-1:0] evb_counters_column_i,
+    input  logic                              evb_counters_truncated_i,
+    input  logic        [LossReportWidth-1:0] evb_counters_count_i,
+    input  logic        [   CoreColWidth-1:0] read_counters_column_i,
+    output logic        [      WordWidth-1:0] counters_read_word_o
 );
 
   localparam int unsigned ColsPerBank = 8;
   localparam int unsigned NumBanks = (NUM_CORE_COLS + ColsPerBank - 1) / ColsPerBank;
   localparam int unsigned BankSelectWidth = CoreColWidth - 3;
   localparam int unsigned NumLossCauses = 2;
-  localparam int unsigned PendWidth = $clog2(PhasesPerBc * ((1 << LossCountWidth) - 1) + 1);
+  localparam int unsigned PendWidth = $clog2(PhasesPerBc * ((1 << LossReportWidth) - 1) + 1);
 
   typedef logic [PendWidth-1:0] pend_t;
 
@@ -39,6 +39,13 @@ module jr_mon_counters
   logic                                         loss_cause_index;
 
   logic  [     NumBanks-1:0][    WordWidth-1:0] bank_read_word;
+
+  // Check that the pending losses of a column fit its increment
+  if (PendWidth > ColSumWidth) begin : g_pend_width_check
+    $error(
+        "jr_mon_counters holds %0d-bit pending losses in %0d-bit increments", PendWidth, ColSumWidth
+    );
+  end
 
   // Count up the evb losses of one column and cause per cycle
   assign loss_cause_index = evb_counters_truncated_i;

@@ -137,7 +137,7 @@ module tb_evb #(
   logic loss_valid;
   logic [CoreColWidth-1:0] loss_column;
   loss_cause_e loss_cause;
-  logic [HitCountWidth-1:0] loss_count;
+  logic [LossReportWidth-1:0] loss_count;
 
   // Models
   read_item read_queue[$];

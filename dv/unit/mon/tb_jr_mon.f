@@ -1,4 +1,5 @@
 rtl/pkg/jr_pkg.sv
+rtl/periph/jr_evb_pkg.sv
 rtl/lib/jr_ram_1r1w.sv
 rtl/periph/jr_mon_counters.sv
 rtl/periph/jr_mon_hist.sv

@@ -5,6 +5,8 @@ module tb_jr_mon #(
     parameter int unsigned NUM_ENTRIES   = 24
 );
   import jr_pkg::*;
+  import jr_evb_pkg::LossReportWidth;
+  import jr_evb_pkg::ClusterItemHitsMax;
 
   localparam time ClockPeriod = 2ns;
   localparam int unsigned WatchdogCycles = 400_000;
@@ -16,32 +18,31 @@ module tb_jr_mon #(
   localparam int unsigned NumLossCauses = 2;
   localparam int unsigned ColsPerPass = 8;
   localparam int unsigned MaxColumnSum = 3072;
-  localparam int unsigned MaxLossCount = 31;
   localparam int unsigned BinIndexBase = 'h8000;
 
-  logic                                                clk;
+  logic                                                  clk;
   // The checkers read the reset in disable iff as well as the flops
   /* verilator lint_off SYNCASYNCNET */
-  logic                                                rst_n;
+  logic                                                  rst_n;
   /* verilator lint_on SYNCASYNCNET */
-  logic        [   PhaseWidth-1:0]                     bx_phase;
-  logic                                                bx_start;
-  periph_cfg_t                                         cfg;
-  col_report_t [NUM_CORE_COLS-1:0]                     col_report;
-  logic        [NUM_CORE_COLS-1:0][OccupancyWidth-1:0] col_occupancy;
-  logic        [NUM_CORE_COLS-1:0][ NumHitOrLines-1:0] col_hit_or;
-  logic                                                loss_valid;
-  logic        [ CoreColWidth-1:0]                     loss_column;
-  loss_cause_e                                         loss_cause;
-  logic        [              4:0]                     loss_count;
-  logic        [ CoreColWidth-1:0]                     sel_column;
-  logic        [              2:0]                     sel_counter;
-  logic        [             31:0]                     register_value;
-  logic                                                clear;
-  logic                                                word_valid;
-  svc_word_t                                           word;
-  logic                                                word_ready;
-  logic        [NumHitOrLines-1:0]                     hit_or;
+  logic        [     PhaseWidth-1:0]                     bx_phase;
+  logic                                                  bx_start;
+  periph_cfg_t                                           cfg;
+  col_report_t [  NUM_CORE_COLS-1:0]                     col_report;
+  logic        [  NUM_CORE_COLS-1:0][OccupancyWidth-1:0] col_occupancy;
+  logic        [  NUM_CORE_COLS-1:0][ NumHitOrLines-1:0] col_hit_or;
+  logic                                                  loss_valid;
+  logic        [   CoreColWidth-1:0]                     loss_column;
+  loss_cause_e                                           loss_cause;
+  logic        [LossReportWidth-1:0]                     loss_count;
+  logic        [   CoreColWidth-1:0]                     sel_column;
+  logic        [                2:0]                     sel_counter;
+  logic        [               31:0]                     register_value;
+  logic                                                  clear;
+  logic                                                  word_valid;
+  svc_word_t                                             word;
+  logic                                                  word_ready;
+  logic        [  NumHitOrLines-1:0]                     hit_or;
 
   jr_mon #(
       .NUM_CORE_COLS(NUM_CORE_COLS),
@@ -102,6 +103,8 @@ module tb_jr_mon #(
   int                         report_mode;
   int                         ready_rate;
   int                         hit_or_rate;
+  int                         loss_mode;
+  int                         loss_focus_column;
 
   // Results
   int                         errors;
@@ -431,10 +434,18 @@ module tb_jr_mon #(
         bin_at[key(bc, bin, 0)] = bin_total[bin];
       end
     end
-    loss_valid = rst_n && ($urandom_range(0, 99) < loss_rate);
+    loss_valid  = rst_n && ($urandom_range(0, 99) < loss_rate);
     loss_column = CoreColWidth'($urandom_range(0, NUM_CORE_COLS - 1));
-    loss_cause = ($urandom_range(0, 1) == 0) ? LOSS_TAG_TIMEOUT : LOSS_TRUNCATED;
-    loss_count = 5'($urandom_range(0, MaxLossCount));
+    loss_cause  = ($urandom_range(0, 1) == 0) ? LOSS_TAG_TIMEOUT : LOSS_TRUNCATED;
+    loss_count  = LossReportWidth'($urandom_range(0, ClusterItemHitsMax));
+    // Whole clustered items into one column and cause, or items larger than a region anywhere
+    if (loss_mode == 1) begin
+      loss_column = CoreColWidth'(loss_focus_column);
+      loss_cause  = LOSS_TRUNCATED;
+      loss_count  = LossReportWidth'(ClusterItemHitsMax);
+    end else if (loss_mode == 2) begin
+      loss_count = LossReportWidth'($urandom_range(RegionPixels + 1, ClusterItemHitsMax));
+    end
     word_ready = $urandom_range(0, 99) < ready_rate;
     clear = 1'b0;
   endfunction
@@ -563,6 +574,8 @@ module tb_jr_mon #(
       for (int cause = 0; cause < NumLossCauses; cause++) loss_total[column][cause] = 0;
     end
     for (int bin = 0; bin < NumBins; bin++) bin_total[bin] = 0;
+    loss_mode = 0;
+    loss_focus_column = 0;
     reset_reference();
     traffic(2, 50, 50, 30);
     bench_ready = 1'b1;
@@ -631,6 +644,23 @@ module tb_jr_mon #(
     end
     cfg.hitor_mask = '1;
     end_phase("hit-OR");
+
+    // Loss reports of up to a whole clustered item, in every cycle, so that a column's pending
+    // losses reach twelve full reports between two folds
+    begin_phase("wide loss reports");
+    for (int round = 0; round < 4; round++) begin
+      traffic(1, 100, 60, 30);
+      loss_mode = 1;
+      loss_focus_column = (round == 0) ? NUM_CORE_COLS - 1 : $urandom_range(0, NUM_CORE_COLS - 1);
+      repeat ($urandom_range(3, 10) * PhasesPerBc) tick();
+      loss_mode = 2;
+      repeat ($urandom_range(3, 10) * PhasesPerBc) tick();
+    end
+    loss_mode = 0;
+    traffic(0, 0, 60, 30);
+    repeat (3 * PhasesPerBc) tick();
+    read_all_counters();
+    end_phase("wide loss reports");
 
     // Wrap of 32-bit counters
     begin_phase("counter wrap");
