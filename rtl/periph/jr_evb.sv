@@ -10,7 +10,7 @@ module jr_evb
     input  logic                                                  rst_ni,
     input  logic        [     PhaseWidth-1:0]                     bx_phase_i,
     input  logic                                                  bx_start_i,
-    // Only the size cap, ToT suppression and ToA enable are read here
+    // Only the size cap, ToT suppression, ToA enable and cluster enable are read here
     // verilator lint_off UNUSEDSIGNAL
     input  periph_cfg_t                                           cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -333,6 +333,7 @@ module jr_evb
       .out_drain_busy_i        (out_evb_busy_i),
       .cfg_drain_tot_suppress_i(cfg_i.tot_suppress),
       .cfg_drain_toa_enable_i  (cfg_i.toa_enable),
+      .cfg_drain_cluster_i     (cfg_i.cluster),
       .cfg_drain_size_cap_i    (cfg_i.size_cap),
       .desc_drain_valid_i      (desc_pop_valid),
       .desc_drain_desc_i       (desc_pop_desc),

@@ -12,6 +12,7 @@ module jr_evb_drain
     input  logic                           out_drain_busy_i,
     input  logic                           cfg_drain_tot_suppress_i,
     input  logic                           cfg_drain_toa_enable_i,
+    input  logic                           cfg_drain_cluster_i,
     input  logic       [ SizeCapWidth-1:0] cfg_drain_size_cap_i,
     input  logic                           desc_drain_valid_i,
     input  read_desc_t                     desc_drain_desc_i,
@@ -39,6 +40,7 @@ module jr_evb_drain
   drain_state_e                                                     state_d;
   logic                                                             state_enable;
   read_desc_t                                                       desc_q;
+  logic                                                             clustered_q;
   logic                                                             closed_q;
   logic                                                             closed_d;
   logic                                                             closed_enable;
@@ -81,6 +83,8 @@ module jr_evb_drain
   logic         [      HeldRows-1:0]                                held_row_enable;
   logic         [      HeldRows-1:0][SlotsPerRow-1:0][TotWidth-1:0] held_rows_q;
   logic                                                             start_stream;
+  logic                                                             start_silent;
+  logic                                                             start_clustered;
   logic                                                             end_stream;
   evb_record_t                                                      stage_record;
 
@@ -141,9 +145,11 @@ module jr_evb_drain
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_q <= '0;
+      desc_q      <= '0;
+      clustered_q <= 1'b0;
     end else if (start_event) begin
-      desc_q <= desc_drain_desc_i;
+      desc_q      <= desc_drain_desc_i;
+      clustered_q <= start_clustered;
     end
   end
 
@@ -228,7 +234,11 @@ module jr_evb_drain
 
   // Build event start and end fields; only the owner read of a frame is a frame event
   assign start_stream = desc_drain_desc_i.owner && desc_drain_desc_i.stream;
+  assign start_silent = desc_drain_desc_i.owner && desc_drain_desc_i.discard;
   assign end_stream = desc_q.owner && desc_q.stream;
+
+  // Sample the cluster enable with BUSY; frame events and discard reads are never clustered
+  assign start_clustered = cfg_drain_cluster_i && !start_stream && !start_silent;
 
   always_comb begin
     start_info = '0;
@@ -241,7 +251,8 @@ module jr_evb_drain
     start_info.toa_present = cfg_drain_toa_enable_i;
     start_info.stream = start_stream;
     start_info.frame_code = start_stream ? desc_drain_desc_i.frame_code : '0;
-    start_info.silent = desc_drain_desc_i.owner && desc_drain_desc_i.discard;
+    start_info.clustered = start_clustered;
+    start_info.silent = start_silent;
     start_info.free_tag = desc_drain_desc_i.owner;
   end
 
@@ -253,6 +264,7 @@ module jr_evb_drain
     end_info.matrix_reset = desc_q.matrix_reset || (desc_q.owner && closed_q);
     end_info.stream = end_stream;
     end_info.frame_code = end_stream ? desc_q.frame_code : '0;
+    end_info.clustered = clustered_q;
     end_info.silent = desc_q.owner && desc_q.discard;
     end_info.free_tag = desc_q.owner;
   end
@@ -273,6 +285,7 @@ module jr_evb_drain
     end else if (pop_any) begin
       stage_item_d.kind = ITEM_RECORD;
       stage_item_d.record.column = pop_column;
+      stage_item_d.record.column_last = pop_beat.last;
       stage_item_d.record.region = pop_beat.region;
       stage_item_d.record.hitmap = pop_beat.hitmap;
       stage_item_d.record.layout = pop_beat.layout;

@@ -12,6 +12,7 @@ module jr_evb_chk
     input logic                                                 rst_ni,
     input logic       [   PhaseWidth-1:0]                       bx_phase_i,
     input logic                                                 matrix_in_reset_i,
+    input logic                                                 cfg_cluster_i,
     input col_beat_t  [NUM_CORE_COLS-1:0]                       col_evb_beat_i,
     input logic       [NUM_CORE_COLS-1:0][  ColCreditWidth-1:0] evb_col_credit_o,
     input logic                                                 trig_evb_desc_valid_i,
@@ -29,6 +30,10 @@ module jr_evb_chk
     input logic       [NUM_CORE_COLS-1:0]                       drain_col_pop,
     input logic                                                 drain_desc_pop,
     input logic                                                 desc_pop_valid,
+    // Only the owner, stream and discard flags of the read are followed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input read_desc_t                                           desc_pop_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [NUM_CORE_COLS-1:0][OutstandingWidth-1:0] col_outstanding_q,
     input logic                                                 desc_issue,
     input logic                                                 drain_enc_item_valid,
@@ -43,6 +48,7 @@ module jr_evb_chk
   typedef struct packed {
     logic                                   open;
     logic                                   done;
+    logic                                   last;
     logic [BeatIndexWidth-1:0]              index;
     logic [CoreColWidth-1:0]                column;
     logic [RegionIndexWidth-1:0]            region;
@@ -91,7 +97,8 @@ module jr_evb_chk
   logic [NUM_CORE_COLS-1:0] push_continues;
   entry_model_t taken_q;
   logic taken_any;
-  // Only the entry fields of a taken beat are followed, as its flags are checked at the write
+  // Only the entry fields and the last flag of a taken beat are followed, as its other flags are
+  // checked at the write
   /* verilator lint_off UNUSEDSIGNAL */
   evb_beat_t taken_beat;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -100,6 +107,12 @@ module jr_evb_chk
   logic taken_last;
   logic record_take;
   logic record_matches;
+  logic take_clustered;
+  logic take_clustered_q;
+  logic item_clustered_q;
+  logic [NUM_CORE_COLS-1:0] record_column;
+  logic [NUM_CORE_COLS-1:0] record_columns_q;
+  logic [NUM_CORE_COLS-1:0] column_last_seen_q;
 
   // Last beat of an entry of r slot rows: beat max(r, 1) - 1, for r = ceil(hits x fields / 8)
   function automatic logic entry_ends(logic [RegionPixels-1:0] hitmap, slot_layout_t layout,
@@ -481,6 +494,7 @@ module jr_evb_chk
         taken_q.slots[32'(taken_beat.index)*SlotsPerRow+:SlotsPerRow] <= taken_beat.slots;
         taken_q.open <= !entry_ends(taken_beat.hitmap, taken_beat.layout, taken_beat.index);
         taken_q.done <= entry_ends(taken_beat.hitmap, taken_beat.layout, taken_beat.index);
+        taken_q.last <= taken_beat.last;
         taken_q.index <= taken_beat.index;
         taken_q.column <= taken_column;
         taken_q.region <= taken_beat.region;
@@ -543,6 +557,95 @@ module jr_evb_chk
   record_cut_c :
   cover property (@(posedge clk_480_i) disable iff (!rst_ni) matrix_in_reset_i && taken_q.open);
 
+  // ---------------------------------------------------------------------------
+  // Column last records
+
+  // The record whose last beat is its column's last beat is marked, and no other
+  record_column_last_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      record_take |-> drain_enc_item.record.column_last == taken_q.last);
+
+  // Follow the columns of the event that sent records and the ones that sent their last record
+  always_comb begin
+    for (int unsigned column = 0; column < NUM_CORE_COLS; column++) begin
+      record_column[column] = record_take
+          && (drain_enc_item.record.column == CoreColWidth'(column));
+    end
+  end
+
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_columns_q   <= '0;
+      column_last_seen_q <= '0;
+    end else if (item_take && (drain_enc_item.kind == ITEM_START)) begin
+      record_columns_q   <= '0;
+      column_last_seen_q <= '0;
+    end else begin
+      record_columns_q <= record_columns_q | record_column;
+      if (drain_enc_item.record.column_last) begin
+        column_last_seen_q <= column_last_seen_q | record_column;
+      end
+    end
+  end
+
+  // A column sends no record after its last one, so at most one record per column is marked
+  record_after_column_last_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      (record_column & column_last_seen_q) == '0);
+
+  // Every column that sent records has marked its last one, unless a matrix reset cut the event
+  record_column_last_end_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_take && (drain_enc_item.kind == ITEM_END) && !drain_enc_item.info.matrix_reset |->
+      (record_columns_q & ~column_last_seen_q) == '0);
+
+  record_column_last_beats_c :
+  cover property (@(posedge clk_480_i) disable iff (!rst_ni)
+      record_take && drain_enc_item.record.column_last && (taken_q.index != '0));
+
+  // ---------------------------------------------------------------------------
+  // Clustered events
+
+  // The cluster enable is sampled in the cycle the read is taken; frame events and discard reads
+  // are never clustered
+  assign take_clustered = cfg_cluster_i && !(desc_pop_desc.owner && desc_pop_desc.stream)
+      && !(desc_pop_desc.owner && desc_pop_desc.discard);
+
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_clustered_q <= 1'b0;
+    end else if (read_take) begin
+      take_clustered_q <= take_clustered;
+    end
+  end
+
+  always_ff @(posedge clk_480_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_clustered_q <= 1'b0;
+    end else if (item_take && (drain_enc_item.kind == ITEM_START)) begin
+      item_clustered_q <= drain_enc_item.info.clustered;
+    end
+  end
+
+  item_clustered_start_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_take && (drain_enc_item.kind == ITEM_START) |->
+      drain_enc_item.info.clustered == take_clustered_q);
+
+  // The end repeats the flag of the start
+  item_clustered_end_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_take && (drain_enc_item.kind == ITEM_END) |->
+      drain_enc_item.info.clustered == item_clustered_q);
+
+  item_clustered_kind_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_ni)
+      item_take && (drain_enc_item.kind != ITEM_RECORD) && drain_enc_item.info.clustered |->
+      !drain_enc_item.info.stream && !drain_enc_item.info.silent);
+
+  item_clustered_c :
+  cover property (@(posedge clk_480_i) disable iff (!rst_ni) record_take && item_clustered_q);
+
   // Nothing is accepted in reset
   reset_quiet_a :
   assert property (@(posedge clk_480_i) rst_ni || (!evb_trig_desc_ready_o && !evb_trig_issue_ok_o));
@@ -556,6 +659,7 @@ bind jr_evb jr_evb_chk #(
     .rst_ni                   (rst_ni),
     .bx_phase_i               (bx_phase_i),
     .matrix_in_reset_i        (matrix_in_reset_i),
+    .cfg_cluster_i            (cfg_i.cluster),
     .col_evb_beat_i           (col_evb_beat_i),
     .evb_col_credit_o         (evb_col_credit_o),
     .trig_evb_desc_valid_i    (trig_evb_desc_valid_i),
@@ -573,6 +677,7 @@ bind jr_evb jr_evb_chk #(
     .drain_col_pop            (drain_col_pop),
     .drain_desc_pop           (drain_desc_pop),
     .desc_pop_valid           (desc_pop_valid),
+    .desc_pop_desc            (desc_pop_desc),
     .col_outstanding_q        (col_outstanding_q),
     .desc_issue               (desc_issue),
     .drain_enc_item_valid     (drain_enc_item_valid),

@@ -81,6 +81,24 @@ module tb_evb #(
     region_data regions[$];
     int unsigned push_cycle;
     int unsigned matrix_epoch;
+    bit clustered;
+
+    function int unsigned hits();
+      hits = 0;
+      foreach (regions[index]) begin
+        hits += regions[index].hits();
+      end
+    endfunction
+
+    // The last record of a core column holds the column's last beat
+    function bit column_last(int index);
+      for (int later = index + 1; later < regions.size(); later++) begin
+        if (regions[later].column == regions[index].column) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
 
     // Only the owner read of a frame gives a frame event
     function bit frame();
@@ -142,6 +160,10 @@ module tb_evb #(
   // Models
   read_item read_queue[$];
   read_item expect_events[$];
+  read_item queued_reads[$];
+  read_item item_reads[$];
+  read_item item_read;
+  int unsigned item_index;
   bit [TagWidth-1:0] expect_frees[$];
   column_part column_parts[NUM_CORE_COLS][$];
   int column_credit[NUM_CORE_COLS];
@@ -198,6 +220,14 @@ module tb_evb #(
   int unsigned frame_last_offsets;
   int unsigned frame_after_triggered;
   bit previous_event_frame;
+  int unsigned clustered_events;
+  int unsigned clustered_records;
+  int unsigned cluster_frames;
+  int unsigned cluster_discards;
+  int unsigned cluster_flips_in_take;
+  int unsigned cluster_flips_after_take;
+  int unsigned column_last_records[2];
+  int unsigned column_last_in_cluster;
 
   // Knobs
   int unsigned stall_percent;
@@ -209,6 +239,7 @@ module tb_evb #(
   int unsigned toa_stored_percent;
   bit busy_random;
   bit toa_random;
+  int unsigned cluster_flip_percent;
   bit matrix_in_reset_seen;
 
   // ---------------------------------------------------------------------------
@@ -442,6 +473,28 @@ module tb_evb #(
     end
   end
 
+  // Flip the cluster enable in the cycle in which the builder takes a read, or in the cycle after
+  // it, late in the cycle so that the take is settled
+  initial begin
+    bit taken_before;
+    taken_before = 1'b0;
+    forever begin
+      bit taking;
+      @(negedge clk_480);
+      #(FastHalfPeriod / 2);
+      taking = rst_n && u_dut.drain_desc_pop && u_dut.desc_pop_valid;
+      if ((taking || taken_before) && ($urandom_range(1, 100) <= cluster_flip_percent)) begin
+        cfg.cluster = !cfg.cluster;
+        if (taking) begin
+          cluster_flips_in_take++;
+        end else begin
+          cluster_flips_after_take++;
+        end
+      end
+      taken_before = taking;
+    end
+  end
+
   // Count records cut by a matrix reset after their first beat was taken
   always @(posedge clk_480) begin
     if (rst_n && matrix_in_reset && !matrix_in_reset_seen) begin
@@ -597,16 +650,18 @@ module tb_evb #(
     if ((decoded.start[13:8] != expected.tag) || (decoded.start[27:16] != expected.bcid) ||
         (decoded.start[29] != !expected.owner) ||
         (decoded.start[30] != expected.matrix_reset) || (decoded.start[32] != frame) ||
-        (decoded.start[34:33] != frame_code) || (decoded.start[63:36] != '0)) begin
+        (decoded.start[34:33] != frame_code) || (decoded.start[36] != expected.clustered) ||
+        (decoded.start[63:37] != '0)) begin
       fail($sformatf(
-           "event start %h, expected tag %0d bcid %0d owner %0d reset %0d stream %0d code %0d",
+           "event start %h, expected tag %0d bcid %0d owner %0d reset %0d stream %0d code %0d clustered %0d",
            decoded.start,
            expected.tag,
            expected.bcid,
            expected.owner,
            expected.matrix_reset,
            frame,
-           frame_code
+           frame_code,
+           expected.clustered
            ));
     end
     if (!busy_seen(busy_flag, expected.push_cycle, decoded.start_cycle)) begin
@@ -657,6 +712,28 @@ module tb_evb #(
     closed = trailer[41] && (expected.matrix_epoch != matrix_epoch);
     if (trailer[41] != (expected.matrix_reset || closed)) begin
       fail($sformatf("tag %0d: event end MATRIX_RESET %0d", expected.tag, trailer[41]));
+    end
+
+    // A clustered event sends runs instead of region records. This bench runs clustered events
+    // only without BUSY, so they keep every hit and need no cap.
+    if (expected.clustered) begin
+      clustered_events++;
+      if (busy_flag) begin
+        fail($sformatf("tag %0d: clustered event with BUSY", expected.tag));
+      end else if (!closed && ((trailer[31:16] != expected.hits()) || trailer[40])) begin
+        fail($sformatf(
+             "tag %0d: clustered event end with %0d hits and TRUNCATED %0d, expected %0d hits",
+             expected.tag,
+             trailer[31:16],
+             trailer[40],
+             expected.hits()
+             ));
+      end
+      if (closed) begin
+        events_closed++;
+      end
+      previous_event_frame = 1'b0;
+      return;
     end
 
     // Decode the records
@@ -843,16 +920,122 @@ module tb_evb #(
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Items to the encoder: the flag of each event and every record in order
+
+  function automatic void check_item();
+    evb_item_t item;
+    bit closed;
+    if (!u_dut.drain_enc_item_valid || !u_dut.enc_drain_item_ready) begin
+      return;
+    end
+    item = u_dut.drain_enc_item;
+    if (item.kind == ITEM_START) begin
+      if (item_reads.size() == 0) begin
+        fail("event start item with no read taken");
+        item_read = null;
+        return;
+      end
+      item_read  = item_reads.pop_front();
+      item_index = 0;
+      if (item.info.clustered != item_read.clustered) begin
+        fail($sformatf(
+             "tag %0d: start item CLUSTERED %0d, expected %0d",
+             item_read.tag,
+             item.info.clustered,
+             item_read.clustered
+             ));
+      end
+      return;
+    end
+    if (item_read == null) begin
+      fail("item outside an event");
+      return;
+    end
+    if (item.kind == ITEM_END) begin
+      closed = item_read.matrix_epoch != matrix_epoch;
+      if (item.info.clustered != item_read.clustered) begin
+        fail($sformatf(
+             "tag %0d: end item CLUSTERED %0d, expected %0d",
+             item_read.tag,
+             item.info.clustered,
+             item_read.clustered
+             ));
+      end
+      if (!closed && (item_index != item_read.regions.size())) begin
+        fail($sformatf(
+             "tag %0d: %0d record items, expected %0d",
+             item_read.tag,
+             item_index,
+             item_read.regions.size()
+             ));
+      end
+      item_read = null;
+      return;
+    end
+
+    // Records reach the encoder in event order, each marked when it is its column's last
+    if (item_index >= item_read.regions.size()) begin
+      fail($sformatf("tag %0d: record item %0d not expected", item_read.tag, item_index));
+      return;
+    end
+    if ((item.record.column != item_read.regions[item_index].column) ||
+        (item.record.region != item_read.regions[item_index].region) ||
+        (item.record.hitmap != item_read.regions[item_index].hitmap) ||
+        (item.record.column_last != item_read.column_last(
+            item_index
+        ))) begin
+      fail($sformatf(
+           "tag %0d record item %0d: column %0d region %0d map %h last %0d, want %0d %0d %h %0d",
+           item_read.tag,
+           item_index,
+           item.record.column,
+           item.record.region,
+           item.record.hitmap,
+           item.record.column_last,
+           item_read.regions[item_index].column,
+           item_read.regions[item_index].region,
+           item_read.regions[item_index].hitmap,
+           item_read.column_last(
+               item_index
+           )
+           ));
+    end
+    if (item.record.column_last) begin
+      column_last_records[item_read.regions[item_index].beats()>1]++;
+      column_last_in_cluster += item_read.clustered;
+    end
+    clustered_records += item_read.clustered;
+    item_index++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Monitor, one step per fast clock edge
 
   always @(posedge clk_480) begin
     if (rst_n) begin
+      // Read taken by the builder, with the cluster enable of this cycle
+      if (u_dut.drain_desc_pop && u_dut.desc_pop_valid) begin
+        read_item read;
+        if (queued_reads.size() == 0) begin
+          fail("read taken with none queued");
+        end else begin
+          read = queued_reads.pop_front();
+          read.clustered = cfg.cluster && !read.frame() && !(read.owner && read.discard);
+          cluster_frames += cfg.cluster && read.frame();
+          cluster_discards += cfg.cluster && read.owner && read.discard;
+          item_reads.push_back(read);
+        end
+      end
+
+      check_item();
+
       // Read accepted
       if (desc_valid && desc_ready) begin
         read_item read;
         desc_valid <= 1'b0;
         read = read_queue.pop_front();
         read.push_cycle = cycle;
+        queued_reads.push_back(read);
         // A read taken while the matrix is in reset belongs to that reset
         read.matrix_epoch = matrix_in_reset ? matrix_epoch - 1 : matrix_epoch;
         if (read.owner) begin
@@ -1375,6 +1558,9 @@ module tb_evb #(
     read_queue.delete();
     expect_events.delete();
     expect_frees.delete();
+    queued_reads.delete();
+    item_reads.delete();
+    item_read  = null;
     tag_busy   = '0;
     open_event = null;
     cost_open  = 1'b0;
@@ -1559,6 +1745,66 @@ module tb_evb #(
     stall_percent = 30;
   endtask
 
+  // Clustered and unclustered events interleaved by the flips, frames and discard reads among
+  // them, then last records of one and of several beats, all without BUSY
+  task automatic run_clusters();
+    read_item read;
+
+    $display("[tb_evb] cluster enable written in the take cycle and the cycle after it");
+    clear_losses();
+    wait (!busy);
+    cluster_flip_percent = 40;
+    frame_percent = 30;
+    discard_percent = 20;
+    stall_percent = 30;
+    out_percent = 70;
+    fill_percent = 50;
+    toa_stored_percent = 30;
+    run_random(400);
+    cluster_flip_percent = 0;
+    frame_percent = 0;
+    discard_percent = 10;
+    check_losses("cluster enable");
+
+    $display("[tb_evb] last records of one and of four beats, clustered and not");
+    for (int trial = 0; trial < 4; trial++) begin
+      @(negedge clk_480);
+      cfg.cluster = trial[0];
+      read = new_read(1, 0);
+      read.matrix_reset = 1'b0;
+      fill_column(read, 0, 3);
+      fill_column(read, 1, 2);
+      fill_column(read, NUM_CORE_COLS - 1, 1);
+      foreach (read.regions[index]) begin
+        bit last;
+        last = read.column_last(index);
+        read.regions[index].binary = 1'b0;
+        read.regions[index].stored_toa = last == (read.regions[index].column != 0);
+        read.regions[index].hitmap = last == (read.regions[index].column != 0) ? '1 : 16'h0001;
+      end
+      read_queue.push_back(read);
+      wait_drained();
+    end
+    cfg.cluster = 1'b0;
+    toa_stored_percent = 0;
+    fill_percent = 40;
+    check_losses("column last records");
+
+    $display(
+        "[tb_evb] clusters: %0d events, %0d records, %0d frames and %0d discard reads with the enable set",
+        clustered_events, clustered_records, cluster_frames, cluster_discards);
+    $display(
+        "[tb_evb] clusters: %0d enable flips in the take cycle, %0d after it; last records of 1 and more beats: %0d %0d",
+        cluster_flips_in_take, cluster_flips_after_take, column_last_records[0],
+        column_last_records[1]);
+    if ((clustered_events == 0) || (clustered_records == 0) || (cluster_frames == 0) ||
+        (cluster_discards == 0) || (cluster_flips_in_take == 0) || (cluster_flips_after_take == 0) ||
+        (column_last_records[0] == 0) || (column_last_records[1] == 0) ||
+        (column_last_in_cluster == 0)) begin
+      fail("a cluster case was not reached");
+    end
+  endtask
+
   initial begin
     cfg = '0;
     cfg.size_cap = 12'd256;
@@ -1574,6 +1820,7 @@ module tb_evb #(
     previous_event_frame = 1'b0;
     busy_random = 1'b0;
     toa_random = 1'b0;
+    cluster_flip_percent = 0;
     matrix_in_reset_seen = 1'b0;
     records_cut = 0;
     timing_open = 1'b0;
@@ -1715,6 +1962,7 @@ module tb_evb #(
 
     run_frames();
     run_toa();
+    run_clusters();
 
     if (sent_seen < events_checked) begin
       fail($sformatf("%0d event ends sent, %0d checked", sent_seen, events_checked));
