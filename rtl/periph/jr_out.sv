@@ -167,6 +167,7 @@ module jr_out
     cfg_i.size_cap,
     cfg_i.tag_timeout,
     cfg_i.tot_suppress,
+    cfg_i.cluster,
     cfg_i.mon_enable,
     cfg_i.hitor_mask,
     cfg_i.cal_delay,
