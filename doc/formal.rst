@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Four parts of the readout are proved at small sizes with SymbiYosys and the ``read_slang`` front end of Yosys: the trigger matching and slot-row ownership of the region buffers, the read drain of a core column, the ownership of tags in the trigger unit, and the emptiness of the regions once their column has ended the read of a tag.
+Five parts of the readout are proved at small sizes with SymbiYosys and the ``read_slang`` front end of Yosys: the trigger matching and slot-row ownership of the region buffers, the read drain of a core column, the ownership of tags in the trigger unit, the emptiness of the regions once their column has ended the read of a tag, and the runs of the cluster stage of the encoder.
 Each job drives the RTL from a harness in ``dv/formal/<job>/`` whose inputs are free except for the assumptions listed below, so the solver tries every stimulus that the environment allows.
 A harness also keeps a shadow of what the ports have done (tags issued, reads handed over, beats sent), and the properties compare the design with that shadow.
 Every property is a clocked assertion of one expression, which is the only form the front end takes, and each is also run as a concurrent assertion in simulation (`Assertions in simulation`_).
@@ -48,6 +48,8 @@ The stand-in regions of the column proof were then given beat indices and entrie
 The seven core_col jobs were run again by one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` with ``FORMAL_JOBS`` set to them, at a load average near 18.
 All passed, in 5 minutes 33 seconds: 23 s (safety), 100 s (bounds), 33 s (stream_safety), 242 s (stream_bounds), 16 s (cover), 22 s (toa_safety) and 231 s (toa_bounds).
 The rows of the two ToA jobs give the times of that run.
+The three enc_cluster jobs came with cluster compression and were run by one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` with ``FORMAL_JOBS`` set to them, at a load average near 18.
+All passed, in 28 seconds, and their rows give the times of that run.
 
 .. list-table::
    :header-rows: 1
@@ -165,8 +167,30 @@ The rows of the two ToA jobs give the times of that run.
      - 16 BCs
      - pass
      - 4.2 min
+   * - enc_cluster runs
+     - ``jr_enc_cluster_runs``, ``jr_enc_cluster_slots``
+     - 2 core columns of 6 region rows
+     - abc pdr
+     - full (PDR)
+     - pass
+     - 25 s
+   * - enc_cluster hits
+     - ``jr_enc_cluster_runs``, ``jr_enc_cluster_slots``
+     - as above, one watched pixel in each pixel column
+     - smtbmc bitwuzla
+     - full (3-induction)
+     - pass
+     - 20 s
+   * - enc_cluster cover
+     - ``jr_enc_cluster_runs``, ``jr_enc_cluster_slots``
+     - as above
+     - smtbmc yices
+     - 14 clk_480 cycles
+     - pass
+     - 8 s
 
 The region cover task reaches a legal expiry at latency 0 in BC 14, which shows that the region assumptions leave expiry reachable, the last beat of an entry of four slot rows in BC 7, and a row dropped for want of slot rows while every slot row is held, with an entry free, in BC 5.
+The cluster cover task reaches a run of 16 pixels in cycle 7, and by cycle 5 an open run longer than a region, a run ended in the other region column, an event end that ends runs and a watched pixel in an item that has left the stage.
 
 Column drain
 ------------
@@ -357,6 +381,55 @@ Each was checked against a planted fault in a copy of the RTL.
 With the staging rows left out of the pend line (``jr_region_staging``), ``done_empty_f`` fails from reset in BC 4.
 With a segment that ends its own regions while the lowest pending one still waits on staging (``jr_col_segment``), ``done_ok_f`` fails from reset in BC 5, and with the helpers removed ``closed_done_f`` fails in BC 8.
 
+Cluster stage
+-------------
+
+The harness ``tb_enc_cluster_formal`` drives the open runs and run update of ``jr_enc_cluster_runs`` and the ended runs of ``jr_enc_cluster_slots``, which together make the item of each record of a clustered event (interface specification, sections Runs and Items).
+The stage takes an item in every cycle in which it advances, and the advance is free, so the stage may hold for any number of cycles.
+The flags of each event start are free, so events with and without CLUSTERED and discard reads follow each other.
+Two core columns of six region rows hold runs of 16 pixels and a run that climbs through every region row.
+The records carry no slot rows, because no property depends on the ToT and ToA fields.
+
+The environment obeys these rules, which the event builder keeps and ``jr_evb_chk`` checks in simulation:
+
+* items come as an event start, records and an event end, and records only inside an event;
+* every record has at least one hit, and the records of an event ascend by core column and, within a column, by region;
+* the last record of a core column's part carries ``column_last``, and the next record, if any, belongs to a later core column.
+
+An event may end before the last record of a column, as one cut by a matrix reset does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``watch_once_f``
+     - Every hit of a record taken in a clustered event is in exactly one place: the open run of its pixel column, a run ended by the record in the update register, or a run of an item that has left the stage. A pixel without a hit is in no run.
+   * - ``item_hits_f``
+     - The hit count of an item, which a TRUNCATED report and the event end count, is the number of pixels of its runs.
+   * - ``ended_length_f``
+     - Every run ended holds 1 to 16 pixels.
+   * - ``open_runs_f``
+     - An open run holds at least one pixel, lies in the core column of the last record, and ends at the top row of the last record of its region column. No run is open outside a clustered event or after the last record of its column's part.
+   * - ``last_record_closes_f``
+     - No run is open after the update of the last record of a core column's part or of the event end.
+   * - ``start_closed_f``
+     - No run is open when an event starts.
+
+An open run holds at most 15 pixels, the most its length field takes.
+The harness watches one pixel in each pixel column, at a core column and a pixel row that the solver picks freely and then keeps, so ``watch_once_f`` holds for every pixel.
+Summed over all pixels it gives the count: the hits taken equal the pixels of the items that have left, of the update register and of the open runs.
+A direct proof of that sum with per-column counters was tried and did not close, by 3-induction or PDR, within several minutes, so the job proves the statement per pixel.
+The helpers ``watch_taken_place_f`` (a watched pixel taken lies in a region the event has passed), ``clustered_f`` (the stage holds the event's CLUSTERED flag as the harness does) and ``last_rows_f`` (the last region row of each region column lies below the last region) make the induction close.
+The task hits takes every property of the task runs as an assumption, which is sound because runs proves them for the same harness and environment, so the properties hold only when both tasks pass.
+
+Each of these faults, planted in a copy of the RTL, failed the job: the other region column left open at the last record (runs, ``last_record_closes_f`` and ``open_runs_f``), a run that grows to 17 pixels (runs, ``ended_length_f``), the runs of the other region column left out of the item's hit count (hits, ``item_hits_f``), and a run that reaches 16 pixels and is not sent (hits, ``watch_once_f``).
+The two hits faults fail in the induction step at depth 3 without a trace from reset, which the job counts as a failure.
+
+The proof stops at the item.
+The packer keeps or drops each item whole under the size cap, and that decision, the TRUNCATED report of a dropped item, the run record codes with their row steps and the join of run records into the item's bits (``jr_enc_cluster_item``) are checked only in simulation.
+
 Assertions in simulation
 ------------------------
 
@@ -429,9 +502,9 @@ The properties of reads and frames have their copies in the bound checkers of ``
 ``frame_unique_f`` itself is checked by ``frame_unique_a`` of ``jr_trig_tags_sva``, which only the trigger unit test binds.
 A region copy keeps a done mark for each of the 64 tags, and the column copy one for each region and tag.
 Each copy failed the unit test of its unit on the planted fault of its proof (``tb_pix_region``, ``tb_core_col_8``), and ``frame_read_owner_a`` failed ``tb_jr_trig`` on a copy of ``jr_trig_table`` in which a read command can own a frame's tag.
-The helper properties of the harnesses compare the design with harness shadows only, and run in simulation only in the region harness.
+The helper properties of the harnesses compare the design with harness shadows only, and run in simulation only in the region and cluster stage harnesses.
 
-Three tests run the copies of ``dv/formal`` and the helpers of the region harness:
+Four tests run the copies of ``dv/formal`` and the helpers of the region and cluster stage harnesses:
 
 .. list-table::
    :header-rows: 1
@@ -445,8 +518,13 @@ Three tests run the copies of ``dv/formal`` and the helpers of the region harnes
      - The trigger unit testbench (5 tests) with the tag copy bound.
    * - ``formal/pix_region/tb_pix_region_formal_sim``
      - The region harness ``tb_pix_region_formal`` with every property and helper, driven for 40,000 BCs by a random environment that grants only a ready region.
+   * - ``formal/enc_cluster/tb_enc_cluster_formal_sim``
+     - The cluster stage harness ``tb_enc_cluster_formal`` with every property, helper and assumption, driven for 200,000 cycles by random events in the event builder's order.
 
 The region run takes a latency from 0 to 24 or from 16 to 1,023 by seed and aims triggers at waiting rows and entries, fewer at long latency so that some still expire.
 It fails if it reaches no row match, entry match, expiry or drain.
 Each of these faults planted in the latency buffer failed the run on every seed tried: a triggered entry that takes a second tag, an expiry one BC early or one BC late, an occupancy that counts the entries before this BC's steps, and a slot row kept after its entry expires.
 A staging row that takes a second trigger failed only one seed in three, because at long latency a trigger rarely meets a row still in staging, but the proof catches it.
+
+The cluster stage run fails if it reaches no run of 16 pixels, no run ended in the other region column or no event with the watched pixel sent.
+The faults of the other region column left open and of a run of 16 pixels not sent each failed it on seed 1.

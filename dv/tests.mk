@@ -66,3 +66,7 @@ unit/pix_region/tb_pix_region.seeds := 1 2 3
 # Region proof harness with a random environment
 TESTS += formal/pix_region/tb_pix_region_formal_sim
 formal/pix_region/tb_pix_region_formal_sim.seeds := 1 2 3
+
+# Cluster stage proof harness with a random environment
+TESTS += formal/enc_cluster/tb_enc_cluster_formal_sim
+formal/enc_cluster/tb_enc_cluster_formal_sim.seeds := 1 2 3

@@ -28,6 +28,9 @@ FORMAL_JOBS := \
   core_col/core_col:stream_safety \
   core_col/core_col:toa_safety \
   core_col/core_col:cover \
+  enc_cluster/enc_cluster:runs \
+  enc_cluster/enc_cluster:hits \
+  enc_cluster/enc_cluster:cover \
   trig/trig:table
 
 formal_name = $(subst /,_,$(subst :,_,$(1)))
