@@ -22,7 +22,7 @@ const RegisterField kStoredRegisters[] = {
     {kRegLatency, 0x03FF, 500},     {kRegTotCtrl, 0x01F3, 0x0080},   {kRegWindowPhase, 0x000F, 0},
     {kRegLanes, 0x0003, 2},         {kRegSizeCap, 0x0FFF, 256},      {kRegBusyHigh, 0x00FF, 48},
     {kRegBusyLow, 0x00FF, 16},      {kRegServiceRatio, 0x00FF, 16},  {kRegTagTimeout, 0xFFFF, 4000},
-    {kRegEncCtrl, 0x0001, 0},       {kRegMonCtrl, 0x0001, 0},        {kRegAlignPeriod, 0x00FF, 64},
+    {kRegEncCtrl, 0x0003, 0},       {kRegMonCtrl, 0x0001, 0},        {kRegAlignPeriod, 0x00FF, 64},
     {kRegHitOrMask, 0x000F, 0x000F}, {kRegStreamCtrl, 0x0001, 0},    {kRegFrameLength, 0x0003, 1},
     {kRegCalDelay, 0x03FF, 0},      {kRegCalPhase, 0x000F, 0},
     {kRegCalWidth, 0x00FF, 4},      {kRegCalAmp, 0x03FF, 0},         {kRegPixcfgCol, 0x803F, 0},

@@ -41,6 +41,9 @@ struct Event {
   bool stream = false;
   int frame_code = 0;
 
+  // CLUSTERED flag of the event start; the hits of a clustered event are in run order
+  bool clustered = false;
+
   bool truncated, matrix_reset_end, tag_unknown_end;
   int hit_count;
   int data_blocks;

@@ -263,6 +263,16 @@ struct StreamState {
   int next_tag = 0;
 };
 
+// Run of a clustered event: its pixel column in the core column, its first pixel row, and the ToT and
+// ToA of each pixel as the event sends them
+struct Run {
+  int pixel_col = 0;
+  int first_row = 0;
+  int length = 0;
+  std::array<uint8_t, timing::kRunPixelsMax> tot{};
+  std::array<uint8_t, timing::kRunPixelsMax> toa{};
+};
+
 struct Block {
   int64_t edge;
   int64_t event_serial;
@@ -284,6 +294,11 @@ struct EncoderItem {
   bool two_parts = false;
   int second_blocks = 0;
   bool first_taken = false;
+
+  // An item of a clustered event: the blocks that each of its packer parts completes, and the parts
+  // taken. An event end takes the parts of its own item before the end itself.
+  std::vector<int> parts;
+  size_t parts_taken = 0;
   bool silent = false;
   bool partial = false;
   bool flushed = false;
@@ -350,6 +365,14 @@ struct EventBuilder {
   int64_t cap_bits = 0;
   int64_t hits = 0;
   int64_t serial = 0;
+
+  // Clustered event: the open run of each pixel column of the core column being read, and the
+  // reference row of each pixel column for the run records sent
+  bool clustered = false;
+  int run_column = -1;
+  std::array<bool, timing::kPixelColsPerCoreCol> run_open{};
+  std::array<Run, timing::kPixelColsPerCoreCol> open_runs{};
+  std::array<int, timing::kPixelColsPerCoreCol> reference_row{};
 };
 
 enum CmdOpen { kOpenNone, kOpenWrite, kOpenRead };
@@ -632,6 +655,13 @@ struct Model::Impl {
   int64_t record_bits(const Record& record, int column) const;
   void encode_head(const Record& record, int column);
   void encode_fields(const Record& record);
+  std::vector<Run> update_runs(const Record& record, int column, bool column_last);
+  std::vector<Run> end_open_runs();
+  int64_t run_bits(const Run& run, int column, const std::array<int, timing::kPixelColsPerCoreCol>& reference,
+                   int last_column) const;
+  void encode_run(const Run& run, int column);
+  EncoderItem cluster_item(const std::vector<Run>& runs, int column, ItemKind kind);
+  void evb_take_clustered(const Beat& beat);
   void make_item(EncoderItem item);
   void hold_beat();
   void clear_encoder();

@@ -188,6 +188,19 @@ bool Model::Impl::packer_edge(int64_t edge) {
       packer_output.push_back({false, false, packer_pending_serial, -1});
       --packer_pending;
     }
+  } else if (input.valid && input.parts_taken < input.parts.size()) {
+    // A part of a clustered item, which leaves the input register with its last part unless it is the
+    // item of an event end
+    int part_blocks = input.parts[input.parts_taken];
+    if (part_blocks == 0 || room) {
+      if (part_blocks > 0) {
+        packer_output.push_back({false, false, input.event_serial, -1});
+        packer_pending = part_blocks - 1;
+        packer_pending_serial = input.event_serial;
+      }
+      ++input.parts_taken;
+      if (input.kind != kItemEnd && input.parts_taken == input.parts.size()) taken = true;
+    }
   } else if (input.valid && input.kind == kItemEnd && input.partial && !input.flushed) {
     if (room) {
       packer_output.push_back({false, false, input.event_serial, -1});
@@ -297,6 +310,11 @@ void Model::Impl::evb_start(const Read& read, int64_t edge) {
   event.dispatch_bc = read.dispatch_bc;
   event.stream = read.stream;
   event.frame_code = read.stream ? read.frame_code : 0;
+  event.clustered = !read.stream && ((regs[kRegEncCtrl] >> timing::kEncCtrlClusterBit) & 1);
+  evb.clustered = event.clustered && read.kind == kReadOwner;
+  evb.run_column = -1;
+  evb.run_open.fill(false);
+  evb.reference_row.fill(0);
   evb.truncate = event.busy;
   evb.cap_bits = static_cast<int64_t>(regs[kRegSizeCap]) * 64;
 
@@ -317,6 +335,10 @@ void Model::Impl::evb_take(const Beat& beat, int64_t edge) {
   Column& column = columns[evb.column];
   column.credit_returns.push_back(edge / timing::kEdgesPerBc + timing::kCreditReturnBcs);
   if (beat.empty) return;
+  if (evb.clustered) {
+    evb_take_clustered(beat);
+    return;
+  }
 
   // Decide a record on its first beat, with the length of the whole record
   int hits = popcount16(beat.record.hitmap);
@@ -409,6 +431,7 @@ void Model::Impl::evb_finish(int64_t edge) {
   // Close the event; the packer flushes a partial last data block in front of the end block, and a
   // discard read ends with a marker
   EncoderItem end;
+  if (evb.clustered) end = cluster_item(end_open_runs(), evb.run_column, kItemEnd);
   end.kind = kItemEnd;
   end.silent = read.kind == kReadDiscard;
   end.partial = evb.stream.bits % 64 != 0;

@@ -73,6 +73,19 @@ constexpr int kEvbNextEventEdges = 1;
 // The packer takes a region record of up to this many coded bits in one step, and a longer one in two
 constexpr int kPackPartBits = 118;
 
+// Cluster compression: runs of up to 16 pixels along the 8 pixel columns of a core column, and the
+// codes of the run record fields
+constexpr int kRunPixelsMax = 16;
+constexpr int kPixelColsPerCoreCol = 8;
+constexpr int kRunPixelColBits = 3;
+constexpr int kRunStepShortMax = 8;
+constexpr int kRunStepShortBits = 3;
+constexpr int kRunStepLongBits = 9;
+constexpr int kRunLengthShortMax = 4;
+constexpr int kRunLengthShortBits = 2;
+constexpr int kRunLengthLongBits = 4;
+constexpr int kEncCtrlClusterBit = 1;
+
 // Encoder: the builder's output register, a two-item input buffer, four code stages and the packer's
 // input register, then an output buffer of four blocks in front of the block queue
 constexpr int kEncoderInputItems = 2;

@@ -130,7 +130,7 @@ top-full-latency-report:
 MODEL_DIR := $(BUILD_DIR)/model_stats
 MODEL_SOURCES := dv/model/tools/model_stats.cpp dv/top/stats/statistics.cpp dv/top/command_source.cpp \
   dv/top/front_end.cpp dv/top/cluster_generator.cpp dv/top/register_map.cpp \
-  dv/model/jr_model.cpp dv/model/jr_model_column.cpp dv/model/jr_model_command.cpp \
+  dv/model/jr_model.cpp dv/model/jr_model_cluster.cpp dv/model/jr_model_column.cpp dv/model/jr_model_command.cpp \
   dv/model/jr_model_output.cpp dv/model/jr_model_region.cpp
 
 $(MODEL_DIR)/model_stats: $(MODEL_SOURCES) $(wildcard dv/model/*.h dv/top/*.h dv/top/stats/*.h)
