@@ -25,6 +25,8 @@ TESTS += model/test/test_model_random
 model/test/test_model_random.top := jr_model_test_top
 TESTS += model/test/test_model_toa
 model/test/test_model_toa.top := jr_model_test_top
+TESTS += model/test/test_model_cluster
+model/test/test_model_cluster.top := jr_model_test_top
 
 # Event builder and encoder unit testbenches
 TESTS += unit/enc/tb_enc
