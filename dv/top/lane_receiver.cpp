@@ -2,6 +2,7 @@
 
 #include "lane_receiver.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "spec_constants.h"
@@ -277,6 +278,109 @@ bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool t
   return true;
 }
 
+bool decode_run_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool tot_present, bool toa_present,
+                     int core_cols, int region_rows, std::vector<ReceivedHit>& hits, std::string& error) {
+  BitReader reader(bits, valid_bits);
+  int pixel_rows = region_rows * kPixelRowsPerRegion;
+  int column = -1;
+  std::vector<int> reference(kPixelColsPerCoreCol, 0);
+  std::vector<int> previous_length(kPixelColsPerCoreCol, 0);
+  bool first = true;
+  while (!reader.done()) {
+    size_t record_start = reader.position();
+    char where[64];
+    std::snprintf(where, sizeof(where), " (run record at bit %zu)", record_start);
+
+    // Column; a new column restarts the reference rows
+    bool new_column = reader.read(1) == 1;
+    if (first && !new_column) {
+      error = std::string("first run record without a new column") + where;
+      return false;
+    }
+    if (new_column) {
+      int next = reader.read(6);
+      if (next <= column) {
+        error = "core columns not ascending" + std::string(where);
+        return false;
+      }
+      if (next >= core_cols) {
+        error = "core column " + std::to_string(next) + " out of range" + where;
+        return false;
+      }
+      column = next;
+      std::fill(reference.begin(), reference.end(), 0);
+      std::fill(previous_length.begin(), previous_length.end(), 0);
+    }
+    first = false;
+
+    // Pixel column and row step: 00, 01 and 3 bits of step - 1, or 1 and 9 bits of the step
+    int pixel_col = reader.read(kRunPixelColBits);
+    int step = 0;
+    if (reader.read(1)) {
+      step = reader.read(kRunStepLongBits);
+      if (step <= kRunStepShortMax && !reader.overrun()) {
+        error = "row step " + std::to_string(step) + " sent in the long code" + where;
+        return false;
+      }
+    } else if (reader.read(1)) {
+      step = reader.read(kRunStepShortBits) + 1;
+    }
+
+    // Length: 0 and 2 bits of n - 1, or 1 and 4 bits of n - 1
+    int length = 0;
+    if (reader.read(1)) {
+      length = reader.read(kRunLengthLongBits) + 1;
+      if (length <= kRunLengthShortMax && !reader.overrun()) {
+        error = "run length " + std::to_string(length) + " sent in the long code" + where;
+        return false;
+      }
+    } else {
+      length = reader.read(kRunLengthShortBits) + 1;
+    }
+    if (reader.overrun()) {
+      error = "run record runs past the valid bits" + std::string(where);
+      return false;
+    }
+
+    // Place the run; a run that starts right above another is allowed only after a run of 16
+    int first_row = reference[pixel_col] + step;
+    if (first_row + length > pixel_rows) {
+      error = "run of rows " + std::to_string(first_row) + " to " + std::to_string(first_row + length - 1) +
+              " out of range" + where;
+      return false;
+    }
+    if (step == 0 && previous_length[pixel_col] > 0 && previous_length[pixel_col] < kRunPixelsMax) {
+      error = "run at row " + std::to_string(first_row) + " continues a run of " +
+              std::to_string(previous_length[pixel_col]) + " pixels" + where;
+      return false;
+    }
+    reference[pixel_col] = first_row + length;
+    previous_length[pixel_col] = length;
+
+    // ToT of every pixel from the bottom up, then the ToA of every pixel
+    size_t first_hit = hits.size();
+    for (int pixel = 0; pixel < length; pixel++) {
+      ReceivedHit hit;
+      hit.col = column * kPixelColsPerCoreCol + pixel_col;
+      hit.row = first_row + pixel;
+      hit.tot = tot_present ? reader.read(kFieldBits) : 0;
+      hits.push_back(hit);
+    }
+    for (size_t index = first_hit; toa_present && index < hits.size(); index++) {
+      hits[index].toa = reader.read(kFieldBits);
+      if (hits[index].toa > kToaMax && hits[index].toa != kToaAbsent && !reader.overrun()) {
+        error = "ToA code " + std::to_string(hits[index].toa) + ", which is never used" + where;
+        return false;
+      }
+    }
+    if (reader.overrun()) {
+      error = "run record runs past the valid bits" + std::string(where);
+      return false;
+    }
+  }
+  return true;
+}
+
 BlockStream::BlockStream(int core_cols, int region_rows, ErrorReport report)
     : core_cols_(core_cols), region_rows_(region_rows), report_(std::move(report)) {}
 
@@ -484,7 +588,7 @@ void BlockStream::take_block(const Block& block) {
     case kBlockEventStart:
       if (reserved) event_blocks_in_reserved_++;
       if (in_event_) error("event start inside an event of tag " + std::to_string(event_.tag));
-      if (payload & ~0xFFFFF3FFFull) error("event start with unused bits set: " + hex(payload));
+      if (payload & ~0x1FFFFF3FFFull) error("event start with unused bits set: " + hex(payload));
       event_ = ReceivedEvent();
       event_.tag = static_cast<int>((payload >> 8) & 63);
       event_.bcid = static_cast<int>((payload >> 16) & 0xFFF);
@@ -495,8 +599,12 @@ void BlockStream::take_block(const Block& block) {
       event_.stream = (payload >> 32) & 1;
       event_.frame_code = static_cast<int>((payload >> 33) & 3);
       event_.toa_present = (payload >> 35) & 1;
+      event_.clustered = (payload >> 36) & 1;
       if (!event_.stream && event_.frame_code != 0) {
         error("event start of tag " + std::to_string(event_.tag) + " carries a frame length code without STREAM");
+      }
+      if (event_.stream && event_.clustered) {
+        error("frame event of tag " + std::to_string(event_.tag) + " carries CLUSTERED");
       }
       event_.start_edge = block.edge;
       event_bits_.clear();
@@ -546,10 +654,12 @@ void BlockStream::take_block(const Block& block) {
       }
       std::string decode_error;
       int offset_bits = event_.stream ? frame_offset_bits(event_.frame_code) : 0;
-      if (!decode_hit_data(event_bits_, valid_bits, event_.tot_present, core_cols_, region_rows_,
-                           event_.hits, decode_error, offset_bits, event_.toa_present)) {
-        error(where + decode_error);
-      }
+      bool decoded = event_.clustered
+                         ? decode_run_data(event_bits_, valid_bits, event_.tot_present, event_.toa_present, core_cols_,
+                                           region_rows_, event_.hits, decode_error)
+                         : decode_hit_data(event_bits_, valid_bits, event_.tot_present, core_cols_, region_rows_,
+                                           event_.hits, decode_error, offset_bits, event_.toa_present);
+      if (!decoded) error(where + decode_error);
       int hits = static_cast<int>(event_.hits.size());
       if (event_.hit_count != (hits > kHitCountMax ? kHitCountMax : hits)) {
         error(where + std::to_string(hits) + " hits decoded, event end says " +

@@ -71,6 +71,7 @@ struct ReceivedEvent {
   bool toa_present = false;
   bool stream = false;
   int frame_code = 0;
+  bool clustered = false;
   bool truncated = false;
   bool matrix_reset_end = false;
   bool tag_unknown_end = false;
@@ -101,6 +102,11 @@ using ErrorReport = std::function<void(const std::string&)>;
 bool decode_hit_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool tot_present,
                      int core_cols, int region_rows, std::vector<ReceivedHit>& hits,
                      std::string& error, int offset_bits = 0, bool toa_present = false);
+
+// Run records of one clustered event, decoded into hits in stream order. Every run is placed from
+// the stream alone, by its pixel column and its row step from the reference row of that pixel column.
+bool decode_run_data(const std::vector<uint8_t>& bits, size_t valid_bits, bool tot_present, bool toa_present,
+                     int core_cols, int region_rows, std::vector<ReceivedHit>& hits, std::string& error);
 
 // Frame length 8 x 2^code BCs, and the window offset bits of its records
 constexpr int kFrameLengthMin = 8;

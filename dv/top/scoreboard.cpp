@@ -21,6 +21,7 @@ std::string describe(const ReceivedEvent& event) {
   text << "tag " << event.tag << " bcid " << event.bcid << " flags start " << event.busy
        << event.tag_unknown << event.matrix_reset_start << event.tot_present << event.toa_present;
   if (event.stream) text << " stream frame code " << event.frame_code;
+  if (event.clustered) text << " clustered";
   text << " end "
        << event.truncated << event.matrix_reset_end << event.tag_unknown_end << " hits "
        << event.hit_count << " blocks " << event.data_blocks << " valid " << event.last_valid_bits;
@@ -32,6 +33,7 @@ std::string describe(const jr::Event& event) {
   text << "tag " << event.tag << " bcid " << event.bcid << " flags start " << event.busy
        << event.tag_unknown << event.matrix_reset_start << event.tot_present << event.toa_present;
   if (event.stream) text << " stream frame code " << event.frame_code;
+  if (event.clustered) text << " clustered";
   text << " end "
        << event.truncated << event.matrix_reset_end << event.tag_unknown_end << " hits "
        << event.hit_count << " blocks " << event.data_blocks << " valid " << event.last_valid_bits;
@@ -97,6 +99,7 @@ void Scoreboard::compare_event(const ReceivedEvent& received) {
   field("TOA_PRESENT", received.toa_present, expected.toa_present);
   field("STREAM", received.stream, expected.stream);
   field("frame length code", received.frame_code, expected.frame_code);
+  field("CLUSTERED", received.clustered, expected.clustered);
   field("TRUNCATED", received.truncated, expected.truncated);
   field("MATRIX_RESET (end)", received.matrix_reset_end, expected.matrix_reset_end);
   field("TAG_UNKNOWN (end)", received.tag_unknown_end, expected.tag_unknown_end);

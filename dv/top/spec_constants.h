@@ -56,6 +56,16 @@ constexpr int kSyncFramesAfterReset = 8;
 constexpr int kBadFramesToLoseLock = 4;
 constexpr int kSyncPeriodFramesMax = 64;
 
+// Run records of clustered events
+constexpr int kRunPixelsMax = 16;
+constexpr int kRunPixelColBits = 3;
+constexpr int kRunStepShortMax = 8;
+constexpr int kRunStepShortBits = 3;
+constexpr int kRunStepLongBits = 9;
+constexpr int kRunLengthShortMax = 4;
+constexpr int kRunLengthShortBits = 2;
+constexpr int kRunLengthLongBits = 4;
+
 // Output blocks
 constexpr int kBlockBits = 66;
 constexpr int kPayloadBits = 64;
