@@ -34,6 +34,7 @@ struct TestEvent {
   bool stream = false;
   int frame_code = 0;
   bool toa_present = false;
+  bool clustered = false;
 };
 
 class BitWriter {
@@ -243,6 +244,79 @@ std::vector<CodedEvent> hand_coded_frame_events() {
   return events;
 }
 
+// Clustered events coded run record by run record from the run record table
+std::vector<CodedEvent> hand_coded_run_events() {
+  std::vector<CodedEvent> events;
+
+  // ToT present: runs of 4, 16 and 1 in pixel column 5 of core column 2, and one at the top row
+  CodedEvent runs{{30, 200, true, {}, false, 0, false, true}, {}, {}};
+  runs.bits = bits_of(
+      "1 000010 101 00 0 11 0001 0010 0011 0100"                // column 2, pixel column 5, rows 0 to 3
+      "0 101 01 000 1 1111 0000 0001 0010 0011 0100 0101 0110 0111"
+      "  1000 1001 1010 1011 1100 1101 1110 1111"               // step 1: rows 5 to 20
+      "0 101 00 0 00 1111"                                      // step 0 after a run of 16: row 21
+      "0 000 1 000011111 0 00 0000");                           // pixel column 0, step 31: row 31
+  for (int row = 0; row < 4; row++) runs.hits.push_back({21, row, row + 1});
+  for (int row = 5; row <= 20; row++) runs.hits.push_back({21, row, row - 5});
+  runs.hits.push_back({21, 21, 15});
+  runs.hits.push_back({16, 31, 0});
+  events.push_back(runs);
+
+  // ToT and ToA in two core columns, steps 8, 1 and 22, and a run of 5
+  CodedEvent toa{{31, 300, true, {}, false, 0, true, true}, {}, {}};
+  toa.bits = bits_of(
+      "1 000000 011 01 111 0 01 0001 0010 0101 1111"           // column 0, pixel column 3, rows 8 and 9
+      "0 011 01 000 0 00 0011 1011"                             // step 1 from row 10: row 11
+      "1 000001 111 1 000010110 1 0100"                         // column 1, pixel column 7, rows 22 to 26
+      "  0000 0001 0010 0011 0100 0110 0111 1000 1001 1010");
+  toa.hits.push_back({3, 8, 1, 0, 5});
+  toa.hits.push_back({3, 9, 2, 0, 15});
+  toa.hits.push_back({3, 11, 3, 0, 11});
+  for (int pixel = 0; pixel < 5; pixel++) toa.hits.push_back({15, 22 + pixel, pixel, 0, 6 + pixel});
+  events.push_back(toa);
+
+  // ToA without ToT, and an event without runs
+  CodedEvent toa_only{{32, 301, false, {}, false, 0, true, true}, {}, {}};
+  toa_only.bits = bits_of("1 000000 000 00 0 00 0111");
+  toa_only.hits.push_back({0, 0, 0, 0, 7});
+  events.push_back(toa_only);
+  events.push_back({{33, 302, true, {}, false, 0, false, true}, {}, {}});
+  return events;
+}
+
+// Run record streams that break the format must be refused
+int malformed_run_records() {
+  struct Case {
+    const char* what;
+    const char* bits;
+    bool tot_present;
+    bool toa_present;
+  };
+  const Case cases[] = {
+      {"a first run record without a new column", "0 000 00 0 00", false, false},
+      {"step 3 in the long code", "1 000000 000 1 000000011 0 00", false, false},
+      {"length 2 in the long code", "1 000000 000 00 1 0001", false, false},
+      {"a run past the top row", "1 000000 000 1 000011111 0 01", false, false},
+      {"step 0 after a run of 2", "1 000000 000 00 0 01  0 000 00 0 00", false, false},
+      {"a core column out of range", "1 000011 000 00 0 00", false, false},
+      {"core columns not ascending", "1 000001 000 00 0 00  1 000001 001 00 0 00", false, false},
+      {"a run cut inside its ToT", "1 000000 000 00 0 00 01", true, false},
+      {"ToA code 13", "1 000000 000 00 0 00 0001 1101", true, true},
+  };
+  int errors = 0;
+  for (const auto& item : cases) {
+    std::vector<uint8_t> bits = bits_of(item.bits);
+    std::vector<ReceivedHit> hits;
+    std::string error;
+    if (harness::decode_run_data(bits, bits.size(), item.tot_present, item.toa_present, kCoreCols, kRegionRows, hits,
+                                 error)) {
+      std::printf("ERROR run records with %s were accepted\n", item.what);
+      errors++;
+    }
+  }
+  return errors;
+}
+
 // Record streams that break the frame format must be refused
 int malformed_frame_records() {
   struct Case {
@@ -317,7 +391,8 @@ void queue_event(Transmitter& transmitter, const TestEvent& event, const std::ve
   // Start, data and end blocks, with service words in between
   transmitter.queue({false, harness::kBlockEventStart | (uint64_t(event.tag) << 8) | (uint64_t(event.bcid) << 16) |
                                 (uint64_t(event.tot_present) << 31) | (uint64_t(event.stream) << 32) |
-                                (uint64_t(event.frame_code) << 33) | (uint64_t(event.toa_present) << 35)});
+                                (uint64_t(event.frame_code) << 33) | (uint64_t(event.toa_present) << 35) |
+                                (uint64_t(event.clustered) << 36)});
   for (size_t block = 0; block < blocks; block++) {
     uint64_t payload = 0;
     for (size_t bit = 0; bit < 64 && block * 64 + bit < bits.size(); bit++) {
@@ -336,7 +411,7 @@ namespace harness {
 
 int receiver_selftest() {
   std::mt19937 random(11);
-  int errors = malformed_frame_records();
+  int errors = malformed_frame_records() + malformed_run_records();
   int events_checked = 0;
   for (int lanes : {1, 2, 4}) {
     BlockStream stream(kCoreCols, kRegionRows, [&errors](const std::string& text) {
@@ -381,6 +456,11 @@ int receiver_selftest() {
       sent.push_back(coded.header);
       expected_hits.push_back(coded.hits);
     }
+    for (const auto& coded : hand_coded_run_events()) {
+      queue_event(transmitter, coded.header, coded.bits, coded.hits.size());
+      sent.push_back(coded.header);
+      expected_hits.push_back(coded.hits);
+    }
 
     // Zeros first, as in reset, then the stream at an odd start
     for (int i = 0; i < 37; i++) {
@@ -403,6 +483,7 @@ int receiver_selftest() {
       const auto& event = events[i];
       bool same = event.tag == sent[i].tag && event.bcid == sent[i].bcid && event.stream == sent[i].stream &&
                   event.frame_code == sent[i].frame_code && event.toa_present == sent[i].toa_present &&
+                  event.clustered == sent[i].clustered &&
                   event.hits.size() == expected_hits[i].size();
       for (size_t h = 0; same && h < event.hits.size(); h++) {
         const ReceivedHit& wanted = expected_hits[i][h];
@@ -410,7 +491,8 @@ int receiver_selftest() {
                event.hits[h].offset == wanted.offset && event.hits[h].toa == wanted.toa;
       }
       if (!same) {
-        std::printf("ERROR %d lanes: %s event %zu decoded wrongly\n", lanes, sent[i].stream ? "frame" : "triggered", i);
+        const char* kind = sent[i].stream ? "frame" : sent[i].clustered ? "clustered" : "triggered";
+        std::printf("ERROR %d lanes: %s event %zu decoded wrongly\n", lanes, kind, i);
         errors++;
       }
       events_checked++;
