@@ -16,7 +16,7 @@ COVERAGE_RESULTS = $(foreach t,$(COVERAGE_TESTS),$(COVERAGE_DIR)/$(t).result)
 # Each scenario's seed follows from its place in the whole list, so the split
 # runs exactly the scenarios of the ci suite, with the same seeds.
 top/jr_top_ci.coverage_parts := +suite=flow +suite=commands +suite=corners +suite=stress \
-  +suite=resets +suite=matrix +suite=random +suite=streaming +suite=toa
+  +suite=resets +suite=matrix +suite=random +suite=streaming +suite=toa +suite=cluster
 
 # The top-level builds, and then the suites, are the longest chains of the run, so
 # they are built first and split into as many compile jobs as the whole run has

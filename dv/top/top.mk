@@ -9,7 +9,7 @@
 # make -f dv/top/top.mk slot-pool-table       slot pool loss with ToA from the hits per entry of the model alone
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random,
-#                                             streaming, toa)
+#                                             streaming, toa, cluster)
 # make -f dv/top/top.mk top-stream-random     long random streaming mix on RANDOM_SEEDS, outside CI
 # make -f dv/top/top.mk top-reset-sweeps      reset phase sweeps of suite streaming_long, outside CI
 # make -f dv/top/top.mk top-stream-sweeps      the other scenarios of suite streaming_long, outside CI
