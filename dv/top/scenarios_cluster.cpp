@@ -648,11 +648,11 @@ void saturation_matrix_resets(Harness& h) {
     Pixels placed = place_pixels(h, target, trigger_bc + kBcsPerFrame - kLatency);
     h.commands().trigger_at(trigger_bc + kBcsPerFrame, -1);
 
-    // The reset starts 11 clk_480 cycles later in each round, across the drain of the cut event
-    int64_t from = kEdgesPerBc * (trigger_bc + kBcsPerFrame + kTriggerDelayK + 4) + 11 * round;
+    // The reset starts 13 clk_480 cycles later in each round, across the drain of the cut event
+    int64_t from = kEdgesPerBc * (trigger_bc + kBcsPerFrame + kTriggerDelayK + 24) + 13 * round;
     int64_t to = from + 4 * kEdgesPerBc + 5;
     h.matrix_reset(from, to);
-    run_to_bc(h, trigger_bc + 240);
+    run_to_bc(h, trigger_bc + 280);
 
     auto events = triggered_events(h, first_trigger, first_event);
     std::string what = "round " + std::to_string(round) + ", SIZE_CAP " + std::to_string(cap);
