@@ -7,6 +7,7 @@ The table keeps each fault, its severity, the fix taken into the design, and the
 A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gate-level upset test.
 The review of triggerless streaming mode, by a reviewer who had no part in it, added DR-18 to DR-22.
 The review of time of arrival, by a reviewer who had no part in it, added DR-23 to DR-26.
+The review of cluster compression, by a reviewer who had no part in it, added DR-C1 to DR-C5.
 
 .. list-table::
    :header-rows: 1
@@ -147,3 +148,28 @@ The review of time of arrival, by a reviewer who had no part in it, added DR-23 
      - minor
      - The pool is sized with a hit-weighted compound-Poisson computation, and the testbench reads the slot-row fill of every region from a checker signal and compares it.
      - Top scenario ``toa_slot_pool_full`` (four-row and two-row entries fill the pool of 24 rows, BUFFER_FULL counts); the slot rows in use of every region are compared with the model in every BC of the ``toa`` suite. ``top-efficiency TOA=1`` compares the slot-row fill of the design point on the 2 x 96 slice with the computation and with the model, and ``slot-pool-table`` gives the computed loss (README, measured results).
+   * - DR-C1
+     - A run was placed relative to the record that ended it, but a clustered event sends no region records. Single hits at rows 5 and 21 of one pixel column lie at the same place in their regions and would give two identical run records, and a run ended at the end of its core column has no ending record at all, so the receiver could not place either.
+     - critical
+     - Every run record carries its pixel column and its first row as a step from the reference row of its pixel column, which is 0 at the column's first run in the core column and then the row above the previous run sent. Runs of a pixel column are sent in ascending row, so every step is at least 0 and a receiver places every run from the stream alone.
+     - Top scenario ``cluster_run_placements`` (runs at the first and last rows, far apart and one pixel apart in one pixel column, runs of 16 and 17 pixels aligned to regions and not, a whole pixel column, and runs in every pixel column of both core columns, each with ToT, with ToT and ToA, and with ToA alone). Each event must hold exactly the placed pixels in the order of their runs and items and take the bits of their run records, both worked out from the specification by the harness. The lane receiver decodes every run from the stream alone, and the scoreboard compares it with the model.
+   * - DR-C2
+     - In a BUSY clustered event the first-beat rule counted every hit of a record as delivered, while the packer dropped a later run that held one of those hits as TRUNCATED, so the hit was counted twice. A cap in region-record bits could also cut records that the cap on runs would keep.
+     - critical
+     - In a clustered event the event builder passes every record to the encoder. The packer alone applies the cap, to whole items, and counts the hits of dropped items TRUNCATED in their core column. The first-beat rule holds for unclustered events only.
+     - Top scenario ``cluster_saturation_caps_1_lane`` (pairs of events on one lane, the second of each pair BUSY, SIZE_CAP swept from 0 to past the whole event, so that the cap falls in the first item, inside items of two and three packer steps, and in the last item of each core column). Every BUSY event must keep exactly the items that end within the cap, in their bits, with TRUNCATED as the plan gives. ``cluster_saturation_matrix_resets_1_lane`` cuts BUSY events with a matrix reset under caps of 0, 1, 3 and 256 blocks, so that the cap meets the item of the event end. Every counter and the hit count of every event are compared with the model.
+   * - DR-C3
+     - Records of regions 2, 7 and 8 of one core column in consecutive cycles. Record 7, of the other region column, ended a run of region column 0 that waited over region 4, and record 8 could read that run before its update was written and send rows 6 and 7 a second time.
+     - critical
+     - A record touches only the runs of its own region column. A run that waits over a region without hits is ended by the next record of its region column, or by the last record of the core column. The update of one record is complete before the next record's, so records in consecutive cycles need no hold and the stage adds no cycle.
+     - Top scenario ``cluster_region_column_orders`` (regions 2, 7 and 8, alternating region columns that continue their runs, waiting runs in both region columns, runs of 16 passed between eight records, and every region of a core column, each once with core column 0 full so that core column 1 sends its one-beat records in consecutive cycles, and once alone so that they come a BC apart); the cluster stage's unit test and its conservation proof.
+   * - DR-C4
+     - Every even pixel row injected. Each record ends eight runs of one pixel, and a stage that took one run per cycle would need eight cycles per record, slower than the lanes, so busy would never rise while reads, buffers and tags backed up. Run records of such horizontal patterns are also longer than region records.
+     - major
+     - The runs that one record ends form one item, and the packer takes an item of *b* bits in max(1, ceil(*b* / 118)) steps, so the stage falls behind only when records come faster than one per cycle, as in the region format. The specification states that some patterns code longer with clustering.
+     - Top scenarios ``cluster_even_rows_1_lane`` and ``cluster_even_rows_4_lanes`` (digital injection into every even pixel row every 16 BCs, first without and then with clustering, every event equal to the plan of its runs, some clustered event BUSY, and ``busy_o`` equal to the model in every cycle). The run reports the bits of hit data per hit with and without clustering.
+   * - DR-C5
+     - The cycle budget of the design point counted records only. It left out holds between records of one region column, extra packer steps for long items and a flush of open runs at each column end, about 260 cycles against the event builder's 220, which put the 10 us target at risk.
+     - major
+     - The last record of a core column ends its open runs in its own item, so no flush cycle is needed. Records of one region column need no hold, long items cost their packer steps, and the stage runs beside the event builder.
+     - Top scenarios ``cluster_design_point_1_lane``, ``_4_lanes``, ``_toa_1_lane`` and ``_toa_4_lanes`` (the design point on the 2 x 8 slice with clustering, every event, counter and cycle of ``busy_o`` equal to the cycle-timed model, and the read-to-last-block latency printed). The 99th percentile with clustering on the full matrix (``top-full-latency``) and the design-point efficiency with clustering on the 2 x 96 slice have not been run.

@@ -57,7 +57,7 @@ The run prints a PASS or FAIL line per scenario and ends with the counts of both
    * - ``make test``
      - ``top/jr_top_ci`` with the other tests
    * - ``make -f dv/top/top.mk top-suite SUITE=flow``
-     - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random``, ``streaming`` or ``toa``), outside the test runner
+     - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random``, ``streaming``, ``toa`` or ``cluster``), outside the test runner
    * - ``make -f dv/top/top.mk top-reset-sweeps``
      - the reset sweeps of suite ``streaming_long`` (`Reset sweeps`_), one process per scenario on the CI build, outside CI
    * - ``make -f dv/top/top.mk top-full-scenario``
@@ -311,6 +311,50 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
 All 16 scenarios pass with seeds 1 and 2 (``make -f dv/top/top.mk top-suite SUITE=toa SEED=1``, and ``SEED=2``).
 Four of the checks were seen to fail once, each with a wrong expected value planted in a scratch copy of ``dv/top/scenarios_toa.cpp``: the fine phase of the injections, the records that a BUSY event keeps within the cap, the stored layout of the rows in ``toa_layout_writes_1_lane``, and the slot-row fill against the model.
 
+Cluster compression
+~~~~~~~~~~~~~~~~~~~
+
+The ``cluster`` suite runs on the 2 x 8 slice in the same build, as part of the CI run.
+Every scenario sets ENC_CTRL.cluster after the reset unless the table says otherwise, and compares every event, with CLUSTERED and every hit with its ToT and ToA in stream order, every register read, monitor word, counter and cycle of ``busy_o`` with the model, as the other suites do.
+Besides that comparison, the harness works out the runs and items of every directed event from its placed pixels by the rules of the specification (`Cluster compression`, Runs, Run records, Items, Size cap and counting), without the model.
+The event must then hold exactly the placed pixels in the order of their runs and items, its bits of hit data (from the event end's block count and valid bits) must equal the bits of their run records, and a BUSY event must keep exactly the items that end within SIZE_CAP x 64 bits, with TRUNCATED set when it drops a non-empty item.
+The harness checks its own plan against the run definition (vertical sequences of hit pixels cut every 16 pixels from the bottom) before it uses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - scenario
+     - what it covers
+   * - ``cluster_design_point_1_lane``, ``_4_lanes``, ``_toa_1_lane``, ``_toa_4_lanes``
+     - The design point (95 kHz per pixel, L = 500, 1 MHz triggers, 1,500 BCs) with clustering, with ToA off and on, on one and four lanes. Every event must carry CLUSTERED, and the run prints the bits of hit data per hit (DR-C5).
+   * - ``cluster_run_placements``
+     - Five patterns, each one triggered event on four lanes at L = 32, in linear mode without ToA, with ToA, and in binary mode with ToA and ToT suppressed: runs at the first and last rows, runs far apart in one pixel column (rows 5 and 21, at the same place in their regions, and row 31 alone, the longest step), runs one pixel apart across and inside regions and in every other row, runs of 16 and 17 pixels aligned to regions and not with a whole pixel column, and runs of rising and falling length in every pixel column of both core columns (DR-C1).
+   * - ``cluster_saturation_caps_1_lane``
+     - One lane with every other slot reserved for monitor words, BUSY_HIGH = 1 and BUSY_LOW = 0, ToA on, and a pattern per core column whose six records give an empty item, items of 242 and 144 bits, an empty item, an item of two runs in one pixel column and a last item of 367 bits that ends runs of both region columns. Two pairs of events four BCs apart for every SIZE_CAP from 0 to one block past the whole event, so the second event of a pair is read while the first fills the lane. The cap must be met in the first item, inside an item of more than one packer step, in the last item of each core column and beyond every item (DR-C2).
+   * - ``cluster_saturation_matrix_resets_1_lane``
+     - The same lane settings, with a filler event and then an event of every pixel of the four lowest regions of each core column, which leaves runs open after every record but the last. A matrix reset of four BCs starts 13 clk_480 cycles later in each of 30 rounds, across the drain of the second event, under caps of 0, 1, 3 and 256 blocks in turn. Some cut BUSY event must be truncated, and some uncut by the cap must send runs that were still open at the reset, in the item of its event end. Such an event must send whole regions in the bits of the runs of the hits it sends (DR-C2).
+   * - ``cluster_region_column_orders``
+     - Five patterns in core column 1 of records of one beat: regions 2, 7 and 8 (the run of region 2 waits over region 4 and is ended by region 8), alternating region columns continuing their runs, waiting runs in both region columns, runs of 16 passed between eight records, and one pixel column of every region. Each is sent once with every pixel of core column 0 hit, so the records of core column 1 wait in its FIFO and reach the encoder in consecutive cycles, and once alone, a BC apart (DR-C3).
+   * - ``cluster_even_rows_1_lane``, ``_4_lanes``
+     - Digital injection into every even pixel row of the slice every 16 BCs, 12 injections without clustering and then 12 with it, each triggered in the window of its first sample, at L = 32 (BUSY_HIGH = 4 and BUSY_LOW = 1 on four lanes). Each record ends eight runs of one pixel in an item of two packer steps. Every clustered event must equal the plan, some must carry BUSY, and the run prints the bits of hit data per hit with and without clustering (DR-C4).
+   * - ``cluster_every_pixel_one_bc``
+     - Every pixel of the slice in one triggered BC, two runs of 16 in every pixel column, in linear mode with and without ToA, dual-slope with ToA and ToT suppressed, and binary with ToT suppressed and no ToA (no fields at all).
+   * - ``cluster_writes_during_traffic_1_lane``, ``_4_lanes``
+     - Clusters at 60 kHz per pixel with 2 MHz triggers and ToA on, and 16 writes of ENC_CTRL that toggle ENC_CTRL.cluster, with ToT suppressed in every fourth. An event whose trigger was sent after a write was released must carry the flag written, an event whose start arrived before a write must carry the flag before it, and events of both kinds must be seen.
+   * - ``cluster_streaming``
+     - Triggered traffic with ENC_CTRL.cluster set, then a stream of 16-BC frames at the design rate with the register set, cleared and set again, then triggered traffic again. No frame event may carry CLUSTERED, and every triggered event must.
+   * - ``cluster_tag_timeout``
+     - TAG_TIMEOUT = 40 and eight tags with runs that cross regions, four read and four left to time out. The TAG_TIMEOUT counts must equal the hits placed in the tags left unread, TAG_TIMEOUTS must read 4, and every read tag must give its planned event.
+   * - ``cluster_non_owner_reads``
+     - ``non_owner_reads`` with clustering on one lane: an unknown read behind a backlog of eight events of every pixel, the reuse of its tag, a duplicate read with ENC_CTRL.cluster cleared before it, and a read after a timeout discard. Non-owner events carry CLUSTERED as sampled, and READ_UNKNOWN must read 3.
+   * - ``cluster_matrix_reset_mid_event``
+     - ``toa_matrix_reset_mid_record`` with clustering: 36 matrix resets stepped across the drain of the four lowest regions of each core column, each ending as a register read of STATUS is released. The read must show STATUS.matrix_reset, a cut event must send whole regions in the bits of their runs, some event must be cut with runs open, and a vertical pair in the first window recorded after each reset must come as planned.
+   * - ``cluster_periphery_reset_mid_event``
+     - Six periphery resets of 20 BCs across the same drain, with ENC_CTRL.cluster written as the first command after lock, as the reset clears it. A vertical pair in the first window recorded after the reset, stored with the reset value of TOT_CTRL, must come as planned in a clustered event.
+   * - ``cluster_random_5``, ``_13``, ``_29``
+     - Twelve random steps on a fixed seed each: clusters at 10 to 95 kHz, vertical bars of 1 to 20 pixels every two to six BCs with up to 60% of BCs triggered, TOT_CTRL and ENC_CTRL writes with random ToT mode, ToA and ToT suppression (clustering on in four of five), LANES, SIZE_CAP and watermarks, SERVICE_RATIO with monitor words, and one matrix reset and one periphery reset alone at random steps, after which the layout is written again with clustering on.
+
 Reset sweeps
 ~~~~~~~~~~~~
 
@@ -382,6 +426,14 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
      - ``toa_layout_writes_1_lane``, ``toa_periphery_reset_mid_record``
    * - size cap in the header and in each beat of a four-beat record
      - ``toa_saturation_caps_1_lane``
+   * - size cap in the first item, inside an item of several packer steps, in the last item of each core column and beyond every item
+     - ``cluster_saturation_caps_1_lane``
+   * - item of an event end with runs open at a matrix reset, and a cut BUSY event truncated
+     - ``cluster_saturation_matrix_resets_1_lane``, ``cluster_matrix_reset_mid_event``
+   * - records of both region columns in consecutive cycles, and a run waiting over a region without hits
+     - ``cluster_region_column_orders``
+   * - ENC_CTRL.cluster written during traffic, and a frame event with the register set
+     - ``cluster_writes_during_traffic_*``, ``cluster_streaming``
    * - digital and analog injection, and an ignored CAL
      - ``calibration``
    * - service blocks at ratios 2, 5 and 16
