@@ -1,10 +1,15 @@
 // Reference model self-tests of cluster compression
 
+#include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <map>
+#include <random>
 #include <string>
+#include <tuple>
 #include <vector>
 
+#include "../../top/lane_receiver.h"
 #include "../jr_model.h"
 #include "model_bench.h"
 
@@ -137,6 +142,7 @@ void test_waiting_and_multiple_runs(Checker& check) {
   hit_tot(bench, 5, 6, 200, 1);
   hit_tot(bench, 5, 7, 200, 1);
   hit_tot(bench, 0, 8, 200, 1);
+  hit_tot(bench, 5, 12, 200, 1);
   hit_tot(bench, 6, 13, 200, 1);
   hit_tot(bench, 3, 19, 200, 1);
   hit_tot(bench, 4, 18, 200, 1);
@@ -154,14 +160,16 @@ void test_waiting_and_multiple_runs(Checker& check) {
   const Event& event = model.events()[0];
   check.check(event.clustered, "CLUSTERED");
   expect_hits(check, event,
-              {{0, 8, 1, 0}, {5, 6, 1, 0}, {5, 7, 1, 0}, {6, 13, 1, 0}, {3, 19, 1, 0}, {4, 18, 1, 0}, {4, 19, 1, 0},
+              {{0, 8, 1, 0}, {5, 6, 1, 0}, {5, 7, 1, 0}, {5, 12, 1, 0}, {6, 13, 1, 0}, {3, 19, 1, 0}, {4, 18, 1, 0}, {4, 19, 1, 0},
                {9, 4, 1, 0}, {9, 6, 1, 0}, {10, 2, 1, 0}, {10, 3, 1, 0}, {10, 5, 1, 0}, {10, 7, 1, 0},
                {10, 9, 1, 0}, {10, 11, 1, 0}},
               "waiting and multiple runs");
 
-  // Region 4; region 7 ends the run of region 3; region 9 ends its own and the one of region 8
+  // Region 4; region 7 ends the run of region 3 before it starts one at row 12; region 9 ends its own
+  // run and the one of region 8
   std::string bits = std::string("1") + "000000" + "000" + "01" "111" + "0" "00" + "0001";
   bits += std::string("0") + "101" + "01" "101" + "0" "01" + repeat("0001", 2);
+  bits += std::string("0") + "101" + "01" "011" + "0" "00" + "0001";
   bits += std::string("0") + "110" + "1" "000001101" + "0" "00" + "0001";
   bits += std::string("0") + "011" + "1" "000010011" + "0" "00" + "0001";
   bits += std::string("0") + "100" + "1" "000010010" + "0" "01" + repeat("0001", 2);
@@ -172,9 +180,9 @@ void test_waiting_and_multiple_runs(Checker& check) {
   bits += std::string("0") + "010" + "01" "001" + "0" "01" + repeat("0001", 2);
   bits += std::string("0") + "010" + "01" "000" + "0" "00" + "0001";
   bits += repeat(std::string("0") + "010" + "01" "000" + "0" "00" + "0001", 3);
-  check.equal(static_cast<int64_t>(bits.size()), 231, "coded bits");
+  check.equal(static_cast<int64_t>(bits.size()), 247, "coded bits");
   expect_bits(check, event, bits, "waiting and multiple runs");
-  expect_counters(check, model, 0, {7, 0, 0, 0, 0, 0});
+  expect_counters(check, model, 0, {8, 0, 0, 0, 0, 0});
   expect_counters(check, model, 1, {8, 0, 0, 0, 0, 0});
 }
 
@@ -456,6 +464,98 @@ void test_flag(Checker& check) {
   check.check(plain.tag == 61 && plain.tag_unknown && !plain.clustered, "non-owner read without CLUSTERED");
 }
 
+// Random vertical clusters read once with and once without ENC_CTRL.cluster: every clustered event holds
+// the hits of its unclustered twin, and the lane receiver places every run from the stream alone
+
+void test_random_against_regions(Checker& check) {
+  for (bool toa : {false, true}) {
+    std::string name = toa ? "with ToA" : "without ToA";
+    Bench clustered(slice());
+    Bench plain(slice());
+    std::mt19937 random(toa ? 7 : 3);
+    for (Bench* bench : {&clustered, &plain}) {
+      int64_t bc = bench->start();
+      bc = bench->write(bc, kLatency, 20);
+      if (toa) bc = bench->write(bc, kTotCtrl, kLinearToa);
+      bench->write(bc, kEncCtrl, bench == &clustered ? kCluster : 0);
+    }
+
+    // Each event: a few clusters one or two pixel columns wide and up to 20 rows tall, ToT 1 to 4
+    const int events = 120;
+    for (int index = 0; index < events; ++index) {
+      int64_t window = 100 + 60 * index;
+      std::map<std::pair<int, int>, std::pair<int, int>> pixels;
+      int clusters = 1 + static_cast<int>(random() % 16);
+      for (int cluster = 0; cluster < clusters; ++cluster) {
+        int col = static_cast<int>(random() % 16);
+        int width = 1 + static_cast<int>(random() % 2);
+        int row = static_cast<int>(random() % 32);
+        int height = 1 + static_cast<int>(random() % 20);
+        for (int c = col; c < col + width && c < 16; ++c) {
+          for (int r = row; r < row + height && r < 32; ++r) {
+            pixels[{c, r}] = {1 + static_cast<int>(random() % 4), static_cast<int>(random() % 12)};
+          }
+        }
+      }
+      for (const auto& pixel : pixels) {
+        for (Bench* bench : {&clustered, &plain}) {
+          bench->pulse(pixel.first.first, pixel.first.second, 12 * window + pixel.second.second, 12 * pixel.second.first);
+        }
+      }
+      for (Bench* bench : {&clustered, &plain}) trigger_and_read(*bench, window, index % 16);
+    }
+    clustered.run_to_bc(100 + 60 * events + 200);
+    plain.run_to_bc(100 + 60 * events + 200);
+
+    auto& with_runs = clustered.model.events();
+    auto& with_records = plain.model.events();
+    check.equal(static_cast<int64_t>(with_runs.size()), events, name + ": clustered events");
+    check.equal(static_cast<int64_t>(with_records.size()), events, name + ": unclustered events");
+    for (size_t k = 0; k < with_runs.size() && k < with_records.size(); ++k) {
+      const Event& runs = with_runs[k];
+      const Event& records = with_records[k];
+      std::string which = name + " event " + std::to_string(k);
+      check.check(runs.clustered && !records.clustered, which + ": CLUSTERED");
+      check.check(!runs.truncated && !runs.busy, which + ": neither BUSY nor TRUNCATED");
+      check.equal(runs.hit_count, records.hit_count, which + ": hit count");
+
+      // The same hits, with the same ToT and ToA
+      auto key = [](const Hit& hit) { return std::make_tuple(hit.col, hit.row, hit.tot, hit.toa); };
+      std::vector<std::tuple<int, int, int, int>> seen;
+      std::vector<std::tuple<int, int, int, int>> wanted;
+      for (const Hit& hit : runs.hits) seen.push_back(key(hit));
+      for (const Hit& hit : records.hits) wanted.push_back(key(hit));
+      std::sort(seen.begin(), seen.end());
+      std::sort(wanted.begin(), wanted.end());
+      check.check(seen == wanted, which + ": hits of the unclustered event");
+
+      // The receiver decodes the payload into the model's hits, in stream order
+      std::vector<uint8_t> bits;
+      for (int64_t j = 0; j < 64 * static_cast<int64_t>(runs.payload.size()); ++j) {
+        bits.push_back(static_cast<uint8_t>(runs.payload[j / 64] >> (j % 64) & 1));
+      }
+      size_t valid = runs.data_blocks ? static_cast<size_t>(64 * (runs.data_blocks - 1) + runs.last_valid_bits) : 0;
+      std::vector<harness::ReceivedHit> decoded;
+      std::string error;
+      bool ok = harness::decode_run_data(bits, valid, runs.tot_present, runs.toa_present, 2, 8, decoded, error);
+      check.check(ok, which + ": run records decode" + (ok ? "" : ": " + error));
+      bool same = decoded.size() == runs.hits.size();
+      for (size_t h = 0; same && h < decoded.size(); ++h) {
+        same = decoded[h].col == runs.hits[h].col && decoded[h].row == runs.hits[h].row &&
+               decoded[h].tot == runs.hits[h].tot && decoded[h].toa == runs.hits[h].toa;
+      }
+      check.check(same, which + ": decoded hits in the model's order");
+    }
+    for (int col = 0; col < 2; ++col) {
+      for (int counter = 0; counter < kNumColumnCounters; ++counter) {
+        check.equal(static_cast<int64_t>(clustered.model.column_counter(col, counter)),
+                    static_cast<int64_t>(plain.model.column_counter(col, counter)),
+                    name + ": column " + std::to_string(col) + " counter " + std::to_string(counter));
+      }
+    }
+  }
+}
+
 }  // namespace
 
 }  // namespace test
@@ -476,6 +576,7 @@ int main() {
       {"size cap inside an item", jr::test::test_cap},
       {"event end item after a matrix reset", jr::test::test_matrix_reset},
       {"CLUSTERED flag", jr::test::test_flag},
+      {"random clusters against region records", jr::test::test_random_against_regions},
   };
 
   int failed_cases = 0;

@@ -6,4 +6,5 @@ dv/model/jr_model_region.cpp
 dv/model/jr_model_cluster.cpp
 dv/model/jr_model_column.cpp
 dv/model/jr_model_output.cpp
+dv/top/lane_receiver.cpp
 dv/model/test/test_model_cluster.cpp
