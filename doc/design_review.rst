@@ -162,7 +162,7 @@ The review of cluster compression, by a reviewer who had no part in it, added DR
      - Records of regions 2, 7 and 8 of one core column in consecutive cycles. Record 7, of the other region column, ended a run of region column 0 that waited over region 4, and record 8 could read that run before its update was written and send rows 6 and 7 a second time.
      - critical
      - A record touches only the runs of its own region column. A run that waits over a region without hits is ended by the next record of its region column, or by the last record of the core column. The update of one record is complete before the next record's, so records in consecutive cycles need no hold and the stage adds no cycle.
-     - Top scenario ``cluster_region_column_orders`` (regions 2, 7 and 8, alternating region columns that continue their runs, waiting runs in both region columns, runs of 16 passed between eight records, and every region of a core column, each once with core column 0 full so that core column 1 sends its one-beat records in consecutive cycles, and once alone so that they come a BC apart); the cluster stage's unit test and its conservation proof.
+     - Top scenario ``cluster_region_column_orders`` (regions 2, 7 and 8, alternating region columns that continue their runs, waiting runs in both region columns, runs of 16 passed between eight records, and every region of a core column, each once with core column 0 full so that core column 1 sends its one-beat records in consecutive cycles, and once alone so that they come a BC apart). The unit testbench ``unit/enc/tb_enc_cluster`` drives every interleaving of records of both region columns over three region rows, back to back and with gaps.
    * - DR-C4
      - Every even pixel row injected. Each record ends eight runs of one pixel, and a stage that took one run per cycle would need eight cycles per record, slower than the lanes, so busy would never rise while reads, buffers and tags backed up. Run records of such horizontal patterns are also longer than region records.
      - major
