@@ -167,7 +167,7 @@ The review of cluster compression, by a reviewer who had no part in it, added DR
      - Every even pixel row injected. Each record ends eight runs of one pixel, and a stage that took one run per cycle would need eight cycles per record, slower than the lanes, so busy would never rise while reads, buffers and tags backed up. Run records of such horizontal patterns are also longer than region records.
      - major
      - The runs that one record ends form one item, and the packer takes an item of *b* bits in max(1, ceil(*b* / 118)) steps, so the stage falls behind only when records come faster than one per cycle, as in the region format. The specification states that some patterns code longer with clustering.
-     - Top scenarios ``cluster_even_rows_1_lane`` and ``cluster_even_rows_4_lanes`` (digital injection into every even pixel row every 16 BCs, first without and then with clustering, every event equal to the plan of its runs, some clustered event BUSY, and ``busy_o`` equal to the model in every cycle). The run reports the bits of hit data per hit with and without clustering.
+     - Top scenarios ``cluster_even_rows_1_lane`` and ``cluster_even_rows_4_lanes`` (digital injection into every even pixel row every 16 BCs, first without and then with clustering, every event equal to the plan of its runs, ``busy_o`` raised by the clustered events and equal to the model in every cycle, and BUSY events on one lane). The run reports the bits of hit data per hit with and without clustering.
    * - DR-C5
      - The cycle budget of the design point counted records only. It left out holds between records of one region column, extra packer steps for long items and a flush of open runs at each column end, about 260 cycles against the event builder's 220, which put the 10 us target at risk.
      - major

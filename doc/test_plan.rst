@@ -337,7 +337,7 @@ The harness checks its own plan against the run definition (vertical sequences o
    * - ``cluster_region_column_orders``
      - Five patterns in core column 1 of records of one beat: regions 2, 7 and 8 (the run of region 2 waits over region 4 and is ended by region 8), alternating region columns continuing their runs, waiting runs in both region columns, runs of 16 passed between eight records, and one pixel column of every region. Each is sent once with every pixel of core column 0 hit, so the records of core column 1 wait in its FIFO and reach the encoder in consecutive cycles, and once alone, a BC apart (DR-C3).
    * - ``cluster_even_rows_1_lane``, ``_4_lanes``
-     - Digital injection into every even pixel row of the slice every 16 BCs, 12 injections without clustering and then 12 with it, each triggered in the window of its first sample, at L = 32 (BUSY_HIGH = 4 and BUSY_LOW = 1 on four lanes). Each record ends eight runs of one pixel in an item of two packer steps. Every clustered event must equal the plan, some must carry BUSY, and the run prints the bits of hit data per hit with and without clustering (DR-C4).
+     - Digital injection into every even pixel row of the slice every 16 BCs, 12 injections without clustering and then 12 with it, each triggered in the window of its first sample, at L = 32 (BUSY_HIGH = 4 and BUSY_LOW = 1 on four lanes). Each record ends eight runs of one pixel in an item of two packer steps. Every clustered event must equal the plan, ``busy_o`` must rise during the clustered injections (it is compared with the model in every cycle), and on one lane some clustered event must carry BUSY. On four lanes the lanes drain each event before the next read, so no event start can carry BUSY there. The run prints the bits of hit data per hit with and without clustering (DR-C4).
    * - ``cluster_every_pixel_one_bc``
      - Every pixel of the slice in one triggered BC, two runs of 16 in every pixel column, in linear mode with and without ToA, dual-slope with ToA and ToT suppressed, and binary with ToT suppressed and no ToA (no fields at all).
    * - ``cluster_writes_during_traffic_1_lane``, ``_4_lanes``

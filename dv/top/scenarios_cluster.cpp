@@ -781,9 +781,19 @@ void even_rows(Harness& h, int lanes_code) {
     for (int row = 0; row < h.pixel_rows(); row += 2) injected.insert({col, row});
   }
 
+  // Count the cycles of busy_o, which the harness holds equal to the model's in every cycle
+  int64_t busy_cycles = 0;
+  auto count_busy = [&h, &busy_cycles](int64_t) {
+    for (int64_t edge = h.edge() - kEdgesPerBc; edge < h.edge(); edge++) {
+      if (edge >= 0 && edge <= h.model().now()) busy_cycles += h.model().busy_at(edge);
+    }
+  };
+
   // Injections every 16 BCs, first unclustered for comparison, each triggered in the window of its first sample
   for (bool cluster : {false, true}) {
     write_registers(h, {{"ENC_CTRL", enc_ctrl(h, cluster, false)}});
+    busy_cycles = 0;
+    h.set_bc_hook(count_busy);
     size_t first_trigger = h.commands().trigger_log().size();
     size_t first_event = h.scoreboard().received().size();
     int64_t frame_bc = h.commands().frame_start_bc_at_or_after(h.bc() + 8);
@@ -795,6 +805,7 @@ void even_rows(Harness& h, int lanes_code) {
     }
     run_to_bc(h, frame_bc + kInjectionPeriod * kInjections + kDirectedLatency + 60);
     h.drain();
+    h.set_bc_hook(nullptr);
 
     int64_t hits = 0;
     int64_t bits = 0;
@@ -810,10 +821,12 @@ void even_rows(Harness& h, int lanes_code) {
       else h.check(event.hits.size() == injected.size(), "unclustered injection: " + std::to_string(event.hits.size()) + " hits of " + std::to_string(injected.size()));
     }
     char text[200];
-    std::snprintf(text, sizeof(text), "%s: %zu events, %d with BUSY, %.2f bits of hit data per hit", cluster ? "clustered" : "unclustered",
-                  events.size(), busy, hits > 0 ? static_cast<double>(bits) / static_cast<double>(hits) : 0.0);
+    std::snprintf(text, sizeof(text), "%s: %zu events, %d with BUSY, busy_o high in %" PRId64 " cycles, %.2f bits of hit data per hit",
+                  cluster ? "clustered" : "unclustered", events.size(), busy, busy_cycles,
+                  hits > 0 ? static_cast<double>(bits) / static_cast<double>(hits) : 0.0);
     h.progress(text);
-    if (cluster) h.check(busy > 0, "no clustered event of even rows carried BUSY");
+    if (cluster) h.check(busy_cycles > 0, "busy_o never rose during the clustered injections");
+    if (cluster && lanes_code == kLanesOne) h.check(busy > 0, "no clustered event of even rows carried BUSY");
   }
   conclude(h);
 }
