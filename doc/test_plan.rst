@@ -551,6 +551,12 @@ The reset sweeps of ``streaming_long`` (`Reset sweeps`_, 357 scenarios, ``top-re
 On main with the restated rules (seed 1) all 357 agree with the model on every event, register read, monitor word, counter and cycle of ``busy_o``, and so do ``matrix_reset_release_phases`` and ``periphery_reset_release_phases`` of the ``resets`` suite.
 The first run of the matrix sweep found one point that the specification had left open, the clk_480 edge at which a column beat is written into its FIFO: a beat sent in the BC before a matrix reset is first sampled at that edge is lost, which the chip does and the specification now states, and the model follows it.
 
+The 21 scenarios of the ``cluster`` suite run in the same build and add about 80,000 BCs, about two and a half minutes with the team simulator.
+With the cluster stage of the encoder, the event builder that samples ENC_CTRL.cluster and the clustering model merged, all 189 scenarios of ``top/jr_top_ci`` pass with seed 1 (``make test TESTS=top/jr_top_ci``), and all 21 of the suite pass with seed 2 (``+suite=cluster +seed=2`` on the same binary).
+Before the design clustered, every scenario of the suite failed on its own checks (a missing CLUSTERED flag, hits out of run order, and bits of hit data that differ from the run records), so each of these checks was seen to fail.
+The harness's run plan was also compared with the model alone on the 13 directed patterns of the suite, each with ToT, with ToT and ToA, and with ToA alone, and the two agreed on every hit order and bit count.
+With clustering, every even pixel row takes 15.9 bits of hit data per hit against 6.3 as region records, the design point on the 2 x 8 slice about 9.3 bits per hit without ToA and 13.4 with it, and a whole slice in one BC 4.7 bits per hit with ToT.
+
 To find the first cycle at which chip and model part, run a scenario with ``+trace=FROM:TO`` (clk_480 edges).
 The run then prints, for every cycle in that range, ``busy_o``, ``hit_or_o`` and the lane bytes beside the model's block queue level, busy and event builder step.
 
