@@ -6,6 +6,7 @@ rtl/sva/jr_col_repeater_chk.sv
 rtl/sva/jr_col_segment_chk.sv
 rtl/sva/jr_enc_chk.sv
 rtl/sva/jr_enc_pack_chk.sv
+rtl/sva/jr_enc_cluster_chk.sv
 rtl/sva/jr_evb_chk.sv
 rtl/sva/jr_fifo_chk.sv
 rtl/sva/jr_mon_chk.sv

@@ -16,6 +16,9 @@ module tb_enc;
   localparam int unsigned InBufferDepth = 2;
   localparam int unsigned OutBufferDepth = 4;
   localparam int unsigned ToaPhaseMax = PhasesPerBc - 1;
+  localparam int unsigned ColumnPixelRows = FullRegionRows * RegionPixelRows;
+  localparam int unsigned RunPixelsMax = 16;
+  localparam int unsigned ClusteredEvents = 1500;
 
   // ---------------------------------------------------------------------------
   // Test stimulus
@@ -29,6 +32,7 @@ module tb_enc;
     bit store_tot;
     bit store_toa;
     int unsigned offset;
+    bit last;
 
     function int unsigned hits();
       hits = 0;
@@ -49,12 +53,51 @@ module tb_enc;
     bit tot_present;
     bit toa_present;
     bit stream;
+    bit clustered;
     int unsigned frame_code;
     int unsigned size_cap;
     test_record records[$];
 
     function int unsigned frame_length();
       return FrameLengthMin << frame_code;
+    endfunction
+  endclass
+
+  // Run of a clustered event and the item of the record that ends it
+  class cluster_run;
+    int unsigned pixel_col;
+    int unsigned start;
+    int unsigned length;
+    int unsigned tot[$];
+    int unsigned toa[$];
+  endclass
+
+  class cluster_item;
+    int unsigned column;
+    cluster_run runs[$];
+
+    function int unsigned hits();
+      hits = 0;
+      foreach (runs[index]) begin
+        hits += runs[index].length;
+      end
+    endfunction
+
+    // Keep runs in ascending pixel column, and ascending row within one
+    function void order();
+      for (int index = 1; index < runs.size(); index++) begin
+        for (int place = index; place > 0; place--) begin
+          cluster_run below;
+          cluster_run above;
+          below = runs[place-1];
+          above = runs[place];
+          if ((below.pixel_col > above.pixel_col) ||
+              ((below.pixel_col == above.pixel_col) && (below.start > above.start))) begin
+            runs[place-1] = above;
+            runs[place]   = below;
+          end
+        end
+      end
     endfunction
   endclass
 
@@ -77,6 +120,8 @@ module tb_enc;
     bit free_tag;
     bit kept;
     int unsigned length;
+    bit item;
+    int unsigned hits;
   } item_time_t;
 
   // Output buffer entry as the cycle rule sees it
@@ -213,6 +258,7 @@ module tb_enc;
   item_time_t time_queue[$];
   item_time_t item_time;
   item_time_t event_times[$];
+  item_time_t end_time;
   block_t expect_blocks[$];
   loss_t expect_losses[$];
   free_t expect_frees[$];
@@ -283,6 +329,15 @@ module tb_enc;
   int unsigned cover_cap_over_end;
   int unsigned cover_cap_in_second_part;
   int unsigned cover_cap_at_part;
+  int unsigned cover_clustered;
+  int unsigned cover_run_step[3];
+  int unsigned cover_run_sixteen;
+  int unsigned cover_item_one_run;
+  int unsigned cover_item_most_runs;
+  int unsigned cover_empty_item;
+  int unsigned cover_item_three_parts;
+  int unsigned cover_cap_in_item;
+  int unsigned cover_end_item[2];
 
   always #(ClockPeriod / 2) clk = ~clk;
 
@@ -336,6 +391,7 @@ module tb_enc;
     kept_hits = 0;
     truncated = 0;
     event_times.delete();
+    end_time = '{ITEM_END, 1'b0, 1'b0, 1'b0, 0, 1'b0, 0};
 
     // Event start
     if (!event_item.silent) begin
@@ -350,6 +406,7 @@ module tb_enc;
       payload[32] = event_item.stream;
       payload[34:33] = event_item.stream ? 2'(event_item.frame_code) : 2'd0;
       payload[35] = event_item.toa_present;
+      payload[36] = event_item.clustered;
       expect_blocks.push_back(control_block(payload));
       if (!event_item.owner) begin
         cover_unknown++;
@@ -371,7 +428,11 @@ module tb_enc;
       cover_silent++;
     end
 
-    // Records, dropped past the size cap of a busy event
+    // Items of runs in a clustered event, or else records, dropped past the size cap of a busy
+    // event
+    if (event_item.clustered && !event_item.silent) begin
+      expect_items(event_item, model, used, kept_hits, truncated);
+    end
     foreach (event_item.records[index]) begin
       test_record record;
       enc_model record_model;
@@ -379,6 +440,9 @@ module tb_enc;
       int step_class;
       int unsigned length;
       int unsigned start;
+      if (event_item.clustered && !event_item.silent) begin
+        break;
+      end
       record = event_item.records[index];
       new_column = (index == 0) || (record.column != previous_column);
       record_model = new();
@@ -394,7 +458,7 @@ module tb_enc;
       length = record_model.stream.size();
       previous_column = record.column;
       previous_region = record.region;
-      event_times.push_back('{ITEM_RECORD, event_item.silent, 1'b0, 1'b0, length});
+      event_times.push_back('{ITEM_RECORD, event_item.silent, 1'b0, 1'b0, length, 1'b0, 0});
       if (event_item.silent) begin
         expect_losses.push_back('{record.column, LOSS_TAG_TIMEOUT, record.hits()});
         if (length > PackPartBitsMax) begin
@@ -544,6 +608,220 @@ module tb_enc;
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Reference cluster stage, written from the run definition: runs are found on whole pixel
+  // columns of a core column, and each is given to the record that ends it
+
+  function automatic void find_items(test_event event_item, ref cluster_item items[$]);
+    int unsigned count;
+    int first;
+    count = event_item.records.size();
+    items.delete();
+    for (int index = 0; index <= int'(count); index++) begin
+      cluster_item item;
+      item = new();
+      item.column = (count == 0) ? 0 : event_item.records[(index < int'(count)) ? index : count - 1].column;
+      items.push_back(item);
+    end
+    first = 0;
+    while (first < int'(count)) begin
+      int last_index;
+      int owner[CorePixelCols][ColumnPixelRows];
+      int unsigned column;
+      column = event_item.records[first].column;
+      last_index = first;
+      while ((last_index + 1 < int'(count)) && (event_item.records[last_index+1].column == column)) begin
+        last_index++;
+      end
+      foreach (owner[pixel_col, row]) begin
+        owner[pixel_col][row] = -1;
+      end
+      for (int index = first; index <= last_index; index++) begin
+        test_record record;
+        record = event_item.records[index];
+        for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+          if (record.hitmap[pixel]) begin
+            owner[4*(record.region%2)+pixel%4][4*(record.region/2)+pixel/4] = index;
+          end
+        end
+      end
+
+      // Cut every pixel column into runs of at most 16
+      for (int pixel_col = 0; pixel_col < CorePixelCols; pixel_col++) begin
+        int row;
+        row = 0;
+        while (row < ColumnPixelRows) begin
+          if (owner[pixel_col][row] >= 0) begin
+            cluster_run run;
+            int end_row;
+            int ender;
+            test_record last_record;
+            run = new();
+            run.pixel_col = pixel_col;
+            run.start = row;
+            run.length = 0;
+            while ((row < ColumnPixelRows) && (owner[pixel_col][row] >= 0) &&
+                   (run.length < RunPixelsMax)) begin
+              test_record record;
+              int pixel;
+              record = event_item.records[owner[pixel_col][row]];
+              pixel  = 4 * (row % 4) + pixel_col % 4;
+              run.tot.push_back(record.store_tot ? record.tot[pixel] : 0);
+              run.toa.push_back(record.store_toa ? record.toa[pixel] : ToaAbsent);
+              run.length++;
+              row++;
+            end
+
+            // A run ends in its last record when it stops inside it or reaches 16, else at
+            // the next record of its region column or the column's last record
+            end_row = run.start + run.length - 1;
+            ender = owner[pixel_col][end_row];
+            last_record = event_item.records[ender];
+            if ((run.length < RunPixelsMax) && (end_row % 4 == 3) && !last_record.last) begin
+              int found;
+              found = -1;
+              for (int index = ender + 1; index <= last_index; index++) begin
+                if (event_item.records[index].region % 2 == last_record.region % 2) begin
+                  found = index;
+                  break;
+                end
+              end
+              if ((found < 0) && event_item.records[last_index].last) begin
+                found = last_index;
+              end
+              ender = (found < 0) ? int'(count) : found;
+            end
+            items[ender].runs.push_back(run);
+          end else begin
+            row++;
+          end
+        end
+      end
+      first = last_index + 1;
+    end
+    foreach (items[index]) begin
+      items[index].order();
+    end
+  endfunction
+
+  // Code the run records of a clustered event's items and apply the size cap per item
+  function automatic void expect_items(test_event event_item, enc_model model,
+                                       ref int unsigned used, ref int unsigned kept_hits,
+                                       ref bit truncated);
+    cluster_item items[$];
+    int unsigned reference[CorePixelCols];
+    int sent_column;
+    int reference_column;
+    bit earlier_kept;
+    sent_column = -1;
+    reference_column = -1;
+    earlier_kept = 0;
+    find_items(event_item, items);
+    foreach (items[index]) begin
+      cluster_item item;
+      enc_model item_model;
+      int unsigned length;
+      int unsigned hits;
+      bit kept;
+      item = items[index];
+      item_model = new();
+      foreach (item.runs[run_index]) begin
+        cluster_run  run;
+        int unsigned step;
+        run = item.runs[run_index];
+        if (int'(item.column) != reference_column) begin
+          foreach (reference[pixel_col]) begin
+            reference[pixel_col] = 0;
+          end
+          reference_column = item.column;
+        end
+        item_model.put(int'(item.column) != sent_column, 1);
+        if (int'(item.column) != sent_column) begin
+          item_model.put(item.column, CoreColWidth);
+          sent_column = item.column;
+        end
+        item_model.put(run.pixel_col, 3);
+        step = run.start - reference[run.pixel_col];
+        if (step == 0) begin
+          item_model.put(0, 2);
+          cover_run_step[0]++;
+        end else if (step <= 8) begin
+          item_model.put(1, 2);
+          item_model.put(step - 1, 3);
+          cover_run_step[1]++;
+        end else begin
+          item_model.put(1, 1);
+          item_model.put(step, 9);
+          cover_run_step[2]++;
+        end
+        if (run.length <= 4) begin
+          item_model.put(0, 1);
+          item_model.put(run.length - 1, 2);
+        end else begin
+          item_model.put(1, 1);
+          item_model.put(run.length - 1, 4);
+        end
+        if (event_item.tot_present) begin
+          foreach (run.tot[pixel]) begin
+            item_model.put(run.tot[pixel], TotWidth);
+          end
+        end
+        if (event_item.toa_present) begin
+          foreach (run.toa[pixel]) begin
+            item_model.put(run.toa[pixel], ToaWidth);
+          end
+        end
+        reference[run.pixel_col] = run.start + run.length;
+        if (run.length == RunPixelsMax) begin
+          cover_run_sixteen++;
+        end
+      end
+      length = item_model.stream.size();
+      hits   = item.hits();
+
+      // Keep or drop the whole item
+      kept   = !(event_item.busy && (truncated || (used + length > event_item.size_cap * 64)));
+      if (kept) begin
+        foreach (item_model.stream[bit_index]) begin
+          model.stream.push_back(item_model.stream[bit_index]);
+        end
+        used += length;
+        kept_hits += hits;
+        if (hits != 0) begin
+          earlier_kept = 1;
+        end
+      end else if (hits != 0) begin
+        if (!truncated && earlier_kept && (length > PackPartBitsMax)) begin
+          cover_cap_in_item++;
+        end
+        truncated = 1;
+        expect_losses.push_back('{item.column, LOSS_TRUNCATED, hits});
+      end
+
+      if (index < int'(event_item.records.size())) begin
+        event_times.push_back('{ITEM_RECORD, 1'b0, 1'b0, kept, length, 1'b1, hits});
+      end else begin
+        end_time = '{ITEM_END, 1'b0, event_item.owner, kept, length, 1'b1, hits};
+        if (hits != 0) begin
+          cover_end_item[kept]++;
+        end
+      end
+      if (item.runs.size() == 1) begin
+        cover_item_one_run++;
+      end
+      if (item.runs.size() == 16) begin
+        cover_item_most_runs++;
+      end
+      if (hits == 0) begin
+        cover_empty_item++;
+      end
+      if (kept && (length > 2 * PackPartBitsMax)) begin
+        cover_item_three_parts++;
+      end
+    end
+    cover_clustered++;
+  endfunction
+
   // Count the stored and sent field combinations of a kept record
   function automatic void cover_record_fields(test_event event_item, test_record record);
     if (event_item.tot_present && !record.store_tot) begin
@@ -580,11 +858,12 @@ module tb_enc;
     start_item.info.toa_present = event_item.toa_present;
     start_item.info.stream = event_item.stream;
     start_item.info.frame_code = event_item.stream ? FrameCodeWidth'(event_item.frame_code) : '0;
+    start_item.info.clustered = event_item.clustered;
     start_item.info.silent = event_item.silent;
     start_item.info.free_tag = event_item.owner;
     start_item.size_cap = SizeCapWidth'(event_item.size_cap);
     item_queue.push_back(start_item);
-    time_queue.push_back('{ITEM_START, event_item.silent, 1'b0, 1'b0, 0});
+    time_queue.push_back('{ITEM_START, event_item.silent, 1'b0, 1'b0, 0, 1'b0, 0});
 
     // Slots hold the stored ToT fields, then the stored ToA fields, and junk past them
     foreach (event_item.records[index]) begin
@@ -598,6 +877,7 @@ module tb_enc;
       record_item.record.region = RegionIndexWidth'(record.region);
       record_item.record.hitmap = record.hitmap;
       record_item.record.offset = BeatTsWidth'(record.offset);
+      record_item.record.column_last = record.last;
       record_item.record.layout.tot = record.store_tot;
       record_item.record.layout.toa = record.store_toa;
       foreach (record_item.record.slots[junk]) begin
@@ -632,7 +912,10 @@ module tb_enc;
     end_item.info.matrix_reset = event_item.end_reset;
     end_item.size_cap = '0;
     item_queue.push_back(end_item);
-    time_queue.push_back('{ITEM_END, event_item.silent, event_item.owner, 1'b0, 0});
+    end_time.kind = ITEM_END;
+    end_time.silent = event_item.silent;
+    end_time.free_tag = event_item.owner;
+    time_queue.push_back(end_time);
 
     events_queued++;
   endfunction
@@ -807,6 +1090,216 @@ module tb_enc;
     random_layouts(event_item);
     return event_item;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clustered events
+
+  // Records of one core column from its hit pixels, in ascending region, the last one marked
+  function automatic void add_column(test_event event_item, int unsigned column,
+                                     bit hit[CorePixelCols][ColumnPixelRows]);
+    int first;
+    first = event_item.records.size();
+    for (int region = 0; region < 2 * FullRegionRows; region++) begin
+      bit [RegionPixels-1:0] hitmap;
+      for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+        hitmap[pixel] = hit[4*(region%2)+pixel%4][4*(region/2)+pixel/4];
+      end
+      if (hitmap != '0) begin
+        test_record record;
+        record = new_record(column, region, hitmap);
+        record.store_tot = ($urandom_range(0, 7) == 0) ? bit'($urandom) : event_item.tot_present;
+        record.store_toa = ($urandom_range(0, 7) == 0) ? bit'($urandom) : event_item.toa_present;
+        event_item.records.push_back(record);
+      end
+    end
+    if (int'(event_item.records.size()) > first) begin
+      event_item.records[$].last = 1'b1;
+    end
+  endfunction
+
+  // Hit pixels of one core column in a band of rows: vertical clusters, single pixels, long
+  // columns cut at 16, whole regions, or every other row
+  function automatic void random_column(test_event event_item, int unsigned column);
+    bit hit[CorePixelCols][ColumnPixelRows];
+    int unsigned base;
+    int unsigned span;
+    foreach (hit[pixel_col, row]) begin
+      hit[pixel_col][row] = 1'b0;
+    end
+    span = ($urandom_range(0, 3) == 0) ? $urandom_range(4, 96) : $urandom_range(4, 24);
+    case ($urandom_range(
+        0, 3
+    ))
+      0: base = 0;
+      1: base = ColumnPixelRows - span;
+      default: base = $urandom_range(0, ColumnPixelRows - span);
+    endcase
+    case ($urandom_range(
+        0, 7
+    ))
+      0: begin
+        for (int pixel_col = 0; pixel_col < CorePixelCols; pixel_col++) begin
+          if ($urandom_range(0, 1) == 0) begin
+            int unsigned start;
+            start = base + $urandom_range(0, span / 2);
+            for (int row = start; row < int'(base + span); row++) begin
+              hit[pixel_col][row] = 1'b1;
+            end
+          end
+        end
+      end
+      1: begin
+        for (int row = base; row < int'(base + span); row += 2) begin
+          for (int pixel_col = 0; pixel_col < CorePixelCols; pixel_col++) begin
+            hit[pixel_col][row] = 1'b1;
+          end
+        end
+      end
+      2: begin
+        for (int index = 0; index < int'(span); index++) begin
+          hit[$urandom_range(0, CorePixelCols-1)][base+$urandom_range(0, span-1)] = 1'b1;
+        end
+      end
+      default: begin
+        for (int cluster = 0; cluster < int'($urandom_range(1, 6)); cluster++) begin
+          int unsigned pixel_col;
+          int unsigned start;
+          int unsigned length;
+          pixel_col = $urandom_range(0, CorePixelCols - 1);
+          length = $urandom_range(1, 20);
+          start = base + $urandom_range(0, span - 1);
+          for (
+              int row = start; (row < int'(start + length)) && (row < int'(base + span)); row++
+          ) begin
+            hit[pixel_col][row] = 1'b1;
+            if ((pixel_col + 1 < CorePixelCols) && ($urandom_range(0, 3) == 0)) begin
+              hit[pixel_col+1][row] = 1'b1;
+            end
+          end
+        end
+      end
+    endcase
+    add_column(event_item, column, hit);
+  endfunction
+
+  function automatic test_event clustered_event();
+    test_event   event_item;
+    int unsigned column;
+    event_item = new_event(1, 0);
+    event_item.clustered = 1'b1;
+    event_item.silent = ($urandom_range(0, 15) == 0);
+    event_item.busy = ($urandom_range(0, 2) == 0);
+    event_item.tot_present = ($urandom_range(0, 3) != 0);
+    event_item.toa_present = ($urandom_range(0, 1) != 0);
+    case ($urandom_range(
+        0, 3
+    ))
+      0: event_item.size_cap = $urandom_range(0, 4);
+      1: event_item.size_cap = $urandom_range(0, 30);
+      default: event_item.size_cap = $urandom_range(0, (1 << SizeCapWidth) - 1);
+    endcase
+    column = $urandom_range(0, 8);
+    for (int index = 0; index < int'($urandom_range(0, 3)); index++) begin
+      random_column(event_item, column);
+      column += $urandom_range(1, 12);
+      if (column >= FullCoreCols) begin
+        break;
+      end
+    end
+
+    // A matrix reset cuts the event before its last record
+    if ((event_item.records.size() != 0) && ($urandom_range(0, 7) == 0)) begin
+      event_item.records[$].last = 1'b0;
+      event_item.end_reset = 1'b1;
+    end
+    return event_item;
+  endfunction
+
+  // Runs across regions, cut at 16, at the first and last rows, the item of 16 runs, a full
+  // core column, and runs ended by the event end
+  task automatic queue_directed_clusters();
+    test_event event_item;
+    bit hit[CorePixelCols][ColumnPixelRows];
+
+    for (int flags = 0; flags < 4; flags++) begin
+      event_item = new_event(1, 0);
+      event_item.clustered = 1'b1;
+      event_item.tot_present = bit'(flags[1]);
+      event_item.toa_present = bit'(flags[0]);
+      foreach (hit[pixel_col, row]) begin
+        hit[pixel_col][row] = 1'b0;
+      end
+      for (int row = 2; row <= 6; row++) begin
+        hit[0][row] = 1'b1;
+      end
+      for (int row = 0; row < 16; row++) begin
+        hit[1][row] = 1'b1;
+      end
+      for (int row = 0; row < 17; row++) begin
+        hit[2][row] = 1'b1;
+      end
+      for (int row = 0; row < 32; row++) begin
+        hit[3][row] = 1'b1;
+      end
+      for (int row = 5; row < 40; row += 3) begin
+        hit[4][row] = 1'b1;
+      end
+      for (int row = ColumnPixelRows - 4; row < ColumnPixelRows; row++) begin
+        hit[7][row] = 1'b1;
+      end
+      hit[6][0] = 1'b1;
+      hit[6][ColumnPixelRows-1] = 1'b1;
+      add_column(event_item, flags, hit);
+      queue_event(event_item);
+    end
+
+    // Sixteen runs in the item of one record: four open runs of each region column below it,
+    // and two runs of its own in each pixel column
+    for (int region_col = 0; region_col < 2; region_col++) begin
+      event_item = new_event(1, 0);
+      event_item.clustered = 1'b1;
+      event_item.toa_present = 1'b1;
+      foreach (hit[pixel_col, row]) begin
+        hit[pixel_col][row] = 1'b0;
+      end
+      for (int pixel_col = 0; pixel_col < CorePixelCols; pixel_col++) begin
+        for (int row = 40 - 15; row < 40; row++) begin
+          hit[pixel_col][row] = 1'b1;
+        end
+      end
+      for (int index = 0; index < 4; index++) begin
+        hit[4*region_col+index][44] = 1'b1;
+        hit[4*region_col+index][46] = 1'b1;
+      end
+      add_column(event_item, 10 + region_col, hit);
+      queue_event(event_item);
+    end
+
+    // Every pixel of a core column, then the same cut by a matrix reset
+    for (int cut = 0; cut < 2; cut++) begin
+      event_item = new_event(1, 0);
+      event_item.clustered = 1'b1;
+      event_item.busy = 1'b1;
+      event_item.size_cap = 4000;
+      foreach (hit[pixel_col, row]) begin
+        hit[pixel_col][row] = 1'b1;
+      end
+      add_column(event_item, FullCoreCols - 1, hit);
+      if (cut != 0) begin
+        event_item.records[$].last = 1'b0;
+        event_item.end_reset = 1'b1;
+      end
+      queue_event(event_item);
+    end
+
+    // A clustered event without records, and one of an unknown tag
+    event_item = new_event(1, 0);
+    event_item.clustered = 1'b1;
+    queue_event(event_item);
+    event_item = new_event(0, 0);
+    event_item.clustered = 1'b1;
+    queue_event(event_item);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Directed events
@@ -1179,15 +1672,25 @@ module tb_enc;
   // ---------------------------------------------------------------------------
   // Cycle rule of the encoder, from the encoder, packer and encoder stall rows
 
+  // Steps of a record or item; for an event end, the steps of its item before the end itself
   function automatic int unsigned part_count(item_time_t entry);
-    return (entry.kind == ITEM_RECORD) && entry.kept && (entry.length > PackPartBitsMax) ? 2 : 1;
+    if (entry.kind == ITEM_END) begin
+      if (!entry.item || (entry.hits == 0)) begin
+        return 0;
+      end
+      return entry.kept ? (entry.length + PackPartBitsMax - 1) / PackPartBitsMax : 1;
+    end
+    if (!entry.kept || (entry.length <= PackPartBitsMax)) begin
+      return 1;
+    end
+    return (entry.length + PackPartBitsMax - 1) / PackPartBitsMax;
   endfunction
 
   function automatic int unsigned part_length(item_time_t entry, int unsigned part);
-    if (part_count(entry) == 1) begin
-      return entry.length;
+    if (part + 1 < part_count(entry)) begin
+      return PackPartBitsMax;
     end
-    return (part == 0) ? PackPartBitsMax : entry.length - PackPartBitsMax;
+    return entry.length - part * PackPartBitsMax;
   endfunction
 
   function automatic void check_cycle(string name, logic seen, bit expected);
@@ -1226,7 +1729,8 @@ module tb_enc;
     check_cycle("tag free", free_valid, leave && model_out[0].free_tag);
     check_cycle("event sent", event_sent, leave && model_out[0].event_end && !model_out[0].marker);
     check_cycle("loss report", loss_valid,
-                model_pack_new && (model_pack.kind == ITEM_RECORD) && !model_pack.kept);
+                model_pack_new && !model_pack.kept && (model_pack.kind != ITEM_START) &&
+                (model_pack.item ? (model_pack.hits != 0) : (model_pack.kind == ITEM_RECORD)));
     cycles_checked++;
 
     // Packer step: second block, partial last block, or the next part of its input
@@ -1239,13 +1743,18 @@ module tb_enc;
       if (room) begin
         model_fill -= PayloadBits;
       end
-    end else if (model_pack_valid && (model_pack.kind == ITEM_END) && (model_fill != 0)) begin
+    end else if (model_pack_valid && (model_pack.kind == ITEM_END) &&
+                 (model_pack_part >= part_count(
+            model_pack
+        )) && (model_fill != 0)) begin
       emit = room;
       if (room) begin
         model_fill = 0;
       end
     end else if (model_pack_valid) begin
-      case (model_pack.kind)
+      case ((model_pack.kind == ITEM_END) && (model_pack_part < part_count(
+          model_pack
+      )) ? ITEM_RECORD : model_pack.kind)
         ITEM_START: begin
           take = model_pack.silent || room;
           emit = !model_pack.silent && room;
@@ -1290,7 +1799,11 @@ module tb_enc;
     end
 
     // Code stages and input register move when the last part is taken or the input is empty
-    move = !model_pack_valid || (take && (model_pack_part + 1 == part_count(model_pack)));
+    if (model_pack.kind == ITEM_END) begin
+      move = !model_pack_valid || (take && (model_pack_part >= part_count(model_pack)));
+    end else begin
+      move = !model_pack_valid || (take && (model_pack_part + 1 == part_count(model_pack)));
+    end
     if (take && !move) begin
       model_pack_part++;
     end
@@ -1407,10 +1920,35 @@ module tb_enc;
     end
     wait_drained();
 
+    $display("[tb_enc] clustered events, directed");
+    in_rate  = 100;
+    out_rate = 100;
+    queue_directed_clusters();
+    wait_drained();
+    in_rate  = 70;
+    out_rate = 50;
+    queue_directed_clusters();
+    wait_drained();
+
+    $display("[tb_enc] clustered and other events, random");
+    for (int index = 0; index < int'(ClusteredEvents); index++) begin
+      if (index % 300 == 0) begin
+        in_rate  = $urandom_range(30, 100);
+        out_rate = ($urandom_range(0, 3) == 0) ? $urandom_range(2, 20) : $urandom_range(50, 100);
+        $display("[tb_enc] event %0d: %0d blocks checked, input rate %0d%%, output rate %0d%%",
+                 index, blocks_checked, in_rate, out_rate);
+      end
+      queue_event(($urandom_range(0, 2) != 0) ? clustered_event() : random_event());
+      while (item_queue.size() > 200) begin
+        @(posedge clk);
+      end
+    end
+    wait_drained();
+
     $display("[tb_enc] reset in mid-event, then the first event after it");
     out_rate = 30;
     for (int index = 0; index < 20; index++) begin
-      queue_event(random_event());
+      queue_event(($urandom_range(0, 1) != 0) ? clustered_event() : random_event());
     end
     repeat ($urandom_range(50, 300)) @(posedge clk);
     apply_reset(3);
@@ -1470,6 +2008,18 @@ module tb_enc;
     check_cover("cap one bit before the end of a two-part record", cover_cap_over_end);
     check_cover("cap at the part boundary", cover_cap_at_part);
     check_cover("cap inside the second part", cover_cap_in_second_part);
+    check_cover("clustered event", cover_clustered);
+    check_cover("run step of 0", cover_run_step[0]);
+    check_cover("run step of 1 to 8", cover_run_step[1]);
+    check_cover("long run step", cover_run_step[2]);
+    check_cover("run of 16 pixels", cover_run_sixteen);
+    check_cover("item of one run", cover_item_one_run);
+    check_cover("item of 16 runs", cover_item_most_runs);
+    check_cover("empty item", cover_empty_item);
+    check_cover("item of three parts or more", cover_item_three_parts);
+    check_cover("cap inside an item after a kept item", cover_cap_in_item);
+    check_cover("event end item kept", cover_end_item[1]);
+    check_cover("event end item dropped", cover_end_item[0]);
     if (cycles_checked == 0) begin
       fail("cycle rule never checked");
     end
@@ -1479,6 +2029,9 @@ module tb_enc;
 
     $display("[tb_enc] %0d events, %0d blocks, %0d losses, %0d tag frees, %0d cycles timed",
              events_queued, blocks_checked, losses_checked, frees_checked, cycles_checked);
+    $display(
+        "[tb_enc] cover: clustered events %0d, items of 16 runs %0d, runs of 16 %0d, cap in item %0d",
+        cover_clustered, cover_item_most_runs, cover_run_sixteen, cover_cap_in_item);
     $display("[tb_enc] cover: two-part records %0d kept, %0d dropped, %0d after a stall",
              cover_two_parts, cover_two_parts_dropped, cover_two_parts_stalled);
     $display("[tb_enc] cover: full words %0d, spans %0d, two-word records %0d, truncated %0d",
