@@ -1305,7 +1305,8 @@ Clustered events
 
 ENC_CTRL.cluster is sampled with BUSY in the cycle in which the event builder takes the read (`Busy and truncation`_), and the event start carries it as CLUSTERED, so an event is clustered whole or not at all.
 A frame event of streaming mode is never clustered, and its CLUSTERED flag is 0 whatever ENC_CTRL.cluster holds.
-A non-owner read sends its event start and end as in any event, with CLUSTERED as sampled, and a discard read sends nothing, so ENC_CTRL.cluster changes neither.
+A non-owner read sends its event start and end as in any event, with CLUSTERED as sampled.
+A discard read sends nothing and is never clustered, so its records are dropped and counted TAG_TIMEOUT one record at a time, each in one packer step, whatever ENC_CTRL.cluster holds.
 A write of ENC_CTRL.cluster therefore acts from the next event start, and an event already taken keeps its flag.
 
 Runs
