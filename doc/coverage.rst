@@ -124,7 +124,8 @@ Keep exclusions to code that cannot run in simulation, never to code that the te
 
    * - waiver
      - reason
-   * - skip ``model/test/test_model``, ``model/test/test_model_random``, ``model/test/test_model_toa``
+   * - skip ``model/test/test_model``, ``model/test/test_model_random``, ``model/test/test_model_toa``,
+       ``model/test/test_model_cluster``
      - The reference model self-tests run around an empty top and hold no design code.
    * - skip ``unit/core_col/tb_core_col_96``
      - The full-height column runs the same modules as ``tb_core_col`` and ``tb_core_col_8`` with more segments, and its coverage build passed 3.7 GB of memory within 90 s of conversion.
