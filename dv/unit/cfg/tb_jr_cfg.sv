@@ -181,7 +181,7 @@ module tb_jr_cfg;
     define(RegBusyLowAddr, ACCESS_RW, 16'h00FF, 16'd16);
     define(RegServiceRatioAddr, ACCESS_RW, 16'h00FF, 16'd16);
     define(RegTagTimeoutAddr, ACCESS_RW, 16'hFFFF, 16'd4000);
-    define(RegEncCtrlAddr, ACCESS_RW, 16'h0001, 16'h0000);
+    define(RegEncCtrlAddr, ACCESS_RW, 16'h0003, 16'h0000);
     define(RegMonCtrlAddr, ACCESS_RW, 16'h0001, 16'h0000);
     define(RegAlignPeriodAddr, ACCESS_RW, 16'h00FF, 16'd64);
     define(RegHitorMaskAddr, ACCESS_RW, 16'h000F, 16'h000F);
@@ -551,6 +551,7 @@ module tb_jr_cfg;
         || (periph.service_ratio != stored[RegServiceRatioAddr][7:0])
         || (periph.tag_timeout != stored[RegTagTimeoutAddr])
         || (periph.tot_suppress != stored[RegEncCtrlAddr][0])
+        || (periph.cluster != stored[RegEncCtrlAddr][1])
         || (periph.mon_enable != stored[RegMonCtrlAddr][0])
         || (periph.align_period != stored[RegAlignPeriodAddr][7:0])
         || (periph.hitor_mask != stored[RegHitorMaskAddr][3:0])
