@@ -29,8 +29,8 @@ module jr_trig_tags_sva
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic [NumTags-1:0] handed_q;
-  logic [NumTags-1:0] held_q;
+  logic [NumTags-1:0] handed;
+  logic [NumTags-1:0] held;
   logic [NumTags-1:0] reading;
   logic [NumTags-1:0] busy;
   logic [NumTags-1:0] owner_seen;
@@ -40,36 +40,33 @@ module jr_trig_tags_sva
   assign desc_owner_taken = desc_valid_i && desc_ready_i && desc_i.owner;
 
   // Owner reads at the event builder, and tags issued to a trigger, until the tag is freed
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      handed_q <= '0;
-      held_q   <= '0;
-    end else begin
-      for (int unsigned tag = 0; tag < NumTags; tag++) begin
-        if (desc_owner_taken && (desc_i.tag == TagWidth'(tag))) begin
-          handed_q[tag] <= 1'b1;
-        end else if (tag_free_valid_i && (tag_free_tag_i == TagWidth'(tag))) begin
-          handed_q[tag] <= 1'b0;
-        end
-        if (accept_i[tag]) begin
-          held_q[tag] <= 1'b1;
-        end else if (tag_free_valid_i && (tag_free_tag_i == TagWidth'(tag))) begin
-          held_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
+  jr_trig_tag_flags u_handed (
+      .clk_480_i   (clk_i),
+      .rst_ni      (rst_ni),
+      .set_i       (desc_owner_taken ? (NumTags'(1) << desc_i.tag) : '0),
+      .free_valid_i(tag_free_valid_i),
+      .free_tag_i  (tag_free_tag_i),
+      .flags_o     (handed)
+  );
 
-  always_comb begin
-    for (int unsigned tag = 0; tag < NumTags; tag++) begin
-      reading[tag] = (tag_state_e'(state_i[tag]) == TAG_READING);
-      busy[tag]    = (tag_state_e'(state_i[tag]) != TAG_FREE);
-    end
-  end
+  jr_trig_tag_flags u_held (
+      .clk_480_i   (clk_i),
+      .rst_ni      (rst_ni),
+      .set_i       (accept_i),
+      .free_valid_i(tag_free_valid_i),
+      .free_tag_i  (tag_free_tag_i),
+      .flags_o     (held)
+  );
+
+  jr_trig_tag_states u_states (
+      .state_i  (state_i),
+      .reading_o(reading),
+      .busy_o   (busy)
+  );
 
   // Collect the owner reads of every tag, from the table push to the event builder
   always_comb begin
-    owner_seen  = handed_q;
+    owner_seen  = handed;
     owner_twice = '0;
     if (push_valid_i && push_i.owner) begin
       owner_twice |= owner_seen & (NumTags'(1) << push_i.tag);
@@ -95,20 +92,20 @@ module jr_trig_tags_sva
 
   // A tag is never given to a second trigger while pending or reading
   accept_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept_i & held_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (accept_i & held) == '0);
 
   // A tag is not given to a new frame until the read of its last frame or trigger has ended
   frame_unique_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (frame_accept_i & held_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (frame_accept_i & held) == '0);
 
   // A tag leaves pending or reading only when its owner read ends
   held_state_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy == held_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy == held);
 
   // The event builder frees only a tag whose owner read it was handed
   free_owner_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tag_free_valid_i |-> handed_q[tag_free_tag_i]);
+      tag_free_valid_i |-> handed[tag_free_tag_i]);
 
   // At most one owner read per tag, and exactly one for each tag in reading
   owner_once_a :
@@ -118,7 +115,7 @@ module jr_trig_tags_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) owner_seen == reading);
 
   handed_reading_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (handed_q & ~reading) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (handed & ~reading) == '0);
 
   // The owner end frees the tag in the next cycle
   free_next_a :

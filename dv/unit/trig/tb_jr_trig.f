@@ -24,5 +24,7 @@ rtl/sva/jr_cmd_chk.sv
 rtl/sva/jr_cal_chk.sv
 rtl/sva/jr_trig_chk.sv
 rtl/sva/jr_tmr_reg_chk.sv
+dv/formal/trig/jr_trig_tag_flags.sv
+dv/formal/trig/jr_trig_tag_states.sv
 dv/formal/trig/jr_trig_tags_sva.sv
 dv/unit/trig/tb_jr_trig.sv
