@@ -778,14 +778,19 @@ void expect_frame(Checker& check, const Event& event, int tag, int bcid, int cod
   check.check(!event.tag_unknown && !event.matrix_reset_start && !event.matrix_reset_end, name + " no other flags");
 }
 
-// An 8-BC frame with hits in windows 0, 3 and 7 of one region, then an empty frame
-void test_stream_frame(Checker& check) {
-  Bench bench(slice());
+// Lock, set LATENCY, reset the BC count in BC 48, pick 8-BC frames and enable streaming in BC 64
+void start_stream(Bench& bench, int latency) {
   int64_t bc = bench.start();
-  bench.write(bc, kLatency, 20);
+  bench.write(bc, kLatency, latency);
   bench.send(48, command::bcr());
   bench.write(52, kFrameLength, 0);
   bench.write(64, kStreamCtrl, 1);
+}
+
+// An 8-BC frame with hits in windows 0, 3 and 7 of one region, then an empty frame
+void test_stream_frame(Checker& check) {
+  Bench bench(slice());
+  start_stream(bench, 20);
   bench.write(80, kStreamCtrl, 0);
 
   // BCID 0 is BC 52, so with L = 20 frames start in BCs 8 k; entry write in BC 76, entry BC 80, window 60
@@ -917,11 +922,7 @@ void test_stream_refused(Checker& check) {
 // Trigger positions in the stream are ignored, read commands never own a frame's tag
 void test_stream_commands(Checker& check) {
   Bench bench(slice());
-  int64_t bc = bench.start();
-  bench.write(bc, kLatency, 21);
-  bench.send(48, command::bcr());
-  bench.write(52, kFrameLength, 0);
-  bench.write(64, kStreamCtrl, 1);
+  start_stream(bench, 21);
 
   // Entry BC 81 (window 60, BCID 8), frames start in BCs 8 k + 1
   bench.send(80, command::trigger(0xF, 4));
@@ -970,11 +971,7 @@ void test_stream_commands(Checker& check) {
 // A read command released in phase 10 of the BC that queues a frame read is queued first
 void test_stream_read_order(Checker& check) {
   Bench bench(slice());
-  int64_t bc = bench.start();
-  bench.write(bc, kLatency, 20);
-  bench.send(48, command::bcr());
-  bench.write(52, kFrameLength, 0);
-  bench.write(64, kStreamCtrl, 1);
+  start_stream(bench, 20);
 
   // Entry BC 80; the read of tag 63 and the first frame read are both queued in BC 88; exit BC 104
   bench.send(84, command::read(63));
@@ -1033,11 +1030,7 @@ void test_stream_rotation(Checker& check) {
 // and the next entry latches it
 void test_stream_held_latency(Checker& check) {
   Bench bench(slice());
-  int64_t bc = bench.start();
-  bench.write(bc, kLatency, 20);
-  bench.send(48, command::bcr());
-  bench.write(52, kFrameLength, 0);
-  bench.write(64, kStreamCtrl, 1);
+  start_stream(bench, 20);
   bench.write(84, kLatency, 30);
   bench.write(96, kStreamCtrl, 0);
   bench.read_register(108, kLatency);
@@ -1147,11 +1140,7 @@ void test_stream_truncation(Checker& check) {
 // A matrix reset in mid-stream flags the frames it can have cut, and the stream goes on
 void test_stream_matrix_reset(Checker& check) {
   Bench bench(slice());
-  int64_t bc = bench.start();
-  bench.write(bc, kLatency, 20);
-  bench.send(48, command::bcr());
-  bench.write(52, kFrameLength, 0);
-  bench.write(64, kStreamCtrl, 1);
+  start_stream(bench, 20);
   bench.write(120, kStreamCtrl, 0);
 
   // Frames of windows 60 to 115 on tags 0 to 6; the matrix runs again from BC 92 + 1, exit BC 136
@@ -1180,11 +1169,7 @@ void test_stream_matrix_reset(Checker& check) {
 // triggered mode
 void test_stream_periph_reset(Checker& check) {
   Bench bench(slice());
-  int64_t bc = bench.start();
-  bench.write(bc, kLatency, 20);
-  bench.send(48, command::bcr());
-  bench.write(52, kFrameLength, 0);
-  bench.write(64, kStreamCtrl, 1);
+  start_stream(bench, 20);
   hit(bench, 0, 0, 70, 12);
   bench.model.periph_reset(12 * 100 + 5, 12 * 103 + 5);
   for (int frame = 0; frame < 8; ++frame) bench.send(104 + 4 * frame, command::sync());
