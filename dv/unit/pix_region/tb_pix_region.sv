@@ -1118,6 +1118,18 @@ module tb_pix_region;
     wait_bc(start + ChainBits + 2);
   endtask
 
+  // Random pixel configuration, each pixel masked with probability 1/10
+  function automatic logic [RegionPixelCols-1:0][ChainBits-1:0] random_chain_bits();
+    logic [RegionPixelCols-1:0][ChainBits-1:0] bits = '0;
+    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
+      int column = pixel % RegionPixelCols;
+      int row = pixel / RegionPixelCols;
+      bits[column][row*PixCfgBits+:PixCfgBits] = PixCfgBits'($urandom_range(0, 255));
+      bits[column][row*PixCfgBits] = ($urandom_range(0, 9) == 0);
+    end
+    return bits;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Directed scenarios
 
@@ -1857,16 +1869,8 @@ module tb_pix_region;
     int latency = ($urandom_range(0, 2) == 0) ? $urandom_range(16, 40) : $urandom_range(16, 260);
     int phase = $urandom_range(0, 11);
     int end_bc;
-    logic [RegionPixelCols-1:0][ChainBits-1:0] bits;
     begin_test($sformatf("random traffic, seed %0d", seed));
-    bits = '0;
-    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-      int column = pixel % RegionPixelCols;
-      int row = pixel / RegionPixelCols;
-      bits[column][row*PixCfgBits+:PixCfgBits] = PixCfgBits'($urandom_range(0, 255));
-      bits[column][row*PixCfgBits] = ($urandom_range(0, 9) == 0);
-    end
-    chain_load(bits, bc_now + 2);
+    chain_load(random_chain_bits(), bc_now + 2);
     set_cfg(bc_now + 2, latency, mode, knee, phase);
     $display("[tb_pix_region] mode %0d knee %0d latency %0d phase %0d", mode, knee, latency, phase);
     wait_bcs(4);
@@ -2863,16 +2867,8 @@ module tb_pix_region;
     int latency = $urandom_range(16, 120);
     int phase = $urandom_range(0, 11);
     int end_bc;
-    logic [RegionPixelCols-1:0][ChainBits-1:0] bits;
     begin_test($sformatf("random traffic with ToA and TOT_CTRL writes, seed %0d", seed));
-    bits = '0;
-    for (int pixel = 0; pixel < RegionPixels; pixel++) begin
-      int column = pixel % RegionPixelCols;
-      int row = pixel / RegionPixelCols;
-      bits[column][row*PixCfgBits+:PixCfgBits] = PixCfgBits'($urandom_range(0, 255));
-      bits[column][row*PixCfgBits] = ($urandom_range(0, 9) == 0);
-    end
-    chain_load(bits, bc_now + 2);
+    chain_load(random_chain_bits(), bc_now + 2);
     set_cfg_toa(bc_now + 2, latency, $urandom_range(0, 3), $urandom_range(0, 15), phase, 1'b1);
     wait_bcs(4);
     random_hit_percent = $urandom_range(10, 60);
