@@ -1373,6 +1373,14 @@ module tb_jr_trig;
     drain("periphery reset in traffic");
   endtask
 
+  // Force one copy of a triplicated register to a value for half a cycle
+  `define UPSET_COPY(copy, value) \
+    begin \
+      force copy = value; \
+      #(HalfPeriod / 2); \
+      release copy; \
+    end
+
   // Flip bits of one copy of a triplicated register of the unit for half a cycle
   task automatic upset_state();
     logic [2*NumTags-1:0] tag_copy;
@@ -1389,36 +1397,14 @@ module tb_jr_trig;
     bcid_copy = u_dut.u_bcast.u_bcid_now.u_copy_c.value_q;
     history_copy = u_dut.u_bcast.u_history.u_copy_a.value_q;
     case ($urandom_range(0, 5))
-      0: begin
-        force u_dut.u_table.u_state.u_copy_b.value_q = tag_copy ^ (1 << $urandom_range(0, 127));
-        #(HalfPeriod / 2);
-        release u_dut.u_table.u_state.u_copy_b.value_q;
-      end
-      1: begin
-        force u_dut.u_queue.u_state.u_copy_c.value_q = ~queue_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_queue.u_state.u_copy_c.value_q;
-      end
-      2: begin
-        force u_dut.u_table.u_start.u_copy_a.value_q = ~start_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_table.u_start.u_copy_a.value_q;
-      end
-      3: begin
-        force u_dut.u_queue.u_entries.u_copy_b.value_q = ~entries_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_queue.u_entries.u_copy_b.value_q;
-      end
-      4: begin
-        force u_dut.u_bcast.u_bcid_now.u_copy_c.value_q = ~bcid_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_bcast.u_bcid_now.u_copy_c.value_q;
-      end
-      default: begin
-        force u_dut.u_bcast.u_history.u_copy_a.value_q = ~history_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_bcast.u_history.u_copy_a.value_q;
-      end
+      0:
+        `UPSET_COPY(u_dut.u_table.u_state.u_copy_b.value_q,
+                    tag_copy ^ (1 << $urandom_range(0, 127)))
+      1: `UPSET_COPY(u_dut.u_queue.u_state.u_copy_c.value_q, ~queue_copy)
+      2: `UPSET_COPY(u_dut.u_table.u_start.u_copy_a.value_q, ~start_copy)
+      3: `UPSET_COPY(u_dut.u_queue.u_entries.u_copy_b.value_q, ~entries_copy)
+      4: `UPSET_COPY(u_dut.u_bcast.u_bcid_now.u_copy_c.value_q, ~bcid_copy)
+      default: `UPSET_COPY(u_dut.u_bcast.u_history.u_copy_a.value_q, ~history_copy)
     endcase
     upsets++;
 
@@ -1759,36 +1745,12 @@ module tb_jr_trig;
     info_copy = u_dut.u_table.u_frame_info.u_copy_b.value_q;
     first_ts_copy = u_dut.u_table.u_first_ts.u_copy_c.value_q;
     case ($urandom_range(0, 5))
-      0: begin
-        force u_dut.u_stream.u_force.u_copy_a.value_q = ~force_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_stream.u_force.u_copy_a.value_q;
-      end
-      1: begin
-        force u_dut.u_stream.u_mode.u_copy_b.value_q = ~mode_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_stream.u_mode.u_copy_b.value_q;
-      end
-      2: begin
-        force u_dut.u_stream.u_frame.u_copy_c.value_q = ~frame_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_stream.u_frame.u_copy_c.value_q;
-      end
-      3: begin
-        force u_dut.u_stream.u_search.u_copy_a.value_q = ~search_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_stream.u_search.u_copy_a.value_q;
-      end
-      4: begin
-        force u_dut.u_table.u_frame_info.u_copy_b.value_q = ~info_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_table.u_frame_info.u_copy_b.value_q;
-      end
-      default: begin
-        force u_dut.u_table.u_first_ts.u_copy_c.value_q = ~first_ts_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_table.u_first_ts.u_copy_c.value_q;
-      end
+      0: `UPSET_COPY(u_dut.u_stream.u_force.u_copy_a.value_q, ~force_copy)
+      1: `UPSET_COPY(u_dut.u_stream.u_mode.u_copy_b.value_q, ~mode_copy)
+      2: `UPSET_COPY(u_dut.u_stream.u_frame.u_copy_c.value_q, ~frame_copy)
+      3: `UPSET_COPY(u_dut.u_stream.u_search.u_copy_a.value_q, ~search_copy)
+      4: `UPSET_COPY(u_dut.u_table.u_frame_info.u_copy_b.value_q, ~info_copy)
+      default: `UPSET_COPY(u_dut.u_table.u_first_ts.u_copy_c.value_q, ~first_ts_copy)
     endcase
     upsets++;
     repeat (2) @(negedge clk_480);
@@ -1947,5 +1909,7 @@ module tb_jr_trig;
     if (errors != 0) $fatal(1, "tb_jr_trig failed");
     $finish;
   end
+
+  `undef UPSET_COPY
 
 endmodule
