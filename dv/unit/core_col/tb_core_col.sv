@@ -809,6 +809,14 @@ module tb_core_col;
     end
   endtask
 
+  // Return one credit at a time after gaps of one to three BCs, until every read is out
+  task automatic return_credits(int rounds);
+    for (int round = 0; round < rounds && expected.size() + read_queue.size() != 0; round++) begin
+      pop_budget = 1;
+      wait_bcs(1 + round % 3);
+    end
+  endtask
+
   task automatic begin_test(string name);
     test_name = name;
     $display("[bc %0d] test %s: start", bc_now, name);
@@ -1289,10 +1297,7 @@ module tb_core_col;
     // Hold the FIFO full, then return credits one at a time after gaps of one to three BCs
     if (backpressure) begin
       wait_bcs(lengths.sum() + 60);
-      for (int round = 0; round < 300 && expected.size() + read_queue.size() != 0; round++) begin
-        pop_budget = 1;
-        wait_bcs(1 + round % 3);
-      end
+      return_credits(300);
     end
     pop_policy = PopAll;
     drain(1500);
@@ -1504,10 +1509,7 @@ module tb_core_col;
     if (backpressure) begin
       wait_bcs(120);
       check(segment0_spare_full, "skid buffer not full under backpressure");
-      for (int round = 0; round < 400 && expected.size() + read_queue.size() != 0; round++) begin
-        pop_budget = 1;
-        wait_bcs(1 + round % 3);
-      end
+      return_credits(400);
     end
     pop_policy = PopAll;
     drain(2000);
@@ -1557,10 +1559,7 @@ module tb_core_col;
 
     if (backpressure) begin
       wait_bcs(lengths.sum() + 80);
-      for (int round = 0; round < 600 && expected.size() + read_queue.size() != 0; round++) begin
-        pop_budget = 1;
-        wait_bcs(1 + round % 3);
-      end
+      return_credits(600);
     end
     pop_policy = PopAll;
     drain(2500);
