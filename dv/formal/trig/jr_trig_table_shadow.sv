@@ -1,4 +1,4 @@
-// Tag ownership shadow of the table proofs
+// Tag ownership shadow and properties of the table proofs
 
 module jr_trig_table_shadow
   import jr_pkg::*;
@@ -19,11 +19,12 @@ module jr_trig_table_shadow
     output logic        [    NumTags-1:0] held_o,
     output logic        [    NumTags-1:0] owner_out_o,
     output logic        [    NumTags-1:0] reading_o,
-    output logic        [    NumTags-1:0] busy_o,
-    output logic                          scan_ok_o
+    output logic        [    NumTags-1:0] busy_o
 );
 
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(PhasesPerBc - 1);
+
+  logic scan_ok;
 
   assign owner_pushed_o = (push_valid_i && push_i.owner) ? (NumTags'(1) << push_i.tag) : '0;
 
@@ -54,8 +55,39 @@ module jr_trig_table_shadow
 
   // Timeout scan stages run in their own phases, away from the command phase, and only a read
   // decoded in that phase pushes a non-owner entry
-  assign scan_ok_o = (!push_valid_i || push_i.owner || (phase_i == LastPhase))
+  assign scan_ok = (!push_valid_i || push_i.owner || (phase_i == LastPhase))
       && (!age_valid_i || ((phase_i >= PhaseWidth'(1)) && (phase_i <= PhaseWidth'(8))))
       && (!expired_valid_i || ((phase_i >= PhaseWidth'(2)) && (phase_i <= PhaseWidth'(9))));
+
+  // ---------------------------------------------------------------------------
+  // Environment
+
+  // The event builder frees a tag only at the end of an owner read that the table pushed; the
+  // queue and the event builder may take any time, or none, to get there
+  free_owner_m :
+  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && owner_out_o[free_tag_i]));
+
+  // ---------------------------------------------------------------------------
+  // Properties
+
+  // A tag is never given to a second trigger or frame while pending or reading
+  accept_free_f :
+  assert property (@(posedge clk_480_i) !rst_ni || ((accept_i & held_o) == '0));
+
+  // A tag leaves pending or reading only when its owner read ends
+  held_state_f :
+  assert property (@(posedge clk_480_i) !rst_ni || (busy_o == held_o));
+
+  // A tag gets a second owner read only after the first has ended
+  owner_push_once_f :
+  assert property (@(posedge clk_480_i) !rst_ni || ((owner_pushed_o & owner_out_o) == '0));
+
+  // A tag is in reading exactly while its one owner read is on its way or at the event builder
+  owner_reading_f :
+  assert property (@(posedge clk_480_i) !rst_ni || (reading_o == (owner_out_o | owner_pushed_o)));
+
+  // Invariant that makes the proof inductive
+  scan_ok_f :
+  assert property (@(posedge clk_480_i) !rst_ni || scan_ok);
 
 endmodule

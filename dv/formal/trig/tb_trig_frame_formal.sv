@@ -91,12 +91,8 @@ module tb_trig_frame_formal
 
   logic           [       NumTags-1:0] accept;
   logic           [       NumTags-1:0] frame_accept;
-  logic           [       NumTags-1:0] reading;
   logic           [       NumTags-1:0] busy;
   logic           [       NumTags-1:0] held;
-  logic           [       NumTags-1:0] owner_out;
-  logic           [       NumTags-1:0] owner_pushed;
-  logic                                scan_ok;
   logic                                search_ok;
   logic                                frame_ok;
   logic                                copies_ok;
@@ -129,11 +125,6 @@ module tb_trig_frame_formal
   command_phase_m :
   assume property (@(posedge clk_480_i) !(trig_valid_i || read_valid_i || latency_write_i
       || entry_write_i) || ((phase == CommandPhase) && rst_ni && !(trig_valid_i && read_valid_i)));
-
-  // The event builder frees a tag only at the end of an owner read that the table pushed; the
-  // queue and the event builder may take any time, or none, to get there
-  free_owner_m :
-  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && owner_out[free_tag_i]));
 
   assign trigger = '{valid: trig_valid_i, pattern: trig_pattern_i, tag_base: trig_base_i};
 
@@ -219,7 +210,7 @@ module tb_trig_frame_formal
   );
 
   // ---------------------------------------------------------------------------
-  // Shadow of tag ownership from the ports
+  // Shadow of tag ownership from the ports, and the table properties
 
   assign accept = u_table.accept;
   assign frame_accept = u_table.frame_accept;
@@ -236,12 +227,11 @@ module tb_trig_frame_formal
       .state_i        (u_table.state_flat),
       .age_valid_i    (u_table.age_valid_q),
       .expired_valid_i(u_table.expired_valid_q),
-      .owner_pushed_o (owner_pushed),
+      .owner_pushed_o (),
       .held_o         (held),
-      .owner_out_o    (owner_out),
-      .reading_o      (reading),
-      .busy_o         (busy),
-      .scan_ok_o      (scan_ok)
+      .owner_out_o    (),
+      .reading_o      (),
+      .busy_o         (busy)
   );
 
   // A pending search lives from phase 0 to its apply in phase 1, every tag it found free is still
@@ -339,22 +329,6 @@ module tb_trig_frame_formal
   frame_unique_f :
   assert property (@(posedge clk_480_i) !rst_ni || ((frame_accept & held) == '0));
 
-  // A tag is never given to a second trigger or frame while pending or reading
-  accept_free_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((accept & held) == '0));
-
-  // A tag leaves pending or reading only when its owner read ends
-  held_state_f :
-  assert property (@(posedge clk_480_i) !rst_ni || (busy == held));
-
-  // A tag gets a second owner read only after the first has ended
-  owner_push_once_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((owner_pushed & owner_out) == '0));
-
-  // A tag is in reading exactly while its one owner read is on its way or at the event builder
-  owner_reading_f :
-  assert property (@(posedge clk_480_i) !rst_ni || (reading == (owner_out | owner_pushed)));
-
   // An owner read of a frame's tag comes from the frame, never from a read command or a timeout
   frame_read_owner_f :
   assert property (@(posedge clk_480_i) !rst_ni || frame_read_owner);
@@ -362,9 +336,6 @@ module tb_trig_frame_formal
   // Invariants that make the proof inductive
   frame_time_ok_f :
   assert property (@(posedge clk_480_i) !rst_ni || !TIMEOUT || frame_time_ok);
-
-  scan_ok_f :
-  assert property (@(posedge clk_480_i) !rst_ni || scan_ok);
 
   search_ok_f :
   assert property (@(posedge clk_480_i) !rst_ni || search_ok);

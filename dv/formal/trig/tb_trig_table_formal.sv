@@ -44,12 +44,6 @@ module tb_trig_table_formal
   logic           [        TagWidth:0] tags_pending;
 
   logic           [       NumTags-1:0] accept;
-  logic           [       NumTags-1:0] reading;
-  logic           [       NumTags-1:0] busy;
-  logic           [       NumTags-1:0] held;
-  logic           [       NumTags-1:0] owner_out;
-  logic           [       NumTags-1:0] owner_pushed;
-  logic                                scan_ok;
   logic                                copies_ok;
 
   // Reset for the first cycle and from the input, and phases from an arbitrary start
@@ -68,11 +62,6 @@ module tb_trig_table_formal
   command_phase_m :
   assume property (@(posedge clk_480_i) !(trig_valid_i || read_valid_i)
       || ((phase == CommandPhase) && rst_ni && !(trig_valid_i && read_valid_i)));
-
-  // The event builder frees a tag only at the end of an owner read that the table pushed; the
-  // queue and the event builder may take any time, or none, to get there
-  free_owner_m :
-  assume property (@(posedge clk_480_i) !free_valid_i || (rst_ni && owner_out[free_tag_i]));
 
   assign trigger = '{valid: trig_valid_i, pattern: trig_pattern_i, tag_base: trig_base_i};
 
@@ -128,7 +117,7 @@ module tb_trig_table_formal
   );
 
   // ---------------------------------------------------------------------------
-  // Shadow of tag ownership from the ports
+  // Shadow of tag ownership from the ports, and the table properties
 
   assign accept = u_table.accept;
 
@@ -144,12 +133,11 @@ module tb_trig_table_formal
       .state_i        (u_table.state_flat),
       .age_valid_i    (u_table.age_valid_q),
       .expired_valid_i(u_table.expired_valid_q),
-      .owner_pushed_o (owner_pushed),
-      .held_o         (held),
-      .owner_out_o    (owner_out),
-      .reading_o      (reading),
-      .busy_o         (busy),
-      .scan_ok_o      (scan_ok)
+      .owner_pushed_o (),
+      .held_o         (),
+      .owner_out_o    (),
+      .reading_o      (),
+      .busy_o         ()
   );
 
   // Triplicated copies agree
@@ -159,26 +147,7 @@ module tb_trig_table_formal
   // ---------------------------------------------------------------------------
   // Properties
 
-  // A tag is never given to a second trigger while pending or reading
-  accept_free_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((accept & held) == '0));
-
-  // A tag leaves pending or reading only when its owner read ends
-  held_state_f :
-  assert property (@(posedge clk_480_i) !rst_ni || (busy == held));
-
-  // A tag gets a second owner read only after the first has ended
-  owner_push_once_f :
-  assert property (@(posedge clk_480_i) !rst_ni || ((owner_pushed & owner_out) == '0));
-
-  // A tag is in reading exactly while its one owner read is on its way or at the event builder
-  owner_reading_f :
-  assert property (@(posedge clk_480_i) !rst_ni || (reading == (owner_out | owner_pushed)));
-
-  // Invariants that make the proof inductive
-  scan_ok_f :
-  assert property (@(posedge clk_480_i) !rst_ni || scan_ok);
-
+  // Invariant that makes the proof inductive
   copies_ok_f :
   assert property (@(posedge clk_480_i) !rst_ni || copies_ok);
 
