@@ -89,6 +89,7 @@ module tb_core_col_formal
   logic      [     NumSegments-1:0][SegTagQueueDepth-1:0][TagWidth-1:0] seg_view;
   logic      [     NumSegments-1:0]                                     seg_ok;
   logic      [     NumSegments-1:0]                                     seg_hold_ok;
+  logic      [     NumSegments-1:0][        NUM_TAGS-1:0]               seg_queued;
   logic      [      PathStages-1:0]                                     path_valid;
   col_beat_t [      PathStages-1:0]                                     path_beat;
   logic                                                                 path_ok;
@@ -171,16 +172,9 @@ module tb_core_col_formal
     always_comb begin
       region_ok[region] = 1'b1;
       for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
-        logic queued;
-        queued = 1'b0;
-        for (int unsigned index = 0; index < SegTagQueueDepth; index++) begin
-          if ((index < 32'(seg_count[Segment])) && (32'(seg_view[Segment][index]) == tag)) begin
-            queued = 1'b1;
-          end
-        end
         region_ok[region] &= (u_region.hold_q[tag].beats <= MaxBeats)
             && (32'(u_region.hold_q[tag].wait_count) <= STAGING_WAIT)
-            && (!region_held[region][tag] || queued)
+            && (!region_held[region][tag] || seg_queued[Segment][tag])
             && (!region_held[region][tag] || !seg_forward[Segment]
                 || (32'(seg_view[Segment][0]) != tag));
       end
@@ -395,6 +389,20 @@ module tb_core_col_formal
     end
   end
 
+  // Tags in each segment queue
+  always_comb begin
+    for (int unsigned segment = 0; segment < NumSegments; segment++) begin
+      for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
+        seg_queued[segment][tag] = 1'b0;
+        for (int unsigned index = 0; index < SegTagQueueDepth; index++) begin
+          if ((index < 32'(seg_count[segment])) && (32'(seg_view[segment][index]) == tag)) begin
+            seg_queued[segment][tag] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned segment = 0; segment < NumSegments; segment++) begin
       seg_ok[segment] = (seg_count[segment] <= order_count_q)
@@ -495,14 +503,7 @@ module tb_core_col_formal
     always_comb begin
       done_ok[region] = 1'b1;
       for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
-        logic queued;
-        queued = 1'b0;
-        for (int unsigned index = 0; index < SegTagQueueDepth; index++) begin
-          if ((index < 32'(seg_count[Segment])) && (32'(seg_view[Segment][index]) == tag)) begin
-            queued = 1'b1;
-          end
-        end
-        if (outstanding_q[tag] && (!queued
+        if (outstanding_q[tag] && (!seg_queued[Segment][tag]
             || (seg_forward[Segment] && (32'(seg_view[Segment][0]) == tag)))) begin
           done_ok[region] &= read_done_q[region][tag];
         end
