@@ -99,20 +99,6 @@ module tb_jr_trig;
   logic [             7:0] cal_width;
   logic [             9:0] cal_amp;
 
-  logic                    bx_valid;
-  logic [  PhaseWidth-1:0] bx_phase;
-  logic                    bx_start;
-  logic [     TsWidth-1:0] bx_ts;
-  cmd_trig_t               trigger;
-  logic                    read_valid;
-  logic [    TagWidth-1:0] read_tag;
-  logic                    bcr;
-  reg_req_t                reg_request;
-  logic                    cal_valid;
-  logic [             1:0] cal_mode;
-  logic                    locked;
-  logic                    bad_frame;
-  logic                    lock_loss;
   logic [ PhasesPerBc-1:0] inject_samples;
   logic                    cal_strobe;
   logic [             9:0] cal_amp_out;
@@ -135,33 +121,7 @@ module tb_jr_trig;
   logic                    count_dropped;
   logic [      TagWidth:0] tags_pending;
 
-  jr_bx_timer u_bx_timer (
-      .clk_bx_i  (clk_bx),
-      .clk_480_i (clk_480),
-      .rst_480_ni(rst_n),
-      .bx_valid_o(bx_valid),
-      .bx_phase_o(bx_phase),
-      .bx_start_o(bx_start),
-      .bx_ts_o   (bx_ts)
-  );
-
-  jr_cmd u_cmd (
-      .clk_480_i            (clk_480),
-      .rst_480_ni           (rst_n),
-      .cmd_i                (cmd_line),
-      .bx_valid_i           (bx_valid),
-      .bx_phase_i           (bx_phase),
-      .cmd_trig_trigger_o   (trigger),
-      .cmd_trig_read_valid_o(read_valid),
-      .cmd_trig_read_tag_o  (read_tag),
-      .cmd_trig_bcr_o       (bcr),
-      .cmd_cfg_reg_o        (reg_request),
-      .cmd_cal_valid_o      (cal_valid),
-      .cmd_cal_mode_o       (cal_mode),
-      .cmd_cfg_locked_o     (locked),
-      .cmd_cfg_bad_frame_o  (bad_frame),
-      .cmd_cfg_lock_loss_o  (lock_loss)
-  );
+  `include "tb_cmd_front.svh"
 
   jr_cal u_cal (
       .clk_480_i                (clk_480),
@@ -1413,6 +1373,14 @@ module tb_jr_trig;
     drain("periphery reset in traffic");
   endtask
 
+  // Force one copy of a triplicated register to a value for half a cycle
+  `define UPSET_COPY(copy, value) \
+    begin \
+      force copy = value; \
+      #(HalfPeriod / 2); \
+      release copy; \
+    end
+
   // Flip bits of one copy of a triplicated register of the unit for half a cycle
   task automatic upset_state();
     logic [2*NumTags-1:0] tag_copy;
@@ -1429,36 +1397,14 @@ module tb_jr_trig;
     bcid_copy = u_dut.u_bcast.u_bcid_now.u_copy_c.value_q;
     history_copy = u_dut.u_bcast.u_history.u_copy_a.value_q;
     case ($urandom_range(0, 5))
-      0: begin
-        force u_dut.u_table.u_state.u_copy_b.value_q = tag_copy ^ (1 << $urandom_range(0, 127));
-        #(HalfPeriod / 2);
-        release u_dut.u_table.u_state.u_copy_b.value_q;
-      end
-      1: begin
-        force u_dut.u_queue.u_state.u_copy_c.value_q = ~queue_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_queue.u_state.u_copy_c.value_q;
-      end
-      2: begin
-        force u_dut.u_table.u_start.u_copy_a.value_q = ~start_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_table.u_start.u_copy_a.value_q;
-      end
-      3: begin
-        force u_dut.u_queue.u_entries.u_copy_b.value_q = ~entries_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_queue.u_entries.u_copy_b.value_q;
-      end
-      4: begin
-        force u_dut.u_bcast.u_bcid_now.u_copy_c.value_q = ~bcid_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_bcast.u_bcid_now.u_copy_c.value_q;
-      end
-      default: begin
-        force u_dut.u_bcast.u_history.u_copy_a.value_q = ~history_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_bcast.u_history.u_copy_a.value_q;
-      end
+      0:
+        `UPSET_COPY(u_dut.u_table.u_state.u_copy_b.value_q,
+                    tag_copy ^ (1 << $urandom_range(0, 127)))
+      1: `UPSET_COPY(u_dut.u_queue.u_state.u_copy_c.value_q, ~queue_copy)
+      2: `UPSET_COPY(u_dut.u_table.u_start.u_copy_a.value_q, ~start_copy)
+      3: `UPSET_COPY(u_dut.u_queue.u_entries.u_copy_b.value_q, ~entries_copy)
+      4: `UPSET_COPY(u_dut.u_bcast.u_bcid_now.u_copy_c.value_q, ~bcid_copy)
+      default: `UPSET_COPY(u_dut.u_bcast.u_history.u_copy_a.value_q, ~history_copy)
     endcase
     upsets++;
 
@@ -1799,36 +1745,12 @@ module tb_jr_trig;
     info_copy = u_dut.u_table.u_frame_info.u_copy_b.value_q;
     first_ts_copy = u_dut.u_table.u_first_ts.u_copy_c.value_q;
     case ($urandom_range(0, 5))
-      0: begin
-        force u_dut.u_stream.u_force.u_copy_a.value_q = ~force_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_stream.u_force.u_copy_a.value_q;
-      end
-      1: begin
-        force u_dut.u_stream.u_mode.u_copy_b.value_q = ~mode_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_stream.u_mode.u_copy_b.value_q;
-      end
-      2: begin
-        force u_dut.u_stream.u_frame.u_copy_c.value_q = ~frame_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_stream.u_frame.u_copy_c.value_q;
-      end
-      3: begin
-        force u_dut.u_stream.u_search.u_copy_a.value_q = ~search_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_stream.u_search.u_copy_a.value_q;
-      end
-      4: begin
-        force u_dut.u_table.u_frame_info.u_copy_b.value_q = ~info_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_table.u_frame_info.u_copy_b.value_q;
-      end
-      default: begin
-        force u_dut.u_table.u_first_ts.u_copy_c.value_q = ~first_ts_copy;
-        #(HalfPeriod / 2);
-        release u_dut.u_table.u_first_ts.u_copy_c.value_q;
-      end
+      0: `UPSET_COPY(u_dut.u_stream.u_force.u_copy_a.value_q, ~force_copy)
+      1: `UPSET_COPY(u_dut.u_stream.u_mode.u_copy_b.value_q, ~mode_copy)
+      2: `UPSET_COPY(u_dut.u_stream.u_frame.u_copy_c.value_q, ~frame_copy)
+      3: `UPSET_COPY(u_dut.u_stream.u_search.u_copy_a.value_q, ~search_copy)
+      4: `UPSET_COPY(u_dut.u_table.u_frame_info.u_copy_b.value_q, ~info_copy)
+      default: `UPSET_COPY(u_dut.u_table.u_first_ts.u_copy_c.value_q, ~first_ts_copy)
     endcase
     upsets++;
     repeat (2) @(negedge clk_480);
@@ -1987,5 +1909,7 @@ module tb_jr_trig;
     if (errors != 0) $fatal(1, "tb_jr_trig failed");
     $finish;
   end
+
+  `undef UPSET_COPY
 
 endmodule
