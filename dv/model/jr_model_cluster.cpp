@@ -78,7 +78,7 @@ std::vector<Run> Model::Impl::update_runs(const Record& record, int column, bool
     }
   }
 
-  // The column's last record ends every open run of both region columns
+  // End every open run of both region columns at the column's last record
   if (column_last) {
     std::vector<Run> rest = end_open_runs();
     ended.insert(ended.end(), rest.begin(), rest.end());
@@ -183,7 +183,7 @@ EncoderItem Model::Impl::cluster_item(const std::vector<Run>& runs, int column, 
     return item;
   }
 
-  // Code the runs; each part of 118 bits offers the blocks it completes
+  // Code the runs, and give each part of 118 bits the blocks it completes
   int64_t start = evb.stream.bits;
   for (const Run& run : runs) encode_run(run, column);
   int64_t end = evb.stream.bits;
