@@ -29,6 +29,8 @@ model/test/test_model_toa.top := jr_model_test_top
 # Event builder and encoder unit testbenches
 TESTS += unit/enc/tb_enc
 unit/enc/tb_enc.seeds := 1 2 3
+TESTS += unit/enc/tb_enc_cluster
+unit/enc/tb_enc_cluster.seeds := 1 2 3
 TESTS += unit/evb/tb_evb
 unit/evb/tb_evb.seeds := 1 2
 

@@ -1,0 +1,12 @@
+rtl/pkg/jr_pkg.sv
+rtl/lib/jr_ram_1r1w.sv
+rtl/lib/jr_fifo.sv
+rtl/periph/jr_evb_pkg.sv
+rtl/periph/jr_enc_code.sv
+rtl/periph/jr_enc_pack.sv
+rtl/periph/jr_enc.sv
+rtl/sva/jr_fifo_chk.sv
+rtl/sva/jr_ram_1r1w_chk.sv
+rtl/sva/jr_enc_chk.sv
+rtl/sva/jr_enc_pack_chk.sv
+dv/unit/enc/tb_enc_cluster.sv
