@@ -2,6 +2,11 @@ rtl/pkg/jr_pkg.sv
 rtl/lib/jr_ram_1r1w.sv
 rtl/lib/jr_fifo.sv
 rtl/periph/jr_evb_pkg.sv
+rtl/periph/jr_enc_cluster_pkg.sv
+rtl/periph/jr_enc_cluster_runs.sv
+rtl/periph/jr_enc_cluster_slots.sv
+rtl/periph/jr_enc_cluster_item.sv
+rtl/periph/jr_enc_cluster.sv
 rtl/periph/jr_enc_code.sv
 rtl/periph/jr_enc_pack.sv
 rtl/periph/jr_enc.sv
