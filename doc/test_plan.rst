@@ -455,6 +455,60 @@ Their concurrent copies in the bound checkers of ``rtl/sva`` run in every scenar
      - every scenario with a read
 
 With these copies bound, ``top/jr_top_ci`` passed all 141 scenarios with seed 1 (the 100 CI scenarios and the 41 of ``streaming``), and ``top-suite SUITE=streaming`` passed its 41 with the region and column copies bound.
+Cluster stage unit test
+-----------------------
+
+``unit/enc/tb_enc_cluster`` drives ``jr_enc`` alone with the items of the event builder (event start, region records, event end) and checks everything the encoder gives against a reference model of the cluster stage held in the testbench.
+The model is written from the specification (`Cluster compression`, `Event blocks`, `Hit data` and the rows encoder, cluster stage, encoder stalls, packer and counters of `Cycle timing of the periphery`) and from the port list of ``jr_enc``.
+It finds the runs of every record, forms the record's item, codes the run records, applies the size cap per item and counts the TRUNCATED hits of every dropped item.
+So it predicts every data bit of every event, the event end's hit count, valid bits, block count and TRUNCATED flag, and every loss report with its column, cause and count.
+A cycle model of the input buffer, the four code stages, the packer input register, the packer and its output buffer checks the input ready, the block valid, the tag free, the event count and the loss report in every cycle, so the cycle in which each block leaves is checked wherever the specification fixes it.
+Unclustered triggered and frame events are coded by the testbench's own region record coder, so the bench also shows that their path is unchanged.
+Before the first scenario drives the encoder, the model must reproduce two events whose run records were coded by hand.
+
+Each scenario prints a PASS or FAIL line, and the run ends with the line ``tb_enc_cluster: N passed, N failed``.
+The last scenario fails when a cover point of the list below was never reached.
+``make test TESTS=unit/enc/tb_enc_cluster`` runs seeds 1, 2 and 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - scenario
+     - what it covers
+   * - ``model_hand_cases``
+     - The records q = 2, 7 and 8 with ToT, and runs of 17 and 5 pixels with a long row step and no fields, each compared bit by bit with a stream coded by hand, then sent.
+   * - ``review_q2_q7_q8``
+     - Records q = 2, 7 and 8 of one core column on consecutive cycles, where record 7 must leave the run of rows 6 and 7 alone and record 8 must end it once (DR-C3), and the neighbours q = 2, 3, 4 (the run continues) and q = 2, 5, 6 (it ends), with ToT and ToA on and off.
+   * - ``interleave_back_to_back``, ``interleave_with_gaps``
+     - Every pattern of records over three region rows of both region columns (63 patterns), with runs that continue between regions, records on consecutive cycles, then with gaps of one to three cycles before every record.
+   * - ``run_lengths``
+     - Runs of 1 to 17, 20, 31, 32, 33 and 48 pixels starting at each of the four rows of a region, and runs at the first and last row of a core column, under all four settings of TOT_PRESENT and TOA_PRESENT.
+   * - ``runs_per_pixel_column``
+     - Many runs in one pixel column, one pixel apart, in lengths of 16 and 32, and with gaps that give every row step code.
+   * - ``item_run_counts``
+     - Items of 1 to 16 runs, three of each, made by the last record of a core column, which ends a run that waited for a region without hits, two runs of its own per pixel column and the open runs of the other region column.
+   * - ``last_record_both_region_columns``
+     - The last record of a core column in either region column, with runs of both region columns still open.
+   * - ``fields``
+     - ToT and ToA each on and off, with rows stored in every layout, so that code 0 and code 15 are sent for fields a row did not store.
+   * - ``size_cap``
+     - BUSY events with every SIZE_CAP from 0 to one word past the event's data, so that every item, the last item of a core column and the event end's item are each the first one dropped, and caps that end exactly at an item and one bit before its end.
+   * - ``matrix_reset_ends``
+     - Events whose records stop after each record in turn, with MATRIX_RESET in the end, whose item carries the runs still open, some of them BUSY with a random cap.
+   * - ``output_backpressure``
+     - Random clustered events with ``out_enc_ready_i`` low for stretches of up to 80 cycles.
+   * - ``reset_in_clustered_event``
+     - ``rst_ni`` asserted for one to four cycles while runs are open, at 16 points of an event, then an event in the first cycle after the reset whose records would continue those runs.
+   * - ``unclustered_between_clustered``
+     - Unclustered triggered and frame events on the same records between clustered events, at random input and output rates.
+   * - ``discard_and_unknown_clustered``
+     - Discard reads and unknown tags with CLUSTERED set, between clustered events.
+   * - ``random_mix``
+     - 1,200 events of every kind at random rates, with output stretches, random gaps, BUSY caps and matrix reset ends.
+   * - ``cover_points``
+     - Every run length from 1 to 16 sent, every row step code, a run right after a run of 16, items of 1 to 16 runs, items of one, two and more packer parts, every cap place above, records of one and of both region columns entering the code stages on consecutive cycles, and q = 2, 7, 8 among them.
+
 Assumptions
 -----------
 
