@@ -230,7 +230,7 @@ for name in $(TESTS); do \
   else \
     ended=yes; listed=""; unlisted=""; \
     for log in $(TEST_DIR)/$$name/run-*.log; do \
-      grep -qE '^[a-z]+: [0-9]+ passed, [0-9]+ failed$$' $$log 2>/dev/null || ended=no; done; \
+      grep -qE '^[a-z_]+: [0-9]+ passed, [0-9]+ failed$$' $$log 2>/dev/null || ended=no; done; \
     for scenario in $$(echo "$$verdicts" | awk '$$2 == "FAIL" { print $$1 }' | sort -u); do \
       why=$$($(call known_reason,$$name:$$scenario)); \
       if [ -n "$$why" ]; then listed="$$listed $$scenario"; \
