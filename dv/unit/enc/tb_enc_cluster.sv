@@ -424,8 +424,8 @@ module tb_enc_cluster;
   logic [LossReportWidth-1:0] loss_count;
 
   typedef struct {
-    evb_item_t item;
-    item_time_t timing;
+    evb_item_t   item;
+    item_time_t  timing;
     int unsigned gap;
   } drive_t;
 
@@ -577,9 +577,9 @@ module tb_enc_cluster;
                                     input bit count, input bit column_last, input bit event_end);
     bit_writer   item_bits;
     int unsigned hits;
-    int unsigned steps[$];
+    int unsigned steps         [             $];
     int unsigned start;
-    int unsigned column_runs[CorePixelCols];
+    int unsigned column_runs   [ CorePixelCols];
     bit          region_columns[CoreRegionCols];
     bit          was_truncated;
     bit          kept;
@@ -613,7 +613,7 @@ module tb_enc_cluster;
     end
 
     // Cover the item
-    cover_item_runs[(runs.size() > ItemRunsMax) ? ItemRunsMax : runs.size()]++;
+    cover_item_runs[(runs.size()>ItemRunsMax)?ItemRunsMax : runs.size()]++;
     foreach (column_runs[pixel_column]) begin
       column_runs[pixel_column] = 0;
     end
@@ -751,7 +751,7 @@ module tb_enc_cluster;
     int unsigned blocks;
     int unsigned valid_bits;
     result = new();
-    data   = new();
+    data = new();
 
     // Event start
     payload = '0;
@@ -778,7 +778,7 @@ module tb_enc_cluster;
         entry.kept = 1'b0;
         entry.report = 1'b1;
         result.losses.push_back('{event_item.records[index].column, LOSS_TAG_TIMEOUT,
-                                  event_item.records[index].hits()});
+                                event_item.records[index].hits()});
         result.times.push_back(entry);
       end
       result.times.push_back(new_time(ITEM_END, event_item));
@@ -1073,8 +1073,12 @@ module tb_enc_cluster;
       // Check loss reports in order
       if (loss_valid) begin
         if (expect_losses.size() == 0) begin
-          fail($sformatf("unexpected loss report: column %0d cause %0d count %0d", loss_column,
-                         loss_cause, loss_count));
+          fail($sformatf(
+               "unexpected loss report: column %0d cause %0d count %0d",
+               loss_column,
+               loss_cause,
+               loss_count
+               ));
         end else begin
           loss_t expected;
           expected = expect_losses.pop_front();
@@ -1213,8 +1217,9 @@ module tb_enc_cluster;
       if (model_pack.kind == ITEM_START) begin
         take = model_pack.silent || room;
         emit = !model_pack.silent && room;
-      end else if ((model_pack.kind == ITEM_END) &&
-                   (model_pack_step == data_steps(model_pack))) begin
+      end else if ((model_pack.kind == ITEM_END) && (model_pack_step == data_steps(
+              model_pack
+          ))) begin
         if (model_fill != 0) begin
           emit = room;
           if (room) begin
@@ -1346,12 +1351,16 @@ module tb_enc_cluster;
           hitmaps[region] = '0;
         end
         hitmaps[region][(row%RegionPixelRows)*RegionPixelCols+pixel_column%RegionPixelCols] = 1'b1;
-      end while (hits.hit.next(key));
+      end while (hits.hit.next(
+          key
+      ));
     end
     if (hitmaps.first(key)) begin
       do begin
         event_item.records.push_back(new_record(hits.column, key, hitmaps[key]));
-      end while (hitmaps.next(key));
+      end while (hitmaps.next(
+          key
+      ));
       event_item.records[$].column_last = 1'b1;
     end
   endfunction
@@ -1372,13 +1381,15 @@ module tb_enc_cluster;
   function automatic void set_gaps(test_event event_item, int unsigned gap_min,
                                    int unsigned gap_max, int unsigned share);
     foreach (event_item.records[index]) begin
-      event_item.records[index].gap = ($urandom_range(1, 100) <= share) ? $urandom_range(
-          gap_min, gap_max) : 0;
+      event_item.records[index].gap = ($urandom_range(1, 100) <= share) ?
+          $urandom_range(gap_min, gap_max) : 0;
     end
   endfunction
 
   function automatic int unsigned random_run_length();
-    case ($urandom_range(0, 19))
+    case ($urandom_range(
+        0, 19
+    ))
       0, 1, 2, 3, 4, 5, 6, 7, 8: return $urandom_range(1, 5);
       9, 10, 11, 12: return $urandom_range(6, 12);
       13, 14, 15, 16, 17: return $urandom_range(13, 18);
@@ -1392,7 +1403,9 @@ module tb_enc_cluster;
     int unsigned base;
     int unsigned span;
     hits = new(column);
-    case ($urandom_range(0, 4))
+    case ($urandom_range(
+        0, 4
+    ))
       0: begin
         base = 0;
         span = 24;
@@ -1412,7 +1425,9 @@ module tb_enc_cluster;
       int unsigned first_row;
       int unsigned length;
       first_column = $urandom_range(0, CorePixelCols - 1);
-      case ($urandom_range(0, 19))
+      case ($urandom_range(
+          0, 19
+      ))
         0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10: width = 1;
         11, 12, 13, 14, 15, 16: width = 2;
         17, 18: width = 3;
@@ -1420,9 +1435,11 @@ module tb_enc_cluster;
       endcase
       first_row = base + $urandom_range(0, span - 1);
       length = random_run_length();
-      for (int unsigned pixel_column = first_column;
-           (pixel_column < first_column + width) && (pixel_column < CorePixelCols);
-           pixel_column++) begin
+      for (
+          int unsigned pixel_column = first_column;
+          (pixel_column < first_column + width) && (pixel_column < CorePixelCols);
+          pixel_column++
+      ) begin
         int unsigned shift;
         shift = ((width > 1) && (length > 1)) ? $urandom_range(0, 1) : 0;
         hits.add_run(pixel_column, first_row + shift, length - shift);
@@ -1431,7 +1448,9 @@ module tb_enc_cluster;
         hits.remove(first_column, first_row + $urandom_range(0, length - 1));
       end
     end
-    repeat ($urandom_range(0, 3)) begin
+    repeat ($urandom_range(
+        0, 3
+    )) begin
       hits.add($urandom_range(0, CorePixelCols - 1), base + $urandom_range(0, span - 1));
     end
     return hits;
@@ -1451,7 +1470,9 @@ module tb_enc_cluster;
     test_event cut;
     cut = copy_event(event_item);
     cut.records.delete();
-    for (int unsigned index = 0; (index < count) && (index < event_item.records.size()); index++) begin
+    for (
+        int unsigned index = 0; (index < count) && (index < event_item.records.size()); index++
+    ) begin
       cut.records.push_back(event_item.records[index]);
     end
     cut.end_reset = 1'b1;
@@ -1486,8 +1507,8 @@ module tb_enc_cluster;
 
   // Frame event: each region one or two windows in ascending offset
   function automatic test_event random_frame_event();
-    test_event event_item;
-    test_event source;
+    test_event   event_item;
+    test_event   source;
     int unsigned length;
     event_item = new_event(1'b0);
     event_item.stream = 1'b1;
@@ -1497,7 +1518,7 @@ module tb_enc_cluster;
     source = new_event(1'b0);
     fill_columns(source, $urandom_range(1, 3));
     foreach (source.records[index]) begin
-      test_record record;
+      test_record  record;
       int unsigned offset;
       offset = $urandom_range(0, length - 1);
       record = new_record(source.records[index].column, source.records[index].region,
@@ -1505,8 +1526,11 @@ module tb_enc_cluster;
       record.offset = offset;
       event_item.records.push_back(record);
       if ((offset < length - 1) && ($urandom_range(0, 2) == 0)) begin
-        record = new_record(source.records[index].column, source.records[index].region,
-                            RegionPixels'($urandom) | 16'h0001);
+        record = new_record(
+            source.records[index].column,
+            source.records[index].region,
+            RegionPixels'($urandom) | 16'h0001
+        );
         record.offset = $urandom_range(offset + 1, length - 1);
         event_item.records.push_back(record);
       end
@@ -1522,7 +1546,9 @@ module tb_enc_cluster;
       hitmap = '0;
       for (int column = 0; column < int'(RegionPixelCols); column++) begin
         bit [RegionPixelRows-1:0] rows;
-        case ($urandom_range(0, 6))
+        case ($urandom_range(
+            0, 6
+        ))
           0: rows = 4'b0000;
           1, 2: rows = 4'b1111;
           3: rows = 4'b1001;
@@ -1603,24 +1629,31 @@ module tb_enc_cluster;
     out_stretches = 1'b0;
   endtask
 
-  // Compare the model's hit data with a stream worked out by hand
+  // Compare the model's hit data with a stream worked out by hand, fields apart by underscores
   function automatic void check_hand_stream(test_event event_item, string expected);
     prediction result;
     string     seen;
+    string     wanted;
     result = predict(event_item, 1'b0);
     seen   = "";
+    wanted = "";
     foreach (result.stream[index]) begin
       seen = {seen, result.stream[index] ? "1" : "0"};
     end
-    if (seen != expected) begin
-      fail($sformatf("reference model stream %s, worked by hand %s", seen, expected));
+    for (int index = 0; index < expected.len(); index++) begin
+      if (expected[index] != "_") begin
+        wanted = {wanted, expected.substr(index, index)};
+      end
+    end
+    if (seen != wanted) begin
+      fail($sformatf("reference model stream %s, worked by hand %s", seen, wanted));
     end
   endfunction
 
-  // Two events coded by hand from Run records: the review case with ToT, and runs of 17 and 5
-  // pixels with a long step and no fields
+  // Two events coded by hand from Run records, one run record a line: the review case with ToT,
+  // and runs of 17 and 5 pixels with a long row step and no fields
   task automatic scenario_hand_cases();
-    test_event event_item;
+    test_event  event_item;
     column_hits hits;
     begin_scenario("model_hand_cases");
     event_item = new_event(1'b1);
@@ -1631,16 +1664,16 @@ module tb_enc_cluster;
     hits.add(0, 16);
     append_records(event_item, hits);
     set_layouts(event_item, 0);
-    event_item.records[0].tot[8] = 3;
+    event_item.records[0].tot[8]  = 3;
     event_item.records[0].tot[12] = 10;
-    event_item.records[1].tot[0] = 5;
+    event_item.records[1].tot[0]  = 5;
     event_item.records[1].tot[12] = 9;
-    event_item.records[2].tot[0] = 15;
+    event_item.records[2].tot[0]  = 15;
     check_hand_stream(event_item, {
-                      "1", "000001", "100", "1", "000001100", "000", "0101",
-                      "0", "000", "01101", "001", "0011", "1010",
-                      "0", "000", "01111", "000", "1111",
-                      "0", "100", "01001", "000", "1001"
+                      "1_000001_100_1000001100_000_0101_",
+                      "0_000_01101_001_0011_1010_",
+                      "0_000_01111_000_1111_",
+                      "0_100_01001_000_1001"
                       });
     queue_event(event_item);
 
@@ -1652,10 +1685,7 @@ module tb_enc_cluster;
     append_records(event_item, hits);
     set_layouts(event_item, 0);
     check_hand_stream(event_item, {
-                      "1", "000000", "011", "00", "11111",
-                      "0", "011", "00", "000",
-                      "0", "011", "1100011011", "10100"
-                      });
+                      "1_000000_011_00_11111_", "0_011_00_000_", "0_011_1100011011_10100"});
     queue_event(event_item);
     end_scenario();
   endtask
@@ -1663,7 +1693,7 @@ module tb_enc_cluster;
   // Records q = 2, 7 and 8 of one core column in consecutive cycles: record 7 touches no run of
   // region column 0, and record 8 ends the run of rows 6 and 7 that waited for q = 4
   task automatic scenario_review_case();
-    test_event event_item;
+    test_event  event_item;
     column_hits hits;
     begin_scenario("review_q2_q7_q8");
     for (int variant = 0; variant < 8; variant++) begin
@@ -1714,7 +1744,7 @@ module tb_enc_cluster;
 
   // Every pattern of records over three region rows of both region columns
   task automatic scenario_interleave(bit with_gaps);
-    test_event event_item;
+    test_event   event_item;
     int unsigned column;
     begin_scenario(with_gaps ? "interleave_with_gaps" : "interleave_back_to_back");
     for (int round = 0; round < 2; round++) begin
@@ -1761,8 +1791,30 @@ module tb_enc_cluster;
   task automatic scenario_run_lengths();
     test_event event_item;
     column_hits hits;
-    int unsigned lengths[$] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 20, 31,
-                                32, 33, 48};
+    int unsigned lengths[$] = '{
+        1,
+        2,
+        3,
+        4,
+        5,
+        6,
+        7,
+        8,
+        9,
+        10,
+        11,
+        12,
+        13,
+        14,
+        15,
+        16,
+        17,
+        20,
+        31,
+        32,
+        33,
+        48
+    };
     int unsigned slot;
     begin_scenario("run_lengths");
     slot = 0;
@@ -1818,8 +1870,8 @@ module tb_enc_cluster;
           row = $urandom_range(0, 5);
           while (row < ColumnRows) begin
             int unsigned length;
-            length = (column == 0) ? 1 : (column == 1) ? 16 * $urandom_range(1, 2) :
-                random_run_length();
+            length = (column == 0) ?
+                1 : (column == 1) ? 16 * $urandom_range(1, 2) : random_run_length();
             hits.add_run(pixel_column, row, length);
             row += length + ((column == 0) ? 1 : gaps[$urandom_range(0, gaps.size()-1)]);
             if ((column != 0) && ($urandom_range(0, 5) == 0)) begin
@@ -1842,7 +1894,7 @@ module tb_enc_cluster;
   // that waited at region row r - 2, two runs of its own per pixel column, and the open runs of
   // region column 1 from region row r - 1
   task automatic scenario_item_runs();
-    test_event event_item;
+    test_event   event_item;
     int unsigned column;
     begin_scenario("item_run_counts");
     column = 0;
@@ -1984,9 +2036,9 @@ module tb_enc_cluster;
   // Every cap over busy events, so that each item is the first dropped once, and caps at exactly
   // the end of an item and one bit short of it
   task automatic scenario_size_cap();
-    test_event event_item;
-    test_event capped;
-    prediction result;
+    test_event   event_item;
+    test_event   capped;
+    prediction   result;
     int unsigned bits;
     begin_scenario("size_cap");
     for (int round = 0; round < 10; round++) begin
@@ -2083,15 +2135,15 @@ module tb_enc_cluster;
   // Reset in the middle of a clustered event, with runs open, and a new event in the first cycle
   // after it whose records would continue those runs
   task automatic scenario_reset();
-    test_event first;
-    test_event next;
-    column_hits hits;
+    test_event   first;
+    test_event   next;
+    column_hits  hits;
     int unsigned target;
     begin_scenario("reset_in_clustered_event");
     for (int round = 0; round < 16; round++) begin
       first = new_event(1'b1);
       first.toa_present = round[0];
-      hits  = new(7);
+      hits = new(7);
       hits.add_run(0, 0, 12);
       hits.add_run(5, 0, 30);
       hits.add_run(2, 40, 3);
@@ -2099,7 +2151,7 @@ module tb_enc_cluster;
       append_records(first, random_column_hits(9));
       set_layouts(first, 0);
       out_rate = (round % 4 == 0) ? 100 : 20;
-      target = items_accepted + 1 + $urandom_range(1, 6);
+      target   = items_accepted + 1 + $urandom_range(1, 6);
       queue_event(first);
       while (items_accepted < target) begin
         @(posedge clk);
@@ -2189,8 +2241,8 @@ module tb_enc_cluster;
         out_stretches = ($urandom_range(0, 2) == 0);
         out_rate = ($urandom_range(0, 3) == 0) ? $urandom_range(2, 20) : $urandom_range(50, 100);
         $display("[tb_enc_cluster] random event %0d: %0d blocks checked, input rate %0d%%, %s",
-                 index, blocks_checked, in_rate, out_stretches ? "output stretches" : $sformatf(
-                 "output rate %0d%%", out_rate));
+                 index, blocks_checked, in_rate, out_stretches ? "output stretches" : $sformatf
+                 ("output rate %0d%%", out_rate));
       end
       kind = $urandom_range(0, 19);
       if (kind < 13) begin
@@ -2278,9 +2330,10 @@ module tb_enc_cluster;
              cover_item_runs[16]);
     $display("[tb_enc_cluster] cover: next record same region column %0d, other %0d, q 2 7 8 %0d",
              cover_same_column_next, cover_other_column_next, cover_review_triple);
-    $display("[tb_enc_cluster] cover: cap exact %0d, one over %0d, inside %0d, last item %0d, %s %0d",
-             cover_cap_exact, cover_cap_one_over, cover_cap_inside, cover_cap_last_item,
-             "end item dropped", cover_end_item_dropped);
+    $display(
+        "[tb_enc_cluster] cover: cap exact %0d, one over %0d, inside %0d, last item %0d, %s %0d",
+        cover_cap_exact, cover_cap_one_over, cover_cap_inside, cover_cap_last_item,
+        "end item dropped", cover_end_item_dropped);
     end_scenario();
   endtask
 
