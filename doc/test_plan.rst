@@ -509,6 +509,25 @@ The last scenario fails when a cover point of the list below was never reached.
    * - ``cover_points``
      - Every run length from 1 to 16 sent, every row step code, a run right after a run of 16, items of 1 to 16 runs, items of one, two and more packer parts, every cap place above, records of one and of both region columns entering the code stages on consecutive cycles, and q = 2, 7, 8 among them.
 
+The results below were measured on the encoder with the cluster stage, each seed driving 1,880 to 2,010 events and 24,000 to 27,000 blocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test TESTS=unit/enc/tb_enc_cluster``, seeds 1, 2 and 3, team simulator
+     - 17 of 17 scenarios pass on every seed, 5 to 80 s a seed depending on the load of the machine
+   * - the same with ``SIM=verilator``, seed 1
+     - 17 of 17 pass (build about 5 minutes, run 2 s)
+   * - seeds 4 to 9, team simulator, run by hand outside ``make test``
+     - 17 of 17 pass on every seed
+   * - the encoder before the cluster stage, seed 1
+     - 16 of 17 fail (only ``cover_points`` passes), so the checks do see a missing stage
+   * - six one-line faults (``==`` to ``!=``, ``+`` to ``-``, ``<`` to ``<=``) on lines drawn at random in scratch copies of ``jr_enc_cluster_runs``, ``jr_enc_cluster_item`` and ``jr_enc_cluster_slots``, seed 1
+     - every fault caught, each failing 14 to 16 of the 17 scenarios
+
 Assumptions
 -----------
 
