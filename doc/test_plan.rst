@@ -57,7 +57,7 @@ The run prints a PASS or FAIL line per scenario and ends with the counts of both
    * - ``make test``
      - ``top/jr_top_ci`` with the other tests
    * - ``make -f dv/top/top.mk top-suite SUITE=flow``
-     - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random``, ``streaming`` or ``toa``), outside the test runner
+     - one suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random``, ``streaming``, ``toa`` or ``cluster``), outside the test runner
    * - ``make -f dv/top/top.mk top-reset-sweeps``
      - the reset sweeps of suite ``streaming_long`` (`Reset sweeps`_), one process per scenario on the CI build, outside CI
    * - ``make -f dv/top/top.mk top-full-scenario``
@@ -311,6 +311,50 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
 All 16 scenarios pass with seeds 1 and 2 (``make -f dv/top/top.mk top-suite SUITE=toa SEED=1``, and ``SEED=2``).
 Four of the checks were seen to fail once, each with a wrong expected value planted in a scratch copy of ``dv/top/scenarios_toa.cpp``: the fine phase of the injections, the records that a BUSY event keeps within the cap, the stored layout of the rows in ``toa_layout_writes_1_lane``, and the slot-row fill against the model.
 
+Cluster compression
+~~~~~~~~~~~~~~~~~~~
+
+The ``cluster`` suite runs on the 2 x 8 slice in the same build, as part of the CI run.
+Every scenario sets ENC_CTRL.cluster after the reset unless the table says otherwise, and compares every event, with CLUSTERED and every hit with its ToT and ToA in stream order, every register read, monitor word, counter and cycle of ``busy_o`` with the model, as the other suites do.
+Besides that comparison, the harness works out the runs and items of every directed event from its placed pixels by the rules of the specification (`Cluster compression`, Runs, Run records, Items, Size cap and counting), without the model.
+The event must then hold exactly the placed pixels in the order of their runs and items, its bits of hit data (from the event end's block count and valid bits) must equal the bits of their run records, and a BUSY event must keep exactly the items that end within SIZE_CAP x 64 bits, with TRUNCATED set when it drops a non-empty item.
+The harness checks its own plan against the run definition (vertical sequences of hit pixels cut every 16 pixels from the bottom) before it uses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - scenario
+     - what it covers
+   * - ``cluster_design_point_1_lane``, ``_4_lanes``, ``_toa_1_lane``, ``_toa_4_lanes``
+     - The design point (95 kHz per pixel, L = 500, 1 MHz triggers, 1,500 BCs) with clustering, with ToA off and on, on one and four lanes. Every event must carry CLUSTERED, and the run prints the bits of hit data per hit (DR-C5).
+   * - ``cluster_run_placements``
+     - Five patterns, each one triggered event on four lanes at L = 32, in linear mode without ToA, with ToA, and in binary mode with ToA and ToT suppressed: runs at the first and last rows, runs far apart in one pixel column (rows 5 and 21, at the same place in their regions, and row 31 alone, the longest step), runs one pixel apart across and inside regions and in every other row, runs of 16 and 17 pixels aligned to regions and not with a whole pixel column, and runs of rising and falling length in every pixel column of both core columns (DR-C1).
+   * - ``cluster_saturation_caps_1_lane``
+     - One lane with every other slot reserved for monitor words, BUSY_HIGH = 1 and BUSY_LOW = 0, ToA on, and a pattern per core column whose six records give an empty item, items of 242 and 144 bits, an empty item, an item of two runs in one pixel column and a last item of 367 bits that ends runs of both region columns. Two pairs of events four BCs apart for every SIZE_CAP from 0 to one block past the whole event, so the second event of a pair is read while the first fills the lane. The cap must be met in the first item, inside an item of more than one packer step, in the last item of each core column and beyond every item (DR-C2).
+   * - ``cluster_saturation_matrix_resets_1_lane``
+     - The same lane settings, with a filler event and then an event of every pixel of the four lowest regions of each core column, which leaves runs open after every record but the last. A matrix reset of four BCs starts 13 clk_480 cycles later in each of 30 rounds, across the drain of the second event, under caps of 0, 1, 3 and 256 blocks in turn. Some cut BUSY event must be truncated, and some uncut by the cap must send runs that were still open at the reset, in the item of its event end. Such an event must send whole regions in the bits of the runs of the hits it sends (DR-C2).
+   * - ``cluster_region_column_orders``
+     - Five patterns in core column 1 of records of one beat: regions 2, 7 and 8 (the run of region 2 waits over region 4 and is ended by region 8), alternating region columns continuing their runs, waiting runs in both region columns, runs of 16 passed between eight records, and one pixel column of every region. Each is sent once with every pixel of core column 0 hit, so the records of core column 1 wait in its FIFO and reach the encoder in consecutive cycles, and once alone, a BC apart (DR-C3).
+   * - ``cluster_even_rows_1_lane``, ``_4_lanes``
+     - Digital injection into every even pixel row of the slice every 16 BCs, 12 injections without clustering and then 12 with it, each triggered in the window of its first sample, at L = 32 (BUSY_HIGH = 4 and BUSY_LOW = 1 on four lanes). Each record ends eight runs of one pixel in an item of two packer steps. Every clustered event must equal the plan, ``busy_o`` must rise during the clustered injections (it is compared with the model in every cycle), and on one lane some clustered event must carry BUSY. On four lanes the lanes drain each event before the next read, so no event start can carry BUSY there. The run prints the bits of hit data per hit with and without clustering (DR-C4).
+   * - ``cluster_every_pixel_one_bc``
+     - Every pixel of the slice in one triggered BC, two runs of 16 in every pixel column, in linear mode with and without ToA, dual-slope with ToA and ToT suppressed, and binary with ToT suppressed and no ToA (no fields at all).
+   * - ``cluster_writes_during_traffic_1_lane``, ``_4_lanes``
+     - Clusters at 60 kHz per pixel with 2 MHz triggers and ToA on, and 16 writes of ENC_CTRL that toggle ENC_CTRL.cluster, with ToT suppressed in every fourth. An event whose trigger was sent after a write was released must carry the flag written, an event whose start arrived before a write must carry the flag before it, and events of both kinds must be seen.
+   * - ``cluster_streaming``
+     - Triggered traffic with ENC_CTRL.cluster set, then a stream of 16-BC frames at the design rate with the register set, cleared and set again, then triggered traffic again. No frame event may carry CLUSTERED, and every triggered event must.
+   * - ``cluster_tag_timeout``
+     - TAG_TIMEOUT = 40 and eight tags with runs that cross regions, four read and four left to time out. The TAG_TIMEOUT counts must equal the hits placed in the tags left unread, TAG_TIMEOUTS must read 4, and every read tag must give its planned event.
+   * - ``cluster_non_owner_reads``
+     - ``non_owner_reads`` with clustering on one lane: an unknown read behind a backlog of eight events of every pixel, the reuse of its tag, a duplicate read with ENC_CTRL.cluster cleared before it, and a read after a timeout discard. Non-owner events carry CLUSTERED as sampled, and READ_UNKNOWN must read 3.
+   * - ``cluster_matrix_reset_mid_event``
+     - ``toa_matrix_reset_mid_record`` with clustering: 36 matrix resets stepped across the drain of the four lowest regions of each core column, each ending as a register read of STATUS is released. The read must show STATUS.matrix_reset, a cut event must send whole regions in the bits of their runs, some event must be cut with runs open, and a vertical pair in the first window recorded after each reset must come as planned.
+   * - ``cluster_periphery_reset_mid_event``
+     - Six periphery resets of 20 BCs across the same drain, with ENC_CTRL.cluster written as the first command after lock, as the reset clears it. A vertical pair in the first window recorded after the reset, stored with the reset value of TOT_CTRL, must come as planned in a clustered event.
+   * - ``cluster_random_5``, ``_13``, ``_29``
+     - Twelve random steps on a fixed seed each: clusters at 10 to 95 kHz, vertical bars of 1 to 20 pixels every two to six BCs with up to 60% of BCs triggered, TOT_CTRL and ENC_CTRL writes with random ToT mode, ToA and ToT suppression (clustering on in four of five), LANES, SIZE_CAP and watermarks, SERVICE_RATIO with monitor words, and one matrix reset and one periphery reset alone at random steps, after which the layout is written again with clustering on.
+
 Reset sweeps
 ~~~~~~~~~~~~
 
@@ -382,6 +426,14 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
      - ``toa_layout_writes_1_lane``, ``toa_periphery_reset_mid_record``
    * - size cap in the header and in each beat of a four-beat record
      - ``toa_saturation_caps_1_lane``
+   * - size cap in the first item, inside an item of several packer steps, in the last item of each core column and beyond every item
+     - ``cluster_saturation_caps_1_lane``
+   * - item of an event end with runs open at a matrix reset, and a cut BUSY event truncated
+     - ``cluster_saturation_matrix_resets_1_lane``, ``cluster_matrix_reset_mid_event``
+   * - records of both region columns in consecutive cycles, and a run waiting over a region without hits
+     - ``cluster_region_column_orders``
+   * - ENC_CTRL.cluster written during traffic, and a frame event with the register set
+     - ``cluster_writes_during_traffic_*``, ``cluster_streaming``
    * - digital and analog injection, and an ignored CAL
      - ``calibration``
    * - service blocks at ratios 2, 5 and 16
@@ -455,6 +507,79 @@ Their concurrent copies in the bound checkers of ``rtl/sva`` run in every scenar
      - every scenario with a read
 
 With these copies bound, ``top/jr_top_ci`` passed all 141 scenarios with seed 1 (the 100 CI scenarios and the 41 of ``streaming``), and ``top-suite SUITE=streaming`` passed its 41 with the region and column copies bound.
+Cluster stage unit test
+-----------------------
+
+``unit/enc/tb_enc_cluster`` drives ``jr_enc`` alone with the items of the event builder (event start, region records, event end) and checks everything the encoder gives against a reference model of the cluster stage held in the testbench.
+The model is written from the specification (`Cluster compression`, `Event blocks`, `Hit data` and the rows encoder, cluster stage, encoder stalls, packer and counters of `Cycle timing of the periphery`) and from the port list of ``jr_enc``.
+It finds the runs of every record, forms the record's item, codes the run records, applies the size cap per item and counts the TRUNCATED hits of every dropped item.
+So it predicts every data bit of every event, the event end's hit count, valid bits, block count and TRUNCATED flag, and every loss report with its column, cause and count.
+A cycle model of the input buffer, the four code stages, the packer input register, the packer and its output buffer checks the input ready, the block valid, the tag free, the event count and the loss report in every cycle, so the cycle in which each block leaves is checked wherever the specification fixes it.
+Unclustered triggered and frame events are coded by the testbench's own region record coder, so the bench also shows that their path is unchanged.
+Before the first scenario drives the encoder, the model must reproduce two events whose run records were coded by hand.
+
+Each scenario prints a PASS or FAIL line, and the run ends with the line ``tb_enc_cluster: N passed, N failed``.
+The last scenario fails when a cover point of the list below was never reached.
+``make test TESTS=unit/enc/tb_enc_cluster`` runs seeds 1, 2 and 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - scenario
+     - what it covers
+   * - ``model_hand_cases``
+     - The records q = 2, 7 and 8 with ToT, and runs of 17 and 5 pixels with a long row step and no fields, each compared bit by bit with a stream coded by hand, then sent.
+   * - ``review_q2_q7_q8``
+     - Records q = 2, 7 and 8 of one core column on consecutive cycles, where record 7 must leave the run of rows 6 and 7 alone and record 8 must end it once (DR-C3), and the neighbours q = 2, 3, 4 (the run continues) and q = 2, 5, 6 (it ends), with ToT and ToA on and off.
+   * - ``interleave_back_to_back``, ``interleave_with_gaps``
+     - Every pattern of records over three region rows of both region columns (63 patterns), with runs that continue between regions, records on consecutive cycles, then with gaps of one to three cycles before every record.
+   * - ``run_lengths``
+     - Runs of 1 to 17, 20, 31, 32, 33 and 48 pixels starting at each of the four rows of a region, and runs at the first and last row of a core column, under all four settings of TOT_PRESENT and TOA_PRESENT.
+   * - ``runs_per_pixel_column``
+     - Many runs in one pixel column, one pixel apart, in lengths of 16 and 32, and with gaps that give every row step code.
+   * - ``item_run_counts``
+     - Items of 1 to 16 runs, three of each, made by the last record of a core column, which ends a run that waited for a region without hits, two runs of its own per pixel column and the open runs of the other region column.
+   * - ``last_record_both_region_columns``
+     - The last record of a core column in either region column, with runs of both region columns still open.
+   * - ``fields``
+     - ToT and ToA each on and off, with rows stored in every layout, so that code 0 and code 15 are sent for fields a row did not store.
+   * - ``size_cap``
+     - BUSY events with every SIZE_CAP from 0 to one word past the event's data, so that every item, the last item of a core column and the event end's item are each the first one dropped, and caps that end exactly at an item and one bit before its end.
+   * - ``matrix_reset_ends``
+     - Events whose records stop after each record in turn, with MATRIX_RESET in the end, whose item carries the runs still open, some of them BUSY with a random cap.
+   * - ``output_backpressure``
+     - Random clustered events with ``out_enc_ready_i`` low for stretches of up to 80 cycles.
+   * - ``reset_in_clustered_event``
+     - ``rst_ni`` asserted for one to four cycles while runs are open, at 16 points of an event, then an event in the first cycle after the reset whose records would continue those runs.
+   * - ``unclustered_between_clustered``
+     - Unclustered triggered and frame events on the same records between clustered events, at random input and output rates.
+   * - ``discard_and_unknown_clustered``
+     - Discard reads and unknown tags with CLUSTERED set, between clustered events.
+   * - ``random_mix``
+     - 1,200 events of every kind at random rates, with output stretches, random gaps, BUSY caps and matrix reset ends.
+   * - ``cover_points``
+     - Every run length from 1 to 16 sent, every row step code, a run right after a run of 16, items of 1 to 16 runs, items of one, two and more packer parts, every cap place above, records of one and of both region columns entering the code stages on consecutive cycles, and q = 2, 7, 8 among them.
+
+The results below were measured on the encoder with the cluster stage, each seed driving 1,880 to 2,010 events and 24,000 to 27,000 blocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - run
+     - result
+   * - ``make test TESTS=unit/enc/tb_enc_cluster``, seeds 1, 2 and 3, team simulator
+     - 17 of 17 scenarios pass on every seed, 5 to 80 s a seed depending on the load of the machine
+   * - the same with ``SIM=verilator``, seed 1
+     - 17 of 17 pass (build about 5 minutes, run 2 s)
+   * - seeds 4 to 9, team simulator, run by hand outside ``make test``
+     - 17 of 17 pass on every seed
+   * - the encoder before the cluster stage, seed 1
+     - 16 of 17 fail (only ``cover_points`` passes), so the checks do see a missing stage
+   * - six one-line faults (``==`` to ``!=``, ``+`` to ``-``, ``<`` to ``<=``) on lines drawn at random in scratch copies of ``jr_enc_cluster_runs``, ``jr_enc_cluster_item`` and ``jr_enc_cluster_slots``, seed 1
+     - every fault caught, each failing 14 to 16 of the 17 scenarios
+
 Assumptions
 -----------
 
@@ -498,6 +623,12 @@ The specification now gives the cycle of the reply (`Cycle timing of the periphe
 The reset sweeps of ``streaming_long`` (`Reset sweeps`_, 357 scenarios, ``top-reset-sweeps``) place every reset from the edges that first sample it, as the specification states the reset rules.
 On main with the restated rules (seed 1) all 357 agree with the model on every event, register read, monitor word, counter and cycle of ``busy_o``, and so do ``matrix_reset_release_phases`` and ``periphery_reset_release_phases`` of the ``resets`` suite.
 The first run of the matrix sweep found one point that the specification had left open, the clk_480 edge at which a column beat is written into its FIFO: a beat sent in the BC before a matrix reset is first sampled at that edge is lost, which the chip does and the specification now states, and the model follows it.
+
+The 21 scenarios of the ``cluster`` suite run in the same build and add about 80,000 BCs, about two and a half minutes with the team simulator.
+With the cluster stage of the encoder, the event builder that samples ENC_CTRL.cluster and the clustering model merged, all 189 scenarios of ``top/jr_top_ci`` pass with seed 1 (``make test TESTS=top/jr_top_ci``), and all 21 of the suite pass with seed 2 (``+suite=cluster +seed=2`` on the same binary).
+Before the design clustered, every scenario of the suite failed on its own checks (a missing CLUSTERED flag, hits out of run order, and bits of hit data that differ from the run records), so each of these checks was seen to fail.
+The harness's run plan was also compared with the model alone on the 13 directed patterns of the suite, each with ToT, with ToT and ToA, and with ToA alone, and the two agreed on every hit order and bit count.
+With clustering, every even pixel row takes 15.9 bits of hit data per hit against 6.3 as region records, the design point on the 2 x 8 slice about 9.3 bits per hit without ToA and 13.4 with it, and a whole slice in one BC 4.7 bits per hit with ToT.
 
 To find the first cycle at which chip and model part, run a scenario with ``+trace=FROM:TO`` (clk_480 edges).
 The run then prints, for every cycle in that range, ``busy_o``, ``hit_or_o`` and the lane bytes beside the model's block queue level, busy and event builder step.

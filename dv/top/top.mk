@@ -9,7 +9,7 @@
 # make -f dv/top/top.mk slot-pool-table       slot pool loss with ToA from the hits per entry of the model alone
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random,
-#                                             streaming, toa)
+#                                             streaming, toa, cluster)
 # make -f dv/top/top.mk top-stream-random     long random streaming mix on RANDOM_SEEDS, outside CI
 # make -f dv/top/top.mk top-reset-sweeps      reset phase sweeps of suite streaming_long, outside CI
 # make -f dv/top/top.mk top-stream-sweeps      the other scenarios of suite streaming_long, outside CI
@@ -130,7 +130,7 @@ top-full-latency-report:
 MODEL_DIR := $(BUILD_DIR)/model_stats
 MODEL_SOURCES := dv/model/tools/model_stats.cpp dv/top/stats/statistics.cpp dv/top/command_source.cpp \
   dv/top/front_end.cpp dv/top/cluster_generator.cpp dv/top/register_map.cpp \
-  dv/model/jr_model.cpp dv/model/jr_model_column.cpp dv/model/jr_model_command.cpp \
+  dv/model/jr_model.cpp dv/model/jr_model_cluster.cpp dv/model/jr_model_column.cpp dv/model/jr_model_command.cpp \
   dv/model/jr_model_output.cpp dv/model/jr_model_region.cpp
 
 $(MODEL_DIR)/model_stats: $(MODEL_SOURCES) $(wildcard dv/model/*.h dv/top/*.h dv/top/stats/*.h)
