@@ -697,6 +697,13 @@ int Model::slot_rows_used(int core_col, int region, int64_t bc) const {
   return impl_->region_fill(core_col, region, bc, true);
 }
 
+int Model::slot_rows_shown(int core_col, int region, int64_t bc) const {
+  for (const Interval& reset : impl_->matrix_resets) {
+    if (floor_div(reset.from, timing::kEdgesPerBc) == bc) return 0;
+  }
+  return impl_->region_fill(core_col, region, bc, true);
+}
+
 int Model::latency_in_force() const { return impl_->periph_latency; }
 
 int64_t Model::leading_edges() const { return impl_->leading_edge_count; }

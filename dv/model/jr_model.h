@@ -124,6 +124,10 @@ class Model {
   int entries_used(int core_col, int region, int64_t bc) const;
   int slot_rows_used(int core_col, int region, int64_t bc) const;
 
+  // Slot rows that region q shows from the start of BC bc to its end: the fill at the start of the BC, or 0
+  // when a matrix reset is first sampled within the BC, as the reset clears the regions as it falls
+  int slot_rows_shown(int core_col, int region, int64_t bc) const;
+
   // Latency in force in the periphery, which differs from register LATENCY while a write is held
   int latency_in_force() const;
   int64_t leading_edges() const;

@@ -11,6 +11,7 @@
 -CFLAGS -DJR_NUM_SLOT_ROWS=24
 dv/top/upset_test.cpp
 dv/top/harness.cpp
+dv/top/region_check.cpp
 dv/top/scoreboard.cpp
 dv/top/lane_receiver.cpp
 dv/top/command_source.cpp

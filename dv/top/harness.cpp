@@ -8,6 +8,7 @@
 
 #include "../model/jr_model.h"
 #include "Vjr_top.h"
+#include "region_check.h"
 #include "spec_constants.h"
 #include "verilated.h"
 
@@ -103,6 +104,7 @@ Harness::Harness(const HarnessOptions& options) : options_(options) {
                                              [this](const std::string& text) { error(text); });
   scoreboard_->set_watchdog_edges(options_.watchdog_edges);
   scoreboard_->set_bcid_source([this](int64_t window) { return bcid_of_window(window); });
+  if (options_.check_slot_rows) slot_rows_ = std::make_unique<SlotRowWatch>(*this);
 
   // Write the slot traces of chip and model side by side for debugging (+slot_trace=PREFIX)
   for (int i = 1; i < saved_argc; i++) {
@@ -176,6 +178,14 @@ Harness::~Harness() {
   dut_->final();
   if (chip_trace_) std::fclose(chip_trace_);
   if (model_trace_) std::fclose(model_trace_);
+}
+
+SlotRowWatch& Harness::slot_rows() {
+  if (!slot_rows_) {
+    error("the slot-row fill is asked for in a run that does not watch it");
+    slot_rows_ = std::make_unique<SlotRowWatch>(*this);
+  }
+  return *slot_rows_;
 }
 
 void Harness::progress(const std::string& message) const {
@@ -528,6 +538,7 @@ void Harness::print_trace() {
 // Time
 
 void Harness::per_bc(int64_t bc) {
+  if (slot_rows_) slot_rows_->sample();
   if (bc_hook_) bc_hook_(bc);
   commands_->fill_until(edge_ + kCommandLead);
 
@@ -796,6 +807,7 @@ void Harness::print_metrics(const Metrics& metrics) const {
 
 int Harness::finish() {
   scoreboard_->final_check(*stream_);
+  if (slot_rows_) slot_rows_->report();
   std::printf("[%s] %" PRId64 " events, %" PRId64 " hits, %" PRId64 " register reads, %" PRId64
               " monitor words compared; %" PRId64 " further checks\n",
               options_.name.c_str(), scoreboard_->events_compared(), scoreboard_->hits_compared(),

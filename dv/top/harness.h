@@ -37,6 +37,7 @@ struct HarnessOptions {
   int64_t watchdog_edges = 50000;
   bool check_hit_or = true;
   bool check_busy = true;
+  bool check_slot_rows = false;
 };
 
 struct Metrics {
@@ -54,6 +55,8 @@ struct Metrics {
 // Simulator arguments (+verilator+...) for every harness of the run
 void save_command_line(int argc, char** argv);
 
+class SlotRowWatch;
+
 class Harness : public CommandSink {
  public:
   explicit Harness(const HarnessOptions& options);
@@ -65,6 +68,7 @@ class Harness : public CommandSink {
   BlockStream& stream() { return *stream_; }
   jr::Model& model() { return *model_; }
   Scoreboard& scoreboard() { return *scoreboard_; }
+  SlotRowWatch& slot_rows();
   const RegisterMap& registers() const { return *registers_; }
   int core_cols() const { return options_.core_cols; }
   int region_rows() const { return options_.region_rows; }
@@ -168,6 +172,7 @@ class Harness : public CommandSink {
   std::unique_ptr<ClusterGenerator> clusters_;
   std::unique_ptr<BlockStream> stream_;
   std::unique_ptr<Scoreboard> scoreboard_;
+  std::unique_ptr<SlotRowWatch> slot_rows_;
 
   int64_t edge_ = 0;
   int errors_ = 0;

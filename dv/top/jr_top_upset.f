@@ -14,6 +14,7 @@
 -f rtl/jr_sva.f
 dv/top/upset_test.cpp
 dv/top/harness.cpp
+dv/top/region_check.cpp
 dv/top/scoreboard.cpp
 dv/top/lane_receiver.cpp
 dv/top/command_source.cpp

@@ -98,6 +98,7 @@ int main(int argc, char** argv) {
     options.num_entries = JR_NUM_ENTRIES;
     options.num_slot_rows = JR_NUM_SLOT_ROWS;
     options.watchdog_edges = scenario.watchdog_edges;
+    options.check_slot_rows = true;
 
     // Run one scenario on a fresh chip and model
     std::printf("=== %s (seed %u)\n", scenario.name.c_str(), options.seed);

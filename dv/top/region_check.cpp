@@ -2,11 +2,14 @@
 
 #include "region_check.h"
 
+#include <algorithm>
 #include <cstdlib>
 #include <cstring>
 #include <set>
 #include <utility>
 
+#include "../model/jr_model.h"
+#include "harness.h"
 #include "verilated_vpi.h"
 
 namespace harness {
@@ -15,6 +18,9 @@ namespace {
 
 constexpr const char* kCountName = "chk_triggered_count";
 constexpr int kCountWidth = 8;
+constexpr const char* kSlotRowsName = "chk_slot_rows_used";
+constexpr int kSlotRowsWidth = 8;
+constexpr int64_t kMismatchesShown = 5;
 
 vpiHandle signal_named(vpiHandle scope, const char* name) {
   for (int kind : {vpiReg, vpiNet}) {
@@ -131,6 +137,54 @@ const std::vector<RegionValue>& RegionSignal::read(std::string& error) {
   error = error_;
   for (size_t i = 0; i < values_.size(); i++) values_[i].value = value_of(handles_->signals[i]);
   return values_;
+}
+
+SlotRowWatch::SlotRowWatch(Harness& h) : h_(h), signal_(kSlotRowsName, kSlotRowsWidth) {}
+
+void SlotRowWatch::sample() {
+  int64_t bc = h_.bc() - 1;
+  if (bc < 1 || failed_) return;
+  std::string error;
+  const auto& values = signal_.read(error);
+  size_t regions = static_cast<size_t>(h_.core_cols() * 2 * h_.region_rows());
+  if (!h_.check(error.empty() && values.size() == regions,
+                "slot-row fill: " + (error.empty() ? std::to_string(values.size()) + " region checkers expose " +
+                                                         kSlotRowsName + ", the matrix has " + std::to_string(regions) +
+                                                         " regions"
+                                                   : error))) {
+    failed_ = true;
+    return;
+  }
+  for (const auto& region : values) {
+    int expected = h_.model().slot_rows_shown(region.core_col, region.region, bc);
+    samples_++;
+    most_ = std::max(most_, region.value);
+    if (region.value >= h_.num_slot_rows()) full_samples_++;
+    if (expected == region.value) continue;
+    mismatches_++;
+    if (mismatches_ <= kMismatchesShown) {
+      h_.error("slot-row fill of " + region.scope + " (column " + std::to_string(region.core_col) + ", region " +
+               std::to_string(region.region) + ") in BC " + std::to_string(bc) + " is " + std::to_string(region.value) +
+               ", the model holds " + std::to_string(expected));
+    }
+  }
+}
+
+void SlotRowWatch::report() {
+  if (mismatches_ > kMismatchesShown) h_.error("slot-row fill differs from the model in " + std::to_string(mismatches_) + " samples");
+  h_.progress("slot-row fill: " + std::to_string(samples_) + " samples, most " + std::to_string(most_) + " of " +
+              std::to_string(h_.num_slot_rows()) + " rows, " + std::to_string(full_samples_) + " samples of a full pool, " +
+              std::to_string(mismatches_) + " differ from the model");
+  h_.check(samples_ > 0, "slot-row fill: no sample was read");
+}
+
+void SlotRowWatch::check_empty(const std::string& when) {
+  std::string error;
+  const auto& values = signal_.read(error);
+  if (!h_.check(error.empty() && !values.empty(), "slot-row fill " + when + ": " + error)) return;
+  int holding = 0;
+  for (const auto& region : values) holding += region.value != 0;
+  h_.check(holding == 0, "slot-row fill " + when + ": " + std::to_string(holding) + " regions still hold slot rows");
 }
 
 }  // namespace harness

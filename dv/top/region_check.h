@@ -2,11 +2,14 @@
 
 #pragma once
 
+#include <cstdint>
 #include <memory>
 #include <string>
 #include <vector>
 
 namespace harness {
+
+class Harness;
 
 // One region checker and the number of its entries and staging rows that hold a trigger tag
 struct RegionTriggered {
@@ -45,6 +48,33 @@ class RegionSignal {
   std::unique_ptr<Handles> handles_;
   std::vector<RegionValue> values_;
   std::string error_;
+};
+
+// Slot rows in use in every region checker, compared with the model at the start of every BC
+class SlotRowWatch {
+ public:
+  explicit SlotRowWatch(Harness& h);
+
+  // Call at the start of every BC: the checkers still show the BC before, which the model has just run
+  void sample();
+
+  // Count the samples and report the mismatches beyond the first few
+  void report();
+
+  // Every region must hold no slot row
+  void check_empty(const std::string& when);
+
+  int most() const { return most_; }
+  int64_t full_samples() const { return full_samples_; }
+
+ private:
+  Harness& h_;
+  RegionSignal signal_;
+  bool failed_ = false;
+  int64_t samples_ = 0;
+  int64_t mismatches_ = 0;
+  int64_t full_samples_ = 0;
+  int most_ = 0;
 };
 
 }  // namespace harness

@@ -28,7 +28,6 @@ constexpr int kSlotsPerRow = 8;
 constexpr int kSlotRowBits = kFieldBits * kSlotsPerRow;
 constexpr int kBeatsMax = 4;
 constexpr int kCoreColBits = 6;
-constexpr int kSlotRowsUsedWidth = 8;
 constexpr int kDirectedLatency = 32;
 constexpr int kFrameCodes = 4;
 constexpr int kFrameLengthMax = 64;
@@ -203,88 +202,13 @@ int check_event_phases(Harness& h, const ReceivedEvent& event, const Phases& pla
   return wrong;
 }
 
-// ---------------------------------------------------------------------------
-// Slot rows in use, from the region checkers, against the model
-
-class SlotRowWatch {
- public:
-  explicit SlotRowWatch(Harness& h) : h_(h), signal_("chk_slot_rows_used", kSlotRowsUsedWidth) {}
-
-  // Call at the start of every BC: the checkers still show the BC before, which the model has just run.
-  // A matrix reset clears the regions as it falls, within a BC, so the BCs of a matrix reset and the two
-  // after it are not compared.
-  void sample() {
-    int64_t bc = h_.bc() - 1;
-    if (h_.matrix_in_reset()) matrix_reset_bc_ = bc;
-    if (bc < 1 || failed_ || bc <= matrix_reset_bc_ + 2) return;
-    std::string error;
-    const auto& values = signal_.read(error);
-    size_t regions = static_cast<size_t>(h_.core_cols() * 2 * h_.region_rows());
-    if (!h_.check(error.empty() && values.size() == regions,
-                  "slot-row fill: " + (error.empty() ? std::to_string(values.size()) + " region checkers expose " +
-                                                           "chk_slot_rows_used, the slice has " + std::to_string(regions) + " regions"
-                                                     : error))) {
-      failed_ = true;
-      return;
-    }
-    for (const auto& region : values) {
-      int expected = h_.model().slot_rows_used(region.core_col, region.region, bc);
-      samples_++;
-      most_ = std::max(most_, region.value);
-      if (region.value >= h_.num_slot_rows()) full_samples_++;
-      if (expected == region.value) continue;
-      mismatches_++;
-      if (mismatches_ <= kMismatchesShown) {
-        h_.error("slot-row fill of " + region.scope + " (column " + std::to_string(region.core_col) + ", region " +
-                 std::to_string(region.region) + ") at the start of BC " + std::to_string(bc) + " is " +
-                 std::to_string(region.value) + ", the model holds " + std::to_string(expected));
-      }
-    }
-  }
-
-  void report() {
-    if (mismatches_ > kMismatchesShown) h_.error("slot-row fill differs from the model in " + std::to_string(mismatches_) + " samples");
-    h_.progress("slot-row fill: " + std::to_string(samples_) + " samples, most " + std::to_string(most_) + " of " +
-                std::to_string(h_.num_slot_rows()) + " rows, " + std::to_string(full_samples_) + " samples of a full pool, " +
-                std::to_string(mismatches_) + " differ from the model");
-    h_.check(samples_ > 0, "slot-row fill: no sample was read");
-  }
-
-  int most() const { return most_; }
-  int64_t full_samples() const { return full_samples_; }
-
-  // Every region must hold no slot row
-  void check_empty(const std::string& when) {
-    std::string error;
-    const auto& values = signal_.read(error);
-    if (!h_.check(error.empty() && !values.empty(), "slot-row fill " + when + ": " + error)) return;
-    int holding = 0;
-    for (const auto& region : values) holding += region.value != 0;
-    h_.check(holding == 0, "slot-row fill " + when + ": " + std::to_string(holding) + " regions still hold slot rows");
-  }
-
- private:
-  Harness& h_;
-  RegionSignal signal_;
-  bool failed_ = false;
-  int64_t matrix_reset_bc_ = -1;
-  int64_t samples_ = 0;
-  int64_t mismatches_ = 0;
-  int64_t full_samples_ = 0;
-  int most_ = 0;
-};
-
 // Drain, check counters and configuration, and the slot pools left empty
-void conclude_toa(Harness& h, SlotRowWatch* watch) {
-  h.set_bc_hook(watch ? std::function<void(int64_t)>([watch](int64_t) { watch->sample(); }) : nullptr);
+void conclude_toa(Harness& h) {
+  h.set_bc_hook(nullptr);
   h.drain();
   h.check_counters();
   h.check_pixel_config();
-  if (watch) {
-    watch->check_empty("at the end");
-    watch->report();
-  }
-  h.set_bc_hook(nullptr);
+  h.slot_rows().check_empty("at the end");
   h.print_metrics(h.metrics());
 }
 
@@ -398,8 +322,6 @@ void analog_and_clusters(Harness& h) {
   constexpr int kAnalogArrivalPhase = (kCalPhase + kAnalogInjectionDelay) % kEdgesPerBc;
   toa_setup(h, kLatency, kLanesFour);
   h.commands().set_read_delay(10);
-  SlotRowWatch watch(h);
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
   auto injected = [](int chain, int row) { return (chain + row) % 3 == 0; };
   configure_pixels(h, [&injected](int chain, int row) { return injected(chain, row) ? kConfigInject : kConfigQuiet; });
   write_registers(h, {{"CAL_DELAY", 2}, {"CAL_WIDTH", 1}, {"CAL_PHASE", kCalPhase}});
@@ -465,7 +387,7 @@ void analog_and_clusters(Harness& h) {
   h.progress("cluster hits by ToA:" + histogram);
   h.check(outside == 0, std::to_string(outside) + " cluster hits have a ToA outside the beam arrival and its timewalk");
   h.check(by_toa.size() >= 3, "cluster hits show fewer than three ToA values");
-  conclude_toa(h, &watch);
+  conclude_toa(h);
 }
 
 // ---------------------------------------------------------------------------
@@ -474,8 +396,7 @@ void analog_and_clusters(Harness& h) {
 void every_pixel_one_bc(Harness& h) {
   toa_setup(h, kDirectedLatency, kLanesFour);
   h.commands().set_read_delay(10);
-  SlotRowWatch watch(h);
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
+  SlotRowWatch& watch = h.slot_rows();
   struct Setting {
     int mode;
     bool toa;
@@ -511,7 +432,7 @@ void every_pixel_one_bc(Harness& h) {
   }
   h.check(watch.most() == kBeatsMax, "slot-row fill: the most rows one region held is " + std::to_string(watch.most()) +
                                          ", four-row entries expected");
-  conclude_toa(h, &watch);
+  conclude_toa(h);
 }
 
 // ---------------------------------------------------------------------------
@@ -565,12 +486,10 @@ void layout_writes(Harness& h) {
   toa_setup(h, kDirectedLatency, kLanesOne);
   write_registers(h, {{"BUSY_HIGH", 8}, {"BUSY_LOW", 2}, {"SERVICE_RATIO", 2}, {"MON_CTRL", 1}});
   h.commands().set_read_delay(6);
-  SlotRowWatch watch(h);
   RowTraffic traffic(h, 41);
 
   // Triggers at positions 0 and 2 of one frame in four, so the other three carry the two reads and the writes
-  h.set_bc_hook([&h, &watch, &traffic](int64_t bc) {
-    watch.sample();
+  h.set_bc_hook([&h, &traffic](int64_t bc) {
     traffic.place(bc + 6);
     int64_t frame = h.commands().frame_start_bc_at_or_after(bc + 6 + kDirectedLatency + 8);
     if ((frame / kBcsPerFrame) % 4 == 0) {
@@ -612,7 +531,7 @@ void layout_writes(Harness& h) {
     h.progress("written: " + layout_name(setting.mode, setting.toa, setting.suppress));
     run_traffic(h, 90);
   }
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
+  h.set_bc_hook(nullptr);
   h.drain();
 
   // Each hit's ToA from the setting its row took, away from the writes; the model checks the rest
@@ -645,7 +564,7 @@ void layout_writes(Harness& h) {
   h.check(tally_events(h).busy > 0, "no event on the one lane carried BUSY");
   h.write("MON_CTRL", 0);
   h.wait_commands();
-  conclude_toa(h, &watch);
+  conclude_toa(h);
 }
 
 // ---------------------------------------------------------------------------
@@ -657,7 +576,6 @@ void saturation_caps(Harness& h) {
   setup(h, kLatencyMin, kLanesOne);
   write_registers(h, {{"TOT_CTRL", tot_ctrl(h, kTotLinear, true)}, {"BUSY_HIGH", 16}, {"BUSY_LOW", 8},
                       {"SERVICE_RATIO", 2}, {"MON_CTRL", 1}});
-  SlotRowWatch watch(h);
 
   // Records of one event in order, all 16 pixels of three regions per core column
   std::vector<int> record_end;
@@ -684,8 +602,7 @@ void saturation_caps(Harness& h) {
     return std::min(kBeatsMax - 1, (cap_bits - record_header[record]) / kSlotRowBits);
   };
 
-  h.set_bc_hook([&h, &watch, &regions_hit](int64_t bc) {
-    watch.sample();
+  h.set_bc_hook([&h, &regions_hit](int64_t bc) {
     int64_t window = bc + 6;
     if (window % kPeriod == 0) {
       for (int core_col = 0; core_col < h.core_cols(); core_col++) {
@@ -738,11 +655,11 @@ void saturation_caps(Harness& h) {
                                            : "no BUSY event had its cap in beat " + std::to_string(beat) + " of a record");
   }
   h.check(column_total(h, kCounterTruncated) > 0, "the model counts no TRUNCATED hit");
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
+  h.set_bc_hook(nullptr);
   h.run_bcs(kPeriod + 24);
   h.write("MON_CTRL", 0);
   h.wait_commands();
-  conclude_toa(h, &watch);
+  conclude_toa(h);
 }
 
 // ---------------------------------------------------------------------------
@@ -753,8 +670,6 @@ void tag_timeout_records(Harness& h) {
   toa_setup(h, kDirectedLatency, kLanesFour);
   write_registers(h, {{"TAG_TIMEOUT", kTimeout}});
   h.commands().set_auto_reads(false);
-  SlotRowWatch watch(h);
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
 
   // Regions of 16, 5 and 1 hits (four, two and one beats); half the tags read, half left to time out
   uint64_t expected_timeout = 0;
@@ -790,7 +705,7 @@ void tag_timeout_records(Harness& h) {
               std::to_string(expected_timeout) + " were placed in the tags left to time out");
   expect_register(h, "TAG_TIMEOUTS", timed_out_tags);
   h.check(h.scoreboard().events_compared() == 4, "expected the four read tags as events");
-  conclude_toa(h, &watch);
+  conclude_toa(h);
 }
 
 // ---------------------------------------------------------------------------
@@ -838,8 +753,6 @@ void matrix_reset_mid_record(Harness& h) {
   constexpr int kLatency = kLatencyMin;
   toa_setup(h, kLatency, kLanesFour);
   h.commands().set_read_delay(0);
-  SlotRowWatch watch(h);
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
 
   // The reset starts 7 clk_480 cycles later in each round, across the drain of the four-beat records
   int cut_events = 0;
@@ -897,15 +810,13 @@ void matrix_reset_mid_record(Harness& h) {
   }
   h.progress(std::to_string(cut_events) + " of 36 events lost records to the reset");
   h.check(cut_events > 0, "no reset cut an event");
-  conclude_toa(h, &watch);
+  conclude_toa(h);
 }
 
 void periphery_reset_mid_record(Harness& h) {
   constexpr int kLatency = kLatencyMin;
   toa_setup(h, kLatency, kLanesFour);
   h.commands().set_read_delay(0);
-  SlotRowWatch watch(h);
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
   const int reset_latency = h.registers().by_name("LATENCY").reset_value();
 
   for (int index = 0; index < 6; index++) {
@@ -947,7 +858,7 @@ void periphery_reset_mid_record(Harness& h) {
     h.wait_commands();
     h.run_bcs(kLatency + kTriggerDelayK + 4);
   }
-  conclude_toa(h, &watch);
+  conclude_toa(h);
 }
 
 // ---------------------------------------------------------------------------
@@ -957,11 +868,10 @@ void slot_pool_full(Harness& h) {
   constexpr int kLatency = 100;
   toa_setup(h, kLatency, kLanesFour);
   h.commands().set_read_delay(20);
-  SlotRowWatch watch(h);
+  SlotRowWatch& watch = h.slot_rows();
 
   // Regions 0 to 3 hit in all 16 pixels every other BC, region 4 in 5 pixels every BC; a tenth of them triggered
-  h.set_bc_hook([&h, &watch](int64_t bc) {
-    watch.sample();
+  h.set_bc_hook([&h](int64_t bc) {
     int64_t window = bc + 6;
     if (window % 2 == 0) {
       for (int core_col = 0; core_col < h.core_cols(); core_col++) {
@@ -979,12 +889,12 @@ void slot_pool_full(Harness& h) {
     if (window % 20 == 0) h.commands().trigger_at(window + kLatency, -1);
   });
   run_traffic(h, 1200);
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
+  h.set_bc_hook(nullptr);
   h.check(watch.most() == h.num_slot_rows(), "slot-row fill: no region filled its pool of " +
                                                  std::to_string(h.num_slot_rows()) + " rows");
   h.check(watch.full_samples() > 0, "slot-row fill: the pool was never seen full");
   h.check(column_total(h, kCounterBufferFull) > 0, "the model counts no BUFFER_FULL hit");
-  conclude_toa(h, &watch);
+  conclude_toa(h);
 }
 
 // ---------------------------------------------------------------------------
@@ -1002,8 +912,7 @@ void stream_with_toa(Harness& h, int frame_code) {
   h.write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
   h.wait_commands();
   send_bcr(h, latency);
-  SlotRowWatch watch(h);
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
+  SlotRowWatch& watch = h.slot_rows();
   h.write("STREAM_CTRL", 1);
   h.wait_commands();
   h.progress("streaming with frames of " + std::to_string(frame_length(frame_code)) + " BCs");
@@ -1023,8 +932,7 @@ void stream_with_toa(Harness& h, int frame_code) {
   h.stop_clusters();
   h.run_bcs(64);
   std::map<int, Phases> placed_by_bcid;
-  h.set_bc_hook([&h, &watch, &placed_by_bcid](int64_t bc) {
-    watch.sample();
+  h.set_bc_hook([&h, &placed_by_bcid](int64_t bc) {
     int64_t window = bc + 6;
     if (window % 24 != 0) return;
     for (int region : {3, 10}) {
@@ -1037,12 +945,12 @@ void stream_with_toa(Harness& h, int frame_code) {
     }
   });
   run_traffic(h, 400);
-  h.set_bc_hook([&watch](int64_t) { watch.sample(); });
+  h.set_bc_hook(nullptr);
   h.write("STREAM_CTRL", 0);
   h.wait_commands();
   h.run_bcs(kFrameLengthMax + 4);
   h.check(watch.most() >= kBeatsMax, "slot-row fill: no region held four slot rows in streaming mode");
-  conclude_toa(h, &watch);
+  conclude_toa(h);
 
   // Each placed hit once, in the frame of its window at its offset, with its phase
   int frames = 0;
@@ -1080,12 +988,11 @@ void stream_with_toa(Harness& h, int frame_code) {
 
 class ToaStress {
  public:
-  ToaStress(Harness& h, uint64_t seed) : h_(h), random_(seed), watch_(h) {}
+  ToaStress(Harness& h, uint64_t seed) : h_(h), random_(seed) {}
 
   void run() {
     latency_ = pick(32, 120);
     toa_setup(h_, latency_, pick(0, 3));
-    h_.set_bc_hook([this](int64_t) { watch_.sample(); });
     h_.progress("latency " + std::to_string(latency_));
     int matrix_step = pick(2, kSteps - 2);
     int periphery_step = pick(2, kSteps - 2);
@@ -1096,12 +1003,12 @@ class ToaStress {
       if (step == periphery_step) action = 7;
       act(action);
     }
-    h_.set_bc_hook([this](int64_t) { watch_.sample(); });
+    h_.set_bc_hook(nullptr);
     h_.stop_clusters();
     h_.commands().set_trigger_rate(0.0);
     h_.write("MON_CTRL", 0);
     h_.wait_commands();
-    conclude_toa(h_, &watch_);
+    conclude_toa(h_);
   }
 
  private:
@@ -1141,9 +1048,7 @@ class ToaStress {
         int64_t last = h_.bc() + bcs;
         say("every pixel of alternate regions every " + std::to_string(period) + " BCs for " + std::to_string(bcs) + " BCs");
         Harness& h = h_;
-        SlotRowWatch& watch = watch_;
-        h.set_bc_hook([&h, &watch, period, last](int64_t bc) {
-          watch.sample();
+        h.set_bc_hook([&h, period, last](int64_t bc) {
           int64_t window = bc + 6;
           if (window % period != 0 || window >= last) return;
           for (int core_col = 0; core_col < h.core_cols(); core_col++) {
@@ -1157,7 +1062,7 @@ class ToaStress {
         });
         h.commands().set_trigger_rate(pick(100, 600) / 1000.0);
         run_traffic(h, bcs + 6);
-        h.set_bc_hook([&watch](int64_t) { watch.sample(); });
+        h.set_bc_hook(nullptr);
         h.commands().set_trigger_rate(0.02);
         return;
       }
@@ -1221,7 +1126,6 @@ class ToaStress {
 
   Harness& h_;
   std::mt19937_64 random_;
-  SlotRowWatch watch_;
   int latency_ = 100;
 };
 
