@@ -34,6 +34,7 @@ constexpr int kFrameLengthMax = 64;
 constexpr int64_t kWatchdogEdges = 50000;
 constexpr int64_t kLongWatchdogEdges = 200000;
 constexpr int kMismatchesShown = 5;
+constexpr int kWindowLagBcs = 3;
 
 // Digital injection pixel configuration: trim 16, with and without injection enable
 constexpr uint8_t kConfigInject = 0x82;
@@ -862,6 +863,58 @@ void periphery_reset_mid_record(Harness& h) {
 }
 
 // ---------------------------------------------------------------------------
+// TOT_CTRL copy of the matrix at a periphery reset
+
+// Five hits take two slot rows with ToA on and one with the reset value of TOT_CTRL, so the slot-row fill
+// shows which value a staging row took. In each round a row of region 0 is allocated in the BC before the
+// fall of rst_480_ni and a row of region 1 in the BC of the fall, which must take the reset value. The
+// harness compares the fill of every region with the model in every BC, and the round checks the model.
+void periphery_reset_tot_ctrl(Harness& h) {
+  constexpr int kHits = 5;
+  constexpr int kFallAheadBcs = 12;
+  constexpr int kResetBcs = 3;
+  constexpr int kRegionBefore = 0;
+  constexpr int kRegionAt = 1;
+  toa_setup(h, kLatencyMin, kLanesFour);
+  const int rows_with_toa = (kHits * 2 + kSlotsPerRow - 1) / kSlotsPerRow;
+  const int rows_reset_value = (kHits + kSlotsPerRow - 1) / kSlotsPerRow;
+
+  for (int phase = 0; phase < kEdgesPerBc; phase++) {
+    std::string what = "fall in phase " + std::to_string(phase);
+
+    // The fall in phase j of BC n is first sampled at clk_480 edge 12 n + j + 1
+    int64_t fall_bc = h.bc() + kFallAheadBcs;
+    int64_t from = kEdgesPerBc * fall_bc + phase + 1;
+    int64_t to = from + kEdgesPerBc * kResetBcs;
+
+    // A row allocated in BC t holds the leading edges of window t - 3, each a pulse inside its window
+    for (int pixel = 0; pixel < kHits; pixel++) {
+      h.hit(region_pixel_col(0, kRegionBefore, pixel), region_pixel_row(kRegionBefore, pixel), fall_bc - 1 - kWindowLagBcs, 0);
+      h.hit(region_pixel_col(0, kRegionAt, pixel), region_pixel_row(kRegionAt, pixel), fall_bc - kWindowLagBcs, 0);
+    }
+    h.periphery_reset(from, to);
+    h.progress(what + ": periphery reset from edge " + std::to_string(from) + " (BC " + std::to_string(fall_bc) +
+               ") to edge " + std::to_string(to));
+
+    // Each row leaves staging in the BC after its allocation, and the matrix runs BC n + 1 as usual
+    run_to_bc(h, fall_bc + 4);
+    int before = h.model().slot_rows_shown(0, kRegionBefore, fall_bc + 1);
+    int at = h.model().slot_rows_shown(0, kRegionAt, fall_bc + 2);
+    h.check(before == rows_with_toa, what + ": the model holds " + std::to_string(before) +
+                                         " slot rows for the row allocated before the fall, expected " +
+                                         std::to_string(rows_with_toa));
+    h.check(at == rows_reset_value, what + ": the model holds " + std::to_string(at) +
+                                        " slot rows for the row allocated in the BC of the fall, expected " +
+                                        std::to_string(rows_reset_value));
+
+    // Lock again, then ToA on and the short latency for the next round
+    relock_after_reset(h, to);
+    write_registers(h, {{"TOT_CTRL", tot_ctrl(h, kTotLinear, true)}, {"LATENCY", kLatencyMin}});
+  }
+  conclude_toa(h);
+}
+
+// ---------------------------------------------------------------------------
 // The slot pool run full by four-row entries
 
 void slot_pool_full(Harness& h) {
@@ -1152,6 +1205,7 @@ std::vector<Scenario> toa_scenarios() {
     list.push_back({"toa_random_" + std::to_string(seed), "toa", [seed](Harness& h) { ToaStress(h, seed).run(); },
                     kLongWatchdogEdges});
   }
+  list.push_back({"toa_periphery_reset_tot_ctrl", "toa", periphery_reset_tot_ctrl, kWatchdogEdges});
   return list;
 }
 
