@@ -78,6 +78,20 @@ def main():
         if not re.search(r"^statistics: \d+ passed, 0 failed$", text, re.M) or re.search(r"^=== .*: FAIL", text, re.M):
             print(f"{path}: the run did not pass")
             failed += 1
+            continue
+
+        # Every column counter must have been read back at the end and found equal to the model
+        result = re.search(r"^RESULT (.*)$", text, re.M)
+        fields = dict(item.split("=", 1) for item in result.group(1).split() if "=" in item) if result else {}
+        expected = fields.get("counters_expected", "0")
+        if fields.get("counters") == "registers":
+            print(f"{path}: column counters read back as registers and compared in the run")
+        elif expected == "0" or fields.get("counters_seen") != expected or fields.get("counters_equal") != expected:
+            print(f"{path}: {fields.get('counters_equal', 'no')} of {expected} column counters read back and equal "
+                  f"to the model")
+            failed += 1
+        else:
+            print(f"{path}: {expected} of {expected} column counters read back as monitor words and equal to the model")
 
     # Read every seed's chip events, and the model's of the same seed when it ran
     chip_all = []

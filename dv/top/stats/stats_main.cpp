@@ -162,9 +162,9 @@ class Observer {
 
     if (measure_slot_rows_) sample_slot_rows();
 
-    // Keep the latest value of every fill-histogram bin, and in streaming runs of every column counter
+    // Keep the latest value of every fill-histogram bin and of every column counter
     for (const auto& word : h_.stream().service_words()) {
-      if (frames_ && word.kind == harness::kServiceMonitorWord && word.index < harness::kMonitorHistogramBase) {
+      if (word.kind == harness::kServiceMonitorWord && word.index < harness::kMonitorHistogramBase) {
         counter_words_[word.index] = word.value;
       }
       if (word.kind != harness::kServiceMonitorWord || word.index < harness::kMonitorHistogramBase) continue;
@@ -228,6 +228,7 @@ class Observer {
   double slot_rows_mean() const { return slot_samples_ ? static_cast<double>(slot_rows_sum_) / slot_samples_ : 0.0; }
   const std::string& slot_error() const { return slot_error_; }
   const std::map<int, uint32_t>& counter_words() const { return counter_words_; }
+  void clear_counter_words() { counter_words_.clear(); }
   const std::vector<int64_t>& frame_latencies() const { return frame_latencies_; }
   int64_t frame_events() const { return frame_events_; }
   int64_t frame_hits() const { return frame_hits_; }
@@ -352,6 +353,50 @@ void run_traffic(Harness& h, int64_t bcs, const std::string& what) {
 
 const char* mode_name(int mode) { return mode == harness::kTotDualSlope ? "dual_slope" : "linear"; }
 
+struct CounterReadback {
+  int seen = 0;
+  int equal = 0;
+  int expected = 0;
+};
+
+// Send one full cycle of monitor words once the counters stand still, and compare the last word of every
+// column counter with the model's own counter. Each word is also compared with the model by the scoreboard.
+CounterReadback read_counters_by_monitor(Harness& h, Observer& observer) {
+  observer.clear_counter_words();
+  h.write("MON_CTRL", 1);
+  h.wait_commands();
+  int64_t monitor_cycle = int64_t{h.core_cols()} * harness::kCountersPerColumn + h.num_entries() + 1;
+  h.run_bcs(monitor_cycle + kMonitorMarginBcs);
+  h.write("MON_CTRL", 0);
+  h.wait_commands();
+  h.run_until([&h] { return h.scoreboard().settled(h.stream()); }, 4000, "the last monitor words");
+
+  CounterReadback readback;
+  readback.expected = h.core_cols() * harness::kCountersPerColumn;
+  const std::map<int, uint32_t>& words = observer.counter_words();
+  std::vector<uint64_t> chip_totals(harness::kCountersPerColumn, 0);
+  for (int counter = 0; counter < harness::kCountersPerColumn; counter++) {
+    for (int col = 0; col < h.core_cols(); col++) {
+      uint64_t expected = h.model().column_counter(col, counter);
+      auto word = words.find(col * 8 + counter);
+      if (!h.check(word != words.end(), "no monitor word of column " + std::to_string(col) + " counter " +
+                                            std::to_string(counter) + " arrived at the end of the run")) {
+        continue;
+      }
+      readback.seen++;
+      chip_totals[static_cast<size_t>(counter)] += word->second;
+      if (h.check(word->second == expected, "column " + std::to_string(col) + " counter " + std::to_string(counter) +
+                                                 " sent " + std::to_string(word->second) + ", the model holds " +
+                                                 std::to_string(expected))) {
+        readback.equal++;
+      }
+    }
+  }
+  h.progress("column counters of the chip: " + stats::counter_list(chip_totals));
+  h.progress("column counters of the model: " + stats::counter_list(stats::column_totals(h.model(), h.core_cols())));
+  return readback;
+}
+
 // ToT mode, knee and ToA enable, written only when they differ from the reset value
 void write_tot_ctrl(Harness& h, const Point& point) {
   if (point.tot_mode == harness::kTotLinear && !point.toa) return;
@@ -410,16 +455,15 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
 
   // Drain, then compare every counter with the model
   h.write("MON_CTRL", 0);
+  CounterReadback readback;
   if (point.counters) {
     h.drain(int64_t{20} * point.latency + 20000);
     h.check_counters();
   } else {
-    // On a large matrix only wait for the reads, as reading every column's counters takes thousands of BCs
-    h.commands().set_trigger_rate(0.0);
-    h.stop_clusters();
-    h.run_until([&h] { return h.commands().idle() && h.commands().reads().empty() && h.scoreboard().settled(h.stream()); },
-                int64_t{20} * point.latency + 20000, "every host read to be answered");
-    h.progress("column counters not read back on this size");
+    // On a large matrix the counters come back as one cycle of monitor words, as register reads of every
+    // column's counters take thousands of BCs
+    h.drain(int64_t{20} * point.latency + 20000);
+    readback = read_counters_by_monitor(h, observer);
   }
   int64_t refused = h.read("TRIG_REFUSED");
   h.check(refused == 0, "TRIG_REFUSED reads " + std::to_string(refused) + " at the end of the run");
@@ -488,12 +532,13 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   // One line for the table
   std::printf("RESULT latency=%d rate_khz=%.0f tot=%s toa=%d efficiency=%.5f delivered=%" PRId64 " triggered=%" PRId64
               " events=%" PRId64 " p50_ns=%.0f p99_ns=%.0f loaded_p99_ns=%.0f pending_tags_max=%d fill_mean=%.3f"
-              " fill_predicted=%.3f fill_tv=%.4f slot_rows_mean=%.3f slot_rows_most=%d bcs=%" PRId64 " errors=%d\n",
+              " fill_predicted=%.3f fill_tv=%.4f slot_rows_mean=%.3f slot_rows_most=%d counters=%s counters_seen=%d"
+              " counters_equal=%d counters_expected=%d bcs=%" PRId64 " errors=%d\n",
               point.latency, point.rate_khz, mode_name(point.tot_mode), point.toa ? 1 : 0, metrics.efficiency,
               metrics.delivered_hits, metrics.triggered_edges, metrics.events, metrics.latency_p50_ns, metrics.latency_p99_ns,
               stats::percentile(chip_latencies, 0.99) * kNsPerEdge, observer.chip_tags_max(), fill.measured_mean,
-              fill.predicted_mean, fill.total_variation, observer.slot_rows_mean(), observer.slot_rows_most(), h.bc(),
-              h.errors());
+              fill.predicted_mean, fill.total_variation, observer.slot_rows_mean(), observer.slot_rows_most(),
+              point.counters ? "registers" : "monitor", readback.seen, readback.equal, readback.expected, h.bc(), h.errors());
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
   stats::print_speed(name, h.bc(), seconds);
   return h.finish();
@@ -549,41 +594,10 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
               int64_t{20} * point.latency + 20000, "every frame event");
   h.run_bcs(point.latency + harness::kTriggerDelayK + 32);
 
-  // Send one full cycle of monitor words, each compared with the model by the scoreboard, and keep the counters
-  h.write("MON_CTRL", 1);
-  h.wait_commands();
-  int64_t monitor_cycle = int64_t{h.core_cols()} * harness::kCountersPerColumn + h.num_entries() + 1;
-  h.run_bcs(monitor_cycle + kMonitorMarginBcs);
-  h.write("MON_CTRL", 0);
-  h.wait_commands();
-  h.run_until([&h] { return h.scoreboard().settled(h.stream()); }, 4000, "the last monitor words");
+  // Send one full cycle of monitor words and compare every column counter with the model
+  CounterReadback readback = read_counters_by_monitor(h, observer);
   int64_t refused = h.read("TRIG_REFUSED");
   int64_t ignored = h.read("TRIG_IGNORED");
-
-  // Column counters as sent, against the model's own
-  const std::map<int, uint32_t>& words = observer.counter_words();
-  int counters_seen = 0;
-  int counters_equal = 0;
-  std::vector<uint64_t> chip_totals(harness::kCountersPerColumn, 0);
-  for (int counter = 0; counter < harness::kCountersPerColumn; counter++) {
-    for (int col = 0; col < h.core_cols(); col++) {
-      uint64_t expected = h.model().column_counter(col, counter);
-      auto word = words.find(col * 8 + counter);
-      if (!h.check(word != words.end(), "no monitor word of column " + std::to_string(col) + " counter " +
-                                            std::to_string(counter) + " arrived after the stream")) {
-        continue;
-      }
-      counters_seen++;
-      chip_totals[static_cast<size_t>(counter)] += word->second;
-      if (h.check(word->second == expected, "column " + std::to_string(col) + " counter " + std::to_string(counter) +
-                                                 " sent " + std::to_string(word->second) + ", the model holds " +
-                                                 std::to_string(expected))) {
-        counters_equal++;
-      }
-    }
-  }
-  h.progress("column counters of the chip: " + stats::counter_list(chip_totals));
-  h.progress("column counters of the model: " + stats::counter_list(stats::column_totals(h.model(), h.core_cols())));
 
   // Efficiency over every leading edge of the run, all of which lie in windows of the stream
   int64_t generated = h.model().leading_edges();
@@ -621,7 +635,7 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
               " counters_expected=%d trig_refused=%" PRId64 " pending_tags_max=%d traffic_bcs=%" PRId64 " bcs=%" PRId64
               " errors=%d\n",
               point.frame_bcs, point.latency, point.rate_khz, delivered, generated, efficiency, observer.frame_events(),
-              latencies.size(), p99_ns, counters_seen, counters_equal, h.core_cols() * harness::kCountersPerColumn,
+              latencies.size(), p99_ns, readback.seen, readback.equal, readback.expected,
               refused, observer.chip_tags_max(), point.bcs, h.bc(), errors);
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
   stats::print_speed(name, h.bc(), seconds);
