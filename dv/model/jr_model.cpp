@@ -676,6 +676,16 @@ int Model::hit_or(int64_t bc) const {
   return slot.first == bc ? slot.second : 0;
 }
 
+// A periphery reset holds the hit-OR lines low from the edge that first samples its fall until the BC in
+// which the lines of window e + 10, the first that the matrix records again, are driven
+int Model::hit_or_at(int64_t edge) const {
+  for (const Interval& reset : impl_->periph_resets) {
+    int64_t first_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetRecordWindow + timing::kHitOrDelayBcs;
+    if (edge >= reset.from && edge < timing::kEdgesPerBc * first_bc) return 0;
+  }
+  return hit_or(floor_div(edge, timing::kEdgesPerBc));
+}
+
 bool Model::locked() const { return impl_->decoder.locked; }
 
 bool Model::cal_strobe(int64_t edge) const {

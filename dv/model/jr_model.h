@@ -115,6 +115,7 @@ class Model {
   uint32_t fill_histogram(int bin) const;
   uint8_t pixel_config(int col, int row) const;
   int hit_or(int64_t bc) const;
+  int hit_or_at(int64_t edge) const;  // hit_or_o in cycle edge, low from a periphery reset to BC e + 16
   bool cal_strobe(int64_t edge) const;
   bool locked() const;
   int tags_pending() const;

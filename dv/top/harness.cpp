@@ -466,6 +466,16 @@ void Harness::monitor_outputs(int64_t edge) {
 
   // Busy, compared on every cycle once the model has run past it, in resets too
   if (options_.check_busy) busy_seen_.push_back({edge, static_cast<bool>(dut_->busy_o)});
+
+  // Hit-OR lines, also while the periphery is in reset
+  if (options_.check_hit_or && !(matrix_reset_active_ && !periphery_reset_active_)) {
+    int expected = model_->hit_or_at(edge);
+    if (dut_->hit_or_o != expected) {
+      char text[96];
+      std::snprintf(text, sizeof(text), "hit_or_o is 0x%x, expected 0x%x", dut_->hit_or_o, expected);
+      error(text);
+    }
+  }
   if (periphery_reset_active_ || matrix_reset_active_) return;
 
   // Calibration strobe, and analog injection into the front ends
@@ -480,16 +490,6 @@ void Harness::monitor_outputs(int64_t edge) {
     }
   }
   cal_strobe_previous_ = strobe;
-
-  // Hit-OR lines
-  if (options_.check_hit_or) {
-    int expected = model_->hit_or(edge / kEdgesPerBc);
-    if (dut_->hit_or_o != expected) {
-      char text[96];
-      std::snprintf(text, sizeof(text), "hit_or_o is 0x%x, expected 0x%x", dut_->hit_or_o, expected);
-      error(text);
-    }
-  }
 }
 
 // Report the first cycle of every run of cycles in which busy_o differs from the model

@@ -27,5 +27,6 @@ std::vector<Scenario> staggered_scenarios();
 std::vector<Scenario> full_matrix_scenarios();
 std::vector<Scenario> streaming_scenarios();
 std::vector<Scenario> toa_scenarios();
+std::vector<Scenario> periphery_reset_output_scenarios();
 
 }  // namespace harness

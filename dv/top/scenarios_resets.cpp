@@ -4,6 +4,7 @@
 #include <utility>
 #include <vector>
 
+#include "../model/jr_model.h"
 #include "scenario_helpers.h"
 #include "scenarios.h"
 
@@ -243,7 +244,92 @@ void matrix_reset_pulse_held_phases(Harness& h) {
   h.progress("held pulses through the matrix reset release:" + summary);
 }
 
+// Hit-OR enable, and nothing else, in every pixel
+void enable_hit_or_everywhere(Harness& h) {
+  constexpr uint8_t kHitOrEnable = 0x04;
+  h.write("PIXCFG_COL", h.registers().field("PIXCFG_COL", "all", 1));
+  h.write("PIXCFG_CTRL", 0);
+
+  // Bit n of a chain's stream ends at position 8 R - 1 - n, two steps per write, the same in every chain
+  int bits = 8 * h.pixel_rows();
+  for (int n = 0; n < bits; n += 2) {
+    uint16_t word = 0;
+    for (int step = 0; step < 2; step++) {
+      int position = bits - 1 - (n + step);
+      if ((kHitOrEnable >> (position % 8)) & 1) word |= static_cast<uint16_t>(0xFF << (8 * step));
+    }
+    h.write("PIXCFG_DATA", word);
+  }
+  h.wait_commands();
+  h.run_bcs(8);
+  h.check_pixel_config();
+}
+
+// Lone hits on a changing set of hit-OR lines in every window, through periphery resets of 2, 13 and 40
+// clk_480 cycles that fall in every phase of a BC. The harness compares hit_or_o with the model in every
+// cycle, in the resets too, so the lines must be low from the edge that first samples the fall and show
+// the hits again from the first window the matrix records after the reset.
+void hit_or_periphery_resets(Harness& h) {
+  constexpr int kResetLengths[] = {2, 13, 40};
+  constexpr int kFallAheadBcs = 16;
+  constexpr int kAfterBcs = 40;
+  setup(h, kShortLatency, kLanesFour);
+  enable_hit_or_everywhere(h);
+
+  // Window w hits the lines of the bits of (w mod 15) + 1, each in a 2 x 2 block of its own
+  int blocks = (h.pixel_cols() / 2) * (h.pixel_rows() / 2);
+  h.set_bc_hook([&h, blocks](int64_t bc) {
+    int64_t window = bc + 6;
+    int lines = static_cast<int>(window % 15) + 1;
+    int block = static_cast<int>(window % blocks);
+    int col = 2 * (block % (h.pixel_cols() / 2));
+    int row = 2 * (block / (h.pixel_cols() / 2));
+    for (int line = 0; line < 4; line++) {
+      if ((lines >> line) & 1) h.hit(col + (line & 1), row + (line >> 1), window, 0);
+    }
+  });
+  h.run_bcs(60);
+
+  // Count the BCs around each reset whose lines the reset holds low, and those driven before and after it
+  int rounds = 0;
+  int64_t held_low = 0;
+  int64_t driven = 0;
+  for (int length : kResetLengths) {
+    for (int phase = 0; phase < kEdgesPerBc; phase++) {
+      int errors = h.errors();
+      int64_t fall_bc = h.bc() + kFallAheadBcs;
+      int64_t from = kEdgesPerBc * fall_bc + phase + 1;
+      int64_t to = from + length;
+      h.periphery_reset(from, to);
+      h.run_edges(from + 1 - h.edge());
+      relock_after_reset(h, to);
+      h.wait_commands();
+      h.run_bcs(kAfterBcs);
+      for (int64_t bc = fall_bc - 4; bc < h.bc() - 1; bc++) {
+        int last_cycle = h.model().hit_or_at(kEdgesPerBc * bc + kEdgesPerBc - 1);
+        held_low += h.model().hit_or(bc) != 0 && last_cycle == 0;
+        driven += last_cycle != 0;
+      }
+      rounds++;
+      h.progress("periphery reset of " + std::to_string(length) + " cycles falling in phase " + std::to_string(phase) +
+                 (h.errors() == errors ? ": hit_or_o as the model" : ": " + std::to_string(h.errors() - errors) + " errors"));
+    }
+  }
+  h.set_bc_hook(nullptr);
+  h.progress(std::to_string(held_low) + " BCs with lines held low by a reset, " + std::to_string(driven) +
+             " BCs with lines driven around the resets");
+  h.check(rounds == 3 * kEdgesPerBc, "not every periphery reset was run");
+  h.check(held_low > 0 && driven > 0, "the resets held no hit-OR line low, or no line was driven around them");
+  conclude(h);
+}
+
 }  // namespace
+
+std::vector<Scenario> periphery_reset_output_scenarios() {
+  std::vector<Scenario> list;
+  list.push_back({"hit_or_periphery_resets", "resets", hit_or_periphery_resets, 50000});
+  return list;
+}
 
 std::vector<Scenario> reset_sweep_scenarios() {
   std::vector<Scenario> list;
