@@ -143,7 +143,7 @@ The review of time of arrival, by a reviewer who had no part in it, added DR-23 
      - Each entry keeps its stored layout (ToT stored, ToA stored), and every beat carries it with its beat index.
      - Top scenario ``toa_layout_writes_1_lane``, where the hits of windows away from the writes are also checked against their placed phases, with code 15 for rows stored without ToA; ``toa_every_pixel_one_bc`` (linear, binary and dual-slope with ToA, with and without ToT suppression).
    * - DR-26
-     - With ToA the slot pool, not the entry count, becomes the limit (about 0.30% of hit BCs against 0.16% for entries at the design point), and the loss falls on the largest entries. The fill histogram counts entries only, so nothing checks the sizing of the pool.
+     - With ToA the slot pool, not the entry count, becomes the limit (about 0.30% of hit BCs against 0.16% for entries at the design point), and the loss falls on the largest entries. The fill histogram counts entries only, so nothing checks the sizing of the pool. The compound-Poisson computation gives 3.6e-5 of the hits lost with 24 slot rows (2.3e-6 for the 24 entries alone), and the model alone counted 2.3e-5 of its hits as BUFFER_FULL (README, Slot pool sizing with ToA). The estimate's 0.16% is the Erlang loss of 24 entries at a mean occupancy of about 12.8 entries, where the cluster generator of the testbench gives 7.64 at the design point, and the loss falls steeply with the occupancy (1.2e-6 of hit BCs at 7.64). The estimate also counts hit BCs, while the computation and the model weight each lost entry by its hits.
      - minor
      - The pool is sized with a hit-weighted compound-Poisson computation, and the testbench reads the slot-row fill of every region from a checker signal and compares it.
-     - Top scenario ``toa_slot_pool_full`` (four-row and two-row entries fill the pool of 24 rows, BUFFER_FULL counts); the slot rows in use of every region are compared with the model in every BC of the ``toa`` suite. ``top-efficiency TOA=1`` compares the slot-row fill of the design point on the 2 x 96 slice with the computation and with the model, and ``slot-pool-table`` gives the computed loss (README, measured results).
+     - Top scenario ``toa_slot_pool_full`` (four-row and two-row entries fill the pool of 24 rows, BUFFER_FULL counts); the slot rows in use of every region are compared with the model in every BC of every top-level scenario. ``top-efficiency TOA=1`` compares the slot-row fill of the design point on the 2 x 96 slice with the computation and with the model, and ``slot-pool-table`` gives the computed loss (README, measured results).
