@@ -182,7 +182,7 @@ When the tag start time is a site, it also writes TAG_TIMEOUT = 300.
      - ``u_trig.u_table.u_start``, the highest set bit from 9 to 15 of the start time of the newest tag that waits for its read, after BC 700.
      - The start time moves 512 BCs or more into the past, so the tag times out before its read arrives, and the event and the TAG_TIMEOUTS counter differ from the model.
    * - every trigger register
-     - One random bit of each of the 18 triplicated registers and arrays of ``jr_trig`` that triggered mode uses, 40 BCs apart, in one copy only. The seven streaming registers of ``jr_trig`` are upset in a stream (`Streaming sites`_).
+     - One random bit of each of the 18 triplicated registers and arrays of ``jr_trig`` that triggered mode uses, and of the phase marks of the stream (``u_trig.u_stream.u_marks``), 40 BCs apart, in one copy only. The eight streaming registers of ``jr_trig`` are upset in a stream (`Streaming sites`_).
      - No negative control, because many of these bits are rewritten before they are read.
    * - timestamp
      - ``u_bx_timer.u_ts``, bit 4.
@@ -258,6 +258,9 @@ The test then clears STREAM_CTRL.enable, reads every frame out, and checks that 
      - Not run.
    * - tag rotation
      - ``u_trig.u_stream.u_frame``, the accepted bit, bit 0 of the running frame's tag and bit 0 of the last accepted tag.
+     - Not run.
+   * - phase marks
+     - ``u_trig.u_stream.u_marks``, one bit drawn from the seed.
      - Not run.
    * - tag table fields of a running frame
      - For the tag of a frame that took it two BCs before, one frame each: bit 2 of the trigger time (``u_trig.u_table.u_start``), bit 4 of the first BCID (``u_table.u_bcid``), bit 1 of the first timestamp (``u_table.u_first_ts``), the stream mark and bit 1 of the frame length code (``u_table.u_frame_info``).
@@ -477,6 +480,10 @@ The RTL reference of the upset runs was run by hand on the build of ``netlist-up
      - change seen (25 errors): the checker of ``jr_trig`` fires at the upset (``stream_latency_a`` and ``stream_window_step_a``), one more frame is made, so every later frame event carries the BCID and hits of the frame before the one that the model expects, and TRIG_ACCEPTED and EVENTS_SENT read one more than the model
    * - two copies of a running frame's length code
      - change seen (1 error): the frame event carries length code 3 where the model expects 2
+
+The phase marks were added to both one-copy runs after the runs above.
+On the RTL, seed 1, both pass with them: the default sites with 133 events equal to the model, ending at BC 6,209, and the streaming sites with 44 frame events and 900 hits, ending at BC 2,309.
+The netlist runs and the run lengths above were not repeated with them.
 
 Earlier runs
 ~~~~~~~~~~~~

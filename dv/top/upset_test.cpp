@@ -496,7 +496,8 @@ void sweep_trig(harness::Harness& h, const CopyIndex& index, uint32_t seed, int&
       "u_trig.u_bcast.u_block_valid", "u_trig.u_bcast.u_history",       "u_trig.u_bcast.u_since_reset",
       "u_trig.u_table.u_state",       "u_trig.u_table.u_start",         "u_trig.u_table.u_bcid",
       "u_trig.u_table.u_matrix_reset", "u_trig.u_queue.u_state",        "u_trig.u_queue.u_entries",
-      "u_trig.u_queue.u_settle",      "u_trig.u_queue.u_issue",         "u_trig.u_queue.u_bcast_read"};
+      "u_trig.u_queue.u_settle",      "u_trig.u_queue.u_issue",         "u_trig.u_queue.u_bcast_read",
+      "u_trig.u_stream.u_marks"};
   uint32_t random = seed * 2654435761u + 1;
   for (const char* name : kRegisters) {
     TmrBit target(h, index, name);
@@ -650,7 +651,8 @@ void stream_one_copy(harness::Harness& h, const CopyIndex& index, TmrBit& global
   TmrBit bcid(h, index, "u_trig.u_table.u_bcid");
   TmrBit first_ts(h, index, "u_trig.u_table.u_first_ts");
   TmrBit info(h, index, "u_trig.u_table.u_frame_info");
-  if (!all_found({&global, &force, &mode, &search, &choice, &frame, &start, &bcid, &first_ts, &info}, faults)) {
+  TmrBit marks(h, index, "u_trig.u_stream.u_marks");
+  if (!all_found({&global, &force, &mode, &search, &choice, &frame, &start, &bcid, &first_ts, &info, &marks}, faults)) {
     return;
   }
   if (!width_is(h, force, "u_stream.u_force", kForceBits, faults) ||
@@ -679,6 +681,8 @@ void stream_one_copy(harness::Harness& h, const CopyIndex& index, TmrBit& global
   uint32_t random = seed * 2654435761u + 7;
   random = random * 1664525u + 1013904223u;
   int search_bit = static_cast<int>((random >> 8) % static_cast<uint32_t>(kSearchBits));
+  random = random * 1664525u + 1013904223u;
+  int marks_bit = static_cast<int>((random >> 8) % static_cast<uint32_t>(marks.width()));
   struct MovingSite {
     TmrBit* target;
     const char* what;
@@ -693,6 +697,7 @@ void stream_one_copy(harness::Harness& h, const CopyIndex& index, TmrBit& global
       {&frame, "running frame, accepted", kFrameAcceptedBit},
       {&frame, "running frame, tag bit 0", kFrameTagLsb},
       {&frame, "running frame, last tag bit 0", kFrameLastTagLsb},
+      {&marks, "phase marks", marks_bit},
   };
   for (const MovingSite& site : moving) {
     upset_one_copy(h, *site.target, site.what, site.bit, faults);
