@@ -1079,7 +1079,7 @@ So every sample counted from the first capture at or after edge *a* up to BC *m*
 Hit-OR line *h* = 2 x (*r* mod 2) + (*c* mod 2) collects the pixels (*c*, *r*) whose hit-OR enable bit is set.
 ``hit_or_o[h]`` is high during the twelve clk_480 cycles of BC *w* + 6 when one of these pixels, unmasked, has a leading edge in window *w*, and when HITOR_MASK bit *h* is set.
 
-A periphery reset holds every hit-OR line low from the clk_480 edge that first samples the fall of ``rst_480_ni`` up to the end of BC *e* + 15, where clk_480 edge 12 *e* + *j* first samples the rise (`Resets`_).
+A periphery reset holds every hit-OR line low, from the clk_480 cycle that starts at the edge that first samples the fall of ``rst_480_ni`` to the last cycle of BC *e* + 15, where clk_480 edge 12 *e* + *j* first samples the rise (`Resets`_).
 A leading edge seen before the reset whose BC *w* + 6 falls in that time therefore gives no pulse.
 From BC *e* + 16 the lines follow the rule above again, starting with window *e* + 10, the first that the matrix records after the reset.
 The hit-OR enable bits survive a periphery reset with the rest of the pixel configuration, and HITOR_MASK returns to its reset value, which enables all four lines.
