@@ -32,9 +32,9 @@ Pixel and command inputs change with the falling edge of ``clk_480_i``, and the 
    * - scoreboard
      - Compares every event (all fields, STREAM, the frame length code and TOA_PRESENT included, and every hit with its ToT, ToA and window offset, in order) with the model, every register read and monitor word with the model, the order of events against the order of host reads, and the BCID against the BCR frames the host sent. Frame events answer no host read, and each must start at a BCID that is a multiple of its frame length. A watchdog fails the test when a predicted event, register read or monitor word has not arrived within a bound, and anything still predicted or unmatched at the end of the test is an error. Monitor words count as progress for the watchdog only while no event or register read is outstanding, so a hung event is not hidden by a running monitor.
    * - region check
-     - Reads ``chk_triggered_count`` of the bound checker of every region (the number of its entries and staging rows that hold a trigger tag) through the simulator's public access, made public by ``dv/top/region_check.vlt``. The instances are found by iterating the scopes of the design, and the check fails when any region holds a triggered entry, or when the signal is missing from any of the slice's regions. The ToA scenarios read ``chk_slot_rows_used`` (the slot rows in use at the start of the BC) the same way, once per BC, and take each region's core column and *q* from the generate indices of its scope.
+     - Reads ``chk_triggered_count`` of the bound checker of every region (the number of its entries and staging rows that hold a trigger tag) through the simulator's public access, made public by ``dv/top/region_check.vlt``. The instances are found by iterating the scopes of the design, and the check fails when any region holds a triggered entry, or when the signal is missing from any of the slice's regions. The harness reads ``chk_slot_rows_used`` (the slot rows in use) the same way at the start of every BC of every scenario, takes each region's core column and *q* from the generate indices of its scope, and compares it with the model's count for the BC before. That count is the one at the start of that BC, or 0 when a matrix reset was first sampled within it, because the reset clears the regions as ``rst_bx_ni`` falls.
    * - pin monitors
-     - Compare ``hit_or_o`` with the model at every edge, ``busy_o`` with the model in every clk_480 cycle (also while either domain is in reset), ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
+     - Compare ``hit_or_o`` with the model at every edge, also while the periphery is in reset but not during a matrix reset alone, ``busy_o`` with the model in every clk_480 cycle (also while either domain is in reset), ``cal_strobe_o`` with the CAL commands sent at every edge, ``pix_trim_o`` and ``pix_inj_en_o`` with the model's pixel configuration, and check that the lanes send zeros while the periphery is in reset.
 
 At the end of a test, triggers and clusters stop, every host read is answered, and the untriggered hits expire.
 The test then reads the status registers and every per-column counter through MON_SEL and MON_DATA, and compares each with the model.
@@ -195,6 +195,9 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``periphery_reset_release_phases``
      - resets
      - Twelve periphery resets of 44 clk_480 cycles under 20 kHz clusters, one from each clk_480 phase, so they end in every phase. After each, the host locks again, reads STREAM_CTRL, sets L = 16, sends a BC reset and triggers six BCs five apart, each with a hit, and at least five of their events must reach the host and equal the model.
+   * - ``hit_or_periphery_resets``
+     - resets
+     - Hit-OR enable in every pixel, and lone hits in every window on the lines of the bits of (*w* mod 15) + 1, each in a 2 x 2 block of its own. 36 periphery resets of 2, 13 and 40 clk_480 cycles, whose fall lies in each phase of a BC, each followed by lock. ``hit_or_o`` must equal the model in every cycle, in the resets too, so the lines must be low from the edge that first samples the fall up to BC *e* + 16 and follow the hits again from then on. Some BC must have lines that the reset holds low, and lines must be driven around the resets.
    * - ``whole_matrix_bc_1_lane``, ``_4_lanes``
      - matrix
      - Every pixel of the slice hit in one triggered BC, then eight lone hits on later triggers while the big event drains. Each trigger gives one owner event, and the whole-matrix event holds every pixel.
@@ -274,8 +277,7 @@ Time of arrival
 
 The ``toa`` suite runs on the 2 x 8 slice in the same build, as part of the CI run.
 Every scenario sets TOT_CTRL.toa after the reset unless the table says otherwise, and compares every event, with TOA_PRESENT and the ToA of every hit, every register read, monitor word, counter and cycle of ``busy_o`` with the model, as the other suites do.
-All scenarios but ``toa_digital_phases`` also compare the slot rows in use of every region, read from ``chk_slot_rows_used`` once per BC, with the model's count at the start of the same BC, and check at the end that no region holds a slot row.
-A matrix reset clears the regions as ``rst_bx_ni`` falls, inside a BC, so the BCs of a matrix reset and the two after it are left out of that comparison.
+Like every scenario, they compare the slot rows in use of every region with the model in every BC (region check), and the ToA scenarios also check at the end that no region holds a slot row.
 The checks that the table names are made from the stimulus and the specification alone, besides the comparison with the model.
 Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA must be *j*, or 15 when its row was allocated with TOT_CTRL.toa clear and the event carries TOA_PRESENT.
 
@@ -307,6 +309,8 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
      - Streaming with ToA at each frame length, L = 16 + 8 code: clusters at 20 kHz per pixel with ToA cleared for 150 BCs in the middle, then all 16 pixels of two regions every 24 BCs. Some frame event must carry TOA_PRESENT, some region must hold four slot rows or more, and every placed hit must come once, in the frame event of its window at its window offset, with its phase.
    * - ``toa_random_7``, ``_19``, ``_31``
      - Twelve random steps on a fixed seed each, with ToA on from the start: clusters at 10 to 95 kHz, bursts of full regions every two to six BCs with up to 60% of BCs triggered, TOT_CTRL and ENC_CTRL writes (ToA on in four of five), LANES, SIZE_CAP and watermarks, SERVICE_RATIO with monitor words, and one matrix reset and one periphery reset alone at random steps, after which ToA is written on again.
+   * - ``toa_periphery_reset_tot_ctrl``
+     - L = 16 and twelve periphery resets of three BCs, whose fall lies in each clk_480 phase of a BC *n* in turn. Five pixels of region 0 are hit in window *n* - 4 and five of region 1 in window *n* - 3, with pulses inside their windows, so their rows are allocated in BCs *n* - 1 and *n*. The first row stores ToA and takes two slot rows. The second takes the reset value of TOT_CTRL from the matrix copy cleared in the BC of the fall, stores no ToA and takes one slot row. The model must hold these counts, and the fill of every region must equal the model in every BC. After each reset the host locks again and writes ToA on and L = 16.
 
 All 16 scenarios pass with seeds 1 and 2 (``make -f dv/top/top.mk top-suite SUITE=toa SEED=1``, and ``SEED=2``).
 Four of the checks were seen to fail once, each with a wrong expected value planted in a scratch copy of ``dv/top/scenarios_toa.cpp``: the fine phase of the injections, the records that a BUSY event keeps within the cap, the stored layout of the rows in ``toa_layout_writes_1_lane``, and the slot-row fill against the model.
@@ -396,6 +400,10 @@ Each cover point is reached by the scenarios named beside it, and the scenario f
      - ``matrix_reset_pulse_held_phases``
    * - a periphery reset released at each clk_480 phase, and events after it
      - ``periphery_reset_release_phases``
+   * - hit-OR lines held low by a periphery reset that falls in each clk_480 phase, and driven again after it
+     - ``hit_or_periphery_resets``
+   * - a staging row allocated in the BC in which ``rst_480_ni`` falls, with the reset value of TOT_CTRL
+     - ``toa_periphery_reset_tot_ctrl``
    * - frame events of 8, 16, 32 and 64 BCs on 1, 2 and 4 lanes
      - ``stream_frame*_*lane*``
    * - hits in the last window of a frame at L = 16, and regions empty after every frame
