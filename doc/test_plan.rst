@@ -312,7 +312,8 @@ Where a hit is placed by the harness at clk_480 phase *j* of its window, its ToA
    * - ``toa_periphery_reset_tot_ctrl``
      - L = 16 and twelve periphery resets of three BCs, whose fall lies in each clk_480 phase of a BC *n* in turn. Five pixels of region 0 are hit in window *n* - 4 and five of region 1 in window *n* - 3, with pulses inside their windows, so their rows are allocated in BCs *n* - 1 and *n*. The first row stores ToA and takes two slot rows. The second takes the reset value of TOT_CTRL from the matrix copy cleared in the BC of the fall, stores no ToA and takes one slot row. The model must hold these counts, and the fill of every region must equal the model in every BC. After each reset the host locks again and writes ToA on and L = 16.
 
-All 16 scenarios pass with seeds 1 and 2 (``make -f dv/top/top.mk top-suite SUITE=toa SEED=1``, and ``SEED=2``).
+The first 16 scenarios passed with seeds 1 and 2 when the suite was added (``make -f dv/top/top.mk top-suite SUITE=toa SEED=1``, and ``SEED=2``).
+All 17 pass with seed 1 since the slot-row fill is compared in every BC, and ``toa_periphery_reset_tot_ctrl`` also with seed 2.
 Four of the checks were seen to fail once, each with a wrong expected value planted in a scratch copy of ``dv/top/scenarios_toa.cpp``: the fine phase of the injections, the records that a BUSY event keeps within the cap, the stored layout of the rows in ``toa_layout_writes_1_lane``, and the slot-row fill against the model.
 
 Reset sweeps
