@@ -3,7 +3,7 @@
 # make -f dv/top/top.mk top-efficiency        design point on the 2 x 96 slice on EFFICIENCY_SEEDS side by side, with
 #                                             the fill histograms of entries and slot rows (TOA=1: ToA on)
 # make -f dv/top/top.mk top-efficiency-table  latency and rate table on the 2 x 96 slice
-# make -f dv/top/top.mk top-full              design point on the full 50 x 96 matrix, without counter reads
+# make -f dv/top/top.mk top-full              design point on the full 50 x 96 matrix, counters read back as monitor words
 # make -f dv/top/top.mk top-full-latency      read-to-last-block percentile over FULL_SEEDS run side by side
 # make -f dv/top/top.mk model-stats           reference model alone at the design point (MODEL_SIZE=50x96)
 # make -f dv/top/top.mk slot-pool-table       slot pool loss with ToA from the hits per entry of the model alone
