@@ -16,5 +16,6 @@ rtl/sva/jr_fifo_chk.sv
 rtl/sva/jr_ram_1r1w_chk.sv
 rtl/sva/jr_enc_chk.sv
 rtl/sva/jr_enc_pack_chk.sv
+rtl/sva/jr_enc_cluster_chk.sv
 rtl/sva/jr_evb_chk.sv
 dv/unit/evb/tb_evb.sv
