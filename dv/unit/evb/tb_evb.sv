@@ -228,6 +228,9 @@ module tb_evb #(
   int unsigned cluster_flips_after_take;
   int unsigned column_last_records[2];
   int unsigned column_last_in_cluster;
+  int unsigned cluster_hits_lost;
+  int unsigned cluster_truncated_events;
+  int unsigned wide_loss_reports;
 
   // Knobs
   int unsigned stall_percent;
@@ -714,23 +717,26 @@ module tb_evb #(
       fail($sformatf("tag %0d: event end MATRIX_RESET %0d", expected.tag, trailer[41]));
     end
 
-    // A clustered event sends runs instead of region records. This bench runs clustered events
-    // only without BUSY, so they keep every hit and need no cap.
+    // A clustered event sends runs, which this bench does not decode. Its end counts every hit
+    // sent, and the hits of the items that the size cap drops under BUSY are reported TRUNCATED.
     if (expected.clustered) begin
       clustered_events++;
-      if (busy_flag) begin
-        fail($sformatf("tag %0d: clustered event with BUSY", expected.tag));
-      end else if (!closed && ((trailer[31:16] != expected.hits()) || trailer[40])) begin
+      if (closed) begin
+        events_closed++;
+      end else if ((trailer[31:16] > expected.hits()) ||
+                   (trailer[40] != (trailer[31:16] < expected.hits())) ||
+                   (!busy_flag && trailer[40])) begin
         fail($sformatf(
-             "tag %0d: clustered event end with %0d hits and TRUNCATED %0d, expected %0d hits",
+             "tag %0d: clustered event end with %0d hits, TRUNCATED %0d and BUSY %0d, %0d hits taken",
              expected.tag,
              trailer[31:16],
              trailer[40],
+             busy_flag,
              expected.hits()
              ));
-      end
-      if (closed) begin
-        events_closed++;
+      end else begin
+        cluster_hits_lost += expected.hits() - trailer[31:16];
+        cluster_truncated_events += trailer[40];
       end
       previous_event_frame = 1'b0;
       return;
@@ -1098,6 +1104,7 @@ module tb_evb #(
           fail($sformatf("loss report column %0d cause %0d", loss_column, loss_cause));
         end else begin
           loss_seen[loss_column][loss_cause==LOSS_TRUNCATED] += int'(loss_count);
+          wide_loss_reports += loss_count > RegionPixels;
         end
       end
 
@@ -1505,9 +1512,19 @@ module tb_evb #(
     wait_drained();
   endtask
 
+  // The hits that clustered events lost to the cap are known only in sum over the columns
   task automatic check_losses(string step);
+    int unsigned truncated_seen;
+    int unsigned truncated_expected;
+    truncated_seen = 0;
+    truncated_expected = cluster_hits_lost;
     for (int column = 0; column < int'(NUM_CORE_COLS); column++) begin
+      truncated_seen += loss_seen[column][1];
+      truncated_expected += loss_expected[column][1];
       for (int cause = 0; cause < 2; cause++) begin
+        if ((cluster_hits_lost != 0) && (cause == 1)) begin
+          continue;
+        end
         if (loss_seen[column][cause] != loss_expected[column][cause]) begin
           fail($sformatf(
                "%s: column %0d %s hits %0d, expected %0d",
@@ -1520,10 +1537,20 @@ module tb_evb #(
         end
       end
     end
+    if (truncated_seen != truncated_expected) begin
+      fail($sformatf(
+           "%s: TRUNCATED hits %0d, expected %0d with %0d of clustered events",
+           step,
+           truncated_seen,
+           truncated_expected,
+           cluster_hits_lost
+           ));
+    end
     $display("[tb_evb] %s: loss counts checked", step);
   endtask
 
   task automatic clear_losses();
+    cluster_hits_lost = 0;
     foreach (loss_seen[column, cause]) begin
       loss_seen[column][cause] = 0;
       loss_expected[column][cause] = 0;
@@ -1790,6 +1817,40 @@ module tb_evb #(
     fill_percent = 40;
     check_losses("column last records");
 
+    $display("[tb_evb] clustered events cut by the size cap while busy, tall clusters among them");
+    clear_losses();
+    @(negedge clk_480);
+    cfg.cluster = 1'b1;
+    busy_random = 1'b1;
+    out_percent = 40;
+    for (int cap = 1; cap <= 4; cap++) begin
+      cfg.size_cap = SizeCapWidth'(cap);
+      for (int trial = 0; trial < 10; trial++) begin
+        while ((read_queue.size() > 6) || (free_tags() == 0)) begin
+          @(posedge clk_480);
+        end
+        read = new_read(1, 0);
+        for (int column = $urandom_range(0, 2); column < int'(NUM_CORE_COLS); column += 3) begin
+          int unsigned first;
+          first = 2 * $urandom_range(0, 4);
+          for (int region = 0; region < 24; region++) begin
+            read.regions.push_back(new_region(column, first + region));
+            read.regions[$].hitmap = '1;
+          end
+        end
+        read_queue.push_back(read);
+      end
+      run_random(60);
+    end
+    busy_random = 1'b0;
+    wait (!busy);
+    wait_drained();
+    cfg.size_cap = 12'd256;
+    out_percent  = 70;
+    check_losses("clustered truncation");
+    @(negedge clk_480);
+    cfg.cluster = 1'b0;
+
     $display(
         "[tb_evb] clusters: %0d events, %0d records, %0d frames and %0d discard reads with the enable set",
         clustered_events, clustered_records, cluster_frames, cluster_discards);
@@ -1797,10 +1858,14 @@ module tb_evb #(
         "[tb_evb] clusters: %0d enable flips in the take cycle, %0d after it; last records of 1 and more beats: %0d %0d",
         cluster_flips_in_take, cluster_flips_after_take, column_last_records[0],
         column_last_records[1]);
+    $display(
+        "[tb_evb] clusters: %0d events truncated, %0d hits lost to the cap, %0d loss reports over 16 hits",
+        cluster_truncated_events, cluster_hits_lost, wide_loss_reports);
     if ((clustered_events == 0) || (clustered_records == 0) || (cluster_frames == 0) ||
         (cluster_discards == 0) || (cluster_flips_in_take == 0) || (cluster_flips_after_take == 0) ||
         (column_last_records[0] == 0) || (column_last_records[1] == 0) ||
-        (column_last_in_cluster == 0)) begin
+        (column_last_in_cluster == 0) || (cluster_truncated_events == 0) ||
+        (wide_loss_reports == 0)) begin
       fail("a cluster case was not reached");
     end
   endtask
