@@ -431,6 +431,27 @@ A region copy keeps a done mark for each of the 64 tags, and the column copy one
 Each copy failed the unit test of its unit on the planted fault of its proof (``tb_pix_region``, ``tb_core_col_8``), and ``frame_read_owner_a`` failed ``tb_jr_trig`` on a copy of ``jr_trig_table`` in which a read command can own a frame's tag.
 The helper properties of the harnesses compare the design with harness shadows only, and run in simulation only in the region harness.
 
+The read descriptor hand-over is checked from both sides.
+``desc_stable_a`` and ``desc_flag_a`` of ``jr_trig_chk`` and ``desc_hold_a`` of ``jr_evb_chk`` state the same rule: while the event builder has not taken an offered read, every field stays as it is except MATRIX_RESET, which can only rise (interface specification, section Tags).
+The event builder of the chip takes every owner read in the cycle in which it is offered, so in the top-level tests only non-owner reads wait.
+Owner reads wait in the trigger unit test, whose stand-in builder delays them, but ``jr_evb_chk`` is bound to ``jr_evb`` and that test has none.
+``jr_evb_chk`` was therefore instantiated on the descriptor port of ``tb_jr_trig`` in scratch copies of the tree, with its bind removed and the ports that the rule does not read tied off, and ``make test TESTS=unit/trig/tb_jr_trig`` was run in each copy with seeds 1 and 2:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - copy
+     - result
+   * - ``desc_hold_a`` as it stood in release 1.2 (the whole descriptor stable), RTL unchanged
+     - fails, 14 times on each seed, on owner reads that take MATRIX_RESET while they wait
+   * - ``desc_hold_a`` restated, RTL unchanged
+     - passes on both seeds
+   * - restated, and a waiting owner read in ``jr_trig_queue`` toggles its flag in every cycle with the matrix seen in reset
+     - fails on both seeds (107 and 99 times), beside ``desc_flag_a`` and ``read_flag_a``
+   * - restated, and a waiting owner read in ``jr_trig_queue`` steps its tag in every such cycle
+     - fails on both seeds (212 and 235 times), beside ``desc_stable_a``
+
 Three tests run the copies of ``dv/formal`` and the helpers of the region harness:
 
 .. list-table::

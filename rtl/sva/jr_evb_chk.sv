@@ -100,6 +100,7 @@ module jr_evb_chk
   logic taken_last;
   logic record_take;
   logic record_matches;
+  read_desc_t desc_held;
 
   // Last beat of an entry of r slot rows: beat max(r, 1) - 1, for r = ceil(hits x fields / 8)
   function automatic logic entry_ends(logic [RegionPixels-1:0] hitmap, slot_layout_t layout,
@@ -309,12 +310,20 @@ module jr_evb_chk
   // ---------------------------------------------------------------------------
   // Read descriptors and tags
 
+  // A waiting read keeps every field but MATRIX_RESET, which the read queue may still set
+  always_comb begin
+    desc_held = trig_evb_desc_i;
+    desc_held.matrix_reset = 1'b0;
+  end
+
   desc_hold_a :
   assert property (@(posedge clk_480_i) disable iff (!rst_ni)
       trig_evb_desc_valid_i && !evb_trig_desc_ready_o |=>
       trig_evb_desc_valid_i && $stable(
-      trig_evb_desc_i
-  ));
+      desc_held
+  ) && (!$past(
+      trig_evb_desc_i.matrix_reset
+  ) || trig_evb_desc_i.matrix_reset));
 
   // Owner reads need the issue permission; one may still land in the first cycle of a matrix reset
   desc_issue_ok_a :
