@@ -24,11 +24,14 @@ set pixel_outputs [get_ports {pix_trim_o* pix_inj_en_o*}]
 set_output_delay -clock clk_bx -max 5000 $pixel_outputs
 set_output_delay -clock clk_bx -min 100 $pixel_outputs
 
-# Resets reach only the clear pins of their synchronizers
-set_input_delay -clock clk_bx -max 5000 [get_ports rst_bx_ni]
-set_input_delay -clock clk_bx -min 100 [get_ports rst_bx_ni]
-set_input_delay -clock clk_480 -max 600 [get_ports rst_480_ni]
-set_input_delay -clock clk_480 -min 100 [get_ports rst_480_ni]
+# Reset pins are asynchronous, as a reset may change in any clk_480 cycle of a BC. Each pin
+# reaches only the clear pins of the reset synchronizers below, which release the reset on their
+# own clock, so the paths from the pins are false up to those registers. The synchronizer
+# outputs are timed as data at every clear pin they reach.
+set reset_ports [get_ports {rst_bx_ni rst_480_ni}]
+set reset_sync_registers [get_cells -quiet {u_rst_bx_sync.stage_q* u_rst_480_sync.stage_q*
+  u_rst_480_timer_sync.stage_q* u_rst_joint_sync.stage_q*}]
+set_false_path -from $reset_ports -to $reset_sync_registers
 
 # Buffer wide nets, so that broadcasts do not reach their pins through one driver
 set_max_fanout 16 [current_design]
