@@ -31,3 +31,12 @@ poppy_run_cpp = $(3)/obj/sim +seed=$(4)
 # Called as $(call ELAB_CMD,top,file list,parameters,extra options)
 ELAB_CMD = $(GATESYN) lint --top $(1) --rules chip --no-latches \
   --blackbox jr_clock_gate $(4) -f $(2) $(3)
+
+# The same read with the clock gate model in place of the black box, latches allowed, which shows
+# whether a same-edge race warning comes only from the black box
+ELAB_GATE_CMD = $(GATESYN) lint --top $(1) --rules chip -f $(2) $(3)
+
+# Compare the warnings of elaboration logs with the expected list; called as
+# $(call ELAB_CHECK,logs[,log of the gate model read])
+ELAB_CHECK = python3 tools/elab_check.py tools/elab_warnings.txt $(1) \
+  $(if $(2),--gate-model $(2))
