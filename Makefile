@@ -117,7 +117,9 @@ ELAB_FULL_TIMEOUT ?= 600
 # full-height column. Both are read flat in seconds. The full chip of some 30
 # million flops differs from them only in the number of columns; its flat read
 # took over ten minutes on a loaded machine, so it runs as elab-full, outside
-# the per-landing checks.
+# the per-landing checks. Each log must give exactly the warnings of the expected
+# list in tools/, and the slice is read once more with the clock gate model to
+# show that the listed same-edge races come only from the black box.
 ELAB_PARAMS ?= $(pnr.params)
 ELAB_STAT_PARAMS ?= $(stat.params)
 ELAB_FULL_PARAMS ?= $(full.params)
@@ -129,6 +131,7 @@ elab-stat:
 	@start=$$(date +%s); \
 	echo "$(call ELAB_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_STAT_PARAMS))"; \
 	$(call ELAB_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_STAT_PARAMS)) 2>&1 | tee $(ELAB_DIR)/stat.log; \
+	$(call ELAB_CHECK,$(ELAB_DIR)/stat.log); \
 	echo "[elab] statistical slice clean in $$(( $$(date +%s) - start )) s"
 
 elab-slice:
@@ -136,6 +139,9 @@ elab-slice:
 	@start=$$(date +%s); \
 	echo "$(call ELAB_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_PARAMS))"; \
 	$(call ELAB_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_PARAMS)) 2>&1 | tee $(ELAB_DIR)/slice.log; \
+	echo "[elab] slice read again with the clock gate model"; \
+	$(call ELAB_GATE_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_PARAMS)) > $(ELAB_DIR)/slice_gate.log 2>&1; \
+	$(call ELAB_CHECK,$(ELAB_DIR)/slice.log,$(ELAB_DIR)/slice_gate.log); \
 	echo "[elab] slice clean in $$(( $$(date +%s) - start )) s"
 
 elab-full:
@@ -146,6 +152,7 @@ elab-full:
 	  $(call ELAB_CMD,$(ELAB_TOP),$(RTL_LIST),$(ELAB_FULL_PARAMS)) 2>&1 | tee $(ELAB_DIR)/full.log \
 	  || { code=$$?; [ $$code -ne 124 ] || echo "[elab] full size ran past $(ELAB_FULL_TIMEOUT) s"; \
 	       exit $$code; }; \
+	$(call ELAB_CHECK,$(ELAB_DIR)/full.log); \
 	echo "[elab] full size clean in $$(( $$(date +%s) - start )) s"
 
 # ------------------------------------------------------------------------------
