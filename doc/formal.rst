@@ -48,6 +48,8 @@ The stand-in regions of the column proof were then given beat indices and entrie
 The seven core_col jobs were run again by one ``make -f dv/formal/formal.mk formal FORMAL_PARALLEL=2`` with ``FORMAL_JOBS`` set to them, at a load average near 18.
 All passed, in 5 minutes 33 seconds: 23 s (safety), 100 s (bounds), 33 s (stream_safety), 242 s (stream_bounds), 16 s (cover), 22 s (toa_safety) and 231 s (toa_bounds).
 The rows of the two ToA jobs give the times of that run.
+The task ``order`` of the region job was added after the release and passed alone in one ``make -f dv/formal/formal.mk formal`` with ``FORMAL_JOBS`` set to it, at a load average near 25, and its row gives that time.
+In a run of the three region tasks side by side just before, on the harness with the new task, ``prove`` and ``cover`` passed in 249 s and 469 s, and ``order``, then at the size of ``prove``, ran past the 600 s limit and failed.
 
 .. list-table::
    :header-rows: 1
@@ -158,6 +160,13 @@ The rows of the two ToA jobs give the times of that run.
      - full (2-induction)
      - pass
      - 113 s
+   * - pix_region order
+     - ``jr_region_staging``, ``jr_region_compress``, ``jr_region_lbuf``
+     - 3 entries, 4 slot rows, with the rules of triggers and reads of `Read order of a started entry`_
+     - smtbmc bitwuzla
+     - full (2-induction)
+     - pass
+     - 109 s
    * - pix_region cover
      - ``jr_region_staging``, ``jr_region_compress``, ``jr_region_lbuf``
      - as above
@@ -331,6 +340,31 @@ The helpers ``labels_distinct_f`` (open rows and waiting entries have distinct l
 The proof leaves out the pixel front end, the clock gate, the hit and loss counts of the report, and the packing of ToT and ToA values into slots.
 A buffer of 24 entries and 24 slot rows repeats the same logic per entry, but it is proved only at the small size.
 
+Read order of a started entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The latency buffer ranks a started entry, one whose first beats have left, ahead of every other row and entry of the read tag, so that its remaining beats follow before any other entry (``oldest_served_f``).
+The task ``order`` of the same job proves that this priority never decides in the system: a started entry already lies before every other triggered row and entry of its tag, within half the timestamp span, and no other row or entry of the tag shares its window (``started_earliest_f``).
+The priority stays in the RTL.
+
+The property holds only under three rules of the system, which this task adds to the environment of ``prove``:
+
+* a non-discard trigger of a tag reaches the region only outside the BCs in which its segment reads the tag (step 3 of `Regions empty after a read`_, ``no_trigger_in_read_a`` in simulation);
+* the triggers of a tag, from its first until the region is done with its read or the periphery is reset, name windows in ascending order, all within half the timestamp span (1,024 BCs) of the first, because a tag names one window in triggered mode and the windows of one frame in streaming mode, and is not given to a new trigger or frame before the read of the last has ended (`Tag ownership`_);
+* the segment keeps its read tag in the BC after one in which the region pends, as its tag queue pops only once no region pends.
+
+The first rule is checked in simulation by ``no_trigger_in_read_a``.
+The second follows from the tag proofs, and the third from ``jr_col_segment``, whose tag queue pops only after a BC in which none of its regions pends, while a region done with a tag cannot pend for it again under the first rule (``done_empty_f``).
+Neither is checked alone.
+Because the task only adds assumptions, every property of ``prove`` holds in it too, so the task takes them as assumptions and proves the three new ones.
+The task runs on a region of three entries and four slot rows, where one entry of four slot rows still fills the pool.
+At the size of ``prove`` (four entries, six slot rows) the same proof passed when SymbiYosys was run on it directly, in 575 s on the loaded machine (134 s of processor time), too close to the 600 s limit of ``make formal``.
+The helpers ``tag_span_known_f`` (every triggered row and entry of a tag lies between the first and the last trigger of the tag, and no two share a window) and ``started_read_f`` (a started entry is always of the tag that the segment reads) make the induction close.
+
+Two faults were planted in scratch copies of ``jr_region_lbuf``, and ``make test`` ran ``tb_pix_region``, ``tb_core_col`` and ``tb_core_col_stream`` in each copy with their usual seeds.
+With the priority of a started entry removed from the read order, all three pass, with no assertion failing, as the proof predicts.
+With the entries of the read tag ranked latest first, ``started_earliest_a`` fails on every seed of ``tb_pix_region`` (137, 114 and 116 times) and ``tb_core_col_stream`` (556 and 679 times), beside ``select_oldest_a`` and ``ascending_beats_a``, while ``tb_core_col``, whose regions hold one entry per tag, passes.
+
 Regions empty after a read
 --------------------------
 
@@ -406,6 +440,9 @@ The properties of reads and frames have their copies in the bound checkers of ``
      - ``jr_pix_region_chk``
    * - ``slot_release_once_f``
      - ``slot_release_once_a``
+     - ``jr_pix_region_chk``
+   * - ``started_earliest_f``
+     - ``started_earliest_a``
      - ``jr_pix_region_chk``
    * - ``closed_done_f``
      - ``closed_done_a``

@@ -16,6 +16,7 @@ FORMAL_MAKE_JOBS = $(if $(CI_SHARED_JOBS),,-j $(FORMAL_PARALLEL))
 FORMAL_JOBS := \
   pix_region/pix_region:cover \
   pix_region/pix_region:prove \
+  pix_region/pix_region:order \
   trig/trig:queue \
   core_col/core_col:bounds \
   core_col/core_col:stream_bounds \

@@ -91,6 +91,7 @@ module jr_pix_region_chk
   logic                                   select_oldest;
   logic [       TsWidth-1:0]              select_label;
   logic                                   select_started;
+  logic                                   started_earliest;
   logic [BeatIndexWidth-1:0]              select_beat;
   logic                                   read_active;
   logic                                   read_active_q;
@@ -242,6 +243,34 @@ module jr_pix_region_chk
 
   started_first_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) read_started |-> select_started);
+
+  // A started entry lies before every other triggered row and entry of its tag, so the priority
+  // of its remaining beats in the read order never decides (started_earliest_f)
+  always_comb begin
+    started_earliest = 1'b1;
+    for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if (entry_held[entry] && entry_started[entry]) begin
+        for (int unsigned other = 0; other < NUM_ENTRIES; other++) begin
+          if ((other != entry) && entry_triggered[other] && (entry_tag[other] == entry_tag[entry])
+              && !window_before(
+                  shadow_label_q[entry], shadow_label_q[other]
+              )) begin
+            started_earliest = 1'b0;
+          end
+        end
+        for (int unsigned row = 0; row < NumStagingRows; row++) begin
+          if (row_triggered[row] && (row_tag[row] == entry_tag[entry]) && !window_before(
+                  shadow_label_q[entry], row_label[row]
+              )) begin
+            started_earliest = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  started_earliest_a :
+  assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni) started_earliest);
 
   beat_fields_a :
   assert property (@(posedge clk_bx_i) disable iff (!rst_bx_ni)

@@ -4,10 +4,11 @@ module tb_pix_region_formal
   import jr_pkg::*;
   import jr_pix_region_pkg::*;
 #(
-    parameter int unsigned NUM_ENTRIES = 4,
+    parameter int unsigned NUM_ENTRIES   = 4,
     parameter int unsigned NUM_SLOT_ROWS = 6,
-    parameter int unsigned PIXELS_USED = 13,
-    parameter int unsigned TAGS_USED = 2
+    parameter int unsigned PIXELS_USED   = 13,
+    parameter int unsigned TAGS_USED     = 2,
+    parameter bit          ORDER_RULES   = 1'b0
 ) (
     input logic                            clk_i,
     input logic         [     TsWidth-1:0] ts_start_i,
@@ -637,6 +638,161 @@ module tb_pix_region_formal
 
   entries_known_f :
   assert property (@(posedge clk_i) !rst_ni || entries_known);
+
+  // ---------------------------------------------------------------------------
+  // Read order without the priority of a started entry
+
+  // The system keeps a tag's windows within one frame, triggered in window order, and sends no
+  // trigger of a tag to the regions while their segment reads it. The segment keeps its read tag
+  // until no region pends. Under these rules a started entry already comes first in its tag, so
+  // the priority that the read order gives it never decides.
+  if (ORDER_RULES) begin : g_order
+
+    logic [TAGS_USED-1:0]               tag_open_q;
+    logic [TAGS_USED-1:0][ TsWidth-1:0] tag_first_q;
+    logic [TAGS_USED-1:0][ TsWidth-1:0] tag_last_q;
+    logic                               read_kept_q;
+    logic [ TagWidth-1:0]               read_kept_tag_q;
+    logic                               trigger_tagged;
+    logic                               trigger_in_order;
+    logic                               read_kept;
+    logic                               started_earliest;
+    logic                               tag_span_known;
+    logic                               started_read;
+    logic [ NumItems-1:0]               item_triggered;
+    logic [ NumItems-1:0][TagWidth-1:0] item_tag;
+    logic [ NumItems-1:0][ TsWidth-1:0] item_place;
+
+    assign trigger_tagged = trig_used.valid && !trig_used.discard && !periph_rst_i;
+
+    // Follow each tag from its first trigger until a region done with its read
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_open_q  <= '0;
+        tag_first_q <= '0;
+        tag_last_q  <= '0;
+      end else begin
+        for (int unsigned tag = 0; tag < TAGS_USED; tag++) begin
+          if (periph_rst_i || read_done[tag]) begin
+            tag_open_q[tag] <= 1'b0;
+          end else if (trigger_tagged && (trig_used.tag == TagWidth'(tag))) begin
+            tag_open_q[tag] <= 1'b1;
+            tag_last_q[tag] <= trig_used.label;
+            if (!tag_open_q[tag]) tag_first_q[tag] <= trig_used.label;
+          end
+        end
+      end
+    end
+
+    // Keep the read of the segment while the region pends
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_kept_q <= 1'b0;
+        read_kept_tag_q <= '0;
+      end else begin
+        read_kept_q <= read_valid_i && !periph_rst_i && region_pend;
+        read_kept_tag_q <= read_tag_used;
+      end
+    end
+
+    assign read_kept = !read_kept_q || (read_valid_i && (read_tag_used == read_kept_tag_q));
+
+    // Take a trigger of a tag only outside its read, after the last window of the tag and within
+    // half the timestamp span of its first
+    always_comb begin
+      trigger_in_order = 1'b1;
+      for (int unsigned tag = 0; tag < TAGS_USED; tag++) begin
+        if (trigger_tagged && (trig_used.tag == TagWidth'(tag))) begin
+          if (read_valid_i && (read_tag_used == TagWidth'(tag))) trigger_in_order = 1'b0;
+          if (tag_open_q[tag] && ((TsWidth'(trig_used.label - tag_first_q[tag])
+              <= TsWidth'(tag_last_q[tag] - tag_first_q[tag]))
+              || TsWidth'(trig_used.label - tag_first_q[tag]) >= TsWidth'(1 << (TsWidth - 1))))
+          begin
+            trigger_in_order = 1'b0;
+          end
+        end
+      end
+    end
+
+    read_kept_m :
+    assume property (@(posedge clk_i) !rst_ni || read_kept);
+
+    trigger_in_order_m :
+    assume property (@(posedge clk_i) !rst_ni || trigger_in_order);
+
+    // Collect the triggered rows and entries with their tags and window places
+    always_comb begin
+      for (int unsigned row = 0; row < NumStagingRows; row++) begin
+        item_triggered[row] = u_staging.row_q[row].valid
+            && (u_staging.row_q[row].trig == ROW_TRIGGERED);
+        item_tag[row] = u_staging.row_q[row].tag;
+        item_place[row] = u_staging.row_q[row].label;
+      end
+      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+        item_triggered[NumStagingRows+entry] = (u_lbuf.entry_q[entry].state == EntryTriggered);
+        item_tag[NumStagingRows+entry] = u_lbuf.entry_q[entry].tag;
+        item_place[NumStagingRows+entry] = u_lbuf.entry_q[entry].label;
+      end
+    end
+
+    // Every other row and entry of a started entry's tag lies within half the span after it
+    always_comb begin
+      started_earliest = 1'b1;
+      started_read  = 1'b1;
+      for (int unsigned entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (u_lbuf.entry_started[entry]) begin
+          if (!read_valid_i || (read_tag_used != u_lbuf.entry_q[entry].tag)) started_read = 1'b0;
+          for (int unsigned item = 0; item < NumItems; item++) begin
+            if ((item != NumStagingRows + entry) && item_triggered[item]
+                && (item_tag[item] == u_lbuf.entry_q[entry].tag)
+                && ((TsWidth'(item_place[item] - u_lbuf.entry_q[entry].label) == '0)
+                || (TsWidth'(item_place[item] - u_lbuf.entry_q[entry].label)
+                >= TsWidth'(1 << (TsWidth - 1))))) begin
+              started_earliest = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // Every triggered row and entry of a tag lies between its first and last trigger, which lie
+    // within half the span, and no two of them share a window
+    always_comb begin
+      tag_span_known = 1'b1;
+      for (int unsigned tag = 0; tag < TAGS_USED; tag++) begin
+        if (TsWidth'(tag_last_q[tag] - tag_first_q[tag]) >= TsWidth'(1 << (TsWidth - 1))) begin
+          tag_span_known = 1'b0;
+        end
+      end
+      for (int unsigned item = 0; item < NumItems; item++) begin
+        if (item_triggered[item]) begin
+          if ((32'(item_tag[item]) >= TAGS_USED) || !tag_open_q[item_tag[item]]
+              || (TsWidth'(item_place[item] - tag_first_q[item_tag[item]])
+              > TsWidth'(tag_last_q[item_tag[item]] - tag_first_q[item_tag[item]]))) begin
+            tag_span_known = 1'b0;
+          end
+          for (int unsigned other = item + 1; other < NumItems; other++) begin
+            if (item_triggered[other] && (item_tag[other] == item_tag[item])
+                && (item_place[other] == item_place[item])) begin
+              tag_span_known = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // A started entry comes first in its tag
+    started_earliest_f :
+    assert property (@(posedge clk_i) !rst_ni || started_earliest);
+
+    // Invariants that make the proof inductive
+    tag_span_known_f :
+    assert property (@(posedge clk_i) !rst_ni || tag_span_known);
+
+    started_read_f :
+    assert property (@(posedge clk_i) !rst_ni || started_read);
+
+  end
 
   // Reach an expiry and a match in the bound
   expired_c :
