@@ -18,17 +18,24 @@ Three SDC files in ``syn/`` hold the constraints, and layout reads the same file
    * - file
      - used for
    * - ``jr_top.sdc``
-     - ``jr_top`` at any size. Periphery pins and ``pix_disc_i`` are timed against clk_480 with 600 ps maximum and 100 ps minimum delay outside the chip, ``pix_trim_o`` and ``pix_inj_en_o`` against clk_bx with 5,000 ps.
+     - ``jr_top`` at any size. Periphery pins and ``pix_disc_i`` are timed against clk_480 with 600 ps maximum and 100 ps minimum delay outside the chip, ``pix_trim_o`` and ``pix_inj_en_o`` against clk_bx with 5,000 ps. The reset pins are asynchronous (below).
    * - ``jr_periph.sdc``
      - Each periphery unit alone. Every unit port gets the chip pin budget on clk_480 (600 ps and 100 ps).
    * - ``jr_matrix.sdc``
      - ``jr_pix_region`` and ``jr_core_col``. Ports that the periphery drives or samples on clk_480 get 600 ps, ports that stay inside a column get 10,000 ps on clk_bx, and ``rst_bx_ni`` gets 600 ps on clk_bx because it also clears the clk_480 samplers.
 
 Setup uncertainty is 50 ps and hold uncertainty 20 ps on both clocks, and nets are limited to a fan-out of 16.
-The timing exceptions are multicycle paths, each with its reason in the SDC:
+The timing exceptions are multicycle paths and one false path, each with its reason in the SDC:
 
 * 12 clk_480 cycles for setup (11 for hold) from the matrix configuration copy of ``jr_cfg`` (``u_matrix``) and from the pixel configuration drive registers of ``jr_cfg_pixcfg`` (``pixcfg_col_shift_q``, ``pixcfg_col_data_q``, ``pixcfg_col_recirculate_q``) to clk_bx. These registers load only in the last clk_480 cycle of a BC, so they change with a clk_bx edge and hold for the whole BC in which the matrix uses them. The bound checker of ``jr_cfg`` asserts that load phase.
 * 11 clk_480 cycles for setup (10 for hold) from clk_bx to the chain readback register ``read_data_q`` of ``jr_cfg_pixcfg``, which captures the chain tails at the end of phase 10, and the same budget on the tail ports of the matrix and periphery constraints.
+
+The false path covers the reset pins.
+``rst_bx_ni`` and ``rst_480_ni`` may change in any clk_480 cycle of a BC (interface specification, section Clocks and resets), so no delay window against either clock covers them.
+Each reaches only the clear pins of the reset synchronizers of ``jr_top`` (``u_rst_bx_sync``, ``u_rst_480_sync``, ``u_rst_480_timer_sync`` and, through the joint reset, ``u_rst_joint_sync``), which release the reset on their own clock, so the paths from the two pins to those registers are false.
+The synchronizer outputs are timed as data wherever they arrive: each unit and matrix block takes its reset port as a synchronized input, on clk_480 for the periphery units and on clk_bx with 600 ps for the matrix blocks.
+Synthesis still takes every asynchronous clear pin as a false path and the reset nets as ideal (``tools/README.rst``), so reset timing is checked in layout only.
+Before this, the constraints took ``rst_bx_ni`` as changing 100 to 5,000 ps after a clk_bx edge and ``rst_480_ni`` 100 to 600 ps after a clk_480 edge, which covered neither a change later in a BC nor, for the joint reset, a change of one pin timed against the other clock.
 
 Streaming mode made the matrix copy take its latency from ``jr_trig``, which latches it at mode entry, but the copy still loads only in the last clk_480 cycle of a BC, so the reason holds.
 Time of arrival added the ToA enable bit of TOT_CTRL to the matrix copy, where it loads with the other fields under the same enable, so the reason holds for it as well.
@@ -51,6 +58,14 @@ The synthesized RTL of commit b6ac090 differs from that of 9fddf60 only in the f
 ``make synth-jr_enc synth-jr_evb`` and ``make synth-slice synth-chip SYNTH_THREADS=2`` on b6ac090 wrote netlists identical to those of the table, with the same figures and copy checks, and so did ``make pnr-synth-jr_enc pnr-synth-jr_evb`` for the netlists that layout starts from, so the figures on this page hold for b6ac090 too.
 The synthesized RTL of commit 1905d40 is that of b6ac090.
 
+The reset pins then became a false path up to their synchronizers (commit 4c93f21, `Constraints`_), which changes ``jr_top.sdc`` only.
+``make synth-slice synth-chip SYNTH_JOBS=1 SYNTH_THREADS=3`` ran again on that commit, whose synthesized RTL is that of 1905d40, on a machine loaded to an average of about 25, and the slice and chip rows below come from that run.
+``make synth-chip`` first synthesized the region and the 96-row column again, which gave their rows unchanged, and wrote both abstracts anew in an empty build folder (44 s and 684 s).
+The other runs read ``jr_periph.sdc`` and ``jr_matrix.sdc``, which did not change, so they were not run again, ``jr_evb`` and ``jr_enc`` among them.
+The slice and chip netlists differ from those of the earlier run, with the same register counts.
+The SDC is the only input that changed besides the thread count, which by the synthesis tool's own account does not change its netlist, and no run with the old SDC at three threads was made to confirm it.
+Before the change the slice had 241 ps on clk_480 with 1,097,269 cells, and the chip 82 ps with 324,702 cells.
+
 =============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells     registers area       clk_480 clk_bx ports copies time (s)
 =============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
@@ -67,8 +82,8 @@ run             module            size                  cells     registers area
 ``col8``        ``jr_core_col``   8 region rows         3,544     976       60,357     1396    1013   1013  none   2
 ``col16``       ``jr_core_col``   16 region rows        4,796     1,009     120,308    1396    1007   1007  none   2
 ``col96``       ``jr_core_col``   96 region rows        23,701    3,850     720,956    1396    1007   1007  none   13
-``slice``       ``jr_top``        2 x 8, flat           1,097,269 155,053   148,157    241     1519   1229  pass   600
-``chip``        ``jr_top``        50 x 96, on abstracts 324,702   72,673    36,095,647 82      1396   1229  pass   462
+``slice``       ``jr_top``        2 x 8, flat           1,096,648 155,053   148,024    181     1513   1229  pass   1200
+``chip``        ``jr_top``        50 x 96, on abstracts 325,683   72,673    36,095,664 88      1396   1229  pass   303
 =============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
@@ -92,8 +107,9 @@ Failing paths
 ~~~~~~~~~~~~~
 
 Every run meets setup at the slow corner.
-In the slice the worst clk_480 path, at 241 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[0].update_increment_s1_q[48]`` to ``update_word_s2_q[159]``), and the tag age subtraction of ``jr_trig`` follows with 245 ps.
-In the chip the worst, at 82 ps, runs from the record kind of the payload packer of ``jr_enc`` into its accumulator (``u_evb.u_enc.u_pack.pack_kind_q[1]`` to ``u_evb.u_enc.u_pack.acc_q[100]``), and all 20 worst clk_480 endpoints that ``make synth-chip`` reports lie in that accumulator, the 20th with 110 ps.
+In the slice the worst clk_480 path, at 181 ps, runs from the scan group of the tag timeout of ``jr_trig`` to its tag age subtraction (``u_trig.u_table.scan_select_q[6]`` to ``u_trig.u_table.age_q[135]``), and the next, at 213 ps, from the lane cursor of the output scheduler of ``jr_out`` to the count of the service FIFO of ``jr_cfg`` (``u_out.u_sched.cursor_q[0]`` to ``u_cfg.u_svc_fifo.count_q[1]``).
+In the chip the worst, at 88 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[1].update_old_s1_q[96]`` to ``update_word_s2_q[127]``), and all 20 worst clk_480 endpoints that ``make synth-chip`` reports lie in that update, the 20th with 148 ps.
+Before the reset pins became a false path, the slice had its worst path, at 241 ps, in the same counter update, with the tag age subtraction of ``jr_trig`` next at 245 ps, and the chip its worst, at 82 ps, from the record kind of the payload packer of ``jr_enc`` into its accumulator (``u_evb.u_enc.u_pack.pack_kind_q[1]`` to ``u_evb.u_enc.u_pack.acc_q[100]``), with all 20 worst endpoints in that accumulator.
 In ``jr_enc`` alone the worst path, at 464 ps, runs from the read pointer of the input FIFO to the region code of the first coding stage (``u_in_fifo.read_pointer_q`` to ``u_code.region_code_s1[14]``), and no path into the accumulator is among the 20 worst endpoints, the 20th of which has 547 ps.
 The margin of the packer therefore depends on how synthesis structures the whole chip.
 In ``jr_evb`` alone, at 50 columns, the worst path, at 41 ps, runs from the read pointer of the beat FIFO of column 0 to the count of the beat FIFO of column 22 (``g_column[0].u_col_fifo.read_pointer_q[2]`` to ``g_column[22].u_col_fifo.count_q[3]``).
