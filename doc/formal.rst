@@ -353,9 +353,8 @@ The property holds only under three rules of the system, which this task adds to
 * the triggers of a tag, from its first until the region is done with its read or the periphery is reset, name windows in ascending order, all within half the timestamp span (1,024 BCs) of the first, because a tag names one window in triggered mode and the windows of one frame in streaming mode, and is not given to a new trigger or frame before the read of the last has ended (`Tag ownership`_);
 * the segment keeps its read tag in the BC after one in which the region pends, as its tag queue pops only once no region pends.
 
-The first rule is checked in simulation by ``no_trigger_in_read_a``.
-The second follows from the tag proofs, and the third from ``jr_col_segment``, whose tag queue pops only after a BC in which none of its regions pends, while a region done with a tag cannot pend for it again under the first rule (``done_empty_f``).
-Neither is checked alone.
+The second rule follows from the tag proofs, and the third from ``jr_col_segment``, whose tag queue pops only after a BC in which none of its regions pends, while a region done with a tag cannot pend for it again under the first rule (``done_empty_f``).
+Neither of the two is checked in simulation.
 Because the task only adds assumptions, every property of ``prove`` holds in it too, so the task takes them as assumptions and proves the three new ones.
 The task runs on a region of three entries and four slot rows, where one entry of four slot rows still fills the pool.
 At the size of ``prove`` (four entries, six slot rows) the same proof passed when SymbiYosys was run on it directly, in 575 s on the loaded machine (134 s of processor time), too close to the 600 s limit of ``make formal``.

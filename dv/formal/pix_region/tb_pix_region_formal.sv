@@ -665,7 +665,7 @@ module tb_pix_region_formal
 
     assign trigger_tagged = trig_used.valid && !trig_used.discard && !periph_rst_i;
 
-    // Follow each tag from its first trigger until a region done with its read
+    // Follow each tag from its first trigger until the region is done with its read
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         tag_open_q  <= '0;
