@@ -1,11 +1,14 @@
 # Top-level harness: long statistical runs and the receiver self-test
 #
 # make -f dv/top/top.mk top-efficiency        design point on the 2 x 96 slice on EFFICIENCY_SEEDS side by side, with
-#                                             the fill histograms of entries and slot rows (TOA=1: ToA on)
+#                                             the fill histograms of entries and slot rows (TOA=1: ToA on, CLUSTER=1:
+#                                             cluster compression on)
 # make -f dv/top/top.mk top-efficiency-table  latency and rate table on the 2 x 96 slice
 # make -f dv/top/top.mk top-full              design point on the full 50 x 96 matrix, without counter reads
 # make -f dv/top/top.mk top-full-latency      read-to-last-block percentile over FULL_SEEDS run side by side
 # make -f dv/top/top.mk model-stats           reference model alone at the design point (MODEL_SIZE=50x96)
+# make -f dv/top/top.mk hit-data-table        bits per hit and lane load of the model alone with and without ToA and
+#                                             cluster compression, beside the chip's design-point runs
 # make -f dv/top/top.mk slot-pool-table       slot pool loss with ToA from the hits per entry of the model alone
 # make -f dv/top/top.mk compare-events        chip events of a design-point run against the model alone
 # make -f dv/top/top.mk top-suite SUITE=flow  one CI suite (flow, commands, corners, stress, resets, matrix, random,
@@ -16,7 +19,8 @@
 # make -f dv/top/top.mk top-full-scenario     every pixel of the full 50 x 96 matrix hit in one triggered BC
 #                                             (FULL_SCENARIO=bottom_band_bc_full_chip: the two lowest region rows)
 # make -f dv/top/top.mk top-wide-scenario     every pixel of a 50 x 8 matrix hit in one BC under 1 MHz random triggers
-# make -f dv/top/top.mk top-tall-scenario     the same on the 2 x 96 slice (TOA=1 for both: with ToA on)
+# make -f dv/top/top.mk top-tall-scenario     the same on the 2 x 96 slice (TOA=1 for both: with ToA on, CLUSTER=1:
+#                                             with cluster compression on)
 # make -f dv/top/top.mk top-selftest          lane receiver against a reference transmitter
 #
 # SIM=verilator or the team simulator (the default, see tools/). The 2 x 96
@@ -50,11 +54,13 @@ MODEL_BCS ?= 20000
 EFFICIENCY_SEEDS ?= $(SEED)
 EFFICIENCY_NICE ?= 5
 
-# TOA=1 writes TOT_CTRL.toa at the start of the statistical runs and of the model alone, and their files
-# carry -toa in their names
+# TOA=1 writes TOT_CTRL.toa and CLUSTER=1 writes ENC_CTRL.cluster at the start of the statistical runs and of
+# the model alone, and their files carry -toa, -cluster or -toa-cluster in their names
 TOA ?= 0
-TOA_OPTIONS := $(if $(filter 1,$(TOA)),+toa=1)
-RUN_SUFFIX := $(if $(filter 1,$(TOA)),-toa)
+CLUSTER ?= 0
+RUN_OPTIONS := $(if $(filter 1,$(TOA)),+toa=1) $(if $(filter 1,$(CLUSTER)),+cluster=1)
+RUN_SUFFIX := $(if $(filter 1,$(TOA)),-toa)$(if $(filter 1,$(CLUSTER)),-cluster)
+SCENARIO_SUFFIX := $(if $(filter 1,$(TOA)),_toa)$(if $(filter 1,$(CLUSTER)),_cluster)
 
 -include tools/tools.mk
 SIM ?= $(TEAM_SIM)
@@ -79,7 +85,7 @@ top-efficiency:
 	$(call TOP_BUILD,dv/top/jr_top_efficiency.f,jr_top_efficiency)
 	printf '%s\n' $(EFFICIENCY_SEEDS) | xargs -P $(words $(EFFICIENCY_SEEDS)) -I{} sh -c \
 	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(EFFICIENCY_NICE) $(call $(SIM)_run_cpp,,jr_top,$(EFFICIENCY_LOG),{}) \
-	   +bcs=$(DESIGN_POINT_BCS) $(TOA_OPTIONS) +events=$(EFFICIENCY_LOG)/events$(RUN_SUFFIX)-{}.csv \
+	   +bcs=$(DESIGN_POINT_BCS) $(RUN_OPTIONS) +events=$(EFFICIENCY_LOG)/events$(RUN_SUFFIX)-{}.csv \
 	   +slots=$(EFFICIENCY_LOG)/slots$(RUN_SUFFIX)-{}.csv > $(EFFICIENCY_LOG)/run$(RUN_SUFFIX)-{}.log 2>&1; \
 	   echo "seed {}: exit $$? $$(grep -h "^RESULT" $(EFFICIENCY_LOG)/run$(RUN_SUFFIX)-{}.log)"'
 	$(MAKE) -f dv/top/top.mk top-efficiency-report
@@ -114,7 +120,7 @@ top-full-latency:
 	$(if $(filter 0,$(FULL_BUILD)),@echo "using the build in $(FULL_LOG)",$(call TOP_BUILD,dv/top/stats/jr_top_full.f,jr_top_full,$(FULL_MEMORY_LIMIT_KB)))
 	printf '%s\n' $(FULL_SEEDS) | xargs -P $(words $(FULL_SEEDS)) -I{} sh -c \
 	  'ulimit -v $(MEMORY_LIMIT_KB); nice -n $(FULL_NICE) $(call $(SIM)_run_cpp,,jr_top,$(FULL_LOG),{}) \
-	   +bcs=$(FULL_BCS) +counters=0 $(TOA_OPTIONS) +events=$(FULL_LOG)/events$(RUN_SUFFIX)-{}.csv \
+	   +bcs=$(FULL_BCS) +counters=0 $(RUN_OPTIONS) +events=$(FULL_LOG)/events$(RUN_SUFFIX)-{}.csv \
 	   > $(FULL_LOG)/run$(RUN_SUFFIX)-{}.log 2>&1; \
 	   echo "seed {}: $$(tail -n 1 $(FULL_LOG)/run$(RUN_SUFFIX)-{}.log)"'
 	$(MAKE) -f dv/top/top.mk top-full-latency-report
@@ -138,10 +144,25 @@ $(MODEL_DIR)/model_stats: $(MODEL_SOURCES) $(wildcard dv/model/*.h dv/top/*.h dv
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/top -o $@ $(MODEL_SOURCES)
 
 model-stats: $(MODEL_DIR)/model_stats
-	ulimit -v $(MEMORY_LIMIT_KB) && $(MODEL_DIR)/model_stats +size=$(MODEL_SIZE) +bcs=$(MODEL_BCS) $(TOA_OPTIONS) \
+	ulimit -v $(MEMORY_LIMIT_KB) && $(MODEL_DIR)/model_stats +size=$(MODEL_SIZE) +bcs=$(MODEL_BCS) $(RUN_OPTIONS) \
 	  +seed=$$(( $(SEED) * 1000 )) +events=$(MODEL_DIR)/events-$(MODEL_SIZE)$(RUN_SUFFIX)-$(SEED).csv \
 	  +slots=$(MODEL_DIR)/slots-$(MODEL_SIZE)$(RUN_SUFFIX)-$(SEED).csv 2>&1 | \
 	  tee $(MODEL_DIR)/run-$(MODEL_SIZE)$(RUN_SUFFIX)-$(SEED).log
+
+# Bits per hit and lane load: the model alone in the four layouts of ToA and clustering on MODEL_SIZE and
+# SEED, two at a time, then the table with the chip's design-point runs of EFFICIENCY_SEEDS that have ended.
+# HIT_DATA_MODEL=0 only prints the table from the logs there are.
+HIT_DATA_MODEL ?= 1
+HIT_DATA_SUFFIXES := none -toa -cluster -toa-cluster
+hit_data_suffix = $(filter-out none,$(1))
+.PHONY: hit-data-table
+hit-data-table: $(MODEL_DIR)/model_stats
+	$(if $(filter 0,$(HIT_DATA_MODEL)),,printf '%s\n' "0 0" "1 0" "0 1" "1 1" | xargs -P 2 -L 1 sh -c \
+	  '$(MAKE) -s -f dv/top/top.mk model-stats TOA=$$0 CLUSTER=$$1 > /dev/null 2>&1; \
+	   echo "model TOA=$$0 CLUSTER=$$1: exit $$?"')
+	python3 dv/top/stats/design_point_report.py --hit-data \
+	  $(foreach suffix,$(HIT_DATA_SUFFIXES),$(MODEL_DIR)/run-$(MODEL_SIZE)$(call hit_data_suffix,$(suffix))-$(SEED).log \
+	    $(foreach seed,$(EFFICIENCY_SEEDS),$(EFFICIENCY_LOG)/run$(call hit_data_suffix,$(suffix))-$(seed).log))
 
 # The table of README "Slot pool sizing with ToA": the model alone with ToA on at the design point on
 # MODEL_SEEDS, then the hit-weighted loss over the hits per entry of their triggered entries
@@ -156,12 +177,15 @@ slot-pool-table: $(MODEL_DIR)/model_stats
 # Chip events of a design-point run against the model's, e.g. COMPARE=jr_top_efficiency MODEL_SIZE=2x96
 COMPARE ?= jr_top_efficiency
 compare-events:
-	python3 dv/top/stats/compare_events.py $(TOP_DIR)/$(SIM)/$(COMPARE)/events-$(SEED).csv \
-	  $(MODEL_DIR)/events-$(MODEL_SIZE)-$(SEED).csv
+	python3 dv/top/stats/compare_events.py $(TOP_DIR)/$(SIM)/$(COMPARE)/events$(RUN_SUFFIX)-$(SEED).csv \
+	  $(MODEL_DIR)/events-$(MODEL_SIZE)$(RUN_SUFFIX)-$(SEED).csv
 
+# TEST=name runs that scenario alone, in its own log
+TEST ?=
 top-suite:
 	$(call TOP_BUILD,dv/top/jr_top_ci.f,jr_top_ci)
-	$(call TOP_RUN,dv/top/jr_top_ci.f,jr_top_ci) +suite=$(SUITE) 2>&1 | tee $(TOP_DIR)/$(SIM)/jr_top_ci/run-$(SUITE)-$(SEED).log
+	$(call TOP_RUN,dv/top/jr_top_ci.f,jr_top_ci) +suite=$(SUITE) $(if $(TEST),+test=$(TEST)) 2>&1 | \
+	  tee $(TOP_DIR)/$(SIM)/jr_top_ci/run-$(or $(TEST),$(SUITE))-$(SEED).log
 
 # Long random streaming mix outside CI, one scenario per seed of RANDOM_SEEDS on the CI build,
 # RANDOM_JOBS at a time, then a line per seed and the count of failures. STREAM_BUILD=0 reuses the
@@ -232,14 +256,14 @@ top-full-scenario:
 
 # The whole-matrix event under random triggers on the 50-column merge with
 # every column full, and on the full-height slice with every segment full
-# (TOA=1: with ToA on, four beats per region)
-WIDE_SCENARIO ?= whole_matrix_bc_random_triggers$(if $(filter 1,$(TOA)),_toa)
+# (TOA=1: with ToA on, four beats per region; CLUSTER=1: with cluster compression on)
+WIDE_SCENARIO ?= whole_matrix_bc_random_triggers$(SCENARIO_SUFFIX)
 top-wide-scenario:
 	$(call TOP_BUILD,dv/top/jr_top_wide_scenarios.f,jr_top_wide_scenarios,$(FULL_MEMORY_LIMIT_KB))
 	$(call TOP_RUN,dv/top/jr_top_wide_scenarios.f,jr_top_wide_scenarios) +test=$(WIDE_SCENARIO) 2>&1 | \
 	  tee $(TOP_DIR)/$(SIM)/jr_top_wide_scenarios/run-$(WIDE_SCENARIO)-$(SEED).log
 
-TALL_SCENARIO ?= whole_matrix_bc_random_triggers$(if $(filter 1,$(TOA)),_toa)
+TALL_SCENARIO ?= whole_matrix_bc_random_triggers$(SCENARIO_SUFFIX)
 top-tall-scenario:
 	$(call TOP_BUILD,dv/top/jr_top_tall_scenarios.f,jr_top_tall_scenarios)
 	$(call TOP_RUN,dv/top/jr_top_tall_scenarios.f,jr_top_tall_scenarios) +test=$(TALL_SCENARIO) 2>&1 | \
@@ -265,7 +289,7 @@ STREAM_RATE_KHZ ?= 4
 STREAM_FRAME ?= 16
 STREAM_LATENCY ?= 16
 STREAM_LOG := $(TOP_DIR)/$(SIM)/$(STREAM_BUILD_NAME)
-STREAM_OPTIONS = +stream=1 +frame=$(STREAM_FRAME) +latency=$(STREAM_LATENCY) $(TOA_OPTIONS)
+STREAM_OPTIONS = +stream=1 +frame=$(STREAM_FRAME) +latency=$(STREAM_LATENCY) $(RUN_OPTIONS)
 STREAM_BUILD = $(if $(filter 0,$(FULL_BUILD)),@echo "using the build in $(STREAM_LOG)",$(call TOP_BUILD,$(STREAM_LIST),$(STREAM_BUILD_NAME),$(FULL_MEMORY_LIMIT_KB)))
 
 # Chip run of one seed and rate, called as $(call STREAM_RUN,seed,rate,bcs,file stem)

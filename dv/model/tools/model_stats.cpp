@@ -113,6 +113,7 @@ int main(int argc, char** argv) {
   uint32_t seed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "seed", "1")));
   std::string events_file = plusarg(argc, argv, "events", "");
   bool toa = plusarg(argc, argv, "toa", "0") != "0";
+  bool cluster = plusarg(argc, argv, "cluster", "0") != "0";
   std::string slots_file = plusarg(argc, argv, "slots", "");
   std::string name = "model " + size;
   int frame_code = 0;
@@ -129,6 +130,7 @@ int main(int argc, char** argv) {
                 " BCs, seed %u\n", name.c_str(), latency, rate_khz, bcs, seed);
   }
   if (toa) std::printf("[%s] ToA on (TOT_CTRL.toa written with the latency)\n", name.c_str());
+  if (cluster) std::printf("[%s] cluster compression on (ENC_CTRL.cluster written with the latency)\n", name.c_str());
   auto begin = std::chrono::steady_clock::now();
 
   // Model, registers, command source, front ends and clusters
@@ -156,6 +158,9 @@ int main(int argc, char** argv) {
   int64_t delivered = 0;
   int64_t events = 0;
   int64_t unknown = 0;
+  int64_t hit_bits = 0;
+  int64_t clustered_events = 0;
+  int64_t emitted_events = 0;
   bool measure_tags = false;
   int host_tags_max = 0;
   int chip_tags_max = 0;
@@ -256,6 +261,8 @@ int main(int argc, char** argv) {
     while (!predicted.empty()) {
       jr::Event event = predicted.front();
       predicted.pop_front();
+      emitted_events++;
+      if (event.clustered) clustered_events++;
       auto& reads = commands.reads();
       auto match = std::find_if(reads.begin(), reads.end(), [&](const harness::ReadRecord& read) { return read.tag == event.tag; });
       int64_t last_block = output.send(event.start_edge + kStartBlockEdges, event.end_edge + kEncoderEdges, event.data_blocks + 2);
@@ -275,8 +282,12 @@ int main(int argc, char** argv) {
       std::snprintf(text, sizeof(text), "%" PRId64 ",%d,%zu,%d,%" PRId64 ",%" PRId64 ",%" PRId64 ",%d\n", events - 1, event.tag,
                     event.hits.size(), event.data_blocks, match->sent_edge, event.end_edge, last_block, loaded ? 1 : 0);
       event_lines += text;
-      if (event.tag_unknown) unknown++;
-      else delivered += static_cast<int64_t>(event.hits.size());
+      if (event.tag_unknown) {
+        unknown++;
+      } else {
+        delivered += static_cast<int64_t>(event.hits.size());
+        hit_bits += stats::hit_data_bits(event.data_blocks, event.last_valid_bits);
+      }
       if (loaded && !event.tag_unknown) slots.add_event(event.hits);
       if (match->after_trigger) commands.tags().answered(match->tag);
       reads.erase(match);
@@ -357,6 +368,21 @@ int main(int argc, char** argv) {
                                             registers.field("TOT_CTRL", "toa", 1)));
   };
 
+  // Cluster compression on, in the place of the chip's statistical runs
+  auto write_enc_ctrl = [&]() {
+    if (cluster) write("ENC_CTRL", registers.field("ENC_CTRL", "cluster", 1));
+  };
+
+  // Event blocks and slots of the lanes as the model decides them, counted while the flag is set
+  bool count_slots = false;
+  int64_t slots_counted = 0;
+  int64_t event_blocks_counted = 0;
+  model.set_slot_trace([&](int64_t, char kind, int, int64_t) {
+    if (!count_slots) return;
+    slots_counted++;
+    if (kind == 'B' || kind == 'E') event_blocks_counted++;
+  });
+
   // Print the slot-row fill of the regions, sampled in every BC of the traffic
   auto print_slot_row_fill = [&]() {
     uint64_t samples = 0;
@@ -395,6 +421,7 @@ int main(int argc, char** argv) {
     write("LATENCY", static_cast<uint16_t>(latency));
     write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
     write_tot_ctrl();
+    write_enc_ctrl();
     wait_commands();
     commands.queue({{harness::kFrameBcr}, "bcr"});
     wait_commands();
@@ -470,6 +497,7 @@ int main(int argc, char** argv) {
   // Latency and monitor words, as the statistical runs of the design set them
   write("LATENCY", static_cast<uint16_t>(latency));
   write_tot_ctrl();
+  write_enc_ctrl();
   write("MON_CTRL", 1);
   wait_commands();
 
@@ -487,7 +515,9 @@ int main(int argc, char** argv) {
   std::vector<uint64_t> first(25), last(25);
   for (int bin = 0; bin <= 24; bin++) first[static_cast<size_t>(bin)] = model.fill_histogram(bin);
   measure_slot_rows = !slots_file.empty();
+  count_slots = true;
   run_bcs(bcs, "traffic");
+  count_slots = false;
   measure_slot_rows = false;
   for (int bin = 0; bin <= 24; bin++) last[static_cast<size_t>(bin)] = model.fill_histogram(bin);
   measure_tags = false;
@@ -516,6 +546,18 @@ int main(int argc, char** argv) {
               stats::percentiles_ns(event_end_latencies).c_str(), event_end_latencies.size());
   std::printf("[%s] prediction: events with clusters, read to last block (lane estimate) %s\n", name.c_str(),
               stats::percentiles_ns(last_block_latencies).c_str());
+  double bits_per_hit = stats::ratio(hit_bits, delivered);
+  double lane_load = stats::ratio(event_blocks_counted, slots_counted);
+  std::printf("[%s] prediction: hit data %.3f bits per hit (%" PRId64 " bits, %" PRId64 " hits, %" PRId64 " owner events), "
+              "%" PRId64 " of %" PRId64 " events CLUSTERED; lane load %.4f (%" PRId64 " event blocks in %" PRId64
+              " slots of the traffic)\n",
+              name.c_str(), bits_per_hit, hit_bits, delivered, events - unknown, clustered_events, emitted_events, lane_load,
+              event_blocks_counted, slots_counted);
+  std::printf("RESULT size=%s latency=%d rate_khz=%.0f toa=%d cluster=%d efficiency=%.5f delivered=%" PRId64
+              " triggered=%" PRId64 " hit_bits=%" PRId64 " hits=%" PRId64 " bits_per_hit=%.3f event_blocks=%" PRId64
+              " slots=%" PRId64 " lane_load=%.4f bcs=%" PRId64 "\n",
+              size.c_str(), latency, rate_khz, toa ? 1 : 0, cluster ? 1 : 0, efficiency, delivered, triggered, hit_bits,
+              delivered, bits_per_hit, event_blocks_counted, slots_counted, lane_load, bcs);
 
   // Fill histogram of the model against the Poisson prediction
   std::vector<uint64_t> counts(first.size());
@@ -555,6 +597,7 @@ int main(int argc, char** argv) {
   target(stats::percentile(last_block_latencies, 0.99) * kNsPerEdge < 10000.0, "read to last block under 10 us at p99");
   target(fill.passed, "fill histogram within its limits of the Poisson prediction");
   target(commands.reads().empty(), "every read answered");
+  target(clustered_events == (cluster ? emitted_events : 0), "CLUSTERED in every event exactly when ENC_CTRL.cluster is set");
   if (!slots_file.empty()) target(slots_written && slots.entries() > 0, "hits per entry and slot-row fill written");
   std::printf("model prediction: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

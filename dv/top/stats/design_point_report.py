@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Design-point runs of several seeds: merged efficiency with its lower bound, counters and checks."""
 
+import os
 import re
 import sys
 
@@ -31,7 +32,44 @@ def read_run(path):
     }
 
 
+def layout_name(fields):
+    return (f"ToA {'on' if fields.get('toa') == '1' else 'off'}, "
+            f"clustering {'on' if fields.get('cluster') == '1' else 'off'}")
+
+
+def hit_data_table(logs):
+    """Bits per hit and lane load of each log, chip or model alone, and merged per layout and source."""
+    print(f"{'layout':<30} {'source':<46} {'hits':>9} {'bits/hit':>9} {'lane load':>10}")
+    merged = {}
+    missing = 0
+    for path in logs:
+        name = os.path.basename(path)
+        text = open(path).read() if os.path.exists(path) else ""
+        result = re.search(r"^RESULT (.*)$", text, re.M)
+        fields = dict(item.split("=") for item in result.group(1).split()) if result else {}
+        if "bits_per_hit" not in fields:
+            print(f"{'':<30} {name:<46} {'not run' if not text else 'did not end':>9}")
+            missing += 1
+            continue
+        source = f"model {fields['size']}" if "size" in fields else "chip"
+        verdict = re.search(r"^\[[^\]]*\] (PASS|FAIL) with (\d+) errors", text, re.M)
+        if source == "chip" and (verdict is None or verdict.group(1) != "PASS"):
+            name += " (FAIL)"
+        print(f"{layout_name(fields):<30} {name:<46} {fields['hits']:>9} {float(fields['bits_per_hit']):>9.3f} "
+              f"{float(fields['lane_load']):>10.4f}")
+        total = merged.setdefault((layout_name(fields), source), [0, 0, 0, 0])
+        for index, key in enumerate(("hit_bits", "hits", "event_blocks", "slots")):
+            total[index] += int(fields[key])
+    print("merged:")
+    for (layout, source), (bits, hits, blocks, slots) in merged.items():
+        print(f"{layout:<30} {source:<46} {hits:>9} {bits / max(hits, 1):>9.3f} {blocks / max(slots, 1):>10.4f}")
+    print(f"hit data table: {len(logs) - missing} runs, {missing} not run or not ended")
+    return 0
+
+
 def main():
+    if sys.argv[1:2] == ["--hit-data"]:
+        return hit_data_table(sys.argv[2:])
     logs = sys.argv[1:]
     delivered = triggered = 0
     failed = []
@@ -55,6 +93,10 @@ def main():
         if run["slots"]:
             samples, mean, most, pool, differ = run["slots"]
             print(f"  slot-row fill: {samples} samples, mean {mean}, most {most} of {pool} rows, {differ} differ from the model")
+        if "bits_per_hit" in fields:
+            print(f"  cluster compression {'on' if fields.get('cluster') == '1' else 'off'}: {fields['bits_per_hit']} bits of hit "
+                  f"data per hit ({fields['hit_bits']} bits, {fields['hits']} hits), lane load {fields['lane_load']} "
+                  f"({fields['event_blocks']} event blocks in {fields['slots']} slots of the traffic)")
         if not run["passed"]:
             failed.append(path)
 

@@ -129,6 +129,15 @@ double percentile(std::vector<int64_t> samples, double fraction) {
   return static_cast<double>(samples[index]);
 }
 
+int64_t hit_data_bits(int data_blocks, int last_valid_bits) {
+  if (data_blocks == 0) return 0;
+  return int64_t{data_blocks - 1} * harness::kPayloadBits + last_valid_bits;
+}
+
+double ratio(int64_t numerator, int64_t denominator) {
+  return denominator != 0 ? static_cast<double>(numerator) / static_cast<double>(denominator) : 0.0;
+}
+
 std::string percentiles_ns(const std::vector<int64_t>& edges) {
   char text[120];
   std::snprintf(text, sizeof(text), "p50 %.0f ns, p90 %.0f ns, p99 %.0f ns, max %.0f ns", percentile(edges, 0.5) * kNsPerEdge,

@@ -104,6 +104,12 @@ void print_fill(const std::string& name, const std::vector<uint64_t>& counts, co
 // Percentile of samples, nearest rank as the harness takes it
 double percentile(std::vector<int64_t> samples, double fraction);
 
+// Hit data bits of an event from its event end: full data blocks and the valid bits of the last
+int64_t hit_data_bits(int data_blocks, int last_valid_bits);
+
+// Quotient, 0 when the divisor is 0
+double ratio(int64_t numerator, int64_t denominator);
+
 // Median, 90th and 99th percentile and maximum of clk_480 edge counts, in ns
 std::string percentiles_ns(const std::vector<int64_t>& edges);
 

@@ -84,6 +84,7 @@ struct Point {
   bool counters = true;
   bool stream = false;
   bool toa = false;
+  bool cluster = false;
   int frame_bcs = kStreamFrameBcs;
   std::string events_file;
   std::string slots_file;
@@ -135,6 +136,19 @@ class Observer {
     }
   }
   void stop_clusters() { clusters_.reset(); }
+
+  // Event and slot counts of the lanes, taken at the start and end of the traffic
+  struct LaneCount {
+    int64_t event_blocks = 0;
+    int64_t slots = 0;
+  };
+  LaneCount lane_count() const {
+    const harness::BlockStream& stream = h_.stream();
+    LaneCount count;
+    count.event_blocks = stream.blocks() - stream.idle_blocks() - stream.service_blocks();
+    count.slots = stream.blocks() + stream.alignment_stripes() * stream.active_lanes();
+    return count;
+  }
   void set_loaded_from_window(int64_t window) { loaded_from_window_ = window; }
   void measure_tags(bool on) { measure_tags_ = on; }
 
@@ -185,6 +199,12 @@ class Observer {
     const auto& received = h_.scoreboard().received();
     for (; received_seen_ < received.size(); received_seen_++) {
       const auto& event = received[received_seen_];
+      if (event.clustered) clustered_events_++;
+      if (!event.tag_unknown && !event.stream) {
+        owner_events_++;
+        owner_hits_ += static_cast<int64_t>(event.hits.size());
+        hit_bits_ += stats::hit_data_bits(event.data_blocks, event.last_valid_bits);
+      }
       if (frames_) {
         record_frame(event);
         continue;
@@ -235,6 +255,11 @@ class Observer {
   int64_t unplaced_frames() const { return unplaced_frames_; }
   const std::vector<int64_t>& chip_loaded_latencies() const { return chip_loaded_latencies_; }
   const std::string& event_lines() const { return event_lines_; }
+  int64_t clustered_events() const { return clustered_events_; }
+  int64_t received_events() const { return static_cast<int64_t>(received_seen_); }
+  int64_t owner_events() const { return owner_events_; }
+  int64_t owner_hits() const { return owner_hits_; }
+  int64_t hit_bits() const { return hit_bits_; }
   int64_t monitor_words() const { return monitor_words_; }
   int host_tags_max() const { return host_tags_max_; }
   int chip_tags_max() const { return chip_tags_max_; }
@@ -323,6 +348,10 @@ class Observer {
   std::vector<int64_t> chip_loaded_latencies_;
   std::string event_lines_;
   int64_t last_read_edge_ = -1;
+  int64_t clustered_events_ = 0;
+  int64_t owner_events_ = 0;
+  int64_t owner_hits_ = 0;
+  int64_t hit_bits_ = 0;
   bool measure_tags_ = false;
   bool frames_ = false;
   int64_t loaded_until_window_ = INT64_MAX;
@@ -362,6 +391,11 @@ void write_tot_ctrl(Harness& h, const Point& point) {
   h.write("TOT_CTRL", value);
 }
 
+// Cluster compression, written only when on
+void write_enc_ctrl(Harness& h, const Point& point) {
+  if (point.cluster) h.write("ENC_CTRL", h.registers().field("ENC_CTRL", "cluster", 1));
+}
+
 // Clusters at the point's pixel rate, on the chip and in the observer's twin generator
 void start_clusters(Harness& h, Observer& observer, const Point& point, uint32_t seed) {
   harness::ClusterConfig clusters;
@@ -384,6 +418,7 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   h.start(kLanesFour);
   h.write("LATENCY", static_cast<uint16_t>(point.latency));
   write_tot_ctrl(h, point);
+  write_enc_ctrl(h, point);
   h.write("MON_CTRL", 1);
   h.wait_commands();
 
@@ -402,7 +437,9 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   bool first_complete = observer.bins_seen() == static_cast<size_t>(h.num_entries()) + 1;
   bool slot_rows = !point.slots_file.empty();
   observer.measure_slot_rows(slot_rows);
+  Observer::LaneCount lanes_before = observer.lane_count();
   run_traffic(h, point.bcs, "traffic");
+  Observer::LaneCount lanes_after = observer.lane_count();
   observer.measure_slot_rows(false);
   std::vector<uint64_t> last = observer.bins(h.num_entries());
   observer.stop_clusters();
@@ -437,6 +474,20 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   std::printf("[%s] metrics: tags in use by the host max %d, pending in the model max %d, mean %.1f, of %d\n", name.c_str(),
               observer.host_tags_max(), observer.chip_tags_max(), observer.chip_tags_mean(), kTagTableSize);
   h.check(metrics.host_tag_overflows == 0, "the host ran out of free tags");
+
+  // Hit data per hit over every owner event, and event blocks over the lane slots of the traffic
+  double bits_per_hit = stats::ratio(observer.hit_bits(), observer.owner_hits());
+  int64_t lane_blocks = lanes_after.event_blocks - lanes_before.event_blocks;
+  int64_t lane_slots = lanes_after.slots - lanes_before.slots;
+  double lane_load = stats::ratio(lane_blocks, lane_slots);
+  std::printf("[%s] metrics: hit data %.3f bits per hit (%" PRId64 " bits, %" PRId64 " hits, %" PRId64 " owner events), "
+              "%" PRId64 " of %" PRId64 " events CLUSTERED; lane load %.4f (%" PRId64 " event blocks in %" PRId64
+              " slots of the traffic)\n",
+              name.c_str(), bits_per_hit, observer.hit_bits(), observer.owner_hits(), observer.owner_events(),
+              observer.clustered_events(), observer.received_events(), lane_load, lane_blocks, lane_slots);
+  h.check(observer.clustered_events() == (point.cluster ? observer.received_events() : 0),
+          std::to_string(observer.clustered_events()) + " of " + std::to_string(observer.received_events()) +
+              " events carry CLUSTERED with ENC_CTRL.cluster " + (point.cluster ? "set" : "clear"));
 
   // Fill histogram of the chip against the Poisson prediction
   const stats::RegionRates& rates = observer.rates();
@@ -486,13 +537,16 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   }
 
   // One line for the table
-  std::printf("RESULT latency=%d rate_khz=%.0f tot=%s toa=%d efficiency=%.5f delivered=%" PRId64 " triggered=%" PRId64
+  std::printf("RESULT latency=%d rate_khz=%.0f tot=%s toa=%d cluster=%d efficiency=%.5f delivered=%" PRId64 " triggered=%" PRId64
               " events=%" PRId64 " p50_ns=%.0f p99_ns=%.0f loaded_p99_ns=%.0f pending_tags_max=%d fill_mean=%.3f"
-              " fill_predicted=%.3f fill_tv=%.4f slot_rows_mean=%.3f slot_rows_most=%d bcs=%" PRId64 " errors=%d\n",
-              point.latency, point.rate_khz, mode_name(point.tot_mode), point.toa ? 1 : 0, metrics.efficiency,
+              " fill_predicted=%.3f fill_tv=%.4f slot_rows_mean=%.3f slot_rows_most=%d hit_bits=%" PRId64 " hits=%" PRId64
+              " bits_per_hit=%.3f event_blocks=%" PRId64 " slots=%" PRId64 " lane_load=%.4f bcs=%" PRId64 " errors=%d\n",
+              point.latency, point.rate_khz, mode_name(point.tot_mode), point.toa ? 1 : 0, point.cluster ? 1 : 0,
+              metrics.efficiency,
               metrics.delivered_hits, metrics.triggered_edges, metrics.events, metrics.latency_p50_ns, metrics.latency_p99_ns,
               stats::percentile(chip_latencies, 0.99) * kNsPerEdge, observer.chip_tags_max(), fill.measured_mean,
-              fill.predicted_mean, fill.total_variation, observer.slot_rows_mean(), observer.slot_rows_most(), h.bc(),
+              fill.predicted_mean, fill.total_variation, observer.slot_rows_mean(), observer.slot_rows_most(),
+              observer.hit_bits(), observer.owner_hits(), bits_per_hit, lane_blocks, lane_slots, lane_load, h.bc(),
               h.errors());
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
   stats::print_speed(name, h.bc(), seconds);
@@ -514,6 +568,7 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
   h.write("LATENCY", static_cast<uint16_t>(point.latency));
   h.write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
   write_tot_ctrl(h, point);
+  write_enc_ctrl(h, point);
   h.wait_commands();
 
   // Zero the BCID at least L + 4 BCs before the entry, so that every frame starts on a known BCID
@@ -657,6 +712,7 @@ int main(int argc, char** argv) {
     point.counters = plusarg(argc, argv, "counters", "1") != "0";
     point.events_file = plusarg(argc, argv, "events", "");
     point.toa = plusarg(argc, argv, "toa", "0") != "0";
+    point.cluster = plusarg(argc, argv, "cluster", "0") != "0";
     point.slots_file = plusarg(argc, argv, "slots", "");
     points.push_back(point);
     numbers.push_back(0);
@@ -687,8 +743,8 @@ int main(int argc, char** argv) {
     if (point.stream) {
       std::snprintf(name, sizeof(name), "stream F%d L%d %gkHz", point.frame_bcs, point.latency, point.rate_khz);
     } else {
-      std::snprintf(name, sizeof(name), "L%d %.0fkHz %s%s", point.latency, point.rate_khz, mode_name(point.tot_mode),
-                    point.toa ? " toa" : "");
+      std::snprintf(name, sizeof(name), "L%d %.0fkHz %s%s%s", point.latency, point.rate_khz, mode_name(point.tot_mode),
+                    point.toa ? " toa" : "", point.cluster ? " cluster" : "");
     }
     harness::HarnessOptions options = harness::build_options(name, seed * 1000u + static_cast<uint32_t>(numbers[i]));
     options.watchdog_edges = 200000;
