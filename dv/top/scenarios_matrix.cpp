@@ -39,6 +39,7 @@ struct WholeMatrix {
   int band_rows = 0;       // only the pixel rows below this one, when not 0
   double trigger_mhz = 0;  // random triggers through the event, when not 0
   bool toa = false;        // ToA on in linear mode
+  bool cluster = false;    // ENC_CTRL.cluster set
 };
 
 // Events that answer the trigger sent in a command BC: those of its tag that
@@ -83,6 +84,10 @@ void whole_matrix(Harness& h, const WholeMatrix& setting) {
   if (setting.toa) {
     const RegisterMap& map = h.registers();
     h.write("TOT_CTRL", static_cast<uint16_t>(map.by_name("TOT_CTRL").reset_value() | map.field("TOT_CTRL", "toa", 1)));
+  }
+  if (setting.cluster) {
+    const RegisterMap& map = h.registers();
+    h.write("ENC_CTRL", static_cast<uint16_t>(map.by_name("ENC_CTRL").reset_value() | map.field("ENC_CTRL", "cluster", 1)));
   }
   h.wait_commands();
   h.commands().set_read_delay(6);
@@ -183,6 +188,22 @@ void whole_matrix(Harness& h, const WholeMatrix& setting) {
                  std::to_string(events[0]->end_edge / kEdgesPerBc));
     }
   }
+  // Every event clustered, and the whole-matrix event's hit data
+  if (setting.cluster) {
+    int clustered = 0;
+    for (const auto& event : h.scoreboard().received()) clustered += event.clustered;
+    h.check(clustered == tally_events(h).events, std::to_string(clustered) + " of " + std::to_string(tally_events(h).events) +
+                                                     " events carry CLUSTERED");
+    auto events = events_of_trigger(h, first);
+    if (!events.empty() && !events[0]->hits.empty()) {
+      const ReceivedEvent& event = *events[0];
+      int64_t bits = event.data_blocks == 0 ? 0 : int64_t{event.data_blocks - 1} * kPayloadBits + event.last_valid_bits;
+      h.progress("whole-matrix event clustered: " + std::to_string(clustered) + " events CLUSTERED, " +
+                 std::to_string(event.data_blocks) + " data blocks, " + std::to_string(bits) + " bits of hit data for " +
+                 std::to_string(event.hits.size()) + " hits");
+    }
+  }
+
   // Busy and truncation must come on one lane
   if (setting.capped && setting.lanes_code == kLanesOne) {
     EventTally tally = tally_events(h);
@@ -252,12 +273,20 @@ std::vector<Scenario> full_matrix_scenarios() {
   triggered.trigger_mhz = 1.0;
   WholeMatrix triggered_toa = triggered;
   triggered_toa.toa = true;
+  WholeMatrix triggered_cluster = triggered;
+  triggered_cluster.cluster = true;
+  WholeMatrix triggered_toa_cluster = triggered_toa;
+  triggered_toa_cluster.cluster = true;
   return {{"whole_matrix_bc_full_chip", "full", [full](Harness& h) { whole_matrix(h, full); }, 2000000},
           {"bottom_band_bc_full_chip", "full", [band](Harness& h) { whole_matrix(h, band); }, 2000000},
           {"whole_matrix_bc_random_triggers", "full", [triggered](Harness& h) { whole_matrix(h, triggered); },
            2000000},
           {"whole_matrix_bc_random_triggers_toa", "full",
-           [triggered_toa](Harness& h) { whole_matrix(h, triggered_toa); }, 2000000}};
+           [triggered_toa](Harness& h) { whole_matrix(h, triggered_toa); }, 2000000},
+          {"whole_matrix_bc_random_triggers_cluster", "full",
+           [triggered_cluster](Harness& h) { whole_matrix(h, triggered_cluster); }, 2000000},
+          {"whole_matrix_bc_random_triggers_toa_cluster", "full",
+           [triggered_toa_cluster](Harness& h) { whole_matrix(h, triggered_toa_cluster); }, 2000000}};
 }
 
 }  // namespace harness
