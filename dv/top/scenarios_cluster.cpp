@@ -797,6 +797,9 @@ void even_rows(Harness& h, int lanes_code) {
     size_t first_trigger = h.commands().trigger_log().size();
     size_t first_event = h.scoreboard().received().size();
     int64_t frame_bc = h.commands().frame_start_bc_at_or_after(h.bc() + 8);
+    const BlockStream& stream = h.stream();
+    int64_t blocks_before = stream.blocks() - stream.idle_blocks() - stream.service_blocks();
+    int64_t slots_before = stream.blocks() + stream.alignment_stripes() * stream.active_lanes();
     for (int shot = 0; shot < kInjections; shot++) {
       int64_t cal_bc = frame_bc + kInjectionPeriod * shot;
       h.commands().place_frame(cal_bc, cal_frame(true, false));
@@ -806,6 +809,8 @@ void even_rows(Harness& h, int lanes_code) {
     run_to_bc(h, frame_bc + kInjectionPeriod * kInjections + kDirectedLatency + 60);
     h.drain();
     h.set_bc_hook(nullptr);
+    int64_t event_blocks = stream.blocks() - stream.idle_blocks() - stream.service_blocks() - blocks_before;
+    int64_t slots = stream.blocks() + stream.alignment_stripes() * stream.active_lanes() - slots_before;
 
     int64_t hits = 0;
     int64_t bits = 0;
@@ -820,10 +825,13 @@ void even_rows(Harness& h, int lanes_code) {
       if (cluster) check_planned_event(h, event, injected, size_cap(h), "injection in window " + std::to_string(item.window));
       else h.check(event.hits.size() == injected.size(), "unclustered injection: " + std::to_string(event.hits.size()) + " hits of " + std::to_string(injected.size()));
     }
-    char text[200];
-    std::snprintf(text, sizeof(text), "%s: %zu events, %d with BUSY, busy_o high in %" PRId64 " cycles, %.2f bits of hit data per hit",
+    char text[300];
+    std::snprintf(text, sizeof(text), "%s: %zu events, %d with BUSY, busy_o high in %" PRId64 " cycles, %.2f bits of hit data per hit"
+                  " (%" PRId64 " bits, %" PRId64 " hits), %" PRId64 " event blocks in %" PRId64 " slots from the first injection"
+                  " to the drain, lane load %.4f",
                   cluster ? "clustered" : "unclustered", events.size(), busy, busy_cycles,
-                  hits > 0 ? static_cast<double>(bits) / static_cast<double>(hits) : 0.0);
+                  hits > 0 ? static_cast<double>(bits) / static_cast<double>(hits) : 0.0, bits, hits, event_blocks, slots,
+                  slots > 0 ? static_cast<double>(event_blocks) / static_cast<double>(slots) : 0.0);
     h.progress(text);
     if (cluster) h.check(busy_cycles > 0, "busy_o never rose during the clustered injections");
     if (cluster && lanes_code == kLanesOne) h.check(busy > 0, "no clustered event of even rows carried BUSY");
