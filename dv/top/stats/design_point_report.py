@@ -53,9 +53,8 @@ def hit_data_table(logs):
             continue
         source = f"model {fields['size']}" if "size" in fields else "chip"
         verdict = re.search(r"^\[[^\]]*\] (PASS|FAIL) with (\d+) errors", text, re.M)
-        if source == "chip" and (verdict is None or verdict.group(1) != "PASS"):
-            name += " (FAIL)"
-        print(f"{layout_name(fields):<30} {name:<46} {fields['hits']:>9} {float(fields['bits_per_hit']):>9.3f} "
+        label = f"{source}, {name}" + (" (FAIL)" if source == "chip" and (verdict is None or verdict.group(1) != "PASS") else "")
+        print(f"{layout_name(fields):<30} {label:<46} {fields['hits']:>9} {float(fields['bits_per_hit']):>9.3f} "
               f"{float(fields['lane_load']):>10.4f}")
         total = merged.setdefault((layout_name(fields), source), [0, 0, 0, 0])
         for index, key in enumerate(("hit_bits", "hits", "event_blocks", "slots")):
