@@ -37,6 +37,7 @@ rtl/periph/jr_cmd.sv
 rtl/periph/jr_cmd_decode.sv
 rtl/periph/jr_cmd_framer.sv
 rtl/periph/jr_cmd_sampler.sv
+rtl/periph/jr_enc_cluster_rank.sv
 rtl/periph/jr_enc_cluster_runs.sv
 rtl/periph/jr_enc_cluster_slots.sv
 rtl/periph/jr_enc_cluster_item.sv

@@ -24,9 +24,17 @@ module jr_enc
 
   localparam int unsigned InFifoDepth = 2;
 
+  // Input buffer entry: the item, and the hit ranks of its record for the cluster stage
+  typedef struct packed {
+    hit_ranks_t ranks;
+    evb_item_t  item;
+  } in_entry_t;
+
   logic                                 pack_code_advance;
   logic                                 in_code_item_valid;
   evb_item_t                            in_code_item;
+  in_entry_t                            in_push_entry;
+  in_entry_t                            in_pop_entry;
   logic                                 code_pack_valid;
   evb_item_kind_e                       code_pack_kind;
   evb_event_t                           code_pack_info;
@@ -50,9 +58,18 @@ module jr_enc
   logic           [LossReportWidth-1:0] pack_hits;
   logic           [   CoreColWidth-1:0] pack_column;
 
+  // Count the hits below every pixel on the way into the input buffer, which keeps the counts
+  // out of the run update's cycle
+  jr_enc_cluster_rank u_rank (
+      .hitmap_i(evb_enc_item_i.record.hitmap),
+      .ranks_o (in_push_entry.ranks)
+  );
+
+  assign in_push_entry.item = evb_enc_item_i;
+
   // Decouple the builder from the encoder stall
   jr_fifo #(
-      .Width($bits(evb_item_t)),
+      .Width($bits(in_entry_t)),
       .Depth(InFifoDepth)
   ) u_in_fifo (
       .clk_i       (clk_i),
@@ -60,15 +77,17 @@ module jr_enc
       .flush_i     (1'b0),
       .push_valid_i(evb_enc_item_valid_i),
       .push_ready_o(enc_evb_item_ready_o),
-      .push_data_i (evb_enc_item_i),
+      .push_data_i (in_push_entry),
       .pop_valid_o (in_code_item_valid),
       .pop_ready_i (pack_code_advance),
-      .pop_data_o  (in_code_item),
+      .pop_data_o  (in_pop_entry),
       // Only the handshakes are used, so the count stays open
       // verilator lint_off PINCONNECTEMPTY
       .count_o     ()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  assign in_code_item = in_pop_entry.item;
 
   jr_enc_code u_code (
       .clk_i               (clk_i),
@@ -93,6 +112,7 @@ module jr_enc
       .pack_cluster_advance_i    (pack_code_advance),
       .in_cluster_item_valid_i   (in_code_item_valid),
       .in_cluster_item_i         (in_code_item),
+      .in_cluster_ranks_i        (in_pop_entry.ranks),
       .cluster_pack_valid_o      (cluster_pack_valid),
       .cluster_pack_bits_o       (cluster_pack_bits),
       .cluster_pack_length_o     (cluster_pack_length),

@@ -5,24 +5,25 @@ module jr_enc_cluster_item
   import jr_evb_pkg::*;
   import jr_enc_cluster_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              advance_i,
-    input  logic                              slots_valid_i,
-    input  logic                              slots_region_col_i,
-    input  logic        [   CoreColWidth-1:0] slots_column_i,
-    input  logic        [LossReportWidth-1:0] slots_hits_i,
-    input  run_code_t   [   GroupColumns-1:0] slots_own_i,
-    input  fresh_code_t [   GroupColumns-1:0] slots_low_i,
-    input  fresh_code_t [   GroupColumns-1:0] slots_high_i,
-    input  run_code_t   [   GroupColumns-1:0] slots_other_i,
-    output logic                              item_valid_o,
-    output logic        [    ItemBitsMax-1:0] item_bits_o,
-    output logic        [   ItemLenWidth-1:0] item_length_o,
-    output logic        [   ItemLenWidth-1:0] item_tail_length_o,
-    output logic        [ ItemPartsWidth-1:0] item_parts_o,
-    output logic        [LossReportWidth-1:0] item_hits_o,
-    output logic        [   CoreColWidth-1:0] item_column_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic advance_i,
+    input logic slots_valid_i,
+    input logic slots_region_col_i,
+    input logic [CoreColWidth-1:0] slots_column_i,
+    input logic [GroupColumns-1:0][OwnRuns-1:0][RunLengthWidth-1:0] slots_own_pixels_i,
+    input logic [GroupColumns-1:0][RunLengthWidth-1:0] slots_other_pixels_i,
+    input run_code_t [GroupColumns-1:0] slots_own_i,
+    input fresh_code_t [GroupColumns-1:0] slots_low_i,
+    input fresh_code_t [GroupColumns-1:0] slots_high_i,
+    input run_code_t [GroupColumns-1:0] slots_other_i,
+    output logic item_valid_o,
+    output logic [ItemBitsMax-1:0] item_bits_o,
+    output logic [ItemLenWidth-1:0] item_length_o,
+    output logic [ItemLenWidth-1:0] item_tail_length_o,
+    output logic [ItemPartsWidth-1:0] item_parts_o,
+    output logic [LossReportWidth-1:0] item_hits_o,
+    output logic [CoreColWidth-1:0] item_column_o
 );
 
   localparam int unsigned PairCount = GroupColumns / 2;
@@ -36,8 +37,7 @@ module jr_enc_cluster_item
   logic [     GroupColumns-1:0][OtherColumnLenWidth-1:0] other_column_length;
   logic [        PairCount-1:0][    OwnPairLenWidth-1:0] own_pair_length;
   logic [        PairCount-1:0][  OtherPairLenWidth-1:0] other_pair_length;
-  logic [    GroupLenWidth-1:0]                          own_length;
-  logic [    GroupLenWidth-1:0]                          other_length;
+  logic [  LossReportWidth-1:0]                          hits;
   logic                                                  valid_s3;
   logic                                                  region_col_s3;
   logic [     CoreColWidth-1:0]                          column_s3;
@@ -46,10 +46,10 @@ module jr_enc_cluster_item
   logic [     GroupColumns-1:0][  OwnColumnLenWidth-1:0] own_column_length_s3;
   logic [     GroupColumns-1:0][ OtherColumnBitsMax-1:0] other_column_s3;
   logic [     GroupColumns-1:0][OtherColumnLenWidth-1:0] other_column_length_s3;
-  logic [  OwnPairLenWidth-1:0]                          own_pair_length_s3;
-  logic [OtherPairLenWidth-1:0]                          other_pair_length_s3;
-  logic [    GroupLenWidth-1:0]                          own_length_s3;
-  logic [    GroupLenWidth-1:0]                          other_length_s3;
+  logic [        PairCount-1:0][    OwnPairLenWidth-1:0] own_pair_length_s3;
+  logic [        PairCount-1:0][  OtherPairLenWidth-1:0] other_pair_length_s3;
+  logic [    GroupLenWidth-1:0]                          own_length;
+  logic [    GroupLenWidth-1:0]                          other_length;
 
   // Stage 4: both region column groups, in item order
   logic [        PairCount-1:0][     OwnPairBitsMax-1:0] own_pair;
@@ -104,7 +104,18 @@ module jr_enc_cluster_item
     end
   end
 
-  // Sum the lengths of pairs and groups for the shifts of stage 4
+  // Count the hits of the item
+  always_comb begin
+    hits = '0;
+    for (int unsigned index = 0; index < GroupColumns; index++) begin
+      for (int unsigned run_index = 0; run_index < OwnRuns; run_index++) begin
+        hits = hits + LossReportWidth'(slots_own_pixels_i[index][run_index]);
+      end
+      hits = hits + LossReportWidth'(slots_other_pixels_i[index]);
+    end
+  end
+
+  // Sum the lengths of pairs for the shifts of stage 4
   always_comb begin
     for (int unsigned pair = 0; pair < PairCount; pair++) begin
       own_pair_length[pair] = OwnPairLenWidth'(own_column_length[2*pair]) +
@@ -112,8 +123,6 @@ module jr_enc_cluster_item
       other_pair_length[pair] = OtherPairLenWidth'(other_column_length[2*pair]) +
           OtherPairLenWidth'(other_column_length[2*pair+1]);
     end
-    own_length   = GroupLenWidth'(own_pair_length[0]) + GroupLenWidth'(own_pair_length[1]);
-    other_length = GroupLenWidth'(other_pair_length[0]) + GroupLenWidth'(other_pair_length[1]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,15 +137,13 @@ module jr_enc_cluster_item
     if (advance_i) begin
       region_col_s3 <= slots_region_col_i;
       column_s3 <= slots_column_i;
-      hits_s3 <= slots_hits_i;
+      hits_s3 <= hits;
       own_column_s3 <= own_column;
       own_column_length_s3 <= own_column_length;
       other_column_s3 <= other_column;
       other_column_length_s3 <= other_column_length;
-      own_pair_length_s3 <= own_pair_length[0];
-      other_pair_length_s3 <= other_pair_length[0];
-      own_length_s3 <= own_length;
-      other_length_s3 <= other_length;
+      own_pair_length_s3 <= own_pair_length;
+      other_pair_length_s3 <= other_pair_length;
     end
   end
 
@@ -152,13 +159,16 @@ module jr_enc_cluster_item
           (OtherPairBitsMax'(other_column_s3[2*pair+1]) << other_column_length_s3[2*pair]);
     end
     own_group = OwnGroupBitsMax'(own_pair[0]) |
-        (OwnGroupBitsMax'(own_pair[1]) << own_pair_length_s3);
+        (OwnGroupBitsMax'(own_pair[1]) << own_pair_length_s3[0]);
     other_group = OtherGroupBitsMax'(other_pair[0]) |
-        (OtherGroupBitsMax'(other_pair[1]) << other_pair_length_s3);
+        (OtherGroupBitsMax'(other_pair[1]) << other_pair_length_s3[0]);
   end
 
   // Count the packer parts of 118 bits and the length of the last one
-  assign total = ItemLenWidth'(own_length_s3) + ItemLenWidth'(other_length_s3);
+  assign own_length = GroupLenWidth'(own_pair_length_s3[0]) + GroupLenWidth'(own_pair_length_s3[1]);
+  assign other_length = GroupLenWidth'(other_pair_length_s3[0]) +
+      GroupLenWidth'(other_pair_length_s3[1]);
+  assign total = ItemLenWidth'(own_length) + ItemLenWidth'(other_length);
 
   always_comb begin
     parts = ItemPartsWidth'(1);
@@ -185,7 +195,7 @@ module jr_enc_cluster_item
       hits_s4 <= hits_s3;
       first_s4 <= region_col_s3 ? OwnGroupBitsMax'(other_group) : own_group;
       second_s4 <= region_col_s3 ? own_group : OwnGroupBitsMax'(other_group);
-      first_length_s4 <= region_col_s3 ? other_length_s3 : own_length_s3;
+      first_length_s4 <= region_col_s3 ? other_length : own_length;
       total_s4 <= total;
       tail_s4 <= tail;
       parts_s4 <= parts;

@@ -76,51 +76,21 @@ package jr_enc_cluster_pkg;
     logic                                    open;
     logic [OpenLengthWidth-1:0]              length;
     logic [PixelRowWidth-1:0]                start;
+    logic [RegionRowWidth-1:0]               next_row;
     logic [RunPixelsMax-1:0][FieldWidth-1:0] fields;
   } held_run_t;
+
+  // Hits of a record, and the hits below each of its pixels
+  typedef struct packed {
+    logic [HitCountWidth-1:0]                   count;
+    logic [RegionPixels-1:0][HitCountWidth-1:0] rank;
+  } hit_ranks_t;
 
   // Sent ToT and ToA of one pixel, with 0 and 15 for fields the row did not store
   typedef struct packed {
     logic [TotWidth-1:0] tot;
     logic [ToaWidth-1:0] toa;
   } pixel_field_t;
-
-  // Record or event end as it leaves the run update: the runs it may end, before the update
-  typedef struct packed {
-    logic                                                         first;
-    logic                                                         last;
-    logic                                                         tot_present;
-    logic                                                         toa_present;
-    logic                                                         region_col;
-    logic [RegionRowWidth-1:0]                                    region_row;
-    logic [CoreColWidth-1:0]                                      column;
-    logic [GroupColumns-1:0][RegionPixelRows-1:0]                 hits;
-    logic [GroupColumns-1:0][RegionPixelRows-1:0][FieldWidth-1:0] fields;
-    logic [GroupColumns-1:0]                                      adjacent;
-    held_run_t [GroupColumns-1:0]                                 own;
-    held_run_t [GroupColumns-1:0]                                 other;
-  } update_t;
-
-  // Run record of a sent run: its code (new column, pixel column, row step, length), its ToT
-  // and ToA fields, where its ToA fields start, and its whole length, 0 when it is not sent
-  typedef struct packed {
-    logic [RunCodeBitsMax-1:0]  code;
-    logic [RunCodeLenWidth-1:0] code_length;
-    logic [RunFieldBitsMax-1:0] tot;
-    logic [RunFieldBitsMax-1:0] toa;
-    logic [RunLenWidth-1:0]     toa_offset;
-    logic [RunLenWidth-1:0]     length;
-  } run_code_t;
-
-  // Run record of a run that starts in the record, at most four pixels long
-  typedef struct packed {
-    logic [RunCodeBitsMax-1:0]          code;
-    logic [RunCodeLenWidth-1:0]         code_length;
-    logic [FreshPixelsMax*TotWidth-1:0] tot;
-    logic [FreshPixelsMax*TotWidth-1:0] toa;
-    logic [FreshLenWidth-1:0]           toa_offset;
-    logic [FreshLenWidth-1:0]           length;
-  } fresh_code_t;
 
   // How a record's hits of one pixel column meet the open run below them: the climb is the
   // number of hits from the bottom row up, and fresh the hits left to start runs of their own
@@ -148,5 +118,42 @@ package jr_enc_cluster_pkg;
     column_step.fresh = column_step.continued ?
         hits & ~((RegionPixelRows'(1) << taken) - 1'b1) : hits;
   endfunction
+
+  // Record or event end as it leaves the run update: how its hits meet the runs below them, and
+  // the runs it may end, as they were before the update
+  typedef struct packed {
+    logic                                                         first;
+    logic                                                         last;
+    logic                                                         tot_present;
+    logic                                                         toa_present;
+    logic                                                         region_col;
+    logic [RegionRowWidth-1:0]                                    region_row;
+    logic [CoreColWidth-1:0]                                      column;
+    logic [GroupColumns-1:0][RegionPixelRows-1:0][FieldWidth-1:0] fields;
+    column_step_t [GroupColumns-1:0]                              steps;
+    held_run_t [GroupColumns-1:0]                                 own;
+    held_run_t [GroupColumns-1:0]                                 other;
+  } update_t;
+
+  // Run record of a sent run: its code (new column, pixel column, row step, length), its ToT
+  // and ToA fields, where its ToA fields start, and its whole length, 0 when it is not sent
+  typedef struct packed {
+    logic [RunCodeBitsMax-1:0]  code;
+    logic [RunCodeLenWidth-1:0] code_length;
+    logic [RunFieldBitsMax-1:0] tot;
+    logic [RunFieldBitsMax-1:0] toa;
+    logic [RunLenWidth-1:0]     toa_offset;
+    logic [RunLenWidth-1:0]     length;
+  } run_code_t;
+
+  // Run record of a run that starts in the record, at most four pixels long
+  typedef struct packed {
+    logic [RunCodeBitsMax-1:0]          code;
+    logic [RunCodeLenWidth-1:0]         code_length;
+    logic [FreshPixelsMax*TotWidth-1:0] tot;
+    logic [FreshPixelsMax*TotWidth-1:0] toa;
+    logic [FreshLenWidth-1:0]           toa_offset;
+    logic [FreshLenWidth-1:0]           length;
+  } fresh_code_t;
 
 endpackage

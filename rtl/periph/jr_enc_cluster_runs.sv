@@ -5,16 +5,17 @@ module jr_enc_cluster_runs
   import jr_evb_pkg::*;
   import jr_enc_cluster_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      advance_i,
-    input  logic      in_item_valid_i,
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       advance_i,
+    input  logic       in_item_valid_i,
     // Only the event flags and the record are read here
     // verilator lint_off UNUSEDSIGNAL
-    input  evb_item_t in_item_i,
+    input  evb_item_t  in_item_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic      update_valid_o,
-    output update_t   update_o
+    input  hit_ranks_t in_ranks_i,
+    output logic       update_valid_o,
+    output update_t    update_o
 );
 
   logic                                                                   in_start;
@@ -34,8 +35,7 @@ module jr_enc_cluster_runs
   logic         [RegionRowWidth-1:0]                                      next_row;
   logic         [  CoreColWidth-1:0]                                      column_q;
   logic         [  CoreColWidth-1:0]                                      column;
-  logic         [ HitCountWidth-1:0]                                      hit_count;
-  logic         [  RegionPixels-1:0][  HitCountWidth-1:0]                 rank;
+  logic         [ EntrySlotsMax-1:0][       TotWidth-1:0]                 toa_slots;
   pixel_field_t [  RegionPixels-1:0]                                      pixel_fields;
   logic         [ CorePixelCols-1:0]                                      open_q;
   open_run_t    [ CorePixelCols-1:0]                                      data_q;
@@ -49,6 +49,7 @@ module jr_enc_cluster_runs
   logic         [  GroupColumns-1:0][RegionPixelRows-1:0]                 column_hits;
   logic         [  GroupColumns-1:0][RegionPixelRows-1:0][FieldWidth-1:0] column_fields;
   logic         [  GroupColumns-1:0]                                      adjacent;
+  column_step_t [  GroupColumns-1:0]                                      steps;
   logic                                                                   update_valid_q;
   update_t                                                                update_d;
   update_t                                                                update_q;
@@ -100,28 +101,21 @@ module jr_enc_cluster_runs
     end
   end
 
-  // Find the sent fields of every pixel: its ToT slot by its rank among the hits, and its
-  // ToA slot behind the stored ToT fields
+  // Take each pixel's ToT slot by its rank, and its ToA slot by the same rank behind the stored
+  // ToT fields, with 0 and 15 for fields the row did not store
   always_comb begin
-    hit_count = HitCountWidth'($countones(in_item_i.record.hitmap));
-    for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
-      logic [RegionPixels-1:0] below;
-      below = in_item_i.record.hitmap & ((RegionPixels'(1) << pixel) - 1'b1);
-      rank[pixel] = HitCountWidth'($countones(below));
+    toa_slots = in_item_i.record.slots;
+    if (in_item_i.record.layout.tot) begin
+      toa_slots = in_item_i.record.slots >> (in_ranks_i.count * TotWidth);
     end
   end
 
   always_comb begin
     for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
-      logic [$clog2(EntrySlotsMax)-1:0] toa_slot;
-      toa_slot = rank[pixel];
-      if (in_item_i.record.layout.tot) begin
-        toa_slot = toa_slot + hit_count;
-      end
       pixel_fields[pixel].tot = in_item_i.record.layout.tot ?
-          in_item_i.record.slots[rank[pixel]] : '0;
+          in_item_i.record.slots[in_ranks_i.rank[pixel]] : '0;
       pixel_fields[pixel].toa = in_item_i.record.layout.toa ?
-          in_item_i.record.slots[toa_slot] : ToaAbsent;
+          toa_slots[in_ranks_i.rank[pixel]] : ToaAbsent;
     end
   end
 
@@ -130,11 +124,18 @@ module jr_enc_cluster_runs
     for (int unsigned index = 0; index < GroupColumns; index++) begin
       own[index] = region_col ? runs_q[GroupColumns+index] : runs_q[index];
       other[index] = region_col ? runs_q[index] : runs_q[GroupColumns+index];
-      own_held[index] = '{own[index].open, own[index].length, own[index].start, own[index].fields};
+      own_held[index] = '{
+          own[index].open,
+          own[index].length,
+          own[index].start,
+          own[index].next_row,
+          own[index].fields
+      };
       other_held[index] = '{
           other[index].open,
           other[index].length,
           other[index].start,
+          other[index].next_row,
           other[index].fields
       };
       for (int unsigned row = 0; row < RegionPixelRows; row++) begin
@@ -143,6 +144,7 @@ module jr_enc_cluster_runs
         column_fields[index][row] = pixel_fields[row*RegionPixelCols+index];
       end
       adjacent[index] = own[index].open && (own[index].next_row == region_row);
+      steps[index] = column_step(adjacent[index], column_hits[index], own[index].length);
     end
   end
 
@@ -152,7 +154,7 @@ module jr_enc_cluster_runs
     for (int unsigned index = 0; index < GroupColumns; index++) begin
       column_step_t step;
       logic [1:0] fresh_start;
-      step = column_step(adjacent[index], column_hits[index], own[index].length);
+      step = steps[index];
 
       // Find the lowest row of the fresh hits that reach the top row
       fresh_start = 2'd3;
@@ -235,9 +237,8 @@ module jr_enc_cluster_runs
     update_d.region_col = region_col;
     update_d.region_row = region_row;
     update_d.column = column;
-    update_d.hits = column_hits;
     update_d.fields = column_fields;
-    update_d.adjacent = adjacent;
+    update_d.steps = steps;
     update_d.own = own_held;
     update_d.other = other_held;
   end

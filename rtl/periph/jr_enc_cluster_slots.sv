@@ -5,19 +5,20 @@ module jr_enc_cluster_slots
   import jr_evb_pkg::*;
   import jr_enc_cluster_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              advance_i,
-    input  logic                              update_valid_i,
-    input  update_t                           update_i,
-    output logic                              slots_valid_o,
-    output logic                              slots_region_col_o,
-    output logic        [   CoreColWidth-1:0] slots_column_o,
-    output logic        [LossReportWidth-1:0] slots_hits_o,
-    output run_code_t   [   GroupColumns-1:0] slots_own_o,
-    output fresh_code_t [   GroupColumns-1:0] slots_low_o,
-    output fresh_code_t [   GroupColumns-1:0] slots_high_o,
-    output run_code_t   [   GroupColumns-1:0] slots_other_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic advance_i,
+    input logic update_valid_i,
+    input update_t update_i,
+    output logic slots_valid_o,
+    output logic slots_region_col_o,
+    output logic [CoreColWidth-1:0] slots_column_o,
+    output logic [GroupColumns-1:0][OwnRuns-1:0][RunLengthWidth-1:0] slots_own_pixels_o,
+    output logic [GroupColumns-1:0][RunLengthWidth-1:0] slots_other_pixels_o,
+    output run_code_t [GroupColumns-1:0] slots_own_o,
+    output fresh_code_t [GroupColumns-1:0] slots_low_o,
+    output fresh_code_t [GroupColumns-1:0] slots_high_o,
+    output run_code_t [GroupColumns-1:0] slots_other_o
 );
 
   localparam int unsigned OwnSlots = GroupColumns * OwnRuns;
@@ -37,36 +38,41 @@ module jr_enc_cluster_slots
     logic [RunPixelsMax-1:0][FieldWidth-1:0] fields;
   } ended_t;
 
-  logic                                                 new_column;
-  logic        [   CoreColWidth-1:0]                    column_q;
-  logic                                                 sent_q;
-  logic                                                 sent_before;
-  logic        [  CorePixelCols-1:0][PixelRowWidth-1:0] reference_q;
-  logic        [  CorePixelCols-1:0][PixelRowWidth-1:0] reference_d;
-  logic        [  CorePixelCols-1:0][PixelRowWidth-1:0] reference;
-  ended_t      [   GroupColumns-1:0][      OwnRuns-1:0] own_runs;
-  ended_t      [   GroupColumns-1:0]                    other_runs;
-  logic        [       OwnSlots-1:0]                    own_sent;
-  logic        [   GroupColumns-1:0]                    other_sent;
-  logic        [       OwnSlots-1:0]                    own_head;
-  logic        [   GroupColumns-1:0]                    other_head;
-  logic        [LossReportWidth-1:0]                    hits;
-  run_code_t   [   GroupColumns-1:0]                    own_code;
-  fresh_code_t [   GroupColumns-1:0]                    low_code;
-  fresh_code_t [   GroupColumns-1:0]                    high_code;
-  run_code_t   [   GroupColumns-1:0]                    other_code;
+  logic                                                                     new_column;
+  logic        [  CoreColWidth-1:0]                                         column_q;
+  logic                                                                     sent_q;
+  logic                                                                     sent_before;
+  logic        [ CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference_q;
+  logic        [ CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference_d;
+  logic        [ CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference;
+  ended_t      [  GroupColumns-1:0][       OwnRuns-1:0]                     own_runs;
+  ended_t      [  GroupColumns-1:0]                                         other_runs;
+  logic        [      OwnSlots-1:0]                                         own_sent;
+  logic        [  GroupColumns-1:0]                                         other_sent;
+  logic        [      OwnSlots-1:0]                                         own_head;
+  logic        [  GroupColumns-1:0]                                         other_head;
+  logic        [RegionRowWidth-1:0]                                         row_above;
+  logic        [  GroupColumns-1:0][       OwnRuns-1:0][RunLengthWidth-1:0] own_pixels;
+  logic        [  GroupColumns-1:0][RunLengthWidth-1:0]                     other_pixels;
+  run_code_t   [  GroupColumns-1:0]                                         own_code;
+  fresh_code_t [  GroupColumns-1:0]                                         low_code;
+  fresh_code_t [  GroupColumns-1:0]                                         high_code;
+  run_code_t   [  GroupColumns-1:0]                                         other_code;
 
-  logic                                                 valid_q;
-  logic                                                 region_col_q;
-  logic        [   CoreColWidth-1:0]                    item_column_q;
-  logic        [LossReportWidth-1:0]                    hits_q;
-  run_code_t   [   GroupColumns-1:0]                    own_q;
-  fresh_code_t [   GroupColumns-1:0]                    low_q;
-  fresh_code_t [   GroupColumns-1:0]                    high_q;
-  run_code_t   [   GroupColumns-1:0]                    other_q;
+  logic                                                                     valid_q;
+  logic                                                                     region_col_q;
+  logic        [  CoreColWidth-1:0]                                         item_column_q;
+  logic        [  GroupColumns-1:0][       OwnRuns-1:0][RunLengthWidth-1:0] own_pixels_q;
+  logic        [  GroupColumns-1:0][RunLengthWidth-1:0]                     other_pixels_q;
+  run_code_t   [  GroupColumns-1:0]                                         own_q;
+  fresh_code_t [  GroupColumns-1:0]                                         low_q;
+  fresh_code_t [  GroupColumns-1:0]                                         high_q;
+  run_code_t   [  GroupColumns-1:0]                                         other_q;
 
   // ---------------------------------------------------------------------------
   // Runs each record ends
+
+  assign row_above = update_i.region_row + 1'b1;
 
   always_comb begin
     for (int unsigned index = 0; index < GroupColumns; index++) begin
@@ -77,8 +83,10 @@ module jr_enc_cluster_slots
       int unsigned                     segment;
       logic         [OwnRuns-1:0][1:0] fresh_start;
       logic         [OwnRuns-1:0][2:0] fresh_length;
+      logic         [        2:0]      taken;
+      logic         [        2:0]      fresh_top;
       run = update_i.own[index];
-      step = column_step(update_i.adjacent[index], update_i.hits[index], run.length);
+      step = update_i.steps[index];
 
       // The run below the record, continued or not, ends unless it climbs past the top row
       stays = step.continued && !step.full && (step.climb == 3'(RegionPixelRows)) && !update_i.last;
@@ -97,7 +105,17 @@ module jr_enc_cluster_slots
       end else begin
         own_runs[index][0].length = RunLengthWidth'(run.length);
       end
-      own_runs[index][0].above = run.start + PixelRowWidth'(own_runs[index][0].length);
+
+      // Find the row above each run without an adder: an open run ends at a region's top row,
+      // and a run of the record ends inside it or at the row above its top row
+      taken = step.full ? 3'(RunPixelsMax - 32'(run.length)) : step.climb;
+      if (!step.continued) begin
+        own_runs[index][0].above = {run.next_row, 2'b00};
+      end else if (taken == 3'(RegionPixelRows)) begin
+        own_runs[index][0].above = {row_above, 2'b00};
+      end else begin
+        own_runs[index][0].above = {update_i.region_row, taken[1:0]};
+      end
 
       // Runs of the record's own hits, lowest first; one that reaches the top row stays open
       // unless the record is the last
@@ -118,8 +136,9 @@ module jr_enc_cluster_slots
       for (int unsigned run_index = 1; run_index < OwnRuns; run_index++) begin
         own_runs[index][run_index].length = RunLengthWidth'(fresh_length[run_index]);
         own_runs[index][run_index].start = {update_i.region_row, fresh_start[run_index]};
-        own_runs[index][run_index].above = own_runs[index][run_index].start +
-            PixelRowWidth'(fresh_length[run_index]);
+        fresh_top = 3'(fresh_start[run_index]) + fresh_length[run_index];
+        own_runs[index][run_index].above = (fresh_top == 3'(RegionPixelRows)) ?
+            {row_above, 2'b00} : {update_i.region_row, fresh_top[1:0]};
         own_runs[index][run_index].fields = '0;
         for (int unsigned pixel = 0; pixel < FreshPixelsMax; pixel++) begin
           own_runs[index][run_index].fields[pixel] =
@@ -135,7 +154,7 @@ module jr_enc_cluster_slots
       other_runs[index].length = RunLengthWidth'(update_i.other[index].length);
       other_runs[index].start  = update_i.other[index].start;
       other_runs[index].fields = update_i.other[index].fields;
-      other_runs[index].above  = '0;
+      other_runs[index].above  = {update_i.other[index].next_row, 2'b00};
     end
   end
 
@@ -179,11 +198,16 @@ module jr_enc_cluster_slots
       logic [PixelColWidth-1:0] own_col;
       logic [PixelColWidth-1:0] other_col;
       logic [PixelRowWidth-1:0] row_ref;
+      logic [PixelRowWidth-1:0] low_step;
       header_t header;
       own_col = {update_i.region_col, 2'(index)};
       other_col = {!update_i.region_col, 2'(index)};
 
+      // Step the second run from the first one or from the reference row, both found at once
       row_ref = reference[own_col];
+      low_step = own_runs[index][0].sent ?
+          own_runs[index][1].start - own_runs[index][0].above :
+          own_runs[index][1].start - row_ref;
       header = run_header(
         own_head[OwnRuns*index],
         update_i.column,
@@ -203,13 +227,8 @@ module jr_enc_cluster_slots
         row_ref = own_runs[index][0].above;
       end
 
-      header = run_header(
-        own_head[OwnRuns*index+1],
-        update_i.column,
-        own_col,
-        own_runs[index][1].start - row_ref,
-        own_runs[index][1].length
-      );
+      header = run_header(own_head[OwnRuns*index+1], update_i.column, own_col, low_step,
+                          own_runs[index][1].length);
       low_code[index] = fresh_code(
         run_code(
           header,
@@ -243,6 +262,9 @@ module jr_enc_cluster_slots
         row_ref = own_runs[index][2].above;
       end
       reference_d[own_col] = row_ref;
+      if (other_runs[index].sent) begin
+        reference_d[other_col] = other_runs[index].above;
+      end
 
       header = run_header(
         other_head[index],
@@ -262,18 +284,14 @@ module jr_enc_cluster_slots
     end
   end
 
-  // Count the hits of the item
+  // Pass the pixels of each sent run, which the next stage counts
   always_comb begin
-    hits = '0;
     for (int unsigned index = 0; index < GroupColumns; index++) begin
       for (int unsigned run_index = 0; run_index < OwnRuns; run_index++) begin
-        if (own_runs[index][run_index].sent) begin
-          hits = hits + LossReportWidth'(own_runs[index][run_index].length);
-        end
+        own_pixels[index][run_index] = own_runs[index][run_index].sent ?
+            own_runs[index][run_index].length : '0;
       end
-      if (other_runs[index].sent) begin
-        hits = hits + LossReportWidth'(other_runs[index].length);
-      end
+      other_pixels[index] = other_runs[index].sent ? other_runs[index].length : '0;
     end
   end
 
@@ -301,7 +319,8 @@ module jr_enc_cluster_slots
     if (advance_i) begin
       region_col_q <= update_i.region_col;
       item_column_q <= update_i.column;
-      hits_q <= hits;
+      own_pixels_q <= own_pixels;
+      other_pixels_q <= other_pixels;
       own_q <= own_code;
       low_q <= low_code;
       high_q <= high_code;
@@ -312,7 +331,8 @@ module jr_enc_cluster_slots
   assign slots_valid_o = valid_q;
   assign slots_region_col_o = region_col_q;
   assign slots_column_o = item_column_q;
-  assign slots_hits_o = hits_q;
+  assign slots_own_pixels_o = own_pixels_q;
+  assign slots_other_pixels_o = other_pixels_q;
   assign slots_own_o = own_q;
   assign slots_low_o = low_q;
   assign slots_high_o = high_q;

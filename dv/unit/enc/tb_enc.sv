@@ -1292,6 +1292,28 @@ module tb_enc;
       queue_event(event_item);
     end
 
+    // Runs left open by a matrix reset, ended by the event end and dropped by the cap, with
+    // and without a kept item before them
+    for (int cap = 0; cap < 2; cap++) begin
+      event_item = new_event(1, 0);
+      event_item.clustered = 1'b1;
+      event_item.busy = 1'b1;
+      event_item.size_cap = cap;
+      foreach (hit[pixel_col, row]) begin
+        hit[pixel_col][row] = 1'b0;
+      end
+      hit[0][1] = 1'b1;
+      for (int pixel_col = 0; pixel_col < CorePixelCols; pixel_col++) begin
+        for (int row = 10; row < 24; row++) begin
+          hit[pixel_col][row] = 1'b1;
+        end
+      end
+      add_column(event_item, 20, hit);
+      event_item.records[$].last = 1'b0;
+      event_item.end_reset = 1'b1;
+      queue_event(event_item);
+    end
+
     // A clustered event without records, and one of an unknown tag
     event_item = new_event(1, 0);
     event_item.clustered = 1'b1;
