@@ -66,8 +66,6 @@ module jr_enc_cluster_item
   logic [  OwnGroupBitsMax-1:0]                          second_s4;
   logic [    GroupLenWidth-1:0]                          first_length_s4;
   logic [     ItemLenWidth-1:0]                          total_s4;
-  logic [     ItemLenWidth-1:0]                          tail_s4;
-  logic [   ItemPartsWidth-1:0]                          parts_s4;
 
   // ---------------------------------------------------------------------------
   // Stage 3
@@ -164,22 +162,11 @@ module jr_enc_cluster_item
         (OtherGroupBitsMax'(other_pair[1]) << other_pair_length_s3[0]);
   end
 
-  // Count the packer parts of 118 bits and the length of the last one
+  // Sum the lengths of both groups and of the item
   assign own_length = GroupLenWidth'(own_pair_length_s3[0]) + GroupLenWidth'(own_pair_length_s3[1]);
   assign other_length = GroupLenWidth'(other_pair_length_s3[0]) +
       GroupLenWidth'(other_pair_length_s3[1]);
   assign total = ItemLenWidth'(own_length) + ItemLenWidth'(other_length);
-
-  always_comb begin
-    parts = ItemPartsWidth'(1);
-    tail  = total;
-    for (int unsigned part = 1; part < ItemPartsMax; part++) begin
-      if (total > ItemLenWidth'(part * PackPartBitsMax)) begin
-        parts = ItemPartsWidth'(part + 1);
-        tail  = total - ItemLenWidth'(part * PackPartBitsMax);
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,19 +184,30 @@ module jr_enc_cluster_item
       second_s4 <= region_col_s3 ? own_group : OwnGroupBitsMax'(other_group);
       first_length_s4 <= region_col_s3 ? other_length : own_length;
       total_s4 <= total;
-      tail_s4 <= tail;
-      parts_s4 <= parts;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Item at the packer input
 
+  // Count the packer parts of 118 bits and the length of the last one. This is left to the
+  // packer's load, because the pair lengths of stage 4 drive every shift of the merge.
+  always_comb begin
+    parts = ItemPartsWidth'(1);
+    tail  = total_s4;
+    for (int unsigned part = 1; part < ItemPartsMax; part++) begin
+      if (total_s4 > ItemLenWidth'(part * PackPartBitsMax)) begin
+        parts = ItemPartsWidth'(part + 1);
+        tail  = total_s4 - ItemLenWidth'(part * PackPartBitsMax);
+      end
+    end
+  end
+
   assign item_valid_o = valid_s4;
   assign item_bits_o = ItemBitsMax'(first_s4) | (ItemBitsMax'(second_s4) << first_length_s4);
   assign item_length_o = total_s4;
-  assign item_tail_length_o = tail_s4;
-  assign item_parts_o = parts_s4;
+  assign item_tail_length_o = tail;
+  assign item_parts_o = parts;
   assign item_hits_o = hits_s4;
   assign item_column_o = column_s4;
 

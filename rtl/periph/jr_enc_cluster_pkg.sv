@@ -80,10 +80,14 @@ package jr_enc_cluster_pkg;
     logic [RunPixelsMax-1:0][FieldWidth-1:0] fields;
   } held_run_t;
 
-  // Hits of a record, and the hits below each of its pixels
+  // Hits of a record, of the pixel rows below each row, and left of each pixel in its row,
+  // which add up to the slot of the pixel's ToT field
+  localparam int unsigned LeftCountWidth = $clog2(RegionPixelCols);
+
   typedef struct packed {
-    logic [HitCountWidth-1:0]                   count;
-    logic [RegionPixels-1:0][HitCountWidth-1:0] rank;
+    logic [HitCountWidth-1:0]                      count;
+    logic [RegionPixelRows-1:0][HitCountWidth-1:0] below;
+    logic [RegionPixels-1:0][LeftCountWidth-1:0]   left;
   } hit_ranks_t;
 
   // Sent ToT and ToA of one pixel, with 0 and 15 for fields the row did not store

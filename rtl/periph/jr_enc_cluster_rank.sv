@@ -11,29 +11,28 @@ module jr_enc_cluster_rank
   localparam int unsigned RowCountWidth = $clog2(RegionPixelCols + 1);
 
   logic [RegionPixelRows-1:0][RowCountWidth-1:0] row_count;
-  logic [RegionPixelRows-1:0][HitCountWidth-1:0] row_base;
 
-  // Count the hits of each pixel row, and of the rows below each row
+  // Count the hits of each pixel row, of the rows below each row, and of the record
   always_comb begin
     for (int unsigned row = 0; row < RegionPixelRows; row++) begin
       row_count[row] = RowCountWidth'($countones(hitmap_i[row*RegionPixelCols+:RegionPixelCols]));
     end
-    row_base[0] = '0;
-    row_base[1] = HitCountWidth'(row_count[0]);
-    row_base[2] = HitCountWidth'(row_count[0]) + HitCountWidth'(row_count[1]);
-    row_base[3] = (HitCountWidth'(row_count[0]) + HitCountWidth'(row_count[1])) +
+    ranks_o.below[0] = '0;
+    ranks_o.below[1] = HitCountWidth'(row_count[0]);
+    ranks_o.below[2] = HitCountWidth'(row_count[0]) + HitCountWidth'(row_count[1]);
+    ranks_o.below[3] = (HitCountWidth'(row_count[0]) + HitCountWidth'(row_count[1])) +
         HitCountWidth'(row_count[2]);
     ranks_o.count = (HitCountWidth'(row_count[0]) + HitCountWidth'(row_count[1])) +
         (HitCountWidth'(row_count[2]) + HitCountWidth'(row_count[3]));
   end
 
-  // Add the hits left of each pixel in its row, so that the rank is the slot of its ToT field
+  // Count the hits left of each pixel in its row
   always_comb begin
     for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
       logic [RegionPixelCols-1:0] left;
       left = hitmap_i[(pixel/RegionPixelCols)*RegionPixelCols+:RegionPixelCols] &
           ((RegionPixelCols'(1) << (pixel % RegionPixelCols)) - 1'b1);
-      ranks_o.rank[pixel] = row_base[pixel/RegionPixelCols] + HitCountWidth'($countones(left));
+      ranks_o.left[pixel] = LeftCountWidth'($countones(left));
     end
   end
 

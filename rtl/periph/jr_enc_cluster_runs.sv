@@ -112,10 +112,10 @@ module jr_enc_cluster_runs
 
   always_comb begin
     for (int unsigned pixel = 0; pixel < RegionPixels; pixel++) begin
-      pixel_fields[pixel].tot = in_item_i.record.layout.tot ?
-          in_item_i.record.slots[in_ranks_i.rank[pixel]] : '0;
-      pixel_fields[pixel].toa = in_item_i.record.layout.toa ?
-          toa_slots[in_ranks_i.rank[pixel]] : ToaAbsent;
+      logic [HitCountWidth-1:0] rank;
+      rank = in_ranks_i.below[pixel/RegionPixelCols] + HitCountWidth'(in_ranks_i.left[pixel]);
+      pixel_fields[pixel].tot = in_item_i.record.layout.tot ? in_item_i.record.slots[rank] : '0;
+      pixel_fields[pixel].toa = in_item_i.record.layout.toa ? toa_slots[rank] : ToaAbsent;
     end
   end
 
@@ -164,27 +164,22 @@ module jr_enc_cluster_runs
         end
       end
 
+      // Shift the record's four rows into the fields of every run that stays open. A run is
+      // read back from its length, so the rows below a fresh run need no clearing.
       own_next[index] = own[index];
+      own_next[index].fields = {
+        own[index].fields[RunPixelsMax-RegionPixelRows-1:0], column_fields[index]
+      };
       if (last) begin
         own_next[index].open = 1'b0;
       end else if (step.continued && !step.full && (step.climb == 3'(RegionPixelRows))) begin
         own_next[index].length   = OpenLengthWidth'(step.total);
         own_next[index].next_row = next_row;
-        for (int unsigned pixel = 0; pixel < RunPixelsMax; pixel++) begin
-          for (int unsigned row = 0; row < RegionPixelRows; row++) begin
-            if (pixel == 32'(own[index].length) + row) begin
-              own_next[index].fields[pixel] = column_fields[index][row];
-            end
-          end
-        end
       end else if (step.fresh[RegionPixelRows-1]) begin
         own_next[index].open = 1'b1;
         own_next[index].length = OpenLengthWidth'(RegionPixelRows - 32'(fresh_start));
         own_next[index].start = {region_row, fresh_start};
         own_next[index].next_row = next_row;
-        for (int unsigned pixel = 0; pixel < RegionPixelRows; pixel++) begin
-          own_next[index].fields[pixel] = column_fields[index][2'(32'(fresh_start)+pixel)];
-        end
       end else begin
         own_next[index].open = 1'b0;
       end

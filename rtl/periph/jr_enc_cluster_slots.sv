@@ -23,11 +23,21 @@ module jr_enc_cluster_slots
 
   localparam int unsigned OwnSlots = GroupColumns * OwnRuns;
 
-  // Code of a run record before its fields
+  // Code of a run record before its fields, with its length without the row step code, and
+  // the step's class, which arrives last
   typedef struct packed {
     logic [RunCodeBitsMax-1:0]  bits;
-    logic [RunCodeLenWidth-1:0] length;
+    logic [RunCodeLenWidth-1:0] fixed_length;
+    logic                       step_zero;
+    logic                       step_short;
   } header_t;
+
+  // Row step of a run from its reference row, and its class found beside it
+  typedef struct packed {
+    logic [PixelRowWidth-1:0] value;
+    logic                     zero;
+    logic                     close;
+  } step_t;
 
   // A run as its record ends it
   typedef struct packed {
@@ -92,7 +102,7 @@ module jr_enc_cluster_slots
       stays = step.continued && !step.full && (step.climb == 3'(RegionPixelRows)) && !update_i.last;
       own_runs[index][0].sent = run.open && !stays;
       own_runs[index][0].start = run.start;
-      own_runs[index][0].fields = run.fields;
+      own_runs[index][0].fields = run_fields(run.fields, run.length);
       if (step.continued) begin
         own_runs[index][0].length = step.full ? RunLengthWidth'(RunPixelsMax) : step.total;
         for (int unsigned pixel = 0; pixel < RunPixelsMax; pixel++) begin
@@ -150,11 +160,12 @@ module jr_enc_cluster_slots
       end
 
       // Runs of the other region column end only at the last record
-      other_runs[index].sent   = update_i.other[index].open && update_i.last;
+      other_runs[index].sent = update_i.other[index].open && update_i.last;
       other_runs[index].length = RunLengthWidth'(update_i.other[index].length);
-      other_runs[index].start  = update_i.other[index].start;
-      other_runs[index].fields = update_i.other[index].fields;
-      other_runs[index].above  = {update_i.other[index].next_row, 2'b00};
+      other_runs[index].start = update_i.other[index].start;
+      other_runs[index].fields =
+          run_fields(update_i.other[index].fields, update_i.other[index].length);
+      other_runs[index].above = {update_i.other[index].next_row, 2'b00};
     end
   end
 
@@ -195,24 +206,26 @@ module jr_enc_cluster_slots
   always_comb begin
     reference_d = reference;
     for (int unsigned index = 0; index < GroupColumns; index++) begin
-      logic [PixelColWidth-1:0] own_col;
-      logic [PixelColWidth-1:0] other_col;
-      logic [PixelRowWidth-1:0] row_ref;
-      logic [PixelRowWidth-1:0] low_step;
-      header_t header;
+      logic    [PixelColWidth-1:0] own_col;
+      logic    [PixelColWidth-1:0] other_col;
+      logic    [PixelRowWidth-1:0] row_ref;
+      step_t                       low_step;
+      header_t                     header;
       own_col = {update_i.region_col, 2'(index)};
       other_col = {!update_i.region_col, 2'(index)};
 
       // Step the second run from the first one or from the reference row, both found at once
       row_ref = reference[own_col];
       low_step = own_runs[index][0].sent ?
-          own_runs[index][1].start - own_runs[index][0].above :
-          own_runs[index][1].start - row_ref;
+          run_step(own_runs[index][1].start, own_runs[index][0].above) :
+          run_step(own_runs[index][1].start, row_ref);
       header = run_header(
         own_head[OwnRuns*index],
         update_i.column,
         own_col,
-        own_runs[index][0].start - row_ref,
+        run_step(
+          own_runs[index][0].start, row_ref
+        ),
         own_runs[index][0].length
       );
       own_code[index] = run_code(
@@ -246,7 +259,9 @@ module jr_enc_cluster_slots
         own_head[OwnRuns*index+2],
         update_i.column,
         own_col,
-        own_runs[index][2].start - row_ref,
+        run_step(
+          own_runs[index][2].start, row_ref
+        ),
         own_runs[index][2].length
       );
       high_code[index] = fresh_code(
@@ -270,7 +285,9 @@ module jr_enc_cluster_slots
         other_head[index],
         update_i.column,
         other_col,
-        other_runs[index].start - reference[other_col],
+        run_step(
+          other_runs[index].start, reference[other_col]
+        ),
         other_runs[index].length
       );
       other_code[index] = run_code(
@@ -341,37 +358,25 @@ module jr_enc_cluster_slots
   // ---------------------------------------------------------------------------
   // Codes
 
+  // Find the row step and its class: 0, 1 to 8, or longer
+  function automatic step_t run_step(input logic [PixelRowWidth-1:0] start,
+                                     input logic [PixelRowWidth-1:0] reference_row);
+    run_step.value = start - reference_row;
+    run_step.zero  = (start == reference_row);
+    run_step.close = ({1'b0, start} <= {1'b0, reference_row} + (PixelRowWidth + 1)'(StepShortMax));
+  endfunction
+
   // Write new column and core column, pixel column, row step and length, first bit at bit 0
   function automatic header_t run_header(
       input logic new_column_flag, input logic [CoreColWidth-1:0] column,
-      input logic [PixelColWidth-1:0] pixel_col, input logic [PixelRowWidth-1:0] step,
+      input logic [PixelColWidth-1:0] pixel_col, input step_t step,
       input logic [RunLengthWidth-1:0] length);
     logic [RunHeaderBitsMax-2:0] rest;
     logic [StepLongBits-1:0] step_code;
-    logic [3:0] step_length;
     logic [LengthLongBits-1:0] length_code;
     logic [2:0] length_length;
     logic [PixelRowWidth-1:0] step_short;
     logic [RunLengthWidth-1:0] count;
-    logic [RunCodeLenWidth-1:0] rest_length;
-
-    step_code  = '0;
-    step_short = step - 1'b1;
-    if (step == '0) begin
-      step_length = 4'(StepZeroBits);
-    end else if (step <= PixelRowWidth'(StepShortMax)) begin
-      step_code[1] = 1'b1;
-      for (int unsigned bit_index = 0; bit_index < 3; bit_index++) begin
-        step_code[2+bit_index] = step_short[2-bit_index];
-      end
-      step_length = 4'(StepShortBits);
-    end else begin
-      step_code[0] = 1'b1;
-      for (int unsigned bit_index = 0; bit_index < PixelRowWidth; bit_index++) begin
-        step_code[1+bit_index] = step[PixelRowWidth-1-bit_index];
-      end
-      step_length = 4'(StepLongBits);
-    end
 
     count = length - 1'b1;
     length_code = '0;
@@ -387,37 +392,96 @@ module jr_enc_cluster_slots
       length_length = 3'(LengthLongBits);
     end
 
+    // Place the length code behind each step code, and pick by the step's class
+    step_code = '0;
+    step_short = step.value - 1'b1;
     rest = '0;
     for (int unsigned bit_index = 0; bit_index < PixelColWidth; bit_index++) begin
       rest[bit_index] = pixel_col[PixelColWidth-1-bit_index];
     end
-    rest = rest | ((RunHeaderBitsMax - 1)'(step_code) << PixelColWidth);
-    rest = rest | ((RunHeaderBitsMax - 1)'(length_code) << (PixelColWidth + 32'(step_length)));
-    rest_length = RunCodeLenWidth'(PixelColWidth) + RunCodeLenWidth'(step_length) +
-        RunCodeLenWidth'(length_length);
+    if (step.zero) begin
+      rest = rest | ((RunHeaderBitsMax - 1)'(length_code) << (PixelColWidth + StepZeroBits));
+    end else if (step.close) begin
+      step_code[1] = 1'b1;
+      for (int unsigned bit_index = 0; bit_index < 3; bit_index++) begin
+        step_code[2+bit_index] = step_short[2-bit_index];
+      end
+      rest = rest | ((RunHeaderBitsMax - 1)'(step_code) << PixelColWidth) |
+          ((RunHeaderBitsMax - 1)'(length_code) << (PixelColWidth + StepShortBits));
+    end else begin
+      step_code[0] = 1'b1;
+      for (int unsigned bit_index = 0; bit_index < PixelRowWidth; bit_index++) begin
+        step_code[1+bit_index] = step.value[PixelRowWidth-1-bit_index];
+      end
+      rest = rest | ((RunHeaderBitsMax - 1)'(step_code) << PixelColWidth) |
+          ((RunHeaderBitsMax - 1)'(length_code) << (PixelColWidth + StepLongBits));
+    end
 
     run_header.bits = '0;
+    run_header.step_zero = step.zero;
+    run_header.step_short = step.close;
     if (new_column_flag) begin
       run_header.bits[0] = 1'b1;
       for (int unsigned bit_index = 0; bit_index < CoreColWidth; bit_index++) begin
         run_header.bits[1+bit_index] = column[CoreColWidth-1-bit_index];
       end
-      run_header.bits   = run_header.bits | (RunCodeBitsMax'(rest) << (1 + CoreColWidth));
-      run_header.length = RunCodeLenWidth'(1 + CoreColWidth) + rest_length;
+      run_header.bits = run_header.bits | (RunCodeBitsMax'(rest) << (1 + CoreColWidth));
+      run_header.fixed_length = RunCodeLenWidth'(1 + CoreColWidth + PixelColWidth) +
+          RunCodeLenWidth'(length_length);
     end else begin
-      run_header.bits   = RunCodeBitsMax'(rest) << 1;
-      run_header.length = RunCodeLenWidth'(1) + rest_length;
+      run_header.bits = RunCodeBitsMax'(rest) << 1;
+      run_header.fixed_length = RunCodeLenWidth'(1 + PixelColWidth) +
+          RunCodeLenWidth'(length_length);
     end
   endfunction
 
-  // Write the ToT and then the ToA fields of the run's pixels, most significant bit first
+  // Read an open run's fields in ascending row. The newest region's rows are in fields 0 to 3,
+  // each older region's four rows above them, and the run starts at the row that makes its
+  // length fill the blocks up to the top.
+  function automatic logic [RunPixelsMax-1:0][FieldWidth-1:0] run_fields(
+      input logic [RunPixelsMax-1:0][FieldWidth-1:0] stored,
+      input logic [OpenLengthWidth-1:0] length);
+    logic [1:0] first_row;
+    logic [OpenLengthWidth:0] filled;
+    logic [2:0] blocks;
+    run_fields = '0;
+    first_row = 2'(-length);
+    filled = (OpenLengthWidth + 1)'(length) + (OpenLengthWidth + 1)'(first_row);
+    blocks = 3'(filled >> 2);
+    for (int unsigned pixel = 0; pixel < RunPixelsMax; pixel++) begin
+      logic [  OpenLengthWidth:0] position;
+      logic [OpenLengthWidth-1:0] entry;
+      position = (OpenLengthWidth + 1)'(pixel) + (OpenLengthWidth + 1)'(first_row);
+      entry = {2'(blocks - 1'b1 - 3'(position >> 2)), position[1:0]};
+      run_fields[pixel] = stored[entry];
+    end
+  endfunction
+
+  // Write the ToT and then the ToA fields of the run's pixels, most significant bit first. The
+  // lengths are summed for each step code and picked by the step's class, which comes last.
   function automatic run_code_t run_code(input header_t header,
                                          input logic [RunPixelsMax-1:0][FieldWidth-1:0] fields,
                                          input logic [RunLengthWidth-1:0] length, input logic sent,
                                          input logic tot_present, input logic toa_present);
     logic [RunLenWidth-1:0] field_length;
+    logic [RunLenWidth-1:0] tot_length;
+    logic [RunLenWidth-1:0] both_length;
+    logic [2:0][RunCodeLenWidth-1:0] code_lengths;
+    logic [2:0][RunLenWidth-1:0] toa_offsets;
+    logic [2:0][RunLenWidth-1:0] lengths;
+    logic [1:0] pick;
     run_code = '0;
     field_length = RunLenWidth'(length) << 2;
+    tot_length = tot_present ? field_length : '0;
+    both_length = tot_length + (toa_present ? field_length : '0);
+    code_lengths[0] = header.fixed_length + RunCodeLenWidth'(StepZeroBits);
+    code_lengths[1] = header.fixed_length + RunCodeLenWidth'(StepShortBits);
+    code_lengths[2] = header.fixed_length + RunCodeLenWidth'(StepLongBits);
+    for (int unsigned code = 0; code < 3; code++) begin
+      toa_offsets[code] = RunLenWidth'(code_lengths[code]) + tot_length;
+      lengths[code] = RunLenWidth'(code_lengths[code]) + both_length;
+    end
+    pick = header.step_zero ? 2'd0 : (header.step_short ? 2'd1 : 2'd2);
     if (sent) begin
       for (int unsigned pixel = 0; pixel < RunPixelsMax; pixel++) begin
         pixel_field_t field;
@@ -430,9 +494,9 @@ module jr_enc_cluster_slots
         end
       end
       run_code.code = header.bits;
-      run_code.code_length = header.length;
-      run_code.toa_offset = RunLenWidth'(header.length) + (tot_present ? field_length : '0);
-      run_code.length = run_code.toa_offset + (toa_present ? field_length : '0);
+      run_code.code_length = code_lengths[pick];
+      run_code.toa_offset = toa_offsets[pick];
+      run_code.length = lengths[pick];
     end
   endfunction
 
