@@ -5,28 +5,39 @@ module jr_enc_cluster_slots
   import jr_evb_pkg::*;
   import jr_enc_cluster_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              advance_i,
-    input  logic                              update_valid_i,
-    input  update_t                           update_i,
-    output logic                              slots_valid_o,
-    output logic                              slots_region_col_o,
-    output logic        [   CoreColWidth-1:0] slots_column_o,
-    output logic        [LossReportWidth-1:0] slots_hits_o,
-    output run_code_t   [   GroupColumns-1:0] slots_own_o,
-    output fresh_code_t [   GroupColumns-1:0] slots_low_o,
-    output fresh_code_t [   GroupColumns-1:0] slots_high_o,
-    output run_code_t   [   GroupColumns-1:0] slots_other_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic advance_i,
+    input logic update_valid_i,
+    input update_t update_i,
+    output logic slots_valid_o,
+    output logic slots_region_col_o,
+    output logic [CoreColWidth-1:0] slots_column_o,
+    output logic [GroupColumns-1:0][OwnRuns-1:0][RunLengthWidth-1:0] slots_own_pixels_o,
+    output logic [GroupColumns-1:0][RunLengthWidth-1:0] slots_other_pixels_o,
+    output run_code_t [GroupColumns-1:0] slots_own_o,
+    output fresh_code_t [GroupColumns-1:0] slots_low_o,
+    output fresh_code_t [GroupColumns-1:0] slots_high_o,
+    output run_code_t [GroupColumns-1:0] slots_other_o
 );
 
   localparam int unsigned OwnSlots = GroupColumns * OwnRuns;
 
-  // Code of a run record before its fields
+  // Code of a run record before its fields, with its length without the row step code, and
+  // the step's class, which arrives last
   typedef struct packed {
     logic [RunCodeBitsMax-1:0]  bits;
-    logic [RunCodeLenWidth-1:0] length;
+    logic [RunCodeLenWidth-1:0] fixed_length;
+    logic                       step_zero;
+    logic                       step_short;
   } header_t;
+
+  // Row step of a run from its reference row, and its class found beside it
+  typedef struct packed {
+    logic [PixelRowWidth-1:0] value;
+    logic                     zero;
+    logic                     close;
+  } step_t;
 
   // A run as its record ends it
   typedef struct packed {
@@ -37,36 +48,41 @@ module jr_enc_cluster_slots
     logic [RunPixelsMax-1:0][FieldWidth-1:0] fields;
   } ended_t;
 
-  logic                                                 new_column;
-  logic        [   CoreColWidth-1:0]                    column_q;
-  logic                                                 sent_q;
-  logic                                                 sent_before;
-  logic        [  CorePixelCols-1:0][PixelRowWidth-1:0] reference_q;
-  logic        [  CorePixelCols-1:0][PixelRowWidth-1:0] reference_d;
-  logic        [  CorePixelCols-1:0][PixelRowWidth-1:0] reference;
-  ended_t      [   GroupColumns-1:0][      OwnRuns-1:0] own_runs;
-  ended_t      [   GroupColumns-1:0]                    other_runs;
-  logic        [       OwnSlots-1:0]                    own_sent;
-  logic        [   GroupColumns-1:0]                    other_sent;
-  logic        [       OwnSlots-1:0]                    own_head;
-  logic        [   GroupColumns-1:0]                    other_head;
-  logic        [LossReportWidth-1:0]                    hits;
-  run_code_t   [   GroupColumns-1:0]                    own_code;
-  fresh_code_t [   GroupColumns-1:0]                    low_code;
-  fresh_code_t [   GroupColumns-1:0]                    high_code;
-  run_code_t   [   GroupColumns-1:0]                    other_code;
+  logic                                                                     new_column;
+  logic        [  CoreColWidth-1:0]                                         column_q;
+  logic                                                                     sent_q;
+  logic                                                                     sent_before;
+  logic        [ CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference_q;
+  logic        [ CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference_d;
+  logic        [ CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference;
+  ended_t      [  GroupColumns-1:0][       OwnRuns-1:0]                     own_runs;
+  ended_t      [  GroupColumns-1:0]                                         other_runs;
+  logic        [      OwnSlots-1:0]                                         own_sent;
+  logic        [  GroupColumns-1:0]                                         other_sent;
+  logic        [      OwnSlots-1:0]                                         own_head;
+  logic        [  GroupColumns-1:0]                                         other_head;
+  logic        [RegionRowWidth-1:0]                                         row_above;
+  logic        [  GroupColumns-1:0][       OwnRuns-1:0][RunLengthWidth-1:0] own_pixels;
+  logic        [  GroupColumns-1:0][RunLengthWidth-1:0]                     other_pixels;
+  run_code_t   [  GroupColumns-1:0]                                         own_code;
+  fresh_code_t [  GroupColumns-1:0]                                         low_code;
+  fresh_code_t [  GroupColumns-1:0]                                         high_code;
+  run_code_t   [  GroupColumns-1:0]                                         other_code;
 
-  logic                                                 valid_q;
-  logic                                                 region_col_q;
-  logic        [   CoreColWidth-1:0]                    item_column_q;
-  logic        [LossReportWidth-1:0]                    hits_q;
-  run_code_t   [   GroupColumns-1:0]                    own_q;
-  fresh_code_t [   GroupColumns-1:0]                    low_q;
-  fresh_code_t [   GroupColumns-1:0]                    high_q;
-  run_code_t   [   GroupColumns-1:0]                    other_q;
+  logic                                                                     valid_q;
+  logic                                                                     region_col_q;
+  logic        [  CoreColWidth-1:0]                                         item_column_q;
+  logic        [  GroupColumns-1:0][       OwnRuns-1:0][RunLengthWidth-1:0] own_pixels_q;
+  logic        [  GroupColumns-1:0][RunLengthWidth-1:0]                     other_pixels_q;
+  run_code_t   [  GroupColumns-1:0]                                         own_q;
+  fresh_code_t [  GroupColumns-1:0]                                         low_q;
+  fresh_code_t [  GroupColumns-1:0]                                         high_q;
+  run_code_t   [  GroupColumns-1:0]                                         other_q;
 
   // ---------------------------------------------------------------------------
   // Runs each record ends
+
+  assign row_above = update_i.region_row + 1'b1;
 
   always_comb begin
     for (int unsigned index = 0; index < GroupColumns; index++) begin
@@ -77,14 +93,16 @@ module jr_enc_cluster_slots
       int unsigned                     segment;
       logic         [OwnRuns-1:0][1:0] fresh_start;
       logic         [OwnRuns-1:0][2:0] fresh_length;
+      logic         [        2:0]      taken;
+      logic         [        2:0]      fresh_top;
       run = update_i.own[index];
-      step = column_step(update_i.adjacent[index], update_i.hits[index], run.length);
+      step = update_i.steps[index];
 
       // The run below the record, continued or not, ends unless it climbs past the top row
       stays = step.continued && !step.full && (step.climb == 3'(RegionPixelRows)) && !update_i.last;
       own_runs[index][0].sent = run.open && !stays;
       own_runs[index][0].start = run.start;
-      own_runs[index][0].fields = run.fields;
+      own_runs[index][0].fields = run_fields(run.fields, run.length);
       if (step.continued) begin
         own_runs[index][0].length = step.full ? RunLengthWidth'(RunPixelsMax) : step.total;
         for (int unsigned pixel = 0; pixel < RunPixelsMax; pixel++) begin
@@ -97,7 +115,17 @@ module jr_enc_cluster_slots
       end else begin
         own_runs[index][0].length = RunLengthWidth'(run.length);
       end
-      own_runs[index][0].above = run.start + PixelRowWidth'(own_runs[index][0].length);
+
+      // Find the row above each run without an adder: an open run ends at a region's top row,
+      // and a run of the record ends inside it or at the row above its top row
+      taken = step.full ? 3'(RunPixelsMax - 32'(run.length)) : step.climb;
+      if (!step.continued) begin
+        own_runs[index][0].above = {run.next_row, 2'b00};
+      end else if (taken == 3'(RegionPixelRows)) begin
+        own_runs[index][0].above = {row_above, 2'b00};
+      end else begin
+        own_runs[index][0].above = {update_i.region_row, taken[1:0]};
+      end
 
       // Runs of the record's own hits, lowest first; one that reaches the top row stays open
       // unless the record is the last
@@ -118,8 +146,9 @@ module jr_enc_cluster_slots
       for (int unsigned run_index = 1; run_index < OwnRuns; run_index++) begin
         own_runs[index][run_index].length = RunLengthWidth'(fresh_length[run_index]);
         own_runs[index][run_index].start = {update_i.region_row, fresh_start[run_index]};
-        own_runs[index][run_index].above = own_runs[index][run_index].start +
-            PixelRowWidth'(fresh_length[run_index]);
+        fresh_top = 3'(fresh_start[run_index]) + fresh_length[run_index];
+        own_runs[index][run_index].above = (fresh_top == 3'(RegionPixelRows)) ?
+            {row_above, 2'b00} : {update_i.region_row, fresh_top[1:0]};
         own_runs[index][run_index].fields = '0;
         for (int unsigned pixel = 0; pixel < FreshPixelsMax; pixel++) begin
           own_runs[index][run_index].fields[pixel] =
@@ -131,11 +160,12 @@ module jr_enc_cluster_slots
       end
 
       // Runs of the other region column end only at the last record
-      other_runs[index].sent   = update_i.other[index].open && update_i.last;
+      other_runs[index].sent = update_i.other[index].open && update_i.last;
       other_runs[index].length = RunLengthWidth'(update_i.other[index].length);
-      other_runs[index].start  = update_i.other[index].start;
-      other_runs[index].fields = update_i.other[index].fields;
-      other_runs[index].above  = '0;
+      other_runs[index].start = update_i.other[index].start;
+      other_runs[index].fields =
+          run_fields(update_i.other[index].fields, update_i.other[index].length);
+      other_runs[index].above = {update_i.other[index].next_row, 2'b00};
     end
   end
 
@@ -176,19 +206,26 @@ module jr_enc_cluster_slots
   always_comb begin
     reference_d = reference;
     for (int unsigned index = 0; index < GroupColumns; index++) begin
-      logic [PixelColWidth-1:0] own_col;
-      logic [PixelColWidth-1:0] other_col;
-      logic [PixelRowWidth-1:0] row_ref;
-      header_t header;
+      logic    [PixelColWidth-1:0] own_col;
+      logic    [PixelColWidth-1:0] other_col;
+      logic    [PixelRowWidth-1:0] row_ref;
+      step_t                       low_step;
+      header_t                     header;
       own_col = {update_i.region_col, 2'(index)};
       other_col = {!update_i.region_col, 2'(index)};
 
+      // Step the second run from the first one or from the reference row, both found at once
       row_ref = reference[own_col];
+      low_step = own_runs[index][0].sent ?
+          run_step(own_runs[index][1].start, own_runs[index][0].above) :
+          run_step(own_runs[index][1].start, row_ref);
       header = run_header(
         own_head[OwnRuns*index],
         update_i.column,
         own_col,
-        own_runs[index][0].start - row_ref,
+        run_step(
+          own_runs[index][0].start, row_ref
+        ),
         own_runs[index][0].length
       );
       own_code[index] = run_code(
@@ -203,13 +240,8 @@ module jr_enc_cluster_slots
         row_ref = own_runs[index][0].above;
       end
 
-      header = run_header(
-        own_head[OwnRuns*index+1],
-        update_i.column,
-        own_col,
-        own_runs[index][1].start - row_ref,
-        own_runs[index][1].length
-      );
+      header = run_header(own_head[OwnRuns*index+1], update_i.column, own_col, low_step,
+                          own_runs[index][1].length);
       low_code[index] = fresh_code(
         run_code(
           header,
@@ -227,7 +259,9 @@ module jr_enc_cluster_slots
         own_head[OwnRuns*index+2],
         update_i.column,
         own_col,
-        own_runs[index][2].start - row_ref,
+        run_step(
+          own_runs[index][2].start, row_ref
+        ),
         own_runs[index][2].length
       );
       high_code[index] = fresh_code(
@@ -243,12 +277,17 @@ module jr_enc_cluster_slots
         row_ref = own_runs[index][2].above;
       end
       reference_d[own_col] = row_ref;
+      if (other_runs[index].sent) begin
+        reference_d[other_col] = other_runs[index].above;
+      end
 
       header = run_header(
         other_head[index],
         update_i.column,
         other_col,
-        other_runs[index].start - reference[other_col],
+        run_step(
+          other_runs[index].start, reference[other_col]
+        ),
         other_runs[index].length
       );
       other_code[index] = run_code(
@@ -262,18 +301,14 @@ module jr_enc_cluster_slots
     end
   end
 
-  // Count the hits of the item
+  // Pass the pixels of each sent run, which the next stage counts
   always_comb begin
-    hits = '0;
     for (int unsigned index = 0; index < GroupColumns; index++) begin
       for (int unsigned run_index = 0; run_index < OwnRuns; run_index++) begin
-        if (own_runs[index][run_index].sent) begin
-          hits = hits + LossReportWidth'(own_runs[index][run_index].length);
-        end
+        own_pixels[index][run_index] = own_runs[index][run_index].sent ?
+            own_runs[index][run_index].length : '0;
       end
-      if (other_runs[index].sent) begin
-        hits = hits + LossReportWidth'(other_runs[index].length);
-      end
+      other_pixels[index] = other_runs[index].sent ? other_runs[index].length : '0;
     end
   end
 
@@ -301,7 +336,8 @@ module jr_enc_cluster_slots
     if (advance_i) begin
       region_col_q <= update_i.region_col;
       item_column_q <= update_i.column;
-      hits_q <= hits;
+      own_pixels_q <= own_pixels;
+      other_pixels_q <= other_pixels;
       own_q <= own_code;
       low_q <= low_code;
       high_q <= high_code;
@@ -312,7 +348,8 @@ module jr_enc_cluster_slots
   assign slots_valid_o = valid_q;
   assign slots_region_col_o = region_col_q;
   assign slots_column_o = item_column_q;
-  assign slots_hits_o = hits_q;
+  assign slots_own_pixels_o = own_pixels_q;
+  assign slots_other_pixels_o = other_pixels_q;
   assign slots_own_o = own_q;
   assign slots_low_o = low_q;
   assign slots_high_o = high_q;
@@ -321,37 +358,25 @@ module jr_enc_cluster_slots
   // ---------------------------------------------------------------------------
   // Codes
 
+  // Find the row step and its class: 0, 1 to 8, or longer
+  function automatic step_t run_step(input logic [PixelRowWidth-1:0] start,
+                                     input logic [PixelRowWidth-1:0] reference_row);
+    run_step.value = start - reference_row;
+    run_step.zero  = (start == reference_row);
+    run_step.close = ({1'b0, start} <= {1'b0, reference_row} + (PixelRowWidth + 1)'(StepShortMax));
+  endfunction
+
   // Write new column and core column, pixel column, row step and length, first bit at bit 0
   function automatic header_t run_header(
       input logic new_column_flag, input logic [CoreColWidth-1:0] column,
-      input logic [PixelColWidth-1:0] pixel_col, input logic [PixelRowWidth-1:0] step,
+      input logic [PixelColWidth-1:0] pixel_col, input step_t step,
       input logic [RunLengthWidth-1:0] length);
     logic [RunHeaderBitsMax-2:0] rest;
     logic [StepLongBits-1:0] step_code;
-    logic [3:0] step_length;
     logic [LengthLongBits-1:0] length_code;
     logic [2:0] length_length;
     logic [PixelRowWidth-1:0] step_short;
     logic [RunLengthWidth-1:0] count;
-    logic [RunCodeLenWidth-1:0] rest_length;
-
-    step_code  = '0;
-    step_short = step - 1'b1;
-    if (step == '0) begin
-      step_length = 4'(StepZeroBits);
-    end else if (step <= PixelRowWidth'(StepShortMax)) begin
-      step_code[1] = 1'b1;
-      for (int unsigned bit_index = 0; bit_index < 3; bit_index++) begin
-        step_code[2+bit_index] = step_short[2-bit_index];
-      end
-      step_length = 4'(StepShortBits);
-    end else begin
-      step_code[0] = 1'b1;
-      for (int unsigned bit_index = 0; bit_index < PixelRowWidth; bit_index++) begin
-        step_code[1+bit_index] = step[PixelRowWidth-1-bit_index];
-      end
-      step_length = 4'(StepLongBits);
-    end
 
     count = length - 1'b1;
     length_code = '0;
@@ -367,37 +392,96 @@ module jr_enc_cluster_slots
       length_length = 3'(LengthLongBits);
     end
 
+    // Place the length code behind each step code, and pick by the step's class
+    step_code = '0;
+    step_short = step.value - 1'b1;
     rest = '0;
     for (int unsigned bit_index = 0; bit_index < PixelColWidth; bit_index++) begin
       rest[bit_index] = pixel_col[PixelColWidth-1-bit_index];
     end
-    rest = rest | ((RunHeaderBitsMax - 1)'(step_code) << PixelColWidth);
-    rest = rest | ((RunHeaderBitsMax - 1)'(length_code) << (PixelColWidth + 32'(step_length)));
-    rest_length = RunCodeLenWidth'(PixelColWidth) + RunCodeLenWidth'(step_length) +
-        RunCodeLenWidth'(length_length);
+    if (step.zero) begin
+      rest = rest | ((RunHeaderBitsMax - 1)'(length_code) << (PixelColWidth + StepZeroBits));
+    end else if (step.close) begin
+      step_code[1] = 1'b1;
+      for (int unsigned bit_index = 0; bit_index < 3; bit_index++) begin
+        step_code[2+bit_index] = step_short[2-bit_index];
+      end
+      rest = rest | ((RunHeaderBitsMax - 1)'(step_code) << PixelColWidth) |
+          ((RunHeaderBitsMax - 1)'(length_code) << (PixelColWidth + StepShortBits));
+    end else begin
+      step_code[0] = 1'b1;
+      for (int unsigned bit_index = 0; bit_index < PixelRowWidth; bit_index++) begin
+        step_code[1+bit_index] = step.value[PixelRowWidth-1-bit_index];
+      end
+      rest = rest | ((RunHeaderBitsMax - 1)'(step_code) << PixelColWidth) |
+          ((RunHeaderBitsMax - 1)'(length_code) << (PixelColWidth + StepLongBits));
+    end
 
     run_header.bits = '0;
+    run_header.step_zero = step.zero;
+    run_header.step_short = step.close;
     if (new_column_flag) begin
       run_header.bits[0] = 1'b1;
       for (int unsigned bit_index = 0; bit_index < CoreColWidth; bit_index++) begin
         run_header.bits[1+bit_index] = column[CoreColWidth-1-bit_index];
       end
-      run_header.bits   = run_header.bits | (RunCodeBitsMax'(rest) << (1 + CoreColWidth));
-      run_header.length = RunCodeLenWidth'(1 + CoreColWidth) + rest_length;
+      run_header.bits = run_header.bits | (RunCodeBitsMax'(rest) << (1 + CoreColWidth));
+      run_header.fixed_length = RunCodeLenWidth'(1 + CoreColWidth + PixelColWidth) +
+          RunCodeLenWidth'(length_length);
     end else begin
-      run_header.bits   = RunCodeBitsMax'(rest) << 1;
-      run_header.length = RunCodeLenWidth'(1) + rest_length;
+      run_header.bits = RunCodeBitsMax'(rest) << 1;
+      run_header.fixed_length = RunCodeLenWidth'(1 + PixelColWidth) +
+          RunCodeLenWidth'(length_length);
     end
   endfunction
 
-  // Write the ToT and then the ToA fields of the run's pixels, most significant bit first
+  // Read an open run's fields in ascending row. The newest region's rows are in fields 0 to 3,
+  // each older region's four rows above them, and the run starts at the row that makes its
+  // length fill the blocks up to the top.
+  function automatic logic [RunPixelsMax-1:0][FieldWidth-1:0] run_fields(
+      input logic [RunPixelsMax-1:0][FieldWidth-1:0] stored,
+      input logic [OpenLengthWidth-1:0] length);
+    logic [1:0] first_row;
+    logic [OpenLengthWidth:0] filled;
+    logic [2:0] blocks;
+    run_fields = '0;
+    first_row = 2'(-length);
+    filled = (OpenLengthWidth + 1)'(length) + (OpenLengthWidth + 1)'(first_row);
+    blocks = 3'(filled >> 2);
+    for (int unsigned pixel = 0; pixel < RunPixelsMax; pixel++) begin
+      logic [  OpenLengthWidth:0] position;
+      logic [OpenLengthWidth-1:0] entry;
+      position = (OpenLengthWidth + 1)'(pixel) + (OpenLengthWidth + 1)'(first_row);
+      entry = {2'(blocks - 1'b1 - 3'(position >> 2)), position[1:0]};
+      run_fields[pixel] = stored[entry];
+    end
+  endfunction
+
+  // Write the ToT and then the ToA fields of the run's pixels, most significant bit first. The
+  // lengths are summed for each step code and picked by the step's class, which comes last.
   function automatic run_code_t run_code(input header_t header,
                                          input logic [RunPixelsMax-1:0][FieldWidth-1:0] fields,
                                          input logic [RunLengthWidth-1:0] length, input logic sent,
                                          input logic tot_present, input logic toa_present);
     logic [RunLenWidth-1:0] field_length;
+    logic [RunLenWidth-1:0] tot_length;
+    logic [RunLenWidth-1:0] both_length;
+    logic [2:0][RunCodeLenWidth-1:0] code_lengths;
+    logic [2:0][RunLenWidth-1:0] toa_offsets;
+    logic [2:0][RunLenWidth-1:0] lengths;
+    logic [1:0] pick;
     run_code = '0;
     field_length = RunLenWidth'(length) << 2;
+    tot_length = tot_present ? field_length : '0;
+    both_length = tot_length + (toa_present ? field_length : '0);
+    code_lengths[0] = header.fixed_length + RunCodeLenWidth'(StepZeroBits);
+    code_lengths[1] = header.fixed_length + RunCodeLenWidth'(StepShortBits);
+    code_lengths[2] = header.fixed_length + RunCodeLenWidth'(StepLongBits);
+    for (int unsigned code = 0; code < 3; code++) begin
+      toa_offsets[code] = RunLenWidth'(code_lengths[code]) + tot_length;
+      lengths[code] = RunLenWidth'(code_lengths[code]) + both_length;
+    end
+    pick = header.step_zero ? 2'd0 : (header.step_short ? 2'd1 : 2'd2);
     if (sent) begin
       for (int unsigned pixel = 0; pixel < RunPixelsMax; pixel++) begin
         pixel_field_t field;
@@ -410,9 +494,9 @@ module jr_enc_cluster_slots
         end
       end
       run_code.code = header.bits;
-      run_code.code_length = header.length;
-      run_code.toa_offset = RunLenWidth'(header.length) + (tot_present ? field_length : '0);
-      run_code.length = run_code.toa_offset + (toa_present ? field_length : '0);
+      run_code.code_length = code_lengths[pick];
+      run_code.toa_offset = toa_offsets[pick];
+      run_code.length = lengths[pick];
     end
   endfunction
 
