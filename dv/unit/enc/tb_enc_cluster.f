@@ -15,4 +15,5 @@ rtl/sva/jr_fifo_chk.sv
 rtl/sva/jr_ram_1r1w_chk.sv
 rtl/sva/jr_enc_chk.sv
 rtl/sva/jr_enc_pack_chk.sv
+rtl/sva/jr_enc_cluster_chk.sv
 dv/unit/enc/tb_enc_cluster.sv
