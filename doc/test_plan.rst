@@ -525,6 +525,7 @@ It finds the runs of every record, forms the record's item, codes the run record
 So it predicts every data bit of every event, the event end's hit count, valid bits, block count and TRUNCATED flag, and every loss report with its column, cause and count.
 A cycle model of the input buffer, the four code stages, the packer input register, the packer and its output buffer checks the input ready, the block valid, the tag free, the event count and the loss report in every cycle, so the cycle in which each block leaves is checked wherever the specification fixes it.
 Unclustered triggered and frame events are coded by the testbench's own region record coder, so the bench also shows that their path is unchanged.
+The checkers of the encoder, the packer and the cluster stage are bound as in ``tb_enc``, so their assertions and cover properties run beside the model.
 Before the first scenario drives the encoder, the model must reproduce two events whose run records were coded by hand.
 
 Each scenario prints a PASS or FAIL line, and the run ends with the line ``tb_enc_cluster: N passed, N failed``.
