@@ -231,6 +231,22 @@ The register unit's ToA lines came with the specification commit itself, so they
 That gives 119 candidate lines: 65 in the pixel region, 29 in the encoder and 25 in the event builder.
 The proportion of the first draw would give this pool two or three rows, and it was given eight, four of them control lines.
 
+The draw over cluster compression was made with this command:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --units dv/mutants/units.txt --table dv/mutants/mutants.csv \
+     --since aa51f55 --rows 8 --seed cluster-compression
+
+It takes the lines that the commits after the coverage figures of time of arrival added or changed, and every one of those commits belongs to cluster compression, so none is left out.
+The files of the cluster stage form the unit ``enc_cluster`` in ``dv/mutants/units.txt``, whose killing test is ``tb_enc_cluster``, because the runner takes one test per unit.
+That gives 306 candidate lines: 251 in the cluster stage, 50 in the encoder (mostly the packer), 4 in the event builder and 1 in the monitor.
+The proportion of the first draw would give this pool six or seven rows, and it was given eight.
+The draw cannot aim at the rules of the cluster stage, so it takes control lines by its own rule, and four of the eight are control lines by that rule.
+Three of them hold the rules of the specification: the end of the last packer part of an item (row 45), the end of a fresh run inside its record (row 47) and the run update at a record or an event end (row 51).
+The fourth (row 49) is the choice between the short and the long row step code.
+No row fell on the cap per item or on the count of TRUNCATED hits.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 12 12 16 12
@@ -255,9 +271,14 @@ The proportion of the first draw would give this pool two or three rows, and it 
      - 6
      - 2
      - 0
+   * - cluster compression lines
+     - 8
+     - 8
+     - 0
+     - 0
    * - total
-     - 44
-     - 37
+     - 52
+     - 45
      - 6
      - 1
 
@@ -346,4 +367,58 @@ The miter of ``jr_region_lbuf`` assumes that state and proves both copies equal 
 It was also run once at the chip's 24 entries and 24 slot rows (``ENTRIES=24 SLOT_ROWS=24 bash dv/mutants/equiv/row44.sh``), which passed in about 7 minutes and is left out of ``make mutants-equiv`` for its time.
 With the half range in that assumption replaced by 512 BCs, the induction fails, so the proof rests on that condition alone.
 
-With ``JOBS=2`` on a shared machine, ``make mutants`` took about 3 minutes for the 44 rows and passed (37 killed, 6 equivalent and 1 waived), and ``make mutants-equiv`` proved all six equivalent rows in 75 s.
+The rows drawn over the cluster compression lines are listed below.
+Every one is killed by the reference model of its testbench, and all but row 45 also by an assertion of ``jr_enc_cluster_chk``, which both encoder testbenches bind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 18 42
+
+   * - row
+     - fault
+     - test
+     - first failure
+   * - 45
+     - ``jr_enc_pack.sv``, end of the last part of an item taken whenever the packer takes a part
+     - ``tb_enc``
+     - block 53 and the event sent flag differ from the model at cycle 228, then the testbench reports a hang, every seed
+   * - 46
+     - ``jr_enc_cluster_slots.sv``, register of the fresh run codes one pixel column short
+     - ``tb_enc_cluster``
+     - ``interleave_back_to_back`` and six more scenarios, and run records of an item (``item_records_a``), every seed
+   * - 47
+     - ``jr_enc_cluster_slots.sv``, fresh run found ending inside its record by its start minus its length
+     - ``tb_enc_cluster``
+     - ``model_hand_cases`` and 15 more scenarios, and item hit count (``item_hits_a``), every seed
+   * - 48
+     - ``jr_enc_cluster_slots.sv``, length code behind a long row step placed too low
+     - ``tb_enc_cluster``
+     - ``model_hand_cases`` and 14 more scenarios, every seed
+   * - 49
+     - ``jr_enc_cluster_slots.sv``, short and long row step codes swapped
+     - ``tb_enc_cluster``
+     - ``model_hand_cases`` and 15 more scenarios, every seed
+   * - 50
+     - ``jr_enc_cluster_slots.sv``, class bit of the short row step code cleared
+     - ``tb_enc_cluster``
+     - ``model_hand_cases`` and 14 more scenarios, every seed
+   * - 51
+     - ``jr_enc_cluster_runs.sv``, run update only at an item that is both a record and an event end, so never
+     - ``tb_enc_cluster``
+     - ``model_hand_cases`` and 15 more scenarios, and item hit count (``item_hits_a``), every seed
+   * - 52
+     - ``jr_enc_cluster_slots.sv``, short row step coded as the step plus one instead of minus one
+     - ``tb_enc_cluster``
+     - ``model_hand_cases`` and 14 more scenarios, every seed
+
+With ``JOBS=2`` on a shared machine, ``make mutants`` took about 3 minutes for the first 44 rows and passed (37 killed, 6 equivalent and 1 waived), and ``make mutants-equiv`` proved all six equivalent rows in 75 s.
+The eight cluster compression rows were then run alone, from a copy of the table in the build folder that holds only them:
+
+.. code-block:: sh
+
+   (grep '^#' dv/mutants/mutants.csv; grep -E '^(id|4[5-9]|5[0-2]),' dv/mutants/mutants.csv) \
+     > build/mutants-cluster.csv
+   make mutants MUTANT_TABLE=build/mutants-cluster.csv JOBS=1
+
+Both baselines passed and all eight rows were killed, in 2 minutes 50 s.
+``make mutants`` over all 52 rows has not been run since the draw.
