@@ -186,6 +186,11 @@ The streaming properties counted 4,589 further grants of a region for the same r
 Every one of the 32 points of the test plan was confirmed, the two reset phase points (a matrix reset first sampled at each clk_480 phase and released at each, and a periphery reset released at each phase with events after it) included.
 In an earlier run on a loaded machine the staging-row trigger match (``staging_match_c``) was reached only by the region unit test, and the wait for an older staging row (``older_row_wait_c``) only by the streaming column test and the region unit test, never by the top-level test.
 
+The cluster stage has been measured alone since, on the three tests that reach it, with ``COVERAGE_TESTS="unit/enc/tb_enc unit/enc/tb_enc_cluster unit/evb/tb_evb" make coverage`` and the event builder test built again and reported with ``make coverage-report`` after its file list was fixed.
+Every line and branch of ``jr_enc_cluster_runs.sv`` (119 lines, 43 branches), ``jr_enc_cluster_slots.sv`` (288, 64), ``jr_enc_cluster_item.sv`` (76, 18) and ``jr_enc_cluster_rank.sv`` (15 lines) was covered, as was every line of ``jr_enc.sv``, ``jr_enc_pack.sv`` and ``jr_evb_drain.sv``, with only the two saturation arms of the packer missed.
+The seven cover properties of cluster compression are required and were all hit: items of one run (37,257) and of 16 runs (135), a run of 16 pixels (12,490), records of one region column in consecutive cycles with runs open (25,356), a cap inside an item longer than one packer part (407), an event end item with hits (774) and a clustered record in the event builder (11,999).
+That report fails, as it must, for the required properties of the region and the core column, whose tests it did not run, and the run over every test has not been made with these changes.
+
 Run time
 --------
 
