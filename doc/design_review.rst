@@ -172,4 +172,4 @@ The review of cluster compression, by a reviewer who had no part in it, added DR
      - The cycle budget of the design point counted records only. It left out holds between records of one region column, extra packer steps for long items and a flush of open runs at each column end, about 260 cycles against the event builder's 220, which put the 10 us target at risk.
      - major
      - The last record of a core column ends its open runs in its own item, so no flush cycle is needed. Records of one region column need no hold, long items cost their packer steps, and the stage runs beside the event builder.
-     - Top scenarios ``cluster_design_point_1_lane``, ``_4_lanes``, ``_toa_1_lane`` and ``_toa_4_lanes`` (the design point on the 2 x 8 slice with clustering, every event, counter and cycle of ``busy_o`` equal to the cycle-timed model, and the read-to-last-block latency printed). The 99th percentile with clustering on the full matrix (``top-full-latency``) and the design-point efficiency with clustering on the 2 x 96 slice have not been run.
+     - Top scenarios ``cluster_design_point_1_lane``, ``_4_lanes``, ``_toa_1_lane`` and ``_toa_4_lanes`` (the design point on the 2 x 8 slice with clustering, every event, counter and cycle of ``busy_o`` equal to the cycle-timed model, and the read-to-last-block latency printed). With clustering the design-point efficiency on the 2 x 96 slice is 100% over 15,886 hits (``top-efficiency CLUSTER=1``), and the 99th percentile on the full matrix is 1,690 ns over 156 events (``top-full-latency CLUSTER=1``), both in the README under Measured results.
