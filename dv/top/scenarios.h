@@ -28,5 +28,6 @@ std::vector<Scenario> full_matrix_scenarios();
 std::vector<Scenario> streaming_scenarios();
 std::vector<Scenario> toa_scenarios();
 std::vector<Scenario> cluster_scenarios();
+std::vector<Scenario> full_matrix_cluster_scenarios();
 
 }  // namespace harness

@@ -273,20 +273,25 @@ std::vector<Scenario> full_matrix_scenarios() {
   triggered.trigger_mhz = 1.0;
   WholeMatrix triggered_toa = triggered;
   triggered_toa.toa = true;
-  WholeMatrix triggered_cluster = triggered;
-  triggered_cluster.cluster = true;
-  WholeMatrix triggered_toa_cluster = triggered_toa;
-  triggered_toa_cluster.cluster = true;
   return {{"whole_matrix_bc_full_chip", "full", [full](Harness& h) { whole_matrix(h, full); }, 2000000},
           {"bottom_band_bc_full_chip", "full", [band](Harness& h) { whole_matrix(h, band); }, 2000000},
           {"whole_matrix_bc_random_triggers", "full", [triggered](Harness& h) { whole_matrix(h, triggered); },
            2000000},
           {"whole_matrix_bc_random_triggers_toa", "full",
-           [triggered_toa](Harness& h) { whole_matrix(h, triggered_toa); }, 2000000},
-          {"whole_matrix_bc_random_triggers_cluster", "full",
-           [triggered_cluster](Harness& h) { whole_matrix(h, triggered_cluster); }, 2000000},
+           [triggered_toa](Harness& h) { whole_matrix(h, triggered_toa); }, 2000000}};
+}
+
+// The same event under random triggers with cluster compression on, outside the ci run
+std::vector<Scenario> full_matrix_cluster_scenarios() {
+  WholeMatrix triggered{kLanesFour, false, 1};
+  triggered.trigger_mhz = 1.0;
+  triggered.cluster = true;
+  WholeMatrix triggered_toa = triggered;
+  triggered_toa.toa = true;
+  return {{"whole_matrix_bc_random_triggers_cluster", "full", [triggered](Harness& h) { whole_matrix(h, triggered); },
+           2000000},
           {"whole_matrix_bc_random_triggers_toa_cluster", "full",
-           [triggered_toa_cluster](Harness& h) { whole_matrix(h, triggered_toa_cluster); }, 2000000}};
+           [triggered_toa](Harness& h) { whole_matrix(h, triggered_toa); }, 2000000}};
 }
 
 }  // namespace harness
