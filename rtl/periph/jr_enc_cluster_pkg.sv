@@ -123,6 +123,79 @@ package jr_enc_cluster_pkg;
         hits & ~((RegionPixelRows'(1) << taken) - 1'b1) : hits;
   endfunction
 
+  // A run that a record may end in one of its own pixel columns: the run below it and two runs
+  // of its own hits, each with its first row and the row above its last pixel
+  typedef struct packed {
+    logic                      sent;
+    logic [RunLengthWidth-1:0] length;
+    logic [PixelRowWidth-1:0]  start;
+    logic [PixelRowWidth-1:0]  above;
+  } run_end_t;
+
+  typedef run_end_t [OwnRuns-1:0] column_ends_t;
+
+  // Find the runs a record ends in one pixel column. The row above each run needs no adder,
+  // because an open run ends at a region's top row and a run of the record ends inside it or at
+  // the row above its top row. A run that reaches the top row stays open unless the record is
+  // the last.
+  function automatic column_ends_t column_ends(
+      input column_step_t step, input logic open, input logic [OpenLengthWidth-1:0] length,
+      input logic [PixelRowWidth-1:0] start, input logic [RegionRowWidth-1:0] next_row,
+      input logic [RegionRowWidth-1:0] region_row, input logic last);
+    logic [RegionRowWidth-1:0] row_above;
+    logic stays;
+    logic started;
+    int unsigned segment;
+    logic [2:0] taken;
+    logic [OwnRuns-1:0][1:0] fresh_start;
+    logic [OwnRuns-1:0][2:0] fresh_length;
+    logic [2:0] fresh_top;
+    row_above = region_row + 1'b1;
+
+    // The run below the record, continued or not, ends unless it climbs past the top row
+    stays = step.continued && !step.full && (step.climb == 3'(RegionPixelRows)) && !last;
+    column_ends[0].sent = open && !stays;
+    column_ends[0].start = start;
+    if (step.continued) begin
+      column_ends[0].length = step.full ? RunLengthWidth'(RunPixelsMax) : step.total;
+    end else begin
+      column_ends[0].length = RunLengthWidth'(length);
+    end
+    taken = step.full ? 3'(RunPixelsMax - 32'(length)) : step.climb;
+    if (!step.continued) begin
+      column_ends[0].above = {next_row, 2'b00};
+    end else if (taken == 3'(RegionPixelRows)) begin
+      column_ends[0].above = {row_above, 2'b00};
+    end else begin
+      column_ends[0].above = {region_row, taken[1:0]};
+    end
+
+    // Runs of the record's own hits, lowest first
+    started = 1'b0;
+    segment = 1;
+    fresh_start = '0;
+    fresh_length = '0;
+    for (int unsigned row = 0; row < RegionPixelRows; row++) begin
+      if (step.fresh[row]) begin
+        if ((row == 0) || !step.fresh[row-1]) begin
+          segment = started ? 2 : 1;
+          started = 1'b1;
+          fresh_start[segment] = 2'(row);
+        end
+        fresh_length[segment] = fresh_length[segment] + 1'b1;
+      end
+    end
+    for (int unsigned run = 1; run < OwnRuns; run++) begin
+      fresh_top = 3'(fresh_start[run]) + fresh_length[run];
+      column_ends[run].length = RunLengthWidth'(fresh_length[run]);
+      column_ends[run].start = {region_row, fresh_start[run]};
+      column_ends[run].above = (fresh_top == 3'(RegionPixelRows)) ?
+          {row_above, 2'b00} : {region_row, fresh_top[1:0]};
+      column_ends[run].sent = (fresh_length[run] != '0) &&
+          (last || (fresh_top != 3'(RegionPixelRows)));
+    end
+  endfunction
+
   // Record or event end as it leaves the run update: how its hits meet the runs below them, and
   // the runs it may end, as they were before the update
   typedef struct packed {
@@ -131,11 +204,12 @@ package jr_enc_cluster_pkg;
     logic                                                         tot_present;
     logic                                                         toa_present;
     logic                                                         region_col;
-    logic [RegionRowWidth-1:0]                                    region_row;
     logic [CoreColWidth-1:0]                                      column;
     logic [GroupColumns-1:0][RegionPixelRows-1:0][FieldWidth-1:0] fields;
-    column_step_t [GroupColumns-1:0]                              steps;
-    held_run_t [GroupColumns-1:0]                                 own;
+    logic [GroupColumns-1:0]                                      continued;
+    column_ends_t [GroupColumns-1:0]                              ends;
+    logic [GroupColumns-1:0][OpenLengthWidth-1:0]                 own_length;
+    logic [GroupColumns-1:0][RunPixelsMax-1:0][FieldWidth-1:0]    own_fields;
     held_run_t [GroupColumns-1:0]                                 other;
   } update_t;
 

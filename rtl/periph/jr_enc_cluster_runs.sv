@@ -44,7 +44,6 @@ module jr_enc_cluster_runs
   open_run_t    [  GroupColumns-1:0]                                      own;
   open_run_t    [  GroupColumns-1:0]                                      other;
   open_run_t    [  GroupColumns-1:0]                                      own_next;
-  held_run_t    [  GroupColumns-1:0]                                      own_held;
   held_run_t    [  GroupColumns-1:0]                                      other_held;
   logic         [  GroupColumns-1:0][RegionPixelRows-1:0]                 column_hits;
   logic         [  GroupColumns-1:0][RegionPixelRows-1:0][FieldWidth-1:0] column_fields;
@@ -124,13 +123,6 @@ module jr_enc_cluster_runs
     for (int unsigned index = 0; index < GroupColumns; index++) begin
       own[index] = region_col ? runs_q[GroupColumns+index] : runs_q[index];
       other[index] = region_col ? runs_q[index] : runs_q[GroupColumns+index];
-      own_held[index] = '{
-          own[index].open,
-          own[index].length,
-          own[index].start,
-          own[index].next_row,
-          own[index].fields
-      };
       other_held[index] = '{
           other[index].open,
           other[index].length,
@@ -230,11 +222,22 @@ module jr_enc_cluster_runs
     update_d.tot_present = tot_present_q;
     update_d.toa_present = toa_present_q;
     update_d.region_col = region_col;
-    update_d.region_row = region_row;
     update_d.column = column;
     update_d.fields = column_fields;
-    update_d.steps = steps;
-    update_d.own = own_held;
+    for (int unsigned index = 0; index < GroupColumns; index++) begin
+      update_d.continued[index] = steps[index].continued;
+      update_d.own_length[index] = own[index].length;
+      update_d.own_fields[index] = own[index].fields;
+      update_d.ends[index] = column_ends(
+        steps[index],
+        own[index].open,
+        own[index].length,
+        own[index].start,
+        own[index].next_row,
+        region_row,
+        last
+      );
+    end
     update_d.other = other_held;
   end
 

@@ -48,115 +48,66 @@ module jr_enc_cluster_slots
     logic [RunPixelsMax-1:0][FieldWidth-1:0] fields;
   } ended_t;
 
-  logic                                                                     new_column;
-  logic        [  CoreColWidth-1:0]                                         column_q;
-  logic                                                                     sent_q;
-  logic                                                                     sent_before;
-  logic        [ CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference_q;
-  logic        [ CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference_d;
-  logic        [ CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference;
-  ended_t      [  GroupColumns-1:0][       OwnRuns-1:0]                     own_runs;
-  ended_t      [  GroupColumns-1:0]                                         other_runs;
-  logic        [      OwnSlots-1:0]                                         own_sent;
-  logic        [  GroupColumns-1:0]                                         other_sent;
-  logic        [      OwnSlots-1:0]                                         own_head;
-  logic        [  GroupColumns-1:0]                                         other_head;
-  logic        [RegionRowWidth-1:0]                                         row_above;
-  logic        [  GroupColumns-1:0][       OwnRuns-1:0][RunLengthWidth-1:0] own_pixels;
-  logic        [  GroupColumns-1:0][RunLengthWidth-1:0]                     other_pixels;
-  run_code_t   [  GroupColumns-1:0]                                         own_code;
-  fresh_code_t [  GroupColumns-1:0]                                         low_code;
-  fresh_code_t [  GroupColumns-1:0]                                         high_code;
-  run_code_t   [  GroupColumns-1:0]                                         other_code;
+  logic                                                                    new_column;
+  logic        [ CoreColWidth-1:0]                                         column_q;
+  logic                                                                    sent_q;
+  logic                                                                    sent_before;
+  logic        [CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference_q;
+  logic        [CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference_d;
+  logic        [CorePixelCols-1:0][ PixelRowWidth-1:0]                     reference;
+  ended_t      [ GroupColumns-1:0][       OwnRuns-1:0]                     own_runs;
+  ended_t      [ GroupColumns-1:0]                                         other_runs;
+  logic        [     OwnSlots-1:0]                                         own_sent;
+  logic        [ GroupColumns-1:0]                                         other_sent;
+  logic        [     OwnSlots-1:0]                                         own_head;
+  logic        [ GroupColumns-1:0]                                         other_head;
+  logic        [ GroupColumns-1:0][       OwnRuns-1:0][RunLengthWidth-1:0] own_pixels;
+  logic        [ GroupColumns-1:0][RunLengthWidth-1:0]                     other_pixels;
+  run_code_t   [ GroupColumns-1:0]                                         own_code;
+  fresh_code_t [ GroupColumns-1:0]                                         low_code;
+  fresh_code_t [ GroupColumns-1:0]                                         high_code;
+  run_code_t   [ GroupColumns-1:0]                                         other_code;
 
-  logic                                                                     valid_q;
-  logic                                                                     region_col_q;
-  logic        [  CoreColWidth-1:0]                                         item_column_q;
-  logic        [  GroupColumns-1:0][       OwnRuns-1:0][RunLengthWidth-1:0] own_pixels_q;
-  logic        [  GroupColumns-1:0][RunLengthWidth-1:0]                     other_pixels_q;
-  run_code_t   [  GroupColumns-1:0]                                         own_q;
-  fresh_code_t [  GroupColumns-1:0]                                         low_q;
-  fresh_code_t [  GroupColumns-1:0]                                         high_q;
-  run_code_t   [  GroupColumns-1:0]                                         other_q;
+  logic                                                                    valid_q;
+  logic                                                                    region_col_q;
+  logic        [ CoreColWidth-1:0]                                         item_column_q;
+  logic        [ GroupColumns-1:0][       OwnRuns-1:0][RunLengthWidth-1:0] own_pixels_q;
+  logic        [ GroupColumns-1:0][RunLengthWidth-1:0]                     other_pixels_q;
+  run_code_t   [ GroupColumns-1:0]                                         own_q;
+  fresh_code_t [ GroupColumns-1:0]                                         low_q;
+  fresh_code_t [ GroupColumns-1:0]                                         high_q;
+  run_code_t   [ GroupColumns-1:0]                                         other_q;
 
   // ---------------------------------------------------------------------------
   // Runs each record ends
 
-  assign row_above = update_i.region_row + 1'b1;
-
   always_comb begin
     for (int unsigned index = 0; index < GroupColumns; index++) begin
-      column_step_t                    step;
-      held_run_t                       run;
-      logic                            stays;
-      logic                            started;
-      int unsigned                     segment;
-      logic         [OwnRuns-1:0][1:0] fresh_start;
-      logic         [OwnRuns-1:0][2:0] fresh_length;
-      logic         [        2:0]      taken;
-      logic         [        2:0]      fresh_top;
-      run = update_i.own[index];
-      step = update_i.steps[index];
 
-      // The run below the record, continued or not, ends unless it climbs past the top row
-      stays = step.continued && !step.full && (step.climb == 3'(RegionPixelRows)) && !update_i.last;
-      own_runs[index][0].sent = run.open && !stays;
-      own_runs[index][0].start = run.start;
-      own_runs[index][0].fields = run_fields(run.fields, run.length);
-      if (step.continued) begin
-        own_runs[index][0].length = step.full ? RunLengthWidth'(RunPixelsMax) : step.total;
+      // Take the ends found by the run update, and the fields of each run in ascending row
+      for (int unsigned run_index = 0; run_index < OwnRuns; run_index++) begin
+        own_runs[index][run_index].sent   = update_i.ends[index][run_index].sent;
+        own_runs[index][run_index].length = update_i.ends[index][run_index].length;
+        own_runs[index][run_index].start  = update_i.ends[index][run_index].start;
+        own_runs[index][run_index].above  = update_i.ends[index][run_index].above;
+      end
+      own_runs[index][0].fields =
+          run_fields(update_i.own_fields[index], update_i.own_length[index]);
+      if (update_i.continued[index]) begin
         for (int unsigned pixel = 0; pixel < RunPixelsMax; pixel++) begin
           for (int unsigned row = 0; row < RegionPixelRows; row++) begin
-            if (pixel == 32'(run.length) + row) begin
+            if (pixel == 32'(update_i.own_length[index]) + row) begin
               own_runs[index][0].fields[pixel] = update_i.fields[index][row];
             end
           end
         end
-      end else begin
-        own_runs[index][0].length = RunLengthWidth'(run.length);
-      end
-
-      // Find the row above each run without an adder: an open run ends at a region's top row,
-      // and a run of the record ends inside it or at the row above its top row
-      taken = step.full ? 3'(RunPixelsMax - 32'(run.length)) : step.climb;
-      if (!step.continued) begin
-        own_runs[index][0].above = {run.next_row, 2'b00};
-      end else if (taken == 3'(RegionPixelRows)) begin
-        own_runs[index][0].above = {row_above, 2'b00};
-      end else begin
-        own_runs[index][0].above = {update_i.region_row, taken[1:0]};
-      end
-
-      // Runs of the record's own hits, lowest first; one that reaches the top row stays open
-      // unless the record is the last
-      started = 1'b0;
-      segment = 1;
-      fresh_start = '0;
-      fresh_length = '0;
-      for (int unsigned row = 0; row < RegionPixelRows; row++) begin
-        if (step.fresh[row]) begin
-          if ((row == 0) || !step.fresh[row-1]) begin
-            segment = started ? 2 : 1;
-            started = 1'b1;
-            fresh_start[segment] = 2'(row);
-          end
-          fresh_length[segment] = fresh_length[segment] + 1'b1;
-        end
       end
       for (int unsigned run_index = 1; run_index < OwnRuns; run_index++) begin
-        own_runs[index][run_index].length = RunLengthWidth'(fresh_length[run_index]);
-        own_runs[index][run_index].start = {update_i.region_row, fresh_start[run_index]};
-        fresh_top = 3'(fresh_start[run_index]) + fresh_length[run_index];
-        own_runs[index][run_index].above = (fresh_top == 3'(RegionPixelRows)) ?
-            {row_above, 2'b00} : {update_i.region_row, fresh_top[1:0]};
         own_runs[index][run_index].fields = '0;
         for (int unsigned pixel = 0; pixel < FreshPixelsMax; pixel++) begin
-          own_runs[index][run_index].fields[pixel] =
-              update_i.fields[index][2'(32'(fresh_start[run_index]) + pixel)];
+          own_runs[index][run_index].fields[pixel] = update_i.fields[index][
+              2'(32'(update_i.ends[index][run_index].start[1:0]) + pixel)];
         end
-        own_runs[index][run_index].sent = (fresh_length[run_index] != '0) &&
-            (update_i.last || (32'(fresh_start[run_index]) + 32'(fresh_length[run_index]) <
-            RegionPixelRows));
       end
 
       // Runs of the other region column end only at the last record
