@@ -16,6 +16,7 @@ module jr_enc_cluster_chk
     input logic                                 update_last,
     input logic                                 update_col,
     input logic           [   CoreColWidth-1:0] update_column,
+    input logic           [   CoreColWidth-1:0] open_column,
     input open_run_t      [  CorePixelCols-1:0] runs,
     input open_run_t      [  CorePixelCols-1:0] runs_next,
     input logic                                 code_valid,
@@ -97,6 +98,8 @@ module jr_enc_cluster_chk
   logic                                          item_hits_ok;
   logic                                          event_hits_ok;
   logic                                          rows_ok;
+  logic                                          records_ok;
+  logic                                          column_closed;
   logic   [      CountWidth-1:0]                 kept_bits_q;
   logic   [      CountWidth-1:0]                 kept_hits_q;
   logic                                          silent_q;
@@ -157,9 +160,14 @@ module jr_enc_cluster_chk
   assert property (@(posedge clk_i) !rst_ni || closed);
 
   // A record of another core column finds no run open
+  assign column_closed = !(update_enable && in_record && (open_before != '0)) ||
+      (in_item.record.column == open_column);
+
   column_closed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      update_enable && in_record && (open_before != '0) |-> in_item.record.column == update_column);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) column_closed);
+
+  column_closed_f :
+  assert property (@(posedge clk_i) !rst_ni || column_closed);
 
   // Records of one region column in consecutive cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,7 +304,10 @@ module jr_enc_cluster_chk
     parse_item.ok = 1'b1;
     position = 0;
     last_col = 0;
-    while ((position < 32'(length)) && (parse_item.runs < 5'd17)) begin
+    for (int unsigned run = 0; run <= ItemRunsMax; run++) begin
+      if (position >= 32'(length)) begin
+        break;
+      end
       if (bits[position] && (parse_item.runs != '0)) begin
         parse_item.ok = 1'b0;
       end
@@ -334,10 +345,14 @@ module jr_enc_cluster_chk
   assign parse = parse_item(item_bits, item_length, tot_present_q, toa_present_q);
 
   // Every item is a whole number of run records, in ascending pixel column, that hold its hits
-  item_records_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pack_item |-> parse.ok && (parse.hits == CountWidth'(item_hits)) &&
+  assign records_ok = !pack_item || (parse.ok && (parse.hits == CountWidth'(item_hits)) &&
       ((item_length == '0) == (item_hits == '0)));
+
+  item_records_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) records_ok);
+
+  item_records_f :
+  assert property (@(posedge clk_i) !rst_ni || records_ok);
 
   // Start rows ascend in each pixel column of a core column, and a run starts right above the
   // run before it only when that one has 16 pixels
@@ -417,6 +432,9 @@ module jr_enc_cluster_chk
 
   rows_ascending_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pack_item && keep |-> rows_ok);
+
+  rows_ascending_f :
+  assert property (@(posedge clk_i) !rst_ni || !(pack_item && keep) || rows_ok);
 
   // ---------------------------------------------------------------------------
   // Items kept or dropped whole at the cap
@@ -513,6 +531,7 @@ bind jr_enc jr_enc_cluster_chk u_jr_enc_cluster_chk (
     .update_last  (u_cluster.u_runs.last),
     .update_col   (u_cluster.u_runs.region_col),
     .update_column(u_cluster.u_runs.column),
+    .open_column  (u_cluster.u_runs.column_q),
     .runs         (u_cluster.u_runs.runs_q),
     .runs_next    (u_cluster.u_runs.runs_d),
     .code_valid   (code_pack_valid),
