@@ -25,10 +25,14 @@ TESTS += model/test/test_model_random
 model/test/test_model_random.top := jr_model_test_top
 TESTS += model/test/test_model_toa
 model/test/test_model_toa.top := jr_model_test_top
+TESTS += model/test/test_model_cluster
+model/test/test_model_cluster.top := jr_model_test_top
 
 # Event builder and encoder unit testbenches
 TESTS += unit/enc/tb_enc
 unit/enc/tb_enc.seeds := 1 2 3
+TESTS += unit/enc/tb_enc_cluster
+unit/enc/tb_enc_cluster.seeds := 1 2 3
 TESTS += unit/evb/tb_evb
 unit/evb/tb_evb.seeds := 1 2
 
@@ -66,3 +70,7 @@ unit/pix_region/tb_pix_region.seeds := 1 2 3
 # Region proof harness with a random environment
 TESTS += formal/pix_region/tb_pix_region_formal_sim
 formal/pix_region/tb_pix_region_formal_sim.seeds := 1 2 3
+
+# Cluster stage proof harness with a random environment
+TESTS += formal/enc_cluster/tb_enc_cluster_formal_sim
+formal/enc_cluster/tb_enc_cluster_formal_sim.seeds := 1 2 3

@@ -16,6 +16,7 @@ FORMAL_MAKE_JOBS = $(if $(CI_SHARED_JOBS),,-j $(FORMAL_PARALLEL))
 FORMAL_JOBS := \
   pix_region/pix_region:cover \
   pix_region/pix_region:prove \
+  pix_region/pix_region:order \
   trig/trig:queue \
   core_col/core_col:bounds \
   core_col/core_col:stream_bounds \
@@ -28,6 +29,9 @@ FORMAL_JOBS := \
   core_col/core_col:stream_safety \
   core_col/core_col:toa_safety \
   core_col/core_col:cover \
+  enc_cluster/enc_cluster:runs \
+  enc_cluster/enc_cluster:hits \
+  enc_cluster/enc_cluster:cover \
   trig/trig:table
 
 formal_name = $(subst /,_,$(subst :,_,$(1)))

@@ -22,7 +22,7 @@ const RegisterField kStoredRegisters[] = {
     {kRegLatency, 0x03FF, 500},     {kRegTotCtrl, 0x01F3, 0x0080},   {kRegWindowPhase, 0x000F, 0},
     {kRegLanes, 0x0003, 2},         {kRegSizeCap, 0x0FFF, 256},      {kRegBusyHigh, 0x00FF, 48},
     {kRegBusyLow, 0x00FF, 16},      {kRegServiceRatio, 0x00FF, 16},  {kRegTagTimeout, 0xFFFF, 4000},
-    {kRegEncCtrl, 0x0001, 0},       {kRegMonCtrl, 0x0001, 0},        {kRegAlignPeriod, 0x00FF, 64},
+    {kRegEncCtrl, 0x0003, 0},       {kRegMonCtrl, 0x0001, 0},        {kRegAlignPeriod, 0x00FF, 64},
     {kRegHitOrMask, 0x000F, 0x000F}, {kRegStreamCtrl, 0x0001, 0},    {kRegFrameLength, 0x0003, 1},
     {kRegCalDelay, 0x03FF, 0},      {kRegCalPhase, 0x000F, 0},
     {kRegCalWidth, 0x00FF, 4},      {kRegCalAmp, 0x03FF, 0},         {kRegPixcfgCol, 0x803F, 0},
@@ -676,6 +676,16 @@ int Model::hit_or(int64_t bc) const {
   return slot.first == bc ? slot.second : 0;
 }
 
+// A periphery reset holds the hit-OR lines low from the edge that first samples its fall until the BC in
+// which the lines of window e + 10, the first that the matrix records again, are driven
+int Model::hit_or_at(int64_t edge) const {
+  for (const Interval& reset : impl_->periph_resets) {
+    int64_t first_bc = floor_div(reset.to, timing::kEdgesPerBc) + timing::kPeriphResetRecordWindow + timing::kHitOrDelayBcs;
+    if (edge >= reset.from && edge < timing::kEdgesPerBc * first_bc) return 0;
+  }
+  return hit_or(floor_div(edge, timing::kEdgesPerBc));
+}
+
 bool Model::locked() const { return impl_->decoder.locked; }
 
 bool Model::cal_strobe(int64_t edge) const {
@@ -694,6 +704,13 @@ int Model::entries_used(int core_col, int region, int64_t bc) const {
 }
 
 int Model::slot_rows_used(int core_col, int region, int64_t bc) const {
+  return impl_->region_fill(core_col, region, bc, true);
+}
+
+int Model::slot_rows_shown(int core_col, int region, int64_t bc) const {
+  for (const Interval& reset : impl_->matrix_resets) {
+    if (floor_div(reset.from, timing::kEdgesPerBc) == bc) return 0;
+  }
   return impl_->region_fill(core_col, region, bc, true);
 }
 

@@ -41,6 +41,9 @@ struct Event {
   bool stream = false;
   int frame_code = 0;
 
+  // CLUSTERED flag of the event start; the hits of a clustered event are in run order
+  bool clustered = false;
+
   bool truncated, matrix_reset_end, tag_unknown_end;
   int hit_count;
   int data_blocks;
@@ -115,6 +118,7 @@ class Model {
   uint32_t fill_histogram(int bin) const;
   uint8_t pixel_config(int col, int row) const;
   int hit_or(int64_t bc) const;
+  int hit_or_at(int64_t edge) const;  // hit_or_o in cycle edge, low from a periphery reset to BC e + 16
   bool cal_strobe(int64_t edge) const;
   bool locked() const;
   int tags_pending() const;
@@ -123,6 +127,10 @@ class Model {
   // BCs up to now() / 12; -1 outside that range
   int entries_used(int core_col, int region, int64_t bc) const;
   int slot_rows_used(int core_col, int region, int64_t bc) const;
+
+  // Slot rows that region q shows from the start of BC bc to its end: the fill at the start of the BC, or 0
+  // when a matrix reset is first sampled within the BC, as the reset clears the regions as it falls
+  int slot_rows_shown(int core_col, int region, int64_t bc) const;
 
   // Latency in force in the periphery, which differs from register LATENCY while a write is held
   int latency_in_force() const;

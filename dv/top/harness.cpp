@@ -8,6 +8,7 @@
 
 #include "../model/jr_model.h"
 #include "Vjr_top.h"
+#include "region_check.h"
 #include "spec_constants.h"
 #include "verilated.h"
 
@@ -103,6 +104,7 @@ Harness::Harness(const HarnessOptions& options) : options_(options) {
                                              [this](const std::string& text) { error(text); });
   scoreboard_->set_watchdog_edges(options_.watchdog_edges);
   scoreboard_->set_bcid_source([this](int64_t window) { return bcid_of_window(window); });
+  if (options_.check_slot_rows) slot_rows_ = std::make_unique<SlotRowWatch>(*this);
 
   // Write the slot traces of chip and model side by side for debugging (+slot_trace=PREFIX)
   for (int i = 1; i < saved_argc; i++) {
@@ -176,6 +178,14 @@ Harness::~Harness() {
   dut_->final();
   if (chip_trace_) std::fclose(chip_trace_);
   if (model_trace_) std::fclose(model_trace_);
+}
+
+SlotRowWatch& Harness::slot_rows() {
+  if (!slot_rows_) {
+    error("the slot-row fill is asked for in a run that does not watch it");
+    slot_rows_ = std::make_unique<SlotRowWatch>(*this);
+  }
+  return *slot_rows_;
 }
 
 void Harness::progress(const std::string& message) const {
@@ -456,6 +466,16 @@ void Harness::monitor_outputs(int64_t edge) {
 
   // Busy, compared on every cycle once the model has run past it, in resets too
   if (options_.check_busy) busy_seen_.push_back({edge, static_cast<bool>(dut_->busy_o)});
+
+  // Hit-OR lines, also while the periphery is in reset
+  if (options_.check_hit_or && !(matrix_reset_active_ && !periphery_reset_active_)) {
+    int expected = model_->hit_or_at(edge);
+    if (dut_->hit_or_o != expected) {
+      char text[96];
+      std::snprintf(text, sizeof(text), "hit_or_o is 0x%x, expected 0x%x", dut_->hit_or_o, expected);
+      error(text);
+    }
+  }
   if (periphery_reset_active_ || matrix_reset_active_) return;
 
   // Calibration strobe, and analog injection into the front ends
@@ -470,16 +490,6 @@ void Harness::monitor_outputs(int64_t edge) {
     }
   }
   cal_strobe_previous_ = strobe;
-
-  // Hit-OR lines
-  if (options_.check_hit_or) {
-    int expected = model_->hit_or(edge / kEdgesPerBc);
-    if (dut_->hit_or_o != expected) {
-      char text[96];
-      std::snprintf(text, sizeof(text), "hit_or_o is 0x%x, expected 0x%x", dut_->hit_or_o, expected);
-      error(text);
-    }
-  }
 }
 
 // Report the first cycle of every run of cycles in which busy_o differs from the model
@@ -528,6 +538,7 @@ void Harness::print_trace() {
 // Time
 
 void Harness::per_bc(int64_t bc) {
+  if (slot_rows_) slot_rows_->sample();
   if (bc_hook_) bc_hook_(bc);
   commands_->fill_until(edge_ + kCommandLead);
 
@@ -796,6 +807,7 @@ void Harness::print_metrics(const Metrics& metrics) const {
 
 int Harness::finish() {
   scoreboard_->final_check(*stream_);
+  if (slot_rows_) slot_rows_->report();
   std::printf("[%s] %" PRId64 " events, %" PRId64 " hits, %" PRId64 " register reads, %" PRId64
               " monitor words compared; %" PRId64 " further checks\n",
               options_.name.c_str(), scoreboard_->events_compared(), scoreboard_->hits_compared(),

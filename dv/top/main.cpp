@@ -67,12 +67,14 @@ int main(int argc, char** argv) {
 
   // Suites of the ci run, each also a coverage part
   const std::set<std::string> ci_suites = {"flow", "commands", "corners", "stress", "resets", "matrix", "random",
-                                           "streaming", "toa"};
+                                           "streaming", "toa", "cluster"};
 
-  // Streaming and then ToA scenarios follow the others, so every earlier scenario keeps its seed
+  // Streaming, ToA, cluster and then later reset scenarios follow the others, so every earlier scenario keeps its seed
   std::vector<harness::Scenario> all = harness::scenarios();
   for (const auto& scenario : harness::streaming_scenarios()) all.push_back(scenario);
   for (const auto& scenario : harness::toa_scenarios()) all.push_back(scenario);
+  for (const auto& scenario : harness::cluster_scenarios()) all.push_back(scenario);
+  for (const auto& scenario : harness::periphery_reset_output_scenarios()) all.push_back(scenario);
 
   // List the scenarios of the suite by name and stop (+list=1)
   if (plusarg(argc, argv, "list", "0") == "1") {
@@ -98,6 +100,7 @@ int main(int argc, char** argv) {
     options.num_entries = JR_NUM_ENTRIES;
     options.num_slot_rows = JR_NUM_SLOT_ROWS;
     options.watchdog_edges = scenario.watchdog_edges;
+    options.check_slot_rows = true;
 
     // Run one scenario on a fresh chip and model
     std::printf("=== %s (seed %u)\n", scenario.name.c_str(), options.seed);

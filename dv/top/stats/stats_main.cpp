@@ -84,6 +84,7 @@ struct Point {
   bool counters = true;
   bool stream = false;
   bool toa = false;
+  bool cluster = false;
   int frame_bcs = kStreamFrameBcs;
   std::string events_file;
   std::string slots_file;
@@ -135,6 +136,19 @@ class Observer {
     }
   }
   void stop_clusters() { clusters_.reset(); }
+
+  // Event and slot counts of the lanes, taken at the start and end of the traffic
+  struct LaneCount {
+    int64_t event_blocks = 0;
+    int64_t slots = 0;
+  };
+  LaneCount lane_count() const {
+    const harness::BlockStream& stream = h_.stream();
+    LaneCount count;
+    count.event_blocks = stream.blocks() - stream.idle_blocks() - stream.service_blocks();
+    count.slots = stream.blocks() + stream.alignment_stripes() * stream.active_lanes();
+    return count;
+  }
   void set_loaded_from_window(int64_t window) { loaded_from_window_ = window; }
   void measure_tags(bool on) { measure_tags_ = on; }
 
@@ -162,9 +176,9 @@ class Observer {
 
     if (measure_slot_rows_) sample_slot_rows();
 
-    // Keep the latest value of every fill-histogram bin, and in streaming runs of every column counter
+    // Keep the latest value of every fill-histogram bin and of every column counter
     for (const auto& word : h_.stream().service_words()) {
-      if (frames_ && word.kind == harness::kServiceMonitorWord && word.index < harness::kMonitorHistogramBase) {
+      if (word.kind == harness::kServiceMonitorWord && word.index < harness::kMonitorHistogramBase) {
         counter_words_[word.index] = word.value;
       }
       if (word.kind != harness::kServiceMonitorWord || word.index < harness::kMonitorHistogramBase) continue;
@@ -185,6 +199,12 @@ class Observer {
     const auto& received = h_.scoreboard().received();
     for (; received_seen_ < received.size(); received_seen_++) {
       const auto& event = received[received_seen_];
+      if (event.clustered) clustered_events_++;
+      if (!event.tag_unknown && !event.stream) {
+        owner_events_++;
+        owner_hits_ += static_cast<int64_t>(event.hits.size());
+        hit_bits_ += stats::hit_data_bits(event.data_blocks, event.last_valid_bits);
+      }
       if (frames_) {
         record_frame(event);
         continue;
@@ -228,6 +248,7 @@ class Observer {
   double slot_rows_mean() const { return slot_samples_ ? static_cast<double>(slot_rows_sum_) / slot_samples_ : 0.0; }
   const std::string& slot_error() const { return slot_error_; }
   const std::map<int, uint32_t>& counter_words() const { return counter_words_; }
+  void clear_counter_words() { counter_words_.clear(); }
   const std::vector<int64_t>& frame_latencies() const { return frame_latencies_; }
   int64_t frame_events() const { return frame_events_; }
   int64_t frame_hits() const { return frame_hits_; }
@@ -235,6 +256,11 @@ class Observer {
   int64_t unplaced_frames() const { return unplaced_frames_; }
   const std::vector<int64_t>& chip_loaded_latencies() const { return chip_loaded_latencies_; }
   const std::string& event_lines() const { return event_lines_; }
+  int64_t clustered_events() const { return clustered_events_; }
+  int64_t received_events() const { return static_cast<int64_t>(received_seen_); }
+  int64_t owner_events() const { return owner_events_; }
+  int64_t owner_hits() const { return owner_hits_; }
+  int64_t hit_bits() const { return hit_bits_; }
   int64_t monitor_words() const { return monitor_words_; }
   int host_tags_max() const { return host_tags_max_; }
   int chip_tags_max() const { return chip_tags_max_; }
@@ -323,6 +349,10 @@ class Observer {
   std::vector<int64_t> chip_loaded_latencies_;
   std::string event_lines_;
   int64_t last_read_edge_ = -1;
+  int64_t clustered_events_ = 0;
+  int64_t owner_events_ = 0;
+  int64_t owner_hits_ = 0;
+  int64_t hit_bits_ = 0;
   bool measure_tags_ = false;
   bool frames_ = false;
   int64_t loaded_until_window_ = INT64_MAX;
@@ -352,6 +382,50 @@ void run_traffic(Harness& h, int64_t bcs, const std::string& what) {
 
 const char* mode_name(int mode) { return mode == harness::kTotDualSlope ? "dual_slope" : "linear"; }
 
+struct CounterReadback {
+  int seen = 0;
+  int equal = 0;
+  int expected = 0;
+};
+
+// Send one full cycle of monitor words once the counters stand still, and compare the last word of every
+// column counter with the model's own counter. Each word is also compared with the model by the scoreboard.
+CounterReadback read_counters_by_monitor(Harness& h, Observer& observer) {
+  observer.clear_counter_words();
+  h.write("MON_CTRL", 1);
+  h.wait_commands();
+  int64_t monitor_cycle = int64_t{h.core_cols()} * harness::kCountersPerColumn + h.num_entries() + 1;
+  h.run_bcs(monitor_cycle + kMonitorMarginBcs);
+  h.write("MON_CTRL", 0);
+  h.wait_commands();
+  h.run_until([&h] { return h.scoreboard().settled(h.stream()); }, 4000, "the last monitor words");
+
+  CounterReadback readback;
+  readback.expected = h.core_cols() * harness::kCountersPerColumn;
+  const std::map<int, uint32_t>& words = observer.counter_words();
+  std::vector<uint64_t> chip_totals(harness::kCountersPerColumn, 0);
+  for (int counter = 0; counter < harness::kCountersPerColumn; counter++) {
+    for (int col = 0; col < h.core_cols(); col++) {
+      uint64_t expected = h.model().column_counter(col, counter);
+      auto word = words.find(col * 8 + counter);
+      if (!h.check(word != words.end(), "no monitor word of column " + std::to_string(col) + " counter " +
+                                            std::to_string(counter) + " arrived at the end of the run")) {
+        continue;
+      }
+      readback.seen++;
+      chip_totals[static_cast<size_t>(counter)] += word->second;
+      if (h.check(word->second == expected, "column " + std::to_string(col) + " counter " + std::to_string(counter) +
+                                                 " sent " + std::to_string(word->second) + ", the model holds " +
+                                                 std::to_string(expected))) {
+        readback.equal++;
+      }
+    }
+  }
+  h.progress("column counters of the chip: " + stats::counter_list(chip_totals));
+  h.progress("column counters of the model: " + stats::counter_list(stats::column_totals(h.model(), h.core_cols())));
+  return readback;
+}
+
 // ToT mode, knee and ToA enable, written only when they differ from the reset value
 void write_tot_ctrl(Harness& h, const Point& point) {
   if (point.tot_mode == harness::kTotLinear && !point.toa) return;
@@ -360,6 +434,11 @@ void write_tot_ctrl(Harness& h, const Point& point) {
                                          map.field("TOT_CTRL", "knee", kDefaultKnee) |
                                          map.field("TOT_CTRL", "toa", point.toa ? 1 : 0));
   h.write("TOT_CTRL", value);
+}
+
+// Cluster compression, written only when on
+void write_enc_ctrl(Harness& h, const Point& point) {
+  if (point.cluster) h.write("ENC_CTRL", h.registers().field("ENC_CTRL", "cluster", 1));
 }
 
 // Clusters at the point's pixel rate, on the chip and in the observer's twin generator
@@ -384,6 +463,7 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   h.start(kLanesFour);
   h.write("LATENCY", static_cast<uint16_t>(point.latency));
   write_tot_ctrl(h, point);
+  write_enc_ctrl(h, point);
   h.write("MON_CTRL", 1);
   h.wait_commands();
 
@@ -402,7 +482,9 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   bool first_complete = observer.bins_seen() == static_cast<size_t>(h.num_entries()) + 1;
   bool slot_rows = !point.slots_file.empty();
   observer.measure_slot_rows(slot_rows);
+  Observer::LaneCount lanes_before = observer.lane_count();
   run_traffic(h, point.bcs, "traffic");
+  Observer::LaneCount lanes_after = observer.lane_count();
   observer.measure_slot_rows(false);
   std::vector<uint64_t> last = observer.bins(h.num_entries());
   observer.stop_clusters();
@@ -410,16 +492,15 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
 
   // Drain, then compare every counter with the model
   h.write("MON_CTRL", 0);
+  CounterReadback readback;
   if (point.counters) {
     h.drain(int64_t{20} * point.latency + 20000);
     h.check_counters();
   } else {
-    // On a large matrix only wait for the reads, as reading every column's counters takes thousands of BCs
-    h.commands().set_trigger_rate(0.0);
-    h.stop_clusters();
-    h.run_until([&h] { return h.commands().idle() && h.commands().reads().empty() && h.scoreboard().settled(h.stream()); },
-                int64_t{20} * point.latency + 20000, "every host read to be answered");
-    h.progress("column counters not read back on this size");
+    // On a large matrix the counters come back as one cycle of monitor words, as register reads of every
+    // column's counters take thousands of BCs
+    h.drain(int64_t{20} * point.latency + 20000);
+    readback = read_counters_by_monitor(h, observer);
   }
   int64_t refused = h.read("TRIG_REFUSED");
   h.check(refused == 0, "TRIG_REFUSED reads " + std::to_string(refused) + " at the end of the run");
@@ -437,6 +518,20 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   std::printf("[%s] metrics: tags in use by the host max %d, pending in the model max %d, mean %.1f, of %d\n", name.c_str(),
               observer.host_tags_max(), observer.chip_tags_max(), observer.chip_tags_mean(), kTagTableSize);
   h.check(metrics.host_tag_overflows == 0, "the host ran out of free tags");
+
+  // Hit data per hit over every owner event, and event blocks over the lane slots of the traffic
+  double bits_per_hit = stats::ratio(observer.hit_bits(), observer.owner_hits());
+  int64_t lane_blocks = lanes_after.event_blocks - lanes_before.event_blocks;
+  int64_t lane_slots = lanes_after.slots - lanes_before.slots;
+  double lane_load = stats::ratio(lane_blocks, lane_slots);
+  std::printf("[%s] metrics: hit data %.3f bits per hit (%" PRId64 " bits, %" PRId64 " hits, %" PRId64 " owner events), "
+              "%" PRId64 " of %" PRId64 " events CLUSTERED; lane load %.4f (%" PRId64 " event blocks in %" PRId64
+              " slots of the traffic)\n",
+              name.c_str(), bits_per_hit, observer.hit_bits(), observer.owner_hits(), observer.owner_events(),
+              observer.clustered_events(), observer.received_events(), lane_load, lane_blocks, lane_slots);
+  h.check(observer.clustered_events() == (point.cluster ? observer.received_events() : 0),
+          std::to_string(observer.clustered_events()) + " of " + std::to_string(observer.received_events()) +
+              " events carry CLUSTERED with ENC_CTRL.cluster " + (point.cluster ? "set" : "clear"));
 
   // Fill histogram of the chip against the Poisson prediction
   const stats::RegionRates& rates = observer.rates();
@@ -486,13 +581,18 @@ int run_point(const harness::HarnessOptions& options, const Point& point) {
   }
 
   // One line for the table
-  std::printf("RESULT latency=%d rate_khz=%.0f tot=%s toa=%d efficiency=%.5f delivered=%" PRId64 " triggered=%" PRId64
+  std::printf("RESULT latency=%d rate_khz=%.0f tot=%s toa=%d cluster=%d efficiency=%.5f delivered=%" PRId64 " triggered=%" PRId64
               " events=%" PRId64 " p50_ns=%.0f p99_ns=%.0f loaded_p99_ns=%.0f pending_tags_max=%d fill_mean=%.3f"
-              " fill_predicted=%.3f fill_tv=%.4f slot_rows_mean=%.3f slot_rows_most=%d bcs=%" PRId64 " errors=%d\n",
-              point.latency, point.rate_khz, mode_name(point.tot_mode), point.toa ? 1 : 0, metrics.efficiency,
+              " fill_predicted=%.3f fill_tv=%.4f slot_rows_mean=%.3f slot_rows_most=%d hit_bits=%" PRId64 " hits=%" PRId64
+              " bits_per_hit=%.3f event_blocks=%" PRId64 " slots=%" PRId64 " lane_load=%.4f counters=%s counters_seen=%d"
+              " counters_equal=%d counters_expected=%d bcs=%" PRId64 " errors=%d\n",
+              point.latency, point.rate_khz, mode_name(point.tot_mode), point.toa ? 1 : 0, point.cluster ? 1 : 0,
+              metrics.efficiency,
               metrics.delivered_hits, metrics.triggered_edges, metrics.events, metrics.latency_p50_ns, metrics.latency_p99_ns,
               stats::percentile(chip_latencies, 0.99) * kNsPerEdge, observer.chip_tags_max(), fill.measured_mean,
-              fill.predicted_mean, fill.total_variation, observer.slot_rows_mean(), observer.slot_rows_most(), h.bc(),
+              fill.predicted_mean, fill.total_variation, observer.slot_rows_mean(), observer.slot_rows_most(),
+              observer.hit_bits(), observer.owner_hits(), bits_per_hit, lane_blocks, lane_slots, lane_load,
+              point.counters ? "registers" : "monitor", readback.seen, readback.equal, readback.expected, h.bc(),
               h.errors());
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
   stats::print_speed(name, h.bc(), seconds);
@@ -514,6 +614,7 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
   h.write("LATENCY", static_cast<uint16_t>(point.latency));
   h.write("FRAME_LENGTH", static_cast<uint16_t>(frame_code));
   write_tot_ctrl(h, point);
+  write_enc_ctrl(h, point);
   h.wait_commands();
 
   // Zero the BCID at least L + 4 BCs before the entry, so that every frame starts on a known BCID
@@ -549,41 +650,10 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
               int64_t{20} * point.latency + 20000, "every frame event");
   h.run_bcs(point.latency + harness::kTriggerDelayK + 32);
 
-  // Send one full cycle of monitor words, each compared with the model by the scoreboard, and keep the counters
-  h.write("MON_CTRL", 1);
-  h.wait_commands();
-  int64_t monitor_cycle = int64_t{h.core_cols()} * harness::kCountersPerColumn + h.num_entries() + 1;
-  h.run_bcs(monitor_cycle + kMonitorMarginBcs);
-  h.write("MON_CTRL", 0);
-  h.wait_commands();
-  h.run_until([&h] { return h.scoreboard().settled(h.stream()); }, 4000, "the last monitor words");
+  // Send one full cycle of monitor words and compare every column counter with the model
+  CounterReadback readback = read_counters_by_monitor(h, observer);
   int64_t refused = h.read("TRIG_REFUSED");
   int64_t ignored = h.read("TRIG_IGNORED");
-
-  // Column counters as sent, against the model's own
-  const std::map<int, uint32_t>& words = observer.counter_words();
-  int counters_seen = 0;
-  int counters_equal = 0;
-  std::vector<uint64_t> chip_totals(harness::kCountersPerColumn, 0);
-  for (int counter = 0; counter < harness::kCountersPerColumn; counter++) {
-    for (int col = 0; col < h.core_cols(); col++) {
-      uint64_t expected = h.model().column_counter(col, counter);
-      auto word = words.find(col * 8 + counter);
-      if (!h.check(word != words.end(), "no monitor word of column " + std::to_string(col) + " counter " +
-                                            std::to_string(counter) + " arrived after the stream")) {
-        continue;
-      }
-      counters_seen++;
-      chip_totals[static_cast<size_t>(counter)] += word->second;
-      if (h.check(word->second == expected, "column " + std::to_string(col) + " counter " + std::to_string(counter) +
-                                                 " sent " + std::to_string(word->second) + ", the model holds " +
-                                                 std::to_string(expected))) {
-        counters_equal++;
-      }
-    }
-  }
-  h.progress("column counters of the chip: " + stats::counter_list(chip_totals));
-  h.progress("column counters of the model: " + stats::counter_list(stats::column_totals(h.model(), h.core_cols())));
 
   // Efficiency over every leading edge of the run, all of which lie in windows of the stream
   int64_t generated = h.model().leading_edges();
@@ -621,7 +691,7 @@ int run_stream_point(const harness::HarnessOptions& options, const Point& point)
               " counters_expected=%d trig_refused=%" PRId64 " pending_tags_max=%d traffic_bcs=%" PRId64 " bcs=%" PRId64
               " errors=%d\n",
               point.frame_bcs, point.latency, point.rate_khz, delivered, generated, efficiency, observer.frame_events(),
-              latencies.size(), p99_ns, counters_seen, counters_equal, h.core_cols() * harness::kCountersPerColumn,
+              latencies.size(), p99_ns, readback.seen, readback.equal, readback.expected,
               refused, observer.chip_tags_max(), point.bcs, h.bc(), errors);
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
   stats::print_speed(name, h.bc(), seconds);
@@ -657,6 +727,7 @@ int main(int argc, char** argv) {
     point.counters = plusarg(argc, argv, "counters", "1") != "0";
     point.events_file = plusarg(argc, argv, "events", "");
     point.toa = plusarg(argc, argv, "toa", "0") != "0";
+    point.cluster = plusarg(argc, argv, "cluster", "0") != "0";
     point.slots_file = plusarg(argc, argv, "slots", "");
     points.push_back(point);
     numbers.push_back(0);
@@ -687,8 +758,8 @@ int main(int argc, char** argv) {
     if (point.stream) {
       std::snprintf(name, sizeof(name), "stream F%d L%d %gkHz", point.frame_bcs, point.latency, point.rate_khz);
     } else {
-      std::snprintf(name, sizeof(name), "L%d %.0fkHz %s%s", point.latency, point.rate_khz, mode_name(point.tot_mode),
-                    point.toa ? " toa" : "");
+      std::snprintf(name, sizeof(name), "L%d %.0fkHz %s%s%s", point.latency, point.rate_khz, mode_name(point.tot_mode),
+                    point.toa ? " toa" : "", point.cluster ? " cluster" : "");
     }
     harness::HarnessOptions options = harness::build_options(name, seed * 1000u + static_cast<uint32_t>(numbers[i]));
     options.watchdog_edges = 200000;
