@@ -30,7 +30,7 @@ hits: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --no-implicit-memories --top tb_enc_cluster_formal jr_pkg.sv jr_evb_pkg.sv jr_enc_cluster_pkg.sv jr_enc_cluster_runs.sv jr_enc_cluster_slots.sv tb_enc_cluster_formal.sv
+read_slang --no-implicit-memories --top tb_enc_cluster_formal jr_pkg.sv jr_evb_pkg.sv jr_enc_cluster_pkg.sv jr_enc_cluster_rank.sv jr_enc_cluster_runs.sv jr_enc_cluster_slots.sv tb_enc_cluster_formal.sv
 prep -top tb_enc_cluster_formal
 flatten
 opt -full
@@ -42,6 +42,7 @@ hits: chformal -assert -assert2assume tb_enc_cluster_formal/ended_length_f tb_en
 ../../../rtl/pkg/jr_pkg.sv
 ../../../rtl/periph/jr_evb_pkg.sv
 ../../../rtl/periph/jr_enc_cluster_pkg.sv
+../../../rtl/periph/jr_enc_cluster_rank.sv
 ../../../rtl/periph/jr_enc_cluster_runs.sv
 ../../../rtl/periph/jr_enc_cluster_slots.sv
 tb_enc_cluster_formal.sv

@@ -27,46 +27,48 @@ module tb_enc_cluster_formal
   localparam int unsigned RowWidth = PixelRowWidth + 1;
   localparam int unsigned EndedRuns = GroupColumns * (OwnRuns + 1);
 
-  logic                                           started_q = 1'b0;
-  logic                                           take;
-  logic                                           take_start;
-  logic                                           take_record;
-  logic                                           take_end;
-  evb_item_t                                      item;
-  logic                                           update_valid;
-  update_t                                        update;
+  logic                                            started_q = 1'b0;
+  logic                                            take;
+  logic                                            take_start;
+  logic                                            take_record;
+  logic                                            take_end;
+  evb_item_t                                       item;
+  hit_ranks_t                                      ranks;
+  logic                                            update_valid;
+  update_t                                         update;
 
   // Event order as the event builder keeps it
-  logic                                           in_event_q = 1'b0;
-  logic                                           clustered_q = 1'b0;
-  logic                                           any_record_q = 1'b0;
-  logic                                           column_done_q = 1'b0;
-  logic      [    CoreColWidth-1:0]               last_column_q = '0;
-  logic      [RegionIndexWidth-1:0]               last_region_q = '0;
-  logic      [                 1:0]               seen_q = '0;
-  logic      [                 1:0][RowWidth-1:0] last_row_q = '0;
-  logic                                           order_ok;
+  logic                                            in_event_q = 1'b0;
+  logic                                            clustered_q = 1'b0;
+  logic                                            any_record_q = 1'b0;
+  logic                                            column_done_q = 1'b0;
+  logic       [    CoreColWidth-1:0]               last_column_q = '0;
+  logic       [RegionIndexWidth-1:0]               last_region_q = '0;
+  logic       [                 1:0]               seen_q = '0;
+  logic       [                 1:0][RowWidth-1:0] last_row_q = '0;
+  logic                                            order_ok;
 
   // Hits of the ended runs, and one watched pixel row
-  logic      [ LossReportWidth-1:0]               item_hits;
-  logic      [    CoreColWidth-1:0]               watch_column_q = '0;
-  logic      [   PixelRowWidth-1:0]               watch_row_q = '0;
-  logic      [   CorePixelCols-1:0]               watch_hit;
-  logic      [   CorePixelCols-1:0]               watch_taken_q = '0;
-  logic      [   CorePixelCols-1:0][         1:0] watch_sent_q = '0;
-  logic      [   CorePixelCols-1:0][         1:0] watch_pending;
-  logic      [   CorePixelCols-1:0]               watch_open;
-  logic      [   CorePixelCols-1:0]               watch_once;
-  logic      [   CorePixelCols-1:0]               watch_place_ok;
-  logic      [       EndedRuns-1:0]               ended_sent;
-  logic      [       EndedRuns-1:0][RowWidth-1:0] ended_start;
-  logic      [       EndedRuns-1:0][RowWidth-1:0] ended_length;
-  logic                                           ended_length_ok;
-  logic                                           open_runs_ok;
-  logic                                           end_update_q = 1'b0;
-  logic                                           ended_full;
-  logic                                           ended_other;
-  logic                                           open_long;
+  logic       [ LossReportWidth-1:0]               item_hits;
+  logic       [ LossReportWidth-1:0]               slots_hits;
+  logic       [    CoreColWidth-1:0]               watch_column_q = '0;
+  logic       [   PixelRowWidth-1:0]               watch_row_q = '0;
+  logic       [   CorePixelCols-1:0]               watch_hit;
+  logic       [   CorePixelCols-1:0]               watch_taken_q = '0;
+  logic       [   CorePixelCols-1:0][         1:0] watch_sent_q = '0;
+  logic       [   CorePixelCols-1:0][         1:0] watch_pending;
+  logic       [   CorePixelCols-1:0]               watch_open;
+  logic       [   CorePixelCols-1:0]               watch_once;
+  logic       [   CorePixelCols-1:0]               watch_place_ok;
+  logic       [       EndedRuns-1:0]               ended_sent;
+  logic       [       EndedRuns-1:0][RowWidth-1:0] ended_start;
+  logic       [       EndedRuns-1:0][RowWidth-1:0] ended_length;
+  logic                                            ended_length_ok;
+  logic                                            open_runs_ok;
+  logic                                            end_update_q = 1'b0;
+  logic                                            ended_full;
+  logic                                            ended_other;
+  logic                                            open_long;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
@@ -93,12 +95,19 @@ module tb_enc_cluster_formal
     item.record.hitmap = hitmap_i;
   end
 
+  // Hit ranks of the record, which the encoder counts on the way into its input buffer
+  jr_enc_cluster_rank u_rank (
+      .hitmap_i(item.record.hitmap),
+      .ranks_o (ranks)
+  );
+
   jr_enc_cluster_runs u_runs (
       .clk_i          (clk_i),
       .rst_ni         (started_q),
       .advance_i      (advance_i),
       .in_item_valid_i(item_valid_i),
       .in_item_i      (item),
+      .in_ranks_i     (ranks),
       .update_valid_o (update_valid),
       .update_o       (update)
   );
@@ -106,19 +115,20 @@ module tb_enc_cluster_formal
   // Only the ended runs and their hits are followed; the codes go unread
   /* verilator lint_off PINCONNECTEMPTY */
   jr_enc_cluster_slots u_slots (
-      .clk_i             (clk_i),
-      .rst_ni            (started_q),
-      .advance_i         (advance_i),
-      .update_valid_i    (update_valid),
-      .update_i          (update),
-      .slots_valid_o     (),
-      .slots_region_col_o(),
-      .slots_column_o    (),
-      .slots_hits_o      (),
-      .slots_own_o       (),
-      .slots_low_o       (),
-      .slots_high_o      (),
-      .slots_other_o     ()
+      .clk_i               (clk_i),
+      .rst_ni              (started_q),
+      .advance_i           (advance_i),
+      .update_valid_i      (update_valid),
+      .update_i            (update),
+      .slots_valid_o       (),
+      .slots_region_col_o  (),
+      .slots_column_o      (),
+      .slots_own_pixels_o  (),
+      .slots_other_pixels_o(),
+      .slots_own_o         (),
+      .slots_low_o         (),
+      .slots_high_o        (),
+      .slots_other_o       ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -266,7 +276,17 @@ module tb_enc_cluster_formal
         && ({watch_row_q[PixelRowWidth-1:2], RegionCol} <= last_region_q))));
   end
 
-  // The item counts the pixels of its runs
+  // The item counts the pixels of its runs, as the slots pass them on
+  always_comb begin
+    slots_hits = '0;
+    for (int unsigned index = 0; index < GroupColumns; index++) begin
+      for (int unsigned run = 0; run < OwnRuns; run++) begin
+        slots_hits = slots_hits + LossReportWidth'(u_slots.own_pixels[index][run]);
+      end
+      slots_hits = slots_hits + LossReportWidth'(u_slots.other_pixels[index]);
+    end
+  end
+
   always_comb begin
     item_hits = '0;
     for (int unsigned index = 0; index < GroupColumns; index++) begin
@@ -319,7 +339,7 @@ module tb_enc_cluster_formal
   assert property (@(posedge clk_i) !started_q || (watch_once == '1));
 
   item_hits_f :
-  assert property (@(posedge clk_i) !started_q || !update_valid || (u_slots.hits == item_hits));
+  assert property (@(posedge clk_i) !started_q || !update_valid || (slots_hits == item_hits));
 
   // No run is longer than 16 pixels
   ended_length_f :

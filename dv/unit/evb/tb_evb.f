@@ -3,6 +3,7 @@ rtl/lib/jr_ram_1r1w.sv
 rtl/lib/jr_fifo.sv
 rtl/periph/jr_evb_pkg.sv
 rtl/periph/jr_enc_cluster_pkg.sv
+rtl/periph/jr_enc_cluster_rank.sv
 rtl/periph/jr_enc_cluster_runs.sv
 rtl/periph/jr_enc_cluster_slots.sv
 rtl/periph/jr_enc_cluster_item.sv
