@@ -178,7 +178,9 @@ verilator_run_cpp = $(verilator_run_sv)
 # Top-level tests first, as they take longest
 TEST_RESULTS := $(foreach t,$(filter top/%,$(TESTS)) $(filter-out top/%,$(TESTS)),$(TEST_DIR)/$(t).result)
 
-# Build once, run every seed, and leave pass, fail, no-build or timeout
+# Build once, run every seed, and leave pass, fail, no-build or timeout. A test with
+# .scenarios runs each scenario that its harness lists as a run of its own, so
+# that the runs spread over the job slots.
 $(TEST_DIR)/%.result: FORCE
 	@name=$*; dir=$(TEST_DIR)/$*; start=$$(date +%s); \
 	rm -rf $$dir; mkdir -p $$dir; result=pass; \
@@ -189,6 +191,8 @@ $(TEST_DIR)/%.result: FORCE
 	  result=no-build; \
 	elif [ -n "$(BUILD_ONLY)" ]; then \
 	  result=built; \
+	elif [ -n "$($*.scenarios)" ]; then \
+	  $(call scenario_runs,$*); \
 	else \
 	  for seed in $(call test_seeds,$*); do \
 	    code=0; \
@@ -201,6 +205,40 @@ $(TEST_DIR)/%.result: FORCE
 	fi; \
 	echo $$result > $@; \
 	printf '[test] %-44s %-8s %4ss  %s\n' "$$name" "$$result" "$$(( $$(date +%s) - start ))" "$$dir"
+
+# List the scenarios with the first seed, then run every seed of every scenario in
+# a make of its own, which takes its jobs from the job slots of this one. A
+# scenario keeps the seed of its place in the whole list, as with one run.
+define scenario_runs
+echo "[test] $$name: $(call test_run,$(1),$(firstword $(call test_seeds,$(1)))) +list=1"; \
+timeout --kill-after=10 $(call test_timeout,$(1)) $(call test_run,$(1),$(firstword $(call test_seeds,$(1)))) \
+  +list=1 > $$dir/scenarios.log 2>&1 || result=fail; \
+scenarios=$$(sed -n 's/^scenario //p' $$dir/scenarios.log); \
+[ -n "$$scenarios" ] || { result=fail; echo "[test] $$name: the harness listed no scenario"; }; \
+runs=""; \
+for seed in $(call test_seeds,$(1)); do \
+  for scenario in $$scenarios; do runs="$$runs $$dir/run-$$seed-$$scenario.code"; done; \
+done; \
+echo "[test] $$name: $$(echo $$scenarios | wc -w) scenarios, each a run of its own"; \
+[ -z "$$runs" ] || $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $$runs || true; \
+for run in $$runs; do \
+  code=$$(cat $$run 2>/dev/null || echo missing); \
+  if [ "$$code" = 124 ] || [ "$$code" = 137 ]; then result=timeout; \
+  elif [ "$$code" != 0 ] && [ $$result = pass ]; then result=fail; fi; \
+done
+endef
+
+# One scenario and seed of a test, as dir/run-SEED-SCENARIO.code, holding the exit code
+$(TEST_DIR)/%.code: FORCE
+	@test=$(patsubst %/,%,$(dir $*)); run=$(notdir $*); seed=$$(echo $$run | cut -d- -f2); \
+	scenario=$$(echo $$run | cut -d- -f3-); start=$$(date +%s); code=0; \
+	timeout --kill-after=10 $(call test_timeout,$(patsubst %/,%,$(dir $*))) \
+	  $(call test_run,$(patsubst %/,%,$(dir $*)),$$seed) +test=$$scenario \
+	  > $(TEST_DIR)/$*.log 2>&1 || code=$$?; \
+	echo $$code > $@; \
+	verdict=$$(sed -n "s/^=== $$scenario: \([A-Z]*\),.*/\1/p" $(TEST_DIR)/$*.log | tail -1); \
+	printf '[test] %-44s %-8s %4ss  seed %s, exit %s\n' "$$test:$$scenario" "$${verdict:-none}" \
+	  "$$(( $$(date +%s) - start ))" "$$seed" "$$code"
 
 FORCE:
 

@@ -1,5 +1,6 @@
 # Add a test as dv/<name>.f (paths from the repo root; top module = base name, or a C++ harness if it
-# names a .cpp, with <name>.top = design top) plus TESTS += <name>. Optional: <name>.seeds, .timeout.
+# names a .cpp, with <name>.top = design top) plus TESTS += <name>. Optional: <name>.seeds, .timeout,
+# and .scenarios := yes for a harness that lists its scenarios with +list=1 and runs one with +test=NAME.
 
 TESTS += unit/lib/tb_jr_lib
 unit/lib/tb_jr_lib.seeds := 1 2 3
@@ -9,10 +10,11 @@ unit/lib/tb_jr_fifo_cpp.top := jr_fifo
 unit/lib/tb_jr_fifo_cpp.seeds := 1 2
 
 # Top-level C++ harness on the 2 x 8 slice: every CI scenario in one build, as
-# the slice takes minutes to compile
+# the slice takes minutes to compile, and each scenario a run of its own
 TESTS += top/jr_top_ci
 top/jr_top_ci.top := jr_top
 top/jr_top_ci.timeout := 2400
+top/jr_top_ci.scenarios := yes
 
 # Forced upsets of one and of two copies of a triplicated register
 TESTS += top/jr_top_upset
