@@ -13,7 +13,8 @@ Running
 The build and run of each test report their progress as they go, and the report ends with one line per figure that says MET or MISSED.
 Each seed of a test, and each part where a test is split into parts, runs as a job of its own once the test is built.
 The two top-level tests are built first, each split into ``JOBS`` compile jobs, as a top-level build followed by its runs takes longest.
-Under ``make ci`` the compile jobs of every build take their turns in the job slots of ``make ci``.
+The compile jobs of every build take their turns in the job slots of ``make coverage``, or of ``make ci`` under it.
+The generated C++ is compiled at ``-O1`` (``COVERAGE_OPT_FAST``) instead of Verilator's ``-Os``, which saves about 40% of the compile time.
 
 .. list-table::
    :header-rows: 1
@@ -88,8 +89,9 @@ The harness itself is built unchanged.
 
 Note that a SystemVerilog testbench that stops on ``$fatal`` or on a failed assertion leaves no data, and the target then fails for that run.
 
-The top-level test ``top/jr_top_ci`` runs as nine parts, one per suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random``, ``streaming`` and ``toa``), from one build.
-A scenario takes its seed from its place in the whole list, so the nine parts run exactly the scenarios and seeds of the ``ci`` suite.
+The top-level test ``top/jr_top_ci`` runs each of its scenarios as a run of its own from one build, as ``make test`` does.
+Once the test is built, its harness lists the scenarios of the ``ci`` suite (``+list=1``), and each is then run alone (``+test=NAME``).
+A scenario takes its seed from its place in the whole list, so these runs have exactly the scenarios and seeds of one run of the ``ci`` suite, and a suite added to that list is picked up with no change here.
 
 The 16-row core column test ``unit/core_col/tb_core_col`` runs as two parts from one build, its directed cases (``+group=directed``) and its random case (``+group=random``), because a run of both took close to the 600 s test limit on a loaded machine.
 Its streaming cases are a test of their own, ``unit/core_col/tb_core_col_stream``.

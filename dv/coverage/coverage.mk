@@ -12,14 +12,10 @@ COVERAGE_TESTS ?= $(filter top/%,$(filter-out $(COVERAGE_SKIPPED),$(TESTS))) \
   $(filter-out top/% $(COVERAGE_SKIPPED),$(TESTS))
 COVERAGE_RESULTS = $(foreach t,$(COVERAGE_TESTS),$(COVERAGE_DIR)/$(t).result)
 
-# Split the top-level run by suite, so that its scenarios run side by side.
-# Each scenario's seed follows from its place in the whole list, so the split
-# runs exactly the scenarios of the ci suite, with the same seeds.
-top/jr_top_ci.coverage_parts := +suite=flow +suite=commands +suite=corners +suite=stress \
-  +suite=resets +suite=matrix +suite=random +suite=streaming +suite=toa
-
-# The top-level builds, and then the suites, are the longest chains of the run, so
-# they are built first and split into as many compile jobs as the whole run has
+# A test with .scenarios (dv/tests.mk) runs each scenario that its harness lists as
+# a run of its own, with the seed of its place in the whole list, as make test does
+# The top-level builds, and then their scenarios, are the longest chains of the run,
+# so they are built first and split into as many compile jobs as the whole run has
 top/jr_top_ci.coverage_build_jobs = $(JOBS)
 top/jr_top_upset.coverage_build_jobs = $(JOBS)
 
@@ -28,12 +24,17 @@ top/jr_top_upset.coverage_build_jobs = $(JOBS)
 # machine gives a run half a core, so even the rest would pass the test limit.
 unit/core_col/tb_core_col.coverage_parts := +group=directed +group=random
 
+# Compile the generated code at -O1 instead of Verilator's -Os. A unit build with
+# real regions generates over 200 MB of C++, and -O1 compiles it in about 60% of
+# the CPU time of -Os, while the runs keep to their limits.
+COVERAGE_OPT_FAST ?= -O1
+
 # Verilate into as many files as there are compile jobs, then compile with a make
-# of its own. Under make ci that make takes its compile jobs from the job slots of
-# make ci, so that a build uses idle cores without crowding the runs.
+# of its own, which takes its compile jobs from the job slots of make coverage, or
+# of make ci, so that a build uses idle cores without crowding the runs.
 coverage_verilate = $(VERILATOR_SIM) --output-groups $(BUILD_JOBS) -f $(1) --top-module $(2) \
   -Mdir $(3)/obj -o sim $(COVERAGE_OPTIONS)
-coverage_compile = $(MAKE) --no-print-directory -C $(3)/obj -f V$(2).mk $(if $(CI_SHARED_JOBS),,-j $(BUILD_JOBS))
+coverage_compile = $(MAKE) --no-print-directory -C $(3)/obj -f V$(2).mk OPT_FAST=$(COVERAGE_OPT_FAST)
 
 # A C++ harness never writes the counts itself, so a bound writer does it from each model's final step
 coverage_writer = dv/coverage/jr_coverage_writer.sv $(3)/coverage_bind.sv dv/coverage/jr_coverage_writer.cpp
@@ -47,12 +48,13 @@ coverage_kind = $(call test_kind,$(1))
 coverage_build = $(call coverage_build_$(call coverage_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(COVERAGE_DIR)/$(1))
 coverage_run = $(call coverage_run_$(call coverage_kind,$(1)),$(call test_list,$(1)),$(call test_top,$(1)),$(COVERAGE_DIR)/$(1),$(2),$(3))
 
-# Each run of a test is a target of its own: seed, and part where the test has parts
+# Each run of a test is a target of its own: seed, and part where the test has parts.
+# The runs of a test with scenarios are known only once it is built.
 coverage_parts = $(or $($(1).coverage_parts),all)
-coverage_runs = $(foreach seed,$(call test_seeds,$(1)),$(foreach part,$(call coverage_parts,$(1)),run-$(seed)-$(lastword $(subst =, ,$(part)))))
-coverage_option = $(filter %=$(1),$(call coverage_parts,$(2)))
+coverage_runs = $(if $($(1).scenarios),,$(foreach seed,$(call test_seeds,$(1)),$(foreach part,$(call coverage_parts,$(1)),run-$(seed)-$(lastword $(subst =, ,$(part))))))
+coverage_option = $(if $($(2).scenarios),+test=$(1),$(filter %=$(1),$(call coverage_parts,$(2))))
 
-$(foreach t,$(COVERAGE_TESTS),$(eval $(COVERAGE_DIR)/$(t).result: \
+$(foreach t,$(COVERAGE_TESTS),$(eval $(COVERAGE_DIR)/$(t).result: $(COVERAGE_DIR)/$(t)/build.code \
   $(foreach r,$(call coverage_runs,$(t)),$(COVERAGE_DIR)/$(t)/$(r).code)))
 $(foreach t,$(COVERAGE_TESTS),$(foreach r,$(call coverage_runs,$(t)),$(eval \
   $(COVERAGE_DIR)/$(t)/$(r).code: $(COVERAGE_DIR)/$(t)/build.code)))
@@ -73,6 +75,30 @@ coverage-report:
 	  --waivers $(COVERAGE_WAIVERS) --goal $(COVERAGE_GOAL) --merge-tool $(VERILATOR_COVERAGE) \
 	  --known-issues $(KNOWN_ISSUES) --tests $(COVERAGE_TESTS)
 
+# List the scenarios with the first seed, then run every seed of every scenario in a
+# make of its own. A list that fails or is empty leaves a failed run without data,
+# which fails the report.
+define coverage_scenario_runs
+dir=$(COVERAGE_DIR)/$(1); seed=$(firstword $(call test_seeds,$(1))); \
+if ! grep -q no-build $$dir/build.code; then \
+  code=0; \
+  timeout --kill-after=10 $(call test_timeout,$(1)) $(call coverage_run,$(1),$$seed,list) +list=1 \
+    > $$dir/scenarios.log 2>&1 || code=$$?; \
+  scenarios=$$(sed -n 's/^scenario //p' $$dir/scenarios.log); \
+  if [ $$code -ne 0 ] || [ -z "$$scenarios" ]; then \
+    echo "[coverage] $(1): the harness listed no scenario"; \
+    echo "seed $$seed $$(( code ? code : 1 )) 0 list" > $$dir/run-$$seed-list.code; \
+    runs="$$runs $$dir/run-$$seed-list.code"; \
+  else \
+    for seed in $(call test_seeds,$(1)); do \
+      for scenario in $$scenarios; do runs="$$runs $$dir/run-$$seed-$$scenario.code"; done; \
+    done; \
+    echo "[coverage] $(1): $$(echo $$scenarios | wc -w) scenarios, each a run of its own"; \
+    $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $$runs || true; \
+  fi; \
+fi
+endef
+
 # Build once, then run every seed and part even after a failure and keep each exit
 # code, as a line of the test's result. The report decides what fails the target.
 $(COVERAGE_DIR)/%/build.code: FORCE
@@ -90,7 +116,7 @@ $(COVERAGE_DIR)/%/build.code: FORCE
 
 $(COVERAGE_DIR)/%.code: FORCE
 	@test=$(patsubst %/,%,$(dir $*)); run=$(notdir $*); seed=$$(echo $$run | cut -d- -f2); \
-	label=$$(echo $$run | cut -d- -f3); dir=$(COVERAGE_DIR)/$$test; rm -f $@; \
+	label=$$(echo $$run | cut -d- -f3-); dir=$(COVERAGE_DIR)/$$test; rm -f $@; \
 	if grep -q no-build $$dir/build.code; then touch $@; exit 0; fi; \
 	echo "[coverage] $$test: seed $$seed, $$label"; \
 	code=0; start=$$(date +%s); \
@@ -101,5 +127,7 @@ $(COVERAGE_DIR)/%.code: FORCE
 	echo "seed $$seed $$code $$(( $$(date +%s) - start )) $$label" > $@
 
 $(COVERAGE_DIR)/%.result: FORCE
-	@cat $(COVERAGE_DIR)/$*/build.code $(filter %.code,$^) > $@; \
+	@runs="$(filter-out %/build.code,$(filter %.code,$^))"; \
+	$(if $($*.scenarios),$(call coverage_scenario_runs,$*);) \
+	cat $(COVERAGE_DIR)/$*/build.code $$runs > $@; \
 	printf '[coverage] %-44s %4ss  %s\n' "$*" "$$(( $$(date +%s) - $$(cat $(COVERAGE_DIR)/$*/start) ))" "$(COVERAGE_DIR)/$*"
