@@ -9,8 +9,13 @@ SHELL := /bin/bash
 .SUFFIXES:
 
 BUILD_DIR ?= build
-JOBS ?= 2
-BUILD_JOBS ?= 2
+
+# Jobs at a time: as many as the cores this make may use, unless JOBS is given.
+# A build compiles in up to BUILD_JOBS jobs, never more than JOBS.
+ifndef JOBS
+JOBS := $(shell nproc 2>/dev/null || echo 2)
+endif
+BUILD_JOBS ?= $(if $(filter 1,$(JOBS)),1,2)
 
 # A step's own make runs JOBS jobs at a time, except under make ci, where every
 # make below it shares the job slots of make ci
@@ -122,7 +127,8 @@ ELAB_PARAMS ?= $(pnr.params)
 ELAB_STAT_PARAMS ?= $(stat.params)
 ELAB_FULL_PARAMS ?= $(full.params)
 
-elab: elab-slice elab-stat
+elab:
+	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) --output-sync=target elab-slice elab-stat
 
 elab-stat:
 	@mkdir -p $(ELAB_DIR)

@@ -6,7 +6,7 @@
 BUILD_DIR ?= build
 SBY ?= sby
 FORMAL_DIR := $(abspath $(BUILD_DIR))/formal
-FORMAL_PARALLEL ?= 2
+FORMAL_PARALLEL ?= $(or $(JOBS),$(shell nproc 2>/dev/null || echo 2))
 FORMAL_TIMEOUT ?= 600
 
 # Under make ci the jobs take their slots from those of make ci
