@@ -15,6 +15,7 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import select
 import shutil
 import subprocess
 import sys
@@ -35,18 +36,26 @@ class JobSlots:
         for word in os.environ.get("MAKEFLAGS", "").split():
             if word.startswith("--jobserver-auth=fifo:"):
                 try:
-                    self.pipe = os.open(word.split(":", 1)[1], os.O_RDWR)
+                    self.pipe = os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
                 except OSError:
                     self.pipe = None
 
     def take(self):
+        # Wait for a token of the pipe or for the own slot, whichever comes first. A
+        # blocking read would hold on to the pipe while the own slot lies idle.
         if self.pipe is None:
             return None
-        with self.lock:
-            if self.own:
-                self.own = 0
-                return None
-        return os.read(self.pipe, 1)
+        while True:
+            with self.lock:
+                if self.own:
+                    self.own = 0
+                    return None
+            readable, _, _ = select.select([self.pipe], [], [], 0.2)
+            if readable:
+                try:
+                    return os.read(self.pipe, 1)
+                except BlockingIOError:
+                    pass
 
     def give(self, token):
         if self.pipe is None:
