@@ -194,6 +194,27 @@ In the release 1.0 run with streaming mode, on a lightly loaded machine, the top
 Before its streaming cases became a test of their own, the 16-row column test passed the 600 s limit in ``make ci``, and in a coverage build of that testbench its seed 1 took 421 s of CPU time and 468 s of wall time.
 The streaming column test took 13 minutes to build and 3 minutes to run, and every other test less than 15 minutes from build to result.
 
+Every coverage build now compiles its generated C++ at ``-O1`` (``COVERAGE_OPT_FAST``) instead of Verilator's ``-Os``.
+Each pair of builds below ran side by side on the shared 8-core machine, so that both saw the same load, and the CPU time is the user and system time that ``/usr/bin/time`` gave for the whole build target, Verilator's conversion included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - build
+     - ``-Os``
+     - ``-O1``
+   * - ``top/jr_top_ci``, ``make -j 2 build/coverage/top/jr_top_ci/build.code JOBS=2``, load average about 7
+     - 16.1 CPU minutes, 617 s
+     - 8.8 CPU minutes, 347 s
+   * - ``unit/core_col/tb_core_col`` (321 MB of C++), ``make -j 1 build/coverage/unit/core_col/tb_core_col/build.code``, load average about 20
+     - 25.8 CPU minutes, 3,333 s
+     - 16.9 CPU minutes, 2,789 s
+
+At ``-O1`` the top-level scenarios run about a quarter slower: six of them took 305 s of CPU time in all against 245 s at ``-Os`` (``pixel_config``, ``readout_stuck``, ``idle_matrix_wake``, ``calibration``, ``toa_random_7`` and ``e2e_design_point_4_lanes``, each from both builds side by side).
+The 168 scenarios took 3,499 s at ``-O1`` in the 2-core CI run, so they lose about 11 CPU minutes where the top-level build saves 7, but the build comes first on the longest chain of the run, which counts more when there are cores to spare.
+In the unit tests the build time dominates, so ``-O1`` saves time there on any number of cores.
+
 Mutants
 -------
 
