@@ -13,7 +13,8 @@ Running
 The build and run of each test report their progress as they go, and the report ends with one line per figure that says MET or MISSED.
 Each seed of a test, and each part where a test is split into parts, runs as a job of its own once the test is built.
 The two top-level tests are built first, each split into ``JOBS`` compile jobs, as a top-level build followed by its runs takes longest.
-Under ``make ci`` the compile jobs of every build take their turns in the job slots of ``make ci``.
+The compile jobs of every build take their turns in the job slots of ``make coverage``, or of ``make ci`` under it.
+The generated C++ is compiled at ``-O1`` (``COVERAGE_OPT_FAST``) instead of Verilator's ``-Os``, which saves about 40% of the compile time.
 
 .. list-table::
    :header-rows: 1
@@ -88,8 +89,9 @@ The harness itself is built unchanged.
 
 Note that a SystemVerilog testbench that stops on ``$fatal`` or on a failed assertion leaves no data, and the target then fails for that run.
 
-The top-level test ``top/jr_top_ci`` runs as nine parts, one per suite (``flow``, ``commands``, ``corners``, ``stress``, ``resets``, ``matrix``, ``random``, ``streaming`` and ``toa``), from one build.
-A scenario takes its seed from its place in the whole list, so the nine parts run exactly the scenarios and seeds of the ``ci`` suite.
+The top-level test ``top/jr_top_ci`` runs each of its scenarios as a run of its own from one build, as ``make test`` does.
+Once the test is built, its harness lists the scenarios of the ``ci`` suite (``+list=1``), and each is then run alone (``+test=NAME``).
+A scenario takes its seed from its place in the whole list, so these runs have exactly the scenarios and seeds of one run of the ``ci`` suite, and a suite added to that list is picked up with no change here.
 
 The 16-row core column test ``unit/core_col/tb_core_col`` runs as two parts from one build, its directed cases (``+group=directed``) and its random case (``+group=random``), because a run of both took close to the 600 s test limit on a loaded machine.
 Its streaming cases are a test of their own, ``unit/core_col/tb_core_col_stream``.
@@ -197,6 +199,27 @@ Run time
 In the release 1.0 run with streaming mode, on a lightly loaded machine, the top-level test took 14 minutes to build and 36 minutes of run time, summed over its eight parts, which run side by side, and the 16-row column test, built in 13 minutes, ran its two seeds in 12 minutes, each as a directed and a random part.
 Before its streaming cases became a test of their own, the 16-row column test passed the 600 s limit in ``make ci``, and in a coverage build of that testbench its seed 1 took 421 s of CPU time and 468 s of wall time.
 The streaming column test took 13 minutes to build and 3 minutes to run, and every other test less than 15 minutes from build to result.
+
+Every coverage build now compiles its generated C++ at ``-O1`` (``COVERAGE_OPT_FAST``) instead of Verilator's ``-Os``.
+Each pair of builds below ran side by side on the shared 8-core machine, so that both saw the same load, and the CPU time is the user and system time that ``/usr/bin/time`` gave for the whole build target, Verilator's conversion included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - build
+     - ``-Os``
+     - ``-O1``
+   * - ``top/jr_top_ci``, ``make -j 2 build/coverage/top/jr_top_ci/build.code JOBS=2``, load average about 7
+     - 16.1 CPU minutes, 617 s
+     - 8.8 CPU minutes, 347 s
+   * - ``unit/core_col/tb_core_col`` (321 MB of C++), ``make -j 1 build/coverage/unit/core_col/tb_core_col/build.code``, load average about 20
+     - 25.8 CPU minutes, 3,333 s
+     - 16.9 CPU minutes, 2,789 s
+
+At ``-O1`` the top-level scenarios run about a quarter slower: six of them took 305 s of CPU time in all against 245 s at ``-Os`` (``pixel_config``, ``readout_stuck``, ``idle_matrix_wake``, ``calibration``, ``toa_random_7`` and ``e2e_design_point_4_lanes``, each from both builds side by side).
+The 168 scenarios took 3,499 s at ``-O1`` in the 2-core CI run, so they lose about 11 CPU minutes where the top-level build saves 7, but the build comes first on the longest chain of the run, which counts more when there are cores to spare.
+In the unit tests the build time dominates, so ``-O1`` saves time there on any number of cores.
 
 Mutants
 -------
