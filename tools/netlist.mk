@@ -25,9 +25,11 @@ SLICE_NETLIST ?= $(firstword $(wildcard $(NETLIST_DIR)/synth/slice/net.v) $(BUIL
 NETLIST_STAGE ?= synth
 NETLIST_UNITS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal
 NETLIST_SCENARIO ?= e2e_low_rate_4_lanes
-# Time-of-arrival and streaming scenarios run on the same build, each as a step of its own
+# Time-of-arrival, streaming and cluster compression scenarios run on the same build, each as a
+# step of its own
 NETLIST_TOA_SCENARIOS ?= toa_layout_writes_1_lane
 NETLIST_STREAM_SCENARIOS ?= stream_frame16_4_lanes stream_last_window_frame16
+NETLIST_CLUSTER_SCENARIOS ?= cluster_design_point_4_lanes cluster_writes_during_traffic_1_lane
 
 CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS := $(sort $(wildcard $(CELL_MODEL_DIR)/*RVT*.v)) $(CELL_MODEL_DIR)/empty.v
@@ -117,6 +119,10 @@ netlist-flow: netlist-prepare
 	  2>&1 | tee $(PERIPH_DIR)/flow/$(scenario).log | grep --line-buffered -E '^===|ERROR|passed'; \
 	  [ $${PIPESTATUS[0]} -eq 0 ]) || failed=1;) \
 	$(foreach scenario,$(NETLIST_STREAM_SCENARIOS),echo "[netlist] streaming scenario $(scenario)"; \
+	  $(call netlist_result,flow-$(scenario),$(PERIPH_DIR)/flow/obj/sim +seed=$(NETLIST_SEED) +test=$(scenario) \
+	  2>&1 | tee $(PERIPH_DIR)/flow/$(scenario).log | grep --line-buffered -E '^===|ERROR|passed'; \
+	  [ $${PIPESTATUS[0]} -eq 0 ]) || failed=1;) \
+	$(foreach scenario,$(NETLIST_CLUSTER_SCENARIOS),echo "[netlist] cluster compression scenario $(scenario)"; \
 	  $(call netlist_result,flow-$(scenario),$(PERIPH_DIR)/flow/obj/sim +seed=$(NETLIST_SEED) +test=$(scenario) \
 	  2>&1 | tee $(PERIPH_DIR)/flow/$(scenario).log | grep --line-buffered -E '^===|ERROR|passed'; \
 	  [ $${PIPESTATUS[0]} -eq 0 ]) || failed=1;) \
@@ -252,7 +258,7 @@ netlist-table:
 	awk '{ printf "%-34s %-6s %8s\n", $$1, $$2, $$3 }' $(RESULTS); \
 	passed=$$(awk '$$1 !~ /build$$/ && $$2 == "pass"' $(RESULTS) | wc -l); \
 	failed=$$(awk '$$1 !~ /build$$/ && $$2 != "pass"' $(RESULTS) | wc -l); \
-	for step in reset flow $(addprefix flow-,$(NETLIST_TOA_SCENARIOS) $(NETLIST_STREAM_SCENARIOS)) upset-single upset-double-latency \
+	for step in reset flow $(addprefix flow-,$(NETLIST_TOA_SCENARIOS) $(NETLIST_STREAM_SCENARIOS) $(NETLIST_CLUSTER_SCENARIOS)) upset-single upset-double-latency \
 	  upset-double-tag upset-double-bcid upset-double-queue upset-double-start upset-double-timestamp \
 	  upset-stream upset-double-stream-latency upset-double-frame-info; do \
 	  grep -q "^$$step " $(RESULTS) || { echo "[netlist] $$step did not run"; failed=$$(( failed + 1 )); }; \
