@@ -24,9 +24,10 @@ export GDS_ALLOW_EMPTY = fake.*
 endif
 
 # At 50 % the router left 333 faults on M4 and M5 along the pin edge of the register
-# file, so the output block gets a larger die
+# file, and at 40 % six on M4 at its pins once cluster compression had changed the
+# netlist, so the output block gets a larger die
 ifeq ($(PNR_BLOCK),jr_out)
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 endif
 
 # The region is also a macro of the core column. It keeps to M2-M5 with its power pins on M5,
