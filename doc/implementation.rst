@@ -103,10 +103,43 @@ level                         instances cells each  registers each
 full chip                     1         261,266,502 37,493,973
 ============================= ========= =========== ==============
 
+Synthesis with cluster compression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cluster compression adds the cluster stage of the encoder (``jr_enc_cluster`` and its modules) and changes ``jr_enc``, ``jr_evb``, ``jr_mon``, ``jr_out``, ``jr_top`` and ``jr_cfg``, whose global registers now hold the cluster bit of ENC_CTRL.
+The rows below come from commit 48480e5, which holds the shortened code stages of the cluster stage, each from the make target named in its row, with two threads, on a machine shared with other builds and simulations.
+``make synth-chip`` synthesized the region and the 96-row column again in an empty build folder, which gave their rows of the table above unchanged, and wrote both abstracts anew (91 s and 622 s).
+The RTL of ``jr_bx_timer``, ``jr_cmd``, ``jr_trig``, ``jr_cal`` and the matrix blocks did not change, so their runs were not made again.
+
+=============== ===================== ========= ========= ========== ======= ====== ===== ====== ========
+run             target                cells     registers area       clk_480 clk_bx ports copies time (s)
+=============== ===================== ========= ========= ========== ======= ====== ===== ====== ========
+``jr_cfg``      ``make synth-jr_cfg`` 5,045     966       750        543     -      459   pass   1
+``jr_evb``      ``make synth-jr_evb`` 211,000   40,693    28,637     -38     -      257   none   37
+``jr_enc``      ``make synth-jr_enc`` 94,836    11,390    11,996     14      -      384   none   19
+``jr_out``      ``make synth-jr_out`` 7,492     1,906     1,436      62      -      62    none   1
+``jr_mon``      ``make synth-jr_mon`` 72,643    18,520    10,749     185     -      272   none   7
+``slice``       ``make synth-slice``  1,177,615 164,273   158,377    -22     1516   1229  pass   350
+``chip``        ``make synth-chip``   411,737   82,002    36,106,330 -292    1396   1229  pass   452
+=============== ===================== ========= ========= ========== ======= ====== ===== ====== ========
+
+The cluster stage makes the encoder eight times larger (12,031 cells before it).
+Counted as above, the full chip now holds 261,353,537 cells and 37,503,302 registers.
+
+Three runs miss setup on clk_480, all in the encoder, and the clock stays at 2,083 ps.
+``jr_evb`` at 50 columns misses by 38 ps, from the run update of the cluster stage to the code of its third own run (``u_enc.u_cluster.u_runs.update_q[1187]`` to ``u_enc.u_cluster.u_slots.high_q[224]``), and four endpoints of that code are negative.
+The path fans the run update out through three inverters of fan-out 14 to 16, chooses the row reference by the runs sent below, and subtracts it from the start row of the run in a chain of five full adders.
+The flat slice misses by 22 ps in the same stage (``update_q[1038]`` to ``high_q[151]``), with three endpoints negative.
+``jr_enc`` alone meets on the same kind of path with 14 ps (``update_q[1188]`` to ``high_q[279]``), so the margin of that stage is small wherever it is synthesized.
+The chip misses by 292 ps, from the valid flag of the payload packer to its item register (``u_evb.u_enc.u_pack.pack_valid_q`` to ``u_evb.u_enc.u_pack.pack_item_q[886]``), and all 20 worst endpoints lie in that register, the 20th with -270 ps.
+The flag drives the select of every item bit through 25 cells, 11 of them inverters with a fan-out of 13 to 19.
+The estimate of the layout that synthesis gives for the chip (249 ps to spare) names the counter update of ``jr_mon`` and not this path, so only the timing of the written netlist shows the miss.
+Both paths must be fixed in the RTL of the encoder, and no constraint was changed for them.
+
 Failing paths
 ~~~~~~~~~~~~~
 
-Every run meets setup at the slow corner.
+Every run of the first table, on the RTL before cluster compression, meets setup at the slow corner.
 In the slice the worst clk_480 path, at 181 ps, runs from the scan group of the tag timeout of ``jr_trig`` to its tag age subtraction (``u_trig.u_table.scan_select_q[6]`` to ``u_trig.u_table.age_q[135]``), and the next, at 213 ps, from the lane cursor of the output scheduler of ``jr_out`` to the count of the service FIFO of ``jr_cfg`` (``u_out.u_sched.cursor_q[0]`` to ``u_cfg.u_svc_fifo.count_q[1]``).
 In the chip the worst, at 88 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[1].update_old_s1_q[96]`` to ``update_word_s2_q[127]``), and all 20 worst clk_480 endpoints that ``make synth-chip`` reports lie in that update, the 20th with 148 ps.
 Before the reset pins became a false path, the slice had its worst path, at 241 ps, in the same counter update, with the tag age subtraction of ``jr_trig`` next at 245 ps, and the chip its worst, at 82 ps, from the record kind of the payload packer of ``jr_enc`` into its accumulator (``u_evb.u_enc.u_pack.pack_kind_q[1]`` to ``u_evb.u_enc.u_pack.acc_q[100]``), with all 20 worst endpoints in that accumulator.
@@ -141,6 +174,8 @@ So every one of the 42 instances of the slice and the chip is required.
 The synthesis rows come from the ``make synth`` of the synthesis table, and the routed rows from the ``make pnr`` calls of the layout table.
 The matrix copy and the global registers of ``jr_cfg`` each hold the ToA enable bit of TOT_CTRL, so ``jr_cfg``, the slice and the chip count 6 copy bits more than before time of arrival.
 Copy bits count each bit once in each of its three copies.
+With cluster compression the global registers of ``jr_cfg`` also hold the cluster bit of ENC_CTRL, so ``make synth-jr_cfg``, ``make synth-slice`` and ``make synth-chip`` on commit 48480e5 found 489, 19,722 and 19,722 copy bits, all of them as flip-flops of their own, with the same 2, 42 and 42 instances required.
+The routed ``jr_cfg`` of the same commit (``make pnr``, below) kept all 489.
 
 ====================== ==================== ========= ======== ========= ================ ======
 run                    target               instances required copy bits flip-flops found result
@@ -168,7 +203,7 @@ Layout
 ------
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
-The slice as a whole holds 1,097,269 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
+The slice as a whole holds 1,177,615 cells with cluster compression (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
 ``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (see below).
 ``jr_enc`` is laid out alone and also as part of ``jr_evb``, which holds it.
 Each block goes to ``finish``: routed, filled and merged to GDS.
@@ -200,9 +235,34 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and every block that holds copies kept them.
 The ``jr_trig`` block is laid out whole, although it is past 40,000 cells, because it has no smaller size and the flow finishes it in minutes.
 
-In ``jr_out`` the block queue is placed as one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um, with a halo of 2 um, in a die of 64.0 x 64.0 um.
-The block is laid out at 40 % core utilization, while the other periphery blocks take 50 %, because at 50 % the router left 333 faults on M4, M5 and V5 along the pin edge of the macro, where its 210 signal pins lie on M4.
+Layout with cluster compression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The blocks whose RTL changed with cluster compression were laid out again on commit 48480e5, and their rows replace those of the table above.
+``make pnr PNR_BLOCKS="jr_enc jr_evb jr_mon" PNR_JOBS=2 SYNTH_THREADS=2`` laid out the encoder, the event builder and the monitor, and ``make pnr PNR_BLOCKS="jr_cfg jr_out" PNR_JOBS=1 SYNTH_THREADS=2`` the configuration and output blocks, whose RTL gained the cluster bit of ENC_CTRL.
+In that call ``jr_out`` ended with six router faults on M4 at the pins of its register file, where signal wires came too close to its ground pins, and its report step then stopped on a short (``RCX-0577``).
+A layout at 40 % with a halo of 4 um left six faults of the same kind, and at 35 % with the halo of 2 um ``make pnr-jr_out SYNTH_THREADS=2`` routed it clean, so ``syn/config.mk`` now lays out the output block at 35 %, in a die of 68.2 x 68.2 um.
+Its row comes from that call.
+
+========== ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
+block      cells   flops  area   WC setup WC hold BC setup BC hold faults copies equivalence time (s)
+========== ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
+``jr_cfg`` 5,142   870    710    503      34      670      22      0      pass   proved      37
+``jr_evb`` 107,541 12,959 13,304 433      50      660      11      0      -      proved      786
+``jr_enc`` 101,705 11,390 12,397 292      48      578      9       0      -      proved      685
+``jr_out`` 8,575   1,906  1,537  85       31      474      14      0      -      proved      51
+``jr_mon`` 10,939  2,525  1,535  470      24      1050     10      0      -      proved      52
+========== ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
+
+Every one of these blocks routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and ``jr_cfg`` kept all its copies.
+``jr_enc`` and ``jr_evb``, which holds it, are now past 40,000 cells with the cluster stage, and they are laid out whole, like ``jr_trig``, because the encoder has no smaller size and the flow finishes each in about 13 minutes.
+The routed encoder meets setup at WC with 292 ps, where synthesis gave 14 ps, because layout sizes and buffers the wide fan-outs of the cluster stage that synthesis leaves to estimates.
+Layout therefore does not show the misses of the slice and chip runs above, and those must still be closed in the RTL.
+
+In ``jr_out`` the block queue is placed as one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um, with a halo of 2 um, in a die of 64.0 x 64.0 um in the table above.
+The block was laid out at 40 % core utilization, while the other periphery blocks take 50 %, because at 50 % the router left 333 faults on M4, M5 and V5 along the pin edge of the macro, where its 210 signal pins lie on M4.
 A trial at 50 % with a halo of 4 um also routed clean, and was not kept.
+With cluster compression it is laid out at 35 % (`Layout with cluster compression`_).
 Under the synthesis define ``JR_SYNTH_ASAP7`` the register file wrapper ``jr_ram_1r1w_sync`` takes its ASAP7 variant from ``rtl/lib/asap7``, which builds every array of more than 4,096 bits and at most 128 words from such macros, 64 bits wide each, and keeps smaller arrays in flops.
 The 1-bit control array beside the payload therefore stays in 128 flops.
 Simulation keeps the flop model of the wrapper.
@@ -282,17 +342,24 @@ Each time is that of the proof alone, on a machine shared with other builds.
 Copies of the routed ``jr_pix_region``, ``jr_core_col``, ``jr_evb``, ``jr_enc`` and ``jr_cfg`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 7 s, 4 s, 9 s, 12 s and 3 s.
 On the RTL with streaming mode, such copies of the routed ``jr_mon`` and ``jr_trig`` netlists did so after 9 s and 140 s.
 
+With cluster compression, ``make equiv EQ_UNITS="jr_enc jr_evb jr_mon" SYNTH_THREADS=2`` on commit 48480e5 synthesized the three units again at full size with their stages and proved each equal to its RTL: ``jr_enc`` (94,836 cells) in 52 s, ``jr_evb`` (211,000 cells) in 122 s and ``jr_mon`` in 35 s, each time that of the proof alone.
+The routed netlists of the layout table were proved by ``make pnr``, ``jr_enc`` in about 110 s, ``jr_evb`` in about 40 s and ``jr_mon``, ``jr_cfg`` and ``jr_out`` in seconds.
+No faulted copy of these netlists was run.
+
 What was not run
 ----------------
 
 ==================================================== ==================================================================================================================
 item                                                 reason
 ==================================================== ==================================================================================================================
-Layout of the whole slice                            It holds 1,097,269 cells, far beyond what a block laid out whole can hold here.
+Layout of the whole slice                            It holds 1,177,615 cells, far beyond what a block laid out whole can hold here.
 Flat synthesis of the full chip                      Some 261 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
 Faulted netlists of every block                      A changed cell and a deleted copy flip-flop were run on this RTL for the blocks named above only.
 Upset tests on the RTL with time of arrival          The upset build of ``make netlist-test`` was left out for lack of memory on a machine shared with other builds, so ``doc/gate_level.rst`` gives its results on the RTL with streaming mode.
+Timing closure with cluster compression              ``jr_evb``, the slice and the chip miss setup in the encoder, and the fix belongs to its RTL.
+A whole ``make synth`` with cluster compression      Only the runs of the units whose RTL changed, the slice and the chip were made, each by its own target.
+Faulted netlists with cluster compression            No copy of the new encoder, event builder or monitor netlists with a changed cell was run.
 ==================================================== ==================================================================================================================
