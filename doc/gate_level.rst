@@ -28,7 +28,7 @@ Results, logs and netlists go to ``build/netlist/``.
    * - ``netlist-reset``
      - the reset test on the slice netlist
    * - ``netlist-flow``
-     - one triggered, one time-of-arrival and two streaming top-level scenarios with the periphery netlists
+     - one triggered, one time-of-arrival, two streaming and two cluster compression top-level scenarios with the periphery netlists
    * - ``netlist-upset``
      - the forced upsets with the periphery netlists, one copy of every site in triggered and in streaming mode, and the eight negative controls
    * - ``netlist-upset-rtl``
@@ -62,6 +62,9 @@ You can set these variables on the command line.
    * - ``NETLIST_STREAM_SCENARIOS``
      - ``stream_frame16_4_lanes stream_last_window_frame16``
      - Streaming scenarios for ``netlist-flow``, each a step of its own.
+   * - ``NETLIST_CLUSTER_SCENARIOS``
+     - ``cluster_design_point_4_lanes cluster_writes_during_traffic_1_lane``
+     - Cluster compression scenarios for ``netlist-flow``, each a step of its own.
    * - ``UPSET_BUILD_GB``
      - 14
      - Memory in GB that must be available before the upset build starts.
@@ -146,8 +149,13 @@ Synthesis places element 0 of such an array in the most significant bits, as a b
      - Streaming mode with 16-BC frames at LATENCY 36 on four lanes, clusters at 60 kHz per pixel and the monitor on, for 1,200 BCs. The stream is then left and read out, and every region must be empty at the end.
    * - ``stream_last_window_frame16``
      - Streaming mode with 16-BC frames at LATENCY 16. In four frames, hits are placed in the last four windows, in every pixel of one region in the last window, and in the first window. The regions must hold exactly those six triggered entries before the frame's read and none after it, and the frame event must carry every hit of the last window.
+   * - ``cluster_design_point_4_lanes``
+     - ENC_CTRL.cluster set, linear ToT without ToA, LATENCY 500, four lanes, clusters at 95 kHz per pixel and random triggers at 1 MHz with reads 40 BCs after them, for 1,500 BCs. Every event must carry the CLUSTERED flag.
+   * - ``cluster_writes_during_traffic_1_lane``
+     - Triggered mode on one lane at LATENCY 100 with ToA and the monitor on, clusters at 60 kHz per pixel and triggers at 2 MHz. ENC_CTRL.cluster is written 16 times during traffic, alternately set and cleared, with ToT suppression in every fourth write. Each event away from the writes must carry the CLUSTERED flag of the last write before its trigger, and both settings must give events.
 
 Each scenario checks every event, hit and counter against the reference model, as it does on the RTL.
+Note that the encoder is not among the netlists, so the cluster compression scenarios run its cluster stage as RTL. They check the cluster bit of ENC_CTRL through the ``jr_cfg`` netlist, and the command and trigger netlists under clustered traffic.
 Like the RTL runs of the harness, it starts from a random two-state value in every flip-flop rather than from X.
 The region check reads the checker of every region through VPI, so the harness is built with VPI, and the simulator then builds a slower program, about 30 times slower on the periphery netlists than without VPI.
 
@@ -311,6 +319,40 @@ The drain at the end of the stream waits for that event until the scoreboard wat
 
 Results
 -------
+
+With cluster compression
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the RTL with cluster compression (commit 48480e5), ``make netlist-flow SYNTH_THREADS=2 NETLIST_TOA_SCENARIOS= NETLIST_STREAM_SCENARIOS=`` ran the triggered scenario and the two cluster compression scenarios with seed 1, and ``make netlist-reset`` ran the reset test on the slice netlist of ``make synth-slice``, on a machine shared with synthesis, layout and other simulations.
+The reset test took ``build/synth/slice/net.v`` (1,177,615 cells, 164,273 of them registers), the netlist of the slice row in ``doc/implementation.rst``, whose synthesis misses setup by 22 ps in the cluster stage, which a functional test without delays does not see.
+``netlist-flow`` synthesized the five periphery netlists again, and every copy check passed, with the same figures as with time of arrival except ``jr_cfg``, which at two core columns has 4,126 cells (870 registers) and 489 copy bits, the cluster bit of ENC_CTRL included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - step
+     - result
+     - time (s)
+   * - reset from X, slice netlist (``make netlist-reset``)
+     - pass, every output known for 64 BCs after reset
+     - 6
+   * - harness build with the periphery netlists
+     - pass
+     - 145
+   * - ``e2e_low_rate_4_lanes``
+     - pass, 45 events equal to the model over 2,290 BCs
+     - 724
+   * - ``cluster_design_point_4_lanes``
+     - pass, 42 events, all clustered, with 40 hits at 9.50 bits of hit data per hit, equal to the model over 2,712 BCs
+     - 487
+   * - ``cluster_writes_during_traffic_1_lane``
+     - pass, 136 events with 142 hits and 2,308 monitor words equal to the model over 3,202 BCs, and of the 102 events away from the writes, 41 clustered and 61 not, each as the last write before its trigger
+     - 368
+
+The time-of-arrival and streaming scenarios of ``netlist-flow`` and every upset step were not run on this RTL, and ``make netlist-table`` therefore counts them as not run.
+Their results below are those of earlier RTL.
+The slice holds 16 regions, so the design point gives few hits per event, and the scenario shows that clustered events pass through the netlists rather than measuring compression.
 
 With time of arrival
 ~~~~~~~~~~~~~~~~~~~~
