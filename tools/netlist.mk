@@ -23,7 +23,10 @@ SLICE_NETLIST ?= $(firstword $(wildcard $(NETLIST_DIR)/synth/slice/net.v) $(BUIL
 # Periphery units whose netlists replace their RTL in the harness runs: synth
 # (synthesized here at the slice size) or routed (6_final.v of make pnr)
 NETLIST_STAGE ?= synth
-NETLIST_UNITS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal
+NETLIST_UNITS ?= jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal
+# The encoder can join them (NETLIST_UNITS="... jr_enc"), so that the cluster stage runs as gates
+NETLIST_RTL_OUT := $(subst $(space),|,$(patsubst jr_%,%,$(strip $(NETLIST_UNITS))))
+NETLIST_CHECKERS_OUT := cmd|trig|cfg|cal|tmr_reg$(if $(filter jr_enc,$(NETLIST_UNITS)),|enc|enc_pack|enc_cluster)
 NETLIST_SCENARIO ?= e2e_low_rate_4_lanes
 # Time-of-arrival, streaming and cluster compression scenarios run on the same build, each as a
 # step of its own
@@ -80,9 +83,9 @@ netlist-prepare: netlist-synth
 	@echo "[netlist] periphery netlists ($(NETLIST_STAGE)): $(NETLIST_UNITS)"
 	@$(foreach unit,$(NETLIST_UNITS),python3 dv/netlist/prepare_netlist.py $(call netlist_source,$(unit)) \
 	  $(PERIPH_DIR)/$(unit).v --top $(unit) $(if $(filter jr_cfg,$(unit)),--top-name jr_cfg_netlist) &&) true
-	@grep -v -P 'periph/jr_(bx_timer|cmd|trig|cfg|cal)(?![a-z_]*_pkg\.sv)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' \
+	@grep -v -P 'periph/jr_($(NETLIST_RTL_OUT))(?![a-z_]*_pkg\.sv)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' \
 	  rtl/jr_rtl.f > $(PERIPH_DIR)/rtl.f
-	@grep -v -E 'sva/jr_(cmd|trig|cfg|cal|tmr_reg)_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
+	@grep -v -E 'sva/jr_($(NETLIST_CHECKERS_OUT))_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
 	@printf '%s\n' dv/netlist/cells.vlt $(CELL_MODELS) \
 	  dv/netlist/jr_cfg_shell.sv $(addprefix $(PERIPH_DIR)/,$(addsuffix .v,$(NETLIST_UNITS))) > $(PERIPH_DIR)/netlist.f
 
