@@ -23,11 +23,16 @@ SLICE_NETLIST ?= $(firstword $(wildcard $(NETLIST_DIR)/synth/slice/net.v) $(BUIL
 # Periphery units whose netlists replace their RTL in the harness runs: synth
 # (synthesized here at the slice size) or routed (6_final.v of make pnr)
 NETLIST_STAGE ?= synth
-NETLIST_UNITS := jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal
+NETLIST_UNITS ?= jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal
+# The encoder can join them (NETLIST_UNITS="... jr_enc"), so that the cluster stage runs as gates
+NETLIST_RTL_OUT := $(subst $(space),|,$(patsubst jr_%,%,$(strip $(NETLIST_UNITS))))
+NETLIST_CHECKERS_OUT := cmd|trig|cfg|cal|tmr_reg$(if $(filter jr_enc,$(NETLIST_UNITS)),|enc|enc_pack|enc_cluster)
 NETLIST_SCENARIO ?= e2e_low_rate_4_lanes
-# Time-of-arrival and streaming scenarios run on the same build, each as a step of its own
+# Time-of-arrival, streaming and cluster compression scenarios run on the same build, each as a
+# step of its own
 NETLIST_TOA_SCENARIOS ?= toa_layout_writes_1_lane
 NETLIST_STREAM_SCENARIOS ?= stream_frame16_4_lanes stream_last_window_frame16
+NETLIST_CLUSTER_SCENARIOS ?= cluster_design_point_4_lanes cluster_writes_during_traffic_1_lane
 
 CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS := $(sort $(wildcard $(CELL_MODEL_DIR)/*RVT*.v)) $(CELL_MODEL_DIR)/empty.v
@@ -78,9 +83,9 @@ netlist-prepare: netlist-synth
 	@echo "[netlist] periphery netlists ($(NETLIST_STAGE)): $(NETLIST_UNITS)"
 	@$(foreach unit,$(NETLIST_UNITS),python3 dv/netlist/prepare_netlist.py $(call netlist_source,$(unit)) \
 	  $(PERIPH_DIR)/$(unit).v --top $(unit) $(if $(filter jr_cfg,$(unit)),--top-name jr_cfg_netlist) &&) true
-	@grep -v -P 'periph/jr_(bx_timer|cmd|trig|cfg|cal)(?![a-z_]*_pkg\.sv)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' \
+	@grep -v -P 'periph/jr_($(NETLIST_RTL_OUT))(?![a-z_]*_pkg\.sv)[a-z_]*\.sv|lib/jr_tmr_(copy|reg)\.sv' \
 	  rtl/jr_rtl.f > $(PERIPH_DIR)/rtl.f
-	@grep -v -E 'sva/jr_(cmd|trig|cfg|cal|tmr_reg)_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
+	@grep -v -E 'sva/jr_($(NETLIST_CHECKERS_OUT))_chk\.sv' rtl/jr_sva.f >> $(PERIPH_DIR)/rtl.f
 	@printf '%s\n' dv/netlist/cells.vlt $(CELL_MODELS) \
 	  dv/netlist/jr_cfg_shell.sv $(addprefix $(PERIPH_DIR)/,$(addsuffix .v,$(NETLIST_UNITS))) > $(PERIPH_DIR)/netlist.f
 
@@ -117,6 +122,10 @@ netlist-flow: netlist-prepare
 	  2>&1 | tee $(PERIPH_DIR)/flow/$(scenario).log | grep --line-buffered -E '^===|ERROR|passed'; \
 	  [ $${PIPESTATUS[0]} -eq 0 ]) || failed=1;) \
 	$(foreach scenario,$(NETLIST_STREAM_SCENARIOS),echo "[netlist] streaming scenario $(scenario)"; \
+	  $(call netlist_result,flow-$(scenario),$(PERIPH_DIR)/flow/obj/sim +seed=$(NETLIST_SEED) +test=$(scenario) \
+	  2>&1 | tee $(PERIPH_DIR)/flow/$(scenario).log | grep --line-buffered -E '^===|ERROR|passed'; \
+	  [ $${PIPESTATUS[0]} -eq 0 ]) || failed=1;) \
+	$(foreach scenario,$(NETLIST_CLUSTER_SCENARIOS),echo "[netlist] cluster compression scenario $(scenario)"; \
 	  $(call netlist_result,flow-$(scenario),$(PERIPH_DIR)/flow/obj/sim +seed=$(NETLIST_SEED) +test=$(scenario) \
 	  2>&1 | tee $(PERIPH_DIR)/flow/$(scenario).log | grep --line-buffered -E '^===|ERROR|passed'; \
 	  [ $${PIPESTATUS[0]} -eq 0 ]) || failed=1;) \
@@ -252,7 +261,7 @@ netlist-table:
 	awk '{ printf "%-34s %-6s %8s\n", $$1, $$2, $$3 }' $(RESULTS); \
 	passed=$$(awk '$$1 !~ /build$$/ && $$2 == "pass"' $(RESULTS) | wc -l); \
 	failed=$$(awk '$$1 !~ /build$$/ && $$2 != "pass"' $(RESULTS) | wc -l); \
-	for step in reset flow $(addprefix flow-,$(NETLIST_TOA_SCENARIOS) $(NETLIST_STREAM_SCENARIOS)) upset-single upset-double-latency \
+	for step in reset flow $(addprefix flow-,$(NETLIST_TOA_SCENARIOS) $(NETLIST_STREAM_SCENARIOS) $(NETLIST_CLUSTER_SCENARIOS)) upset-single upset-double-latency \
 	  upset-double-tag upset-double-bcid upset-double-queue upset-double-start upset-double-timestamp \
 	  upset-stream upset-double-stream-latency upset-double-frame-info; do \
 	  grep -q "^$$step " $(RESULTS) || { echo "[netlist] $$step did not run"; failed=$$(( failed + 1 )); }; \
