@@ -41,6 +41,10 @@ module jr_enc_pack
   localparam int unsigned FineBits = PackPartBitsMax + ShiftSteps - 1;
 
   logic                                      advance;
+  logic                                      advance_free_q;
+  logic                                      advance_free_d;
+  logic                                      advance_room_q;
+  logic                                      advance_room_d;
 
   // Size cap state of the current event
   logic                                      cap_start;
@@ -427,7 +431,7 @@ module jr_enc_pack
   assign pushed = push && out_room;
   assign take = accept && (!push || out_room);
   assign part_end = take && pack_part_q && pack_last_q;
-  assign advance = !pack_valid_q || (take && pack_last_q && !pack_end_part_q);
+  assign advance = advance_free_q || (advance_room_q && out_room);
 
   // A part before the last is only ever kept and always completes a word, so its step needs no
   // decode of the item, which keeps the reload off the select path of the accumulator
@@ -490,6 +494,57 @@ module jr_enc_pack
       word_complete_q <= 1'b0;
     end else if (word_complete_enable) begin
       word_complete_q <= word_complete_d;
+    end
+  end
+
+  // Decide a cycle ahead whether the code stages move, from the packer state that follows: at
+  // once, or when the output buffer has room for the block that the step emits. The move
+  // enables every code stage register, and decoding it in its own cycle missed clk_480 in the
+  // chip.
+  always_comb begin
+    logic                               valid_next;
+    logic                               last_next;
+    logic                               part_next;
+    logic                               end_part_next;
+    logic                               keep_next;
+    logic                               silent_next;
+    logic                               complete_next;
+    evb_item_kind_e                     kind_next;
+    logic           [PackFillWidth-1:0] fill_next;
+    logic                               pending_next;
+    logic                               flush_next;
+    logic                               push_next;
+    logic                               step_next;
+    valid_next = advance ? code_pack_valid_i : pack_valid_q;
+    last_next = advance ? pack_last_d : (take_part ? pack_next_last_q : pack_last_q);
+    part_next = advance ? cap_item : (pack_part_q && !part_end);
+    end_part_next = advance ? (cap_item && (code_pack_kind_i == ITEM_END)) :
+        (pack_end_part_q && !part_end);
+    keep_next = advance ? cap_keep : pack_keep_q;
+    kind_next = advance ? code_pack_kind_i : pack_kind_q;
+    silent_next = advance ? code_pack_info_i.silent : pack_info_q.silent;
+    complete_next = word_complete_enable ? word_complete_d : word_complete_q;
+    fill_next = acc_enable ? fill_d : fill_q;
+    pending_next = (fill_next >= WordBits);
+    flush_next = !pending_next && valid_next && (kind_next == ITEM_END) && !part_next &&
+        (fill_next != '0);
+    if (part_next) begin
+      push_next = keep_next && complete_next;
+    end else begin
+      push_next = (kind_next != ITEM_START) || !silent_next;
+    end
+    step_next = !pending_next && !flush_next && last_next && !end_part_next;
+    advance_free_d = !valid_next || (step_next && !push_next);
+    advance_room_d = valid_next && step_next && push_next;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      advance_free_q <= 1'b1;
+      advance_room_q <= 1'b0;
+    end else begin
+      advance_free_q <= advance_free_d;
+      advance_room_q <= advance_room_d;
     end
   end
 

@@ -21,6 +21,7 @@ module jr_enc_pack_chk
     input logic                        take,
     input logic                        pack_valid,
     input logic                        pack_part,
+    input logic                        pack_end_part,
     input logic                        pack_keep,
     input logic                        pack_last,
     input logic [ PackPartBitsMax-1:0] pack_record,
@@ -126,6 +127,11 @@ module jr_enc_pack_chk
 
   assign part_expected = PackPartBitsMax'(item_record_q >> (32'(item_parts_q) * PackPartBitsMax));
 
+  // The move decided a cycle ahead is the move of the packer's step
+  advance_ahead_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance == (!pack_valid || (take && pack_last && !pack_end_part)));
+
   // Each part is the next slice of its record or item
   part_bits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -195,6 +201,7 @@ bind jr_enc_pack jr_enc_pack_chk #(
     .take          (take),
     .pack_valid    (pack_valid_q),
     .pack_part     (pack_part_q),
+    .pack_end_part (pack_end_part_q),
     .pack_keep     (pack_keep_q),
     .pack_last     (pack_last_q),
     .pack_record   (pack_record_q),
