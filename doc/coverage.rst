@@ -449,4 +449,7 @@ The eight cluster compression rows were then run alone, from a copy of the table
    make mutants MUTANT_TABLE=build/mutants-cluster.csv JOBS=1
 
 Both baselines passed and all eight rows were killed, in 2 minutes 50 s.
-``make mutants`` over all 52 rows has not been run since the draw.
+
+The later timing changes of the cluster stage rewrote the line of row 47, so row 47 left the table, as a row whose line is gone does, and the draw now holds seven rows, three of them control lines by the draw's rule (45, 49 and 51).
+The line of row 46 kept its statement and changed only its spacing, and the lines of rows 1 and 15 moved down by 12 and 4 lines without change, where their old text is not unique in the file, so these three rows now give the new line numbers and spacing and keep their faults.
+``python3 dv/mutants/run.py ... --ids 1 15 46`` then killed rows 1 and 46, and row 15 survived as the equivalent row it is.
