@@ -46,8 +46,6 @@ module jr_enc_cluster_item
   logic [     GroupColumns-1:0][  OwnColumnLenWidth-1:0] own_column_length_s3;
   logic [     GroupColumns-1:0][ OtherColumnBitsMax-1:0] other_column_s3;
   logic [     GroupColumns-1:0][OtherColumnLenWidth-1:0] other_column_length_s3;
-  logic [        PairCount-1:0][    OwnPairLenWidth-1:0] own_pair_length_s3;
-  logic [        PairCount-1:0][  OtherPairLenWidth-1:0] other_pair_length_s3;
   logic [    GroupLenWidth-1:0]                          own_length;
   logic [    GroupLenWidth-1:0]                          other_length;
 
@@ -92,7 +90,9 @@ module jr_enc_cluster_item
       own_column[index] = OwnColumnBitsMax'(run_bits) |
           (OwnColumnBitsMax'(low_bits) << low_offset) |
           (OwnColumnBitsMax'(high_bits) << high_offset);
-      own_column_length[index] = high_offset + OwnColumnLenWidth'(slots_high_i[index].length);
+      own_column_length[index] = slots_own_i[index].length +
+          (OwnColumnLenWidth'(slots_low_i[index].length) +
+          OwnColumnLenWidth'(slots_high_i[index].length));
 
       run_bits = RunBitsMax'(slots_other_i[index].code) |
           (RunBitsMax'(slots_other_i[index].tot) << slots_other_i[index].code_length) |
@@ -113,16 +113,6 @@ module jr_enc_cluster_item
     end
   end
 
-  // Sum the lengths of pairs for the shifts of stage 4
-  always_comb begin
-    for (int unsigned pair = 0; pair < PairCount; pair++) begin
-      own_pair_length[pair] = OwnPairLenWidth'(own_column_length[2*pair]) +
-          OwnPairLenWidth'(own_column_length[2*pair+1]);
-      other_pair_length[pair] = OtherPairLenWidth'(other_column_length[2*pair]) +
-          OtherPairLenWidth'(other_column_length[2*pair+1]);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s3 <= 1'b0;
@@ -140,13 +130,33 @@ module jr_enc_cluster_item
       own_column_length_s3 <= own_column_length;
       other_column_s3 <= other_column;
       other_column_length_s3 <= other_column_length;
-      own_pair_length_s3 <= own_pair_length;
-      other_pair_length_s3 <= other_pair_length;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 4
+
+  // Sum the lengths of pairs, of both groups and of the item
+  always_comb begin
+    for (int unsigned pair = 0; pair < PairCount; pair++) begin
+      own_pair_length[pair] = OwnPairLenWidth'(own_column_length_s3[2*pair]) +
+          OwnPairLenWidth'(own_column_length_s3[2*pair+1]);
+      other_pair_length[pair] = OtherPairLenWidth'(other_column_length_s3[2*pair]) +
+          OtherPairLenWidth'(other_column_length_s3[2*pair+1]);
+    end
+  end
+
+  assign own_length = GroupLenWidth'(own_pair_length[0]) + GroupLenWidth'(own_pair_length[1]);
+  assign other_length = GroupLenWidth'(other_pair_length[0]) + GroupLenWidth'(other_pair_length[1]);
+  // Sum the item length from the pixel columns in one adder tree, beside the pair and group sums
+  // that the shifts need
+  always_comb begin
+    total = '0;
+    for (int unsigned index = 0; index < GroupColumns; index++) begin
+      total = total + ItemLenWidth'(own_column_length_s3[index]) +
+          ItemLenWidth'(other_column_length_s3[index]);
+    end
+  end
 
   // Join pixel columns in pairs, and the pairs of each region column group
   always_comb begin
@@ -157,16 +167,11 @@ module jr_enc_cluster_item
           (OtherPairBitsMax'(other_column_s3[2*pair+1]) << other_column_length_s3[2*pair]);
     end
     own_group = OwnGroupBitsMax'(own_pair[0]) |
-        (OwnGroupBitsMax'(own_pair[1]) << own_pair_length_s3[0]);
+        (OwnGroupBitsMax'(own_pair[1]) << own_pair_length[0]);
     other_group = OtherGroupBitsMax'(other_pair[0]) |
-        (OtherGroupBitsMax'(other_pair[1]) << other_pair_length_s3[0]);
+        (OtherGroupBitsMax'(other_pair[1]) << other_pair_length[0]);
   end
 
-  // Sum the lengths of both groups and of the item
-  assign own_length = GroupLenWidth'(own_pair_length_s3[0]) + GroupLenWidth'(own_pair_length_s3[1]);
-  assign other_length = GroupLenWidth'(other_pair_length_s3[0]) +
-      GroupLenWidth'(other_pair_length_s3[1]);
-  assign total = ItemLenWidth'(own_length) + ItemLenWidth'(other_length);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -13,6 +13,9 @@ module jr_enc_pack
     input  logic           [   SizeCapWidth-1:0] code_pack_size_cap_i,
     input  logic           [    ItemBitsMax-1:0] code_pack_record_i,
     input  logic           [   ItemLenWidth-1:0] code_pack_length_i,
+    input  logic                                 code_pack_cluster_i,
+    input  logic           [   ItemLenWidth-1:0] code_pack_item_length_i,
+    input  logic           [ RecordLenWidth-1:0] code_pack_record_length_i,
     input  logic           [   ItemLenWidth-1:0] code_pack_tail_length_i,
     input  logic           [ ItemPartsWidth-1:0] code_pack_parts_i,
     input  logic                                 code_pack_end_item_i,
@@ -151,7 +154,11 @@ module jr_enc_pack
       ((code_pack_kind_i == ITEM_END) && code_pack_end_item_i));
 
   // Drop every record of a discard read, and records or items past the cap of a busy event
-  assign cap_over = CapBitsWidth'(code_pack_length_i) > cap_remaining_q;
+  // Compare the record and the item with the cap side by side, and pick the result, so that
+  // the choice between them stays off the compare
+  assign cap_over = code_pack_cluster_i ?
+      (CapBitsWidth'(code_pack_item_length_i) > cap_remaining_q) :
+      (CapBitsWidth'(code_pack_record_length_i) > cap_remaining_q);
   assign cap_drop_timeout = cap_silent_q;
   assign cap_drop_truncate = !cap_silent_q && cap_busy_q && (cap_truncated_q || cap_over);
   assign cap_keep = !cap_drop_timeout && !cap_drop_truncate;
