@@ -53,6 +53,9 @@ You can set these variables on the command line.
    * - ``NETLIST_STAGE``
      - ``synth``
      - ``synth`` synthesizes the periphery units again from the current RTL. ``routed`` takes ``6_final.v`` of ``make pnr``.
+   * - ``NETLIST_UNITS``
+     - ``jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal``
+     - Periphery units whose netlists replace their RTL in ``netlist-flow``. Add ``jr_enc`` to run the encoder, with its cluster stage, as a netlist too. Its bound checkers then leave the file list.
    * - ``NETLIST_SCENARIO``
      - ``e2e_low_rate_4_lanes``
      - Triggered scenario of the top-level harness for ``netlist-flow``.
@@ -155,7 +158,7 @@ Synthesis places element 0 of such an array in the most significant bits, as a b
      - Triggered mode on one lane at LATENCY 100 with ToA and the monitor on, clusters at 60 kHz per pixel and triggers at 2 MHz. ENC_CTRL.cluster is written 16 times during traffic, alternately set and cleared, with ToT suppression in every fourth write. Each event away from the writes must carry the CLUSTERED flag of the last write before its trigger, and both settings must give events.
 
 Each scenario checks every event, hit and counter against the reference model, as it does on the RTL.
-Note that the encoder is not among the netlists, so the cluster compression scenarios run its cluster stage as RTL. They check the cluster bit of ENC_CTRL through the ``jr_cfg`` netlist, and the command and trigger netlists under clustered traffic.
+Note that the encoder is not among the netlists by default, so the cluster compression scenarios then run its cluster stage as RTL. They check the cluster bit of ENC_CTRL through the ``jr_cfg`` netlist, and the command and trigger netlists under clustered traffic. With ``jr_enc`` added to ``NETLIST_UNITS``, the cluster stage runs as gates as well.
 Like the RTL runs of the harness, it starts from a random two-state value in every flip-flop rather than from X.
 The region check reads the checker of every region through VPI, so the harness is built with VPI, and the simulator then builds a slower program, about 30 times slower on the periphery netlists than without VPI.
 
@@ -349,6 +352,26 @@ The reset test took ``build/synth/slice/net.v`` (1,177,615 cells, 164,273 of the
    * - ``cluster_writes_during_traffic_1_lane``
      - pass, 136 events with 142 hits and 2,308 monitor words equal to the model over 3,202 BCs, and of the 102 events away from the writes, 41 clustered and 61 not, each as the last write before its trigger
      - 368
+
+The encoder netlist then joined the five, as ``make netlist-flow BUILD_DIR=build/enc_netlist SYNTH_THREADS=2 NETLIST_UNITS="jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_enc"``, once with ``NETLIST_SCENARIO=cluster_design_point_4_lanes`` and once with ``NETLIST_SCENARIO=cluster_writes_during_traffic_1_lane``, both with the other scenario lists empty.
+The ``jr_enc`` netlist has 94,836 cells (11,390 registers), the netlist of ``make synth-jr_enc``, and the bound checkers of the encoder, its packer and its cluster stage leave the file list with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - step, with the encoder netlist
+     - result
+     - time (s)
+   * - harness build with six periphery netlists
+     - pass
+     - 20 and 24
+   * - ``cluster_design_point_4_lanes``
+     - pass, the same 42 events and 40 hits as with the encoder as RTL, equal to the model over 2,712 BCs
+     - 336
+   * - ``cluster_writes_during_traffic_1_lane``
+     - pass, the same 136 events, 142 hits and 2,308 monitor words as with the encoder as RTL, equal to the model over 3,202 BCs
+     - 393
 
 The time-of-arrival and streaming scenarios of ``netlist-flow`` and every upset step were not run on this RTL, and ``make netlist-table`` therefore counts them as not run.
 Their results below are those of earlier RTL.

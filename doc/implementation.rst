@@ -128,11 +128,11 @@ Counted as above, the full chip now holds 261,353,537 cells and 37,503,302 regis
 
 Three runs miss setup on clk_480, all in the encoder, and the clock stays at 2,083 ps.
 ``jr_evb`` at 50 columns misses by 38 ps, from the run update of the cluster stage to the code of its third own run (``u_enc.u_cluster.u_runs.update_q[1187]`` to ``u_enc.u_cluster.u_slots.high_q[224]``), and four endpoints of that code are negative.
-The path fans the run update out through three inverters of fan-out 14 to 16, chooses the row reference by the runs sent below, and subtracts it from the start row of the run in a chain of five full adders.
+The path fans the run update out through inverters and gates of fan-out 10 to 16, chooses the row reference by the runs sent below, and subtracts it from the start row of the run in a chain of five full adders.
 The flat slice misses by 22 ps in the same stage (``update_q[1038]`` to ``high_q[151]``), with three endpoints negative.
 ``jr_enc`` alone meets on the same kind of path with 14 ps (``update_q[1188]`` to ``high_q[279]``), so the margin of that stage is small wherever it is synthesized.
 The chip misses by 292 ps, from the valid flag of the payload packer to its item register (``u_evb.u_enc.u_pack.pack_valid_q`` to ``u_evb.u_enc.u_pack.pack_item_q[886]``), and all 20 worst endpoints lie in that register, the 20th with -270 ps.
-The flag drives the select of every item bit through 25 cells, 11 of them inverters with a fan-out of 13 to 19.
+The flag reaches the select of every item bit through 25 cells, most of them inverters and gates with a fan-out of 13 to 19.
 The estimate of the layout that synthesis gives for the chip (249 ps to spare) names the counter update of ``jr_mon`` and not this path, so only the timing of the written netlist shows the miss.
 Both paths must be fixed in the RTL of the encoder, and no constraint was changed for them.
 
