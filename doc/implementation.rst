@@ -240,7 +240,7 @@ Layout with cluster compression
 
 The blocks whose RTL changed with cluster compression were laid out again on commit 48480e5, and their rows replace those of the table above.
 ``make pnr PNR_BLOCKS="jr_enc jr_evb jr_mon" PNR_JOBS=2 SYNTH_THREADS=2`` laid out the encoder, the event builder and the monitor, and ``make pnr PNR_BLOCKS="jr_cfg jr_out" PNR_JOBS=1 SYNTH_THREADS=2`` the configuration and output blocks, whose RTL gained the cluster bit of ENC_CTRL.
-In that call ``jr_out`` ended with six router faults on M4 at the pins of its register file, where signal wires came too close to its ground pins, and its report step then stopped on a short (``RCX-0577``).
+In that call ``jr_out`` ended with six router faults on M4 at the pins of its register file, where signal wires came too close to its ground pins, and its report step then stopped, because extraction found the short among them.
 A layout at 40 % with a halo of 4 um left six faults of the same kind, and at 35 % with the halo of 2 um ``make pnr-jr_out SYNTH_THREADS=2`` routed it clean, so ``syn/config.mk`` now lays out the output block at 35 %, in a die of 68.2 x 68.2 um.
 Its row comes from that call.
 
