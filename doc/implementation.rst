@@ -134,7 +134,7 @@ The flat slice misses by 22 ps in the same stage (``update_q[1038]`` to ``high_q
 The chip misses by 292 ps, from the valid flag of the payload packer to its item register (``u_evb.u_enc.u_pack.pack_valid_q`` to ``u_evb.u_enc.u_pack.pack_item_q[886]``), and all 20 worst endpoints lie in that register, the 20th with -270 ps.
 The flag reaches the select of every item bit through 25 cells, most of them inverters and gates with a fan-out of 13 to 19.
 The estimate of the layout that synthesis gives for the chip (249 ps to spare) names the counter update of ``jr_mon`` and not this path, so only the timing of the written netlist shows the miss.
-Both paths must be fixed in the RTL of the encoder, and no constraint was changed for them.
+Both paths lie in the RTL of the encoder, and no constraint was changed for them.
 
 The encoder RTL was then changed for both paths, with no constraint changed: the runs that a record ends are found in the cycle of the run update, so the second code stage only codes them, the packer decides the move of the code stages a cycle ahead into two registers, so the enable of the item register and of every code stage starts at a flop, and the lengths of items and pixel-column pairs are summed in their own adder trees in the fourth code stage.
 On that RTL ``make synth-jr_evb`` meets clk_480 with 70 ps, its worst path in the item length sum of the cluster stage, and ``make synth-jr_enc`` with 77 ps.
