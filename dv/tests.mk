@@ -41,6 +41,8 @@ unit/evb/tb_evb.seeds := 1 2
 # Command decoder, trigger and register unit testbenches
 TESTS += unit/cmd/tb_jr_cmd
 unit/cmd/tb_jr_cmd.seeds := 1 2
+TESTS += unit/cmd/tb_jr_cmd_phase
+unit/cmd/tb_jr_cmd_phase.seeds := 1 2
 TESTS += unit/trig/tb_jr_trig
 unit/trig/tb_jr_trig.seeds := 1 2
 TESTS += unit/cfg/tb_jr_cfg
