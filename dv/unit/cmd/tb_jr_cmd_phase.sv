@@ -60,6 +60,13 @@ module tb_jr_cmd_phase;
     LateWindows
   } late_mode_e;
 
+  typedef enum int unsigned {
+    SyncsClean,
+    SyncsLate,
+    SyncsRandom,
+    SyncsSkewed
+  } syncs_e;
+
   // ---------------------------------------------------------------------------
   // Clocks, reset and the unit
 
@@ -609,15 +616,19 @@ module tb_jr_cmd_phase;
   endfunction
 
   // Reset, preamble, eight syncs and a random command stream under one late mode
-  task automatic run_lock_and_commands(string name, int unsigned phase, bit skewed_syncs,
+  task automatic run_lock_and_commands(string name, int unsigned phase, syncs_e syncs,
                                        late_mode_e command_mode, int unsigned commands,
                                        int unsigned window = 8);
     begin_scenario(name);
     reset_unit($urandom_range(2, 20));
     clear_stream();
-    set_late(LateNone);
+    case (syncs)
+      SyncsLate: set_late(LateAll);
+      SyncsRandom: set_late(LateRandom, 50);
+      default: set_late(LateNone);
+    endcase
     add_preamble();
-    stream_lock_bit = skewed_syncs ? add_lock_syncs_skewed() : add_lock_syncs();
+    stream_lock_bit = syncs == SyncsSkewed ? add_lock_syncs_skewed() : add_lock_syncs();
     set_late(command_mode, 50, window);
     repeat (commands) add_random_command();
     set_late(LateNone);
@@ -701,6 +712,7 @@ module tb_jr_cmd_phase;
   // Several resets, some in mid-stream, each followed by a new lock and random traffic
   task automatic run_random(string name, int unsigned segments);
     longint abort_bit = Never;
+    int unsigned phase;
     begin_scenario(name);
     for (int unsigned segment = 0; segment < segments; segment++) begin
       late_mode_e mode = late_mode_e'($urandom_range(0, 3));
@@ -727,8 +739,11 @@ module tb_jr_cmd_phase;
 
       // Cut one stream in three with the next reset
       if ($urandom_range(0, 2) == 0) abort_bit = longint'($urandom_range(0, stream_bits.size() - 1));
-      send_stream($urandom_range(0, PhasesPerBc - 1), coin() ? 0 : $urandom_range(0, 60),
-                  abort_bit);
+      phase = $urandom_range(0, PhasesPerBc - 1);
+      $display("[tb_jr_cmd_phase] %s: segment %0d at phase %0d, %s, %0d bits%s", name, segment,
+               phase, mode.name(),
+               stream_bits.size(), abort_bit == Never ? "" : $sformatf(", cut at bit %0d", abort_bit));
+      send_stream(phase, coin() ? 0 : $urandom_range(0, 60), abort_bit);
     end
 
     // Drop what a cut stream left due
@@ -752,25 +767,30 @@ module tb_jr_cmd_phase;
     build_symbols();
     repeat (5) @(posedge clk_480);
 
-    // Clean phases, every late choice fixed, at every phase of the frame start
+    // Clean phases and fixed late choices at every phase of the frame start
     for (int unsigned phase = 0; phase < PhasesPerBc; phase++) begin
-      run_lock_and_commands($sformatf("clean_s%0d", phase), phase, 1'b0, LateNone, 40);
-      run_lock_and_commands($sformatf("late_s%0d", phase), phase, 1'b0, LateAll, 40);
+      run_lock_and_commands($sformatf("clean_s%0d", phase), phase, SyncsClean, LateNone, 40);
+      run_lock_and_commands($sformatf("late_s%0d", phase), phase, SyncsLate, LateAll, 40);
+      run_lock_and_commands($sformatf("late_commands_s%0d", phase), phase, SyncsClean, LateAll, 40);
+      run_lock_and_commands($sformatf("random_late_s%0d", phase), phase, SyncsRandom, LateRandom,
+                            40);
     end
 
     // Skewed syncs after reset, at every phase of the frame start
     for (int unsigned phase = 0; phase < PhasesPerBc; phase++)
-      run_lock_and_commands($sformatf("skewed_syncs_s%0d", phase), phase, 1'b1, LateNone, 30);
+      run_lock_and_commands($sformatf("skewed_syncs_s%0d", phase), phase, SyncsSkewed, LateNone,
+                            30);
     for (int unsigned phase = 0; phase < 3; phase++) begin
-      run_lock_and_commands($sformatf("skewed_syncs_late_s%0d", phase), phase, 1'b1, LateAll, 30);
-      run_lock_and_commands($sformatf("skewed_syncs_random_s%0d", phase), phase, 1'b1, LateRandom,
-                            60);
+      run_lock_and_commands($sformatf("skewed_syncs_late_s%0d", phase), phase, SyncsSkewed,
+                            LateAll, 30);
+      run_lock_and_commands($sformatf("skewed_syncs_random_s%0d", phase), phase, SyncsSkewed,
+                            LateRandom, 60);
     end
 
     // Pick moving forward and back under traffic
     foreach (PickWindows[i])
-      run_lock_and_commands($sformatf("pick_moves_w%0d", PickWindows[i]), i % 6, 1'b1, LateWindows,
-                            120, PickWindows[i]);
+      run_lock_and_commands($sformatf("pick_moves_w%0d", PickWindows[i]), i % 6, SyncsSkewed,
+                            LateWindows, 120, PickWindows[i]);
 
     // Bad frames and lock loss
     run_bad_frames("bad_frames_clean", 1, LateNone);
