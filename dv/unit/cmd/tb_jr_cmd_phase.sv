@@ -44,8 +44,8 @@ module tb_jr_cmd_phase;
     EvCal
   } event_kind_e;
 
-  // While a stream is built, when holds the first bit of the command's last frame;
-  // once the stream is sent, the clk_480 cycle in which the command is released
+  // The field when holds the first bit of the command's last frame while the stream is
+  // built, and the clk_480 cycle in which the command is due once the stream is sent
   typedef struct packed {
     event_kind_e kind;
     logic [7:0]  field;
@@ -214,7 +214,7 @@ module tb_jr_cmd_phase;
     return late;
   endfunction
 
-  // Append one bit; force_late of 0 or 1 overrides the mode for a changed bit
+  // Append one bit, where a force_late of 0 or 1 overrides the mode for a changed bit
   function automatic void append_bit(bit value, int force_late = -1);
     bit previous = stream_bits.size() == 0 ? 1'b0 : stream_bits[$];
     bit late = 1'b0;
@@ -322,7 +322,7 @@ module tb_jr_cmd_phase;
     for (int i = 3; i >= 0; i--) append_bit(Preamble[i]);
   endfunction
 
-  // Eight sync frames; lock is due no earlier than the end of the fourth
+  // Add eight sync frames and return the bit that ends the fourth
   function automatic longint add_lock_syncs();
     longint fourth_end = 0;
     for (int unsigned i = 0; i < SyncFramesSent; i++) begin
@@ -798,7 +798,7 @@ module tb_jr_cmd_phase;
     run_bad_frames("bad_frames_windows", 6, LateWindows);
 
     // Random streams with resets
-    for (int i = 0; i < 12; i++) run_random($sformatf("random_%0d", i), 4);
+    for (int i = 0; i < 20; i++) run_random($sformatf("random_%0d", i), 4);
 
     reset_unit(4);
     $display("[tb_jr_cmd_phase] %0d bits sent, %0d resets", bits_sent, resets_applied);
