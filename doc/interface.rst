@@ -1064,7 +1064,9 @@ Monitoring
 
 Every core column has six 32-bit wrapping counters: 0 hits written, 1 STAGING_FULL, 2 BUFFER_FULL, 3 TAG_REFUSED, 4 TAG_TIMEOUT and 5 TRUNCATED.
 They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared by MON_CLEAR and by a periphery reset.
-The reports of hits written, STAGING_FULL, BUFFER_FULL and TAG_REFUSED reach the periphery through the column like the occupancy samples below, and a matrix reset clears every such report that the periphery has not captured at an edge before the clk_480 edge *a* that first samples the fall of ``rst_bx_ni`` (`Resets`_).
+The reports of hits written, STAGING_FULL, BUFFER_FULL and TAG_REFUSED reach the periphery through adders in the column, which are padded to the depth of the full chip in every build size.
+A report that a region makes in its BC *t* is therefore captured at the end of phase 0 of BC *t* + 8 and counted in that BC.
+A matrix reset clears every such report that the periphery has not captured at an edge before the clk_480 edge *a* that first samples the fall of ``rst_bx_ni`` (`Resets`_).
 A periphery reset clears them likewise: no report of a hit written before the matrix sees the periphery leave reset is counted.
 These counts are lost with the reset, and the events of the windows involved carry MATRIX_RESET (`Resets`_).
 
@@ -1512,7 +1514,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - register read word
      - A register read released in cycle *d* is pending from cycle *d* + 3, so a slot decided in that cycle or later can take its service word. With the release in phase 10, that is phase 1 of the next BC.
    * - counters
-     - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record, or the item of a clustered event (the event end for its own item), is held in the packer's input register, with all the hits of that record or item; an empty item makes no report. The report counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports. EVENTS_SENT counts an event in the cycle in which its event end block enters the block queue, as the tag is freed, so a register read released in a later cycle includes it. A discard read sends no end block and is not counted.
+     - Column reports count in the BC in which they are captured, in phase 0 (`Monitoring`_). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record, or the item of a clustered event (the event end for its own item), is held in the packer's input register, with all the hits of that record or item; an empty item makes no report. The report counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports. EVENTS_SENT counts an event in the cycle in which its event end block enters the block queue, as the tag is freed, so a register read released in a later cycle includes it. A discard read sends no end block and is not counted.
    * - MON_DATA
      - The selected counter is sampled in phase 11 of every BC.
    * - streaming mode
