@@ -1132,12 +1132,12 @@ Matrix reset (``rst_bx_ni``)
    In a clustered event the event end sends the runs still open as its item, so every hit of the records taken is sent or counted (`Runs`_).
    Every tag that is pending in cycle *a* + 1, every tag whose owner read is still in the read queue then, and every trigger whose window names a BC before BC *m* + 2 gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is issued while the periphery sees the matrix in reset.
-   The matrix takes reads and triggers again from BC *m* + 1 and records hits from window *m* + 1.
-   A pulse that is still high makes a leading edge in window *m* + 1 only at WINDOW_PHASE 0 and 1, where the sample before the window reads low (below).
-   At a larger phase its rising step falls in window *m*, so it makes no hit, which is part of the reset exemption.
+   The matrix takes reads and triggers again from BC *m* + 1.
    The discriminators are sampled again from edge 12 (*m* + 1) + 1, so every sample up to and including edge 12 (*m* + 1) reads low.
-   The reset also clears the windows that the regions have sampled but not yet handled, so the samples read low from edge 12 (*m* - 2) - 1, or from edge *a* if that is earlier, and no hit is recorded from a window before *m* + 1.
-   At WINDOW_PHASE 0 this is the first sample of window *m* + 1, and a pulse that is high in that sample alone makes no hit.
+   The reset also clears the windows that the regions have sampled but not yet handled, so the samples read low from edge 12 (*m* - 2) - 1, or from edge *a* if that is earlier.
+   The matrix records hits from the first window that holds sample 12 (*m* + 1) + 1, which is window *m* at WINDOW_PHASE 2 to 11 and window *m* + 1 at WINDOW_PHASE 0 and 1.
+   A pulse that is still high makes a leading edge in that window, because the sample before it reads low.
+   At WINDOW_PHASE 0 sample 12 (*m* + 1) is the first sample of window *m* + 1, and a pulse that is high in that sample alone makes no hit.
    Such a hit is lost to the reset, and the event of that window carries MATRIX_RESET as stated above.
 
 Periphery reset (``rst_480_ni``)
