@@ -160,7 +160,7 @@ So the two steps of a PIXCFG_DATA write released in BC *b* mask windows *b* - 2 
 Leading edge and ToT
 ~~~~~~~~~~~~~~~~~~~~
 
-A pixel is *measuring* from the window of its leading edge up to and including the first later window that ends with a low sample.
+A pixel is *measuring* from the window of its leading edge up to and including the first window, from the one of its leading edge on, that ends with a low sample.
 A rising step in window *w* is a leading edge, and so a hit of BC *w*, only when the pixel is not measuring at the end of window *w* - 1.
 A rising step that falls inside a pulse that is still being measured is ignored, and it is not a loss.
 
