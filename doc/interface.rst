@@ -615,7 +615,7 @@ A command takes effect when its last frame has been received.
 Padding bits (shown as 0) are ignored.
 The frames of a multi-frame command may be separated by any number of trigger frames, which are decoded as usual.
 Any other frame that is not a continuation frame (a data symbol first) ends the open command, which is then dropped and counted as one bad frame, and the new frame is decoded.
-A bad frame also drops the open command.
+A bad frame also drops the open command, and the two count as one bad frame.
 
 Trigger command
 ~~~~~~~~~~~~~~~
