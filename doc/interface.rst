@@ -652,8 +652,12 @@ A tag that stays pending for TAG_TIMEOUT BCs after its trigger reached the matri
 Its hits are drained from the columns and counted TAG_TIMEOUT, no event is sent, and the tag is counted in TAG_TIMEOUTS.
 A later read of that tag is a non-owner read.
 TAG_TIMEOUT = 0 disables the timeout.
-The timeout of a tag fires in BC *c* + *K* + TAG_TIMEOUT, before any command released in that BC, and uses the register value of that BC.
-Timeouts of the same BC are queued in ascending tag order.
+A pending tag times out once its age, the number of BCs since BC *c* + *K*, is at or above TAG_TIMEOUT as it stands in that BC.
+In each BC at most one tag of each group of eight (tags 8 *g* to 8 *g* + 7) times out, the lowest of those that are due, and the others wait for a later BC.
+While TAG_TIMEOUT is unchanged no two tags become due in one BC, so every timeout fires in BC *c* + *K* + TAG_TIMEOUT.
+A write that lowers TAG_TIMEOUT, or sets it from 0, can leave several tags due at once.
+For example, when a write released in BC *b* leaves the twelve pending tags 24 to 35 due, they time out as 24 and 32 in BC *b* + 1, 25 and 33 in BC *b* + 2, and so on up to 31 in BC *b* + 8.
+Timeouts act before any command released in the same BC, and the discard reads of one BC are queued in ascending tag order.
 
 A tag is freed in the clk_480 cycle in which the event end of its owner event enters the block queue of the output unit, or in which the marker that ends its discard read leaves the encoder, so a trigger or frame start decided in a later cycle finds it free.
 Triggers are checked against the tag table when their frame is released, in phase 10, so a trigger released in a later cycle finds the tag free.
