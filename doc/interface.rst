@@ -624,10 +624,10 @@ A trigger frame T\ *p*, D\ *b* has the 4-bit pattern *p* = p[3:0] and the tag ba
 Frame position *i* (0 to 3) is the *i*-th BC of the frame's four BCs, and p[3 - *i*] set triggers that BC with tag {*b*, *i*}.
 So T8 (pattern 1000) triggers position 0 and T15 triggers all four.
 
-A frame starts at command BC *f* when its first bit starts at clk_480 edge 12 *f* + *s* with *s* from 0 to 4 (*in phase*).
+A frame starts at command BC *f* when its first bit changes in phase *s* of BC *f*, so that edge 12 *f* + *s* + 1 first samples it, with *s* from 0 to 4 (*in phase*).
 Its position *i* is command BC *f* + *i*.
 The decoder releases every command of an in-phase frame in phase 10 of BC *f* + 4, and the command takes effect in that cycle.
-A frame that starts at phase 5 to 11 is released one BC later, so its triggers name BCs one later.
+A frame whose first bit changes in phase 5 to 11 is released one BC later, so its triggers name BCs one later.
 Tests of trigger timing send frames in phase.
 A sync frame that is not in phase is still recognized.
 
