@@ -868,7 +868,9 @@ In each slot the output unit sends, in order of priority:
 5. an idle block.
 
 A stripe is the *N* slots from a slot *k* with *k* mod *N* = 0.
-The first stripe after a periphery reset or a change of LANES is an alignment stripe, and so is the first stripe of every further group of ALIGN_PERIOD stripes (a value below 2 acts as 2, so data always has slots).
+The first stripe after a periphery reset or a change of LANES is an alignment stripe.
+A change of LANES is a write that changes its value, from 2 to 3 included, and a write of the value that LANES holds changes nothing.
+The first stripe of every further group of ALIGN_PERIOD stripes is an alignment stripe too (a value below 2 acts as 2, so data always has slots).
 After a reset or a change of LANES the slot count *k* restarts at 0.
 
 A slot is reserved for service data when *R* - 1 slots or more have been decided since the last reserved slot, or since the slot count restarted, where *R* is SERVICE_RATIO in the cycle the slot is decided (a value below 2 acts as 2).
