@@ -870,7 +870,8 @@ In each slot the output unit sends, in order of priority:
 A stripe is the *N* slots from a slot *k* with *k* mod *N* = 0.
 The first stripe after a periphery reset or a change of LANES is an alignment stripe.
 A change of LANES is a write that changes its value, from 2 to 3 included, and a write of the value that LANES holds changes nothing.
-The first stripe of every further group of ALIGN_PERIOD stripes is an alignment stripe too (a value below 2 acts as 2, so data always has slots).
+A later stripe is an alignment stripe when the last alignment stripe lies *A* stripes or more before it, where *A* is ALIGN_PERIOD in the cycle in which lane 0 of the stripe before it is decided (a value below 2 acts as 2, so data always has slots).
+While ALIGN_PERIOD is unchanged this is the first stripe of every group of *A* stripes.
 After a reset or a change of LANES the slot count *k* restarts at 0.
 
 A slot is reserved for service data when *R* - 1 slots or more have been decided since the last reserved slot, or since the slot count restarted, where *R* is SERVICE_RATIO in the cycle the slot is decided (a value below 2 acts as 2).
@@ -1516,7 +1517,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - busy
      - Busy in cycle *t* + 1 follows the queue level in cycle *t*, high watermark first. The level in cycle *t* counts the blocks that entered the 128-block queue before cycle *t* and had not left it before cycle *t*, and never the blocks of the encoder's output buffer.
    * - slots
-     - Each stripe is decided one lane per cycle, lane 0 first; a block leaves the queue in the cycle its slot is decided and reaches its lane four cycles later. At most two stripes are decided ahead of the gearboxes, which start in the cycle after every lane holds the first stripe. A gearbox registers its output, so the byte that it makes in cycle *x*, the first one in the cycle it starts, is on ``lane_data_o`` in cycle *x* + 1.
+     - Every stripe is decided in four consecutive cycles, one lane per cycle from lane 0 to lane 3, also when fewer lanes are active. A block leaves the queue in the cycle its slot is decided and reaches its lane four cycles later. When clk_480 edge 12 *e* + *j* first samples the rise of ``rst_480_ni`` (`Resets`_), the first stripe after the reset is decided from cycle 12 *e* + *j* + 2 and the second from cycle 12 *e* + *j* + 6. The gearboxes start in cycle *G* = 12 *e* + *j* + 10, the cycle after every lane holds the first stripe, and begin stripe *s*, counted from 0 after the reset, in cycle *G* + floor(66 *s* / 8). Stripe *s* >= 2 is decided from cycle *G* + floor(66 (*s* - 2) / 8) + 1, the cycle after the gearboxes begin stripe *s* - 2, so at most two stripes are decided ahead of them. A change of LANES leaves these cycles as they are, and the first stripe on the new lanes is the first whose lane 0 is decided after the cycle in which the write is released. A gearbox registers its output, so the byte that it makes in cycle *x*, the first one in the cycle it starts, is on ``lane_data_o`` in cycle *x* + 1.
    * - register read word
      - A register read released in cycle *d* is pending from cycle *d* + 3, so a slot decided in that cycle or later can take its service word. With the release in phase 10, that is phase 1 of the next BC.
    * - counters
