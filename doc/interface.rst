@@ -905,7 +905,8 @@ Registers
 ---------
 
 Registers are 16 bits wide at 8-bit addresses.
-A write to a read-only or unused address is ignored, and a read of an unused address returns 0.
+A write to a read-only or unused address is ignored.
+A read of an unused address returns 0, and a read of a write-only register returns 0.
 Fields not listed read as 0.
 The register header ``sw/jr_regs.h`` and the table below are generated from ``sw/regs.csv``.
 
