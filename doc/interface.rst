@@ -913,6 +913,7 @@ The register header ``sw/jr_regs.h`` and the table below are generated from ``sw
 .. include:: registers.rst
 
 Commands act in stream order, so a register read that follows a write of the same address returns the written value, and a counter read returns the count at the BC in which the read command takes effect.
+STATUS.busy is the value of ``busy_o`` in the cycle after the read is released, phase 11 of the BC of its release.
 The global registers are triplicated with voting and self-correction, so a single upset in one copy is corrected within one clk_480 cycle and never seen at the outputs.
 
 Command and trigger state
