@@ -665,13 +665,14 @@ Triggers are checked against the tag table when their frame is released, in phas
 Reads go out in queue order.
 An owner read at the head of the queue is put on the column broadcast no earlier than the read hold margin allows (`Trigger timing`_), and no earlier than two BCs after the BC in which it was released.
 It waits while the periphery sees the matrix in reset (`Resets`_), goes at most one per BC, and only while every column has fewer than four read tags outstanding (`Core column readout`_) and the event builder has room for it.
-The event builder holds up to eight reads, owner or not, that it has not yet started, and it has room while it holds fewer than eight after the reads handed to it in the same cycle.
+The event builder accepts reads, owner or not, into eight places, where each waits until the builder takes it and starts its event (`Busy and truncation`_).
+The builder has room while it holds fewer than eight after the reads accepted in the same cycle.
 These conditions are sampled in phase 10, and the read is offered to the event builder in phase 11.
-It goes on the broadcast word loaded in phase 11 of the BC in which the event builder takes it, so a read taken at once goes on the broadcast of the next BC.
-A read that the builder takes later waits for it, and the next owner read is not started before phase 10 of the BC after the one in which the builder took the read before, so no read is lost and every broadcast word carries at most one.
-An owner read carries MATRIX_RESET in its event start when the periphery saw the matrix in reset, while the read's tag was pending or reading, in any cycle before the cycle in which the builder takes the read.
-An owner read is kept off the broadcast when the periphery sees the matrix in reset in the cycle in which the builder takes it or in a later cycle up to the phase 11 that loads its word, and its event is closed with MATRIX_RESET and no data (`Resets`_).
-The event builder of the chip takes every owner read in the cycle in which it is offered.
+It goes on the broadcast word loaded in phase 11 of the BC in which the event builder accepts it, so a read accepted at once goes on the broadcast of the next BC.
+A read that the builder accepts later waits for it, and the next owner read is not started before phase 10 of the BC after the one in which the builder accepted the read before, so no read is lost and every broadcast word carries at most one.
+An owner read carries MATRIX_RESET in its event start when the periphery saw the matrix in reset, while the read's tag was pending or reading, in any cycle before the cycle in which the builder accepts the read.
+An owner read is kept off the broadcast when the periphery sees the matrix in reset in the cycle in which the builder accepts it or in a later cycle up to the phase 11 that loads its word, and its event is closed with MATRIX_RESET and no data (`Resets`_).
+The event builder of the chip accepts every owner read in the cycle in which it is offered.
 At the ports of the chip the flags therefore follow `Resets`_, and of the two rules above only the second applies, to a read offered in the cycle in which the periphery first sees the matrix in reset.
 A non-owner read at the head goes to the event builder without the read hold, as soon as the event builder has room for it.
 A non-owner read is counted in READ_UNKNOWN, and one dropped for lack of places in READ_DROPPED as well.
@@ -1454,7 +1455,7 @@ Meeting requests
    * - frame start and trigger command of one tag
      - A trigger command released in phase 10 takes its tag first, and the frame passes over it.
    * - owner read waiting for the event builder, and matrix reset
-     - The read carries MATRIX_RESET in its event start when the reset was seen before the builder took it, and stays off the broadcast when the reset is seen from that cycle up to the loading of its word (`Tags`_).
+     - The read carries MATRIX_RESET in its event start when the reset was seen before the builder accepted it, and stays off the broadcast when the reset is seen from that cycle up to the loading of its word (`Tags`_).
    * - frame read and read command in one BC
      - The read command, released in phase 10, is queued first, the frame read in phase 11.
    * - BCR during a stream
@@ -1491,7 +1492,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - command release
      - Phase 10 of BC *f* + 4 for a frame in phase (`Trigger command`_).
    * - owner read to the columns
-     - In the broadcast of BC *d* + 2 or later for a read released in BC *d*, and of BC *c* + *K* + 2 or later for its trigger at command BC *c*. The conditions are checked in phase 10, and the read is offered to the event builder in phase 11 of the same BC. A read that the builder takes in BC *n* goes on the broadcast of BC *n* + 1, and the conditions of the next owner read are checked in phase 10 of BC *n* + 1 or later (`Tags`_).
+     - In the broadcast of BC *d* + 2 or later for a read released in BC *d*, and of BC *c* + *K* + 2 or later for its trigger at command BC *c*. The conditions are checked in phase 10, and the read is offered to the event builder in phase 11 of the same BC. A read that the builder accepts in BC *n* goes on the broadcast of BC *n* + 1, and the conditions of the next owner read are checked in phase 10 of BC *n* + 1 or later (`Tags`_).
    * - non-owner read to the builder
      - A non-owner read released in cycle *d* leaves the read queue in cycle *d* + 3 or later, and no earlier than three cycles after the read before it left. It leaves only while the event builder has room, and the builder can take it from two cycles after it left. An owner read behind it can leave no earlier than five cycles after it, so it misses the phase 10 of a BC in which the non-owner read left after phase 5.
    * - beat into the FIFO
