@@ -805,6 +805,7 @@ Unused payload bits are 0.
 TOT_PRESENT is the inverse of ENC_CTRL.tot_suppress, and TOA_PRESENT is TOT_CTRL.toa, both sampled with BUSY.
 CLUSTERED is ENC_CTRL.cluster, sampled with BUSY, and 0 in the event of a frame (`Cluster compression`_).
 STREAM is set in the event of a frame (`Streaming mode`_), whose BCID field holds the BCID of the frame's first window and whose frame length code is the latched FRAME_LENGTH.code of the frame (frame length 8 x 2^code); both are 0 in every other event.
+The BCID of a non-owner event is 0.
 The number of hits counts the hits in the sent data, saturating at 65,535.
 
 Hit data
