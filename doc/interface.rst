@@ -1539,7 +1539,8 @@ Pixel configuration
 Each pixel holds 8 configuration bits: [0] mask, [1] injection enable, [2] hit-OR enable, [7:3] trim.
 Every core column has eight shift chains, one per pixel column.
 Chain *k* of core column *j* runs through pixel column 8 *j* + *k* from pixel row 0 to the top, through bits 0 to 7 of each pixel, and its tail returns to the column foot.
-After the reset every bit is 0.
+A matrix reset clears every bit to 0, and a periphery reset keeps them.
+After a matrix reset you must therefore load the configuration again.
 
 A write to PIXCFG_DATA queues two shift steps of the selected core column (every column when PIXCFG_COL.all is set); the steps run one per BC.
 In each step every chain shifts one place toward its tail, and its head takes bit *k* of the step's data byte, or its own tail bit when PIXCFG_CTRL.recirculate is set.
