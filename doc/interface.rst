@@ -1100,6 +1100,10 @@ A leading edge seen before the reset whose BC *w* + 6 falls in that time therefo
 From BC *e* + 16 the lines follow the rule above again, starting with window *e* + 10, the first that the matrix records after the reset.
 The hit-OR enable bits survive a periphery reset with the rest of the pixel configuration, and HITOR_MASK returns to its reset value, which enables all four lines.
 
+A matrix reset holds every hit-OR line low from the first BC that starts at clk_480 edge *a* + 11 or later, where *a* is the edge that first samples the fall of ``rst_bx_ni`` (`Resets`_).
+The pulses of the BCs before it are sent in full, and the pulses still in flight for later BCs are lost.
+The lines follow the rule above again from the first window that the matrix records after the reset, but the reset clears the hit-OR enable bits, so they stay low until the configuration is loaded again (`Pixel configuration`_).
+
 Loss counting
 -------------
 
