@@ -562,6 +562,7 @@ Phase pick and lock
 
 The decoder samples ``cmd_i`` on every clk_480 edge, three samples per bit.
 It tracks where transitions fall among the three sample positions and uses the sample farthest from them, so it works at any fixed phase between the command stream and clk_480.
+A move of the sample pick neither drops nor repeats a bit, whichever side of a bit boundary the new pick lies on, so every bit of the stream reaches the framer exactly once.
 
 While unlocked, the decoder looks for the sync frame at every bit position.
 It locks after four sync frames in a row at the same 16-bit alignment, the second to fourth each exactly 16 bits after the one before.
