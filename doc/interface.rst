@@ -1162,9 +1162,11 @@ Periphery reset (``rst_480_ni``)
    No events are sent for the tags that were in flight, and the open runs of a clustered event are cleared with the encoder.
    An event has left the chip only when the last byte of its event end block was on ``lane_data_o`` in a cycle before the clk_480 edge that first samples the fall, and the same holds for a service block.
    The matrix sees the periphery in reset from BC *f* + 1, where clk_bx edge *f* is the first to sample the fall, so from within two BCs of the fall.
-   Until then it runs as usual, except that the copy of LATENCY, TOT_CTRL and WINDOW_PHASE from which it takes its configuration (`Writes during traffic`_) is cleared with the registers, so the regions use the reset values of these registers from the BC in which ``rst_480_ni`` falls (BC *f* - 1).
+   Until then it runs as usual, and the copy of LATENCY, TOT_CTRL and WINDOW_PHASE from which it takes its configuration (`Writes during traffic`_) keeps its values.
+   The copy changes only with a clk_bx edge and holds the reset values of these registers from BC *f* + 1.
    Let clk_480 edge 12 *e* + *j* (*j* from 0 to 11) be the first to sample the rise, so BC *e* is the BC in which ``rst_480_ni`` rises, or the next one when it rises in phase 11.
    The periphery leaves reset at edge 12 *e* + *j* + 1 and finds the phase in BC *e* + 3 (`Clocks and resets`_).
+   From then on the copy is loaded again in the last clk_480 cycle of every BC, so every later write is in force in the matrix from the BC after its release.
    The matrix sees the periphery in reset until BC *e* + 12 and running from BC *e* + 13, for every *j*, because the first broadcast word with a running timestamp must first pass the column delay line.
    It records hits from window *e* + 10, in which a pulse that is still high makes a leading edge.
    A trigger whose window names a BC before BC *e* + 11 gives an event with the MATRIX_RESET flag in its event start and event end, and no read is sent to the columns before BC *e* + 13.
@@ -1544,8 +1546,6 @@ Pixel configuration
 Each pixel holds 8 configuration bits: [0] mask, [1] injection enable, [2] hit-OR enable, [7:3] trim.
 Every core column has eight shift chains, one per pixel column.
 Chain *k* of core column *j* runs through pixel column 8 *j* + *k* from pixel row 0 to the top, through bits 0 to 7 of each pixel, and its tail returns to the column foot.
-A matrix reset clears every bit to 0, and a periphery reset keeps them.
-After a matrix reset you must therefore load the configuration again.
 
 A write to PIXCFG_DATA queues two shift steps of the selected core column (every column when PIXCFG_COL.all is set); the steps run one per BC.
 In each step every chain shifts one place toward its tail, and its head takes bit *k* of the step's data byte, or its own tail bit when PIXCFG_CTRL.recirculate is set.
@@ -1555,6 +1555,13 @@ To read it back without changing it, set recirculate and read PIXCFG_RDATA after
 The column, PIXCFG_COL.all and PIXCFG_CTRL.recirculate are taken when PIXCFG_DATA is written, and the two steps run in the next two BCs.
 PIXCFG_STATUS.busy is set until they have run; a register write takes three frames, so a second PIXCFG_DATA write always finds the steps done.
 The pixels of a column are masked in every window that the regions handle in a BC in which its chains shift (`Sampling window`_).
+
+A matrix reset clears every bit to 0, and a periphery reset keeps them.
+After a matrix reset you must therefore load the configuration again.
+A shift step that runs in BC *t*, with its drivers loaded at clk_bx edge *t*, completes at clk_bx edge *t* + 1 even when ``rst_480_ni`` falls during BC *t*, in any phase, and no step runs after the BC in which the reset falls.
+The drivers of a step are loaded at the end of phase 11 and change only with a clk_bx edge, and a periphery reset clears them at clk_bx edge *f* + 1, where clk_bx edge *f* is the first to sample the fall (`Resets`_).
+The chains therefore move by whole steps, and the configuration that a periphery reset keeps is the one that the last complete step left.
+A PIXCFG_DATA write whose second step had not run when the reset fell is left half done, with one byte shifted in, so you must write that word and every word after it again.
 
 Calibration
 -----------
