@@ -286,9 +286,9 @@ The queue and the event builder are an environment that may end an owner read at
 
 The queue harness ``tb_trig_queue_formal`` drives ``jr_trig_queue`` alone and takes the table rules as assumptions: a non-owner read is pushed only while its 16 places are not all taken, and an owner read only for a tag that has none out, so never more than 64.
 It checks that a push never lands on a place in use (``push_room_f``) and that the owner read of a freely chosen tag stays in exactly one of the queue places, the head or the event builder until it ends (``owner_once_f``).
-It also checks the way from the event builder to the broadcast word, with the builder free to take an offered read in any cycle.
-An owner read that the builder takes goes on the word loaded in phase 11 of that BC unless the matrix is seen in reset first, and no other read goes on it (``read_word_f``).
-No owner read is taken or started while another waits for its word (``read_once_f``), and an owner read offered across a cycle with the matrix seen in reset carries the MATRIX_RESET flag (``read_flag_f``).
+It also checks the way from the event builder to the broadcast word, with the builder free to accept an offered read in any cycle.
+An owner read that the builder accepts goes on the word loaded in phase 11 of that BC unless the matrix is seen in reset first, and no other read goes on it (``read_word_f``).
+No owner read is accepted or started while another waits for its word (``read_once_f``), and an owner read offered across a cycle with the matrix seen in reset carries the MATRIX_RESET flag (``read_flag_f``).
 The helpers ``queue_ok_f``, ``groups_ok_f`` and ``copies_ok_f`` relate the pointers, counts and triplicated copies to the reads in the live places.
 ``copies_ok_f`` covers every triplicated register of the queue: its state, its 80 places, the settle count, the descriptor offered to the event builder and the read waiting for the broadcast word.
 The queue task proves the push check, the three read properties and the helpers.
@@ -541,8 +541,8 @@ Each copy failed the unit test of its unit on the planted fault of its proof (``
 The helper properties of the harnesses compare the design with harness shadows only, and run in simulation only in the region and cluster stage harnesses.
 
 The read descriptor hand-over is checked from both sides.
-``desc_stable_a`` and ``desc_flag_a`` of ``jr_trig_chk`` and ``desc_hold_a`` of ``jr_evb_chk`` state the same rule: while the event builder has not taken an offered read, every field stays as it is except MATRIX_RESET, which can only rise (interface specification, section Tags).
-The event builder of the chip takes every owner read in the cycle in which it is offered, so in the top-level tests only non-owner reads wait.
+``desc_stable_a`` and ``desc_flag_a`` of ``jr_trig_chk`` and ``desc_hold_a`` of ``jr_evb_chk`` state the same rule: while the event builder has not accepted an offered read, every field stays as it is except MATRIX_RESET, which can only rise (interface specification, section Tags).
+The event builder of the chip accepts every owner read in the cycle in which it is offered, so in the top-level tests only non-owner reads wait.
 Owner reads wait in the trigger unit test, whose stand-in builder delays them, but ``jr_evb_chk`` is bound to ``jr_evb`` and that test has none.
 ``jr_evb_chk`` was therefore instantiated on the descriptor port of ``tb_jr_trig`` in scratch copies of the tree, with its bind removed and the ports that the rule does not read tied off, and ``make test TESTS=unit/trig/tb_jr_trig`` was run in each copy with seeds 1 and 2:
 
