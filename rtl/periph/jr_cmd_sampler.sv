@@ -44,7 +44,9 @@ module jr_cmd_sampler (
   logic [   ScoreWidth-1:0]                 pick_score;
   logic                                     pick_straddled;
   logic                                     pick_enable;
-  logic                                     settle_q;
+  logic                                     pick_wrap_up;
+  logic                                     pick_wrap_down;
+  logic                                     skip_q;
   logic                                     bit_valid_q;
   logic                                     bit_q;
 
@@ -139,12 +141,18 @@ module jr_cmd_sampler (
       .data_o  (state)
   );
 
-  // Skip the strobe right after a move, so that two bits are never one cycle apart
+  // A move shifts the strobes by one cycle, later for a step up (mod 3) and earlier for a step
+  // down, because the pick never steps across the gap with the most transitions. The new pick counts
+  // from the next position 0, so a step up from 2 to 0 drops the strobe of the next cycle, and a
+  // step down from 0 to 2 strobes in the window-end cycle itself.
+  assign pick_wrap_up   = pick_enable && (state.pick == LastPosition) && (best == '0);
+  assign pick_wrap_down = pick_enable && (state.pick == '0) && (best == LastPosition);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settle_q <= 1'b0;
+      skip_q <= 1'b0;
     end else begin
-      settle_q <= pick_enable;
+      skip_q <= pick_wrap_up;
     end
   end
 
@@ -154,7 +162,7 @@ module jr_cmd_sampler (
       bit_valid_q <= 1'b0;
       bit_q       <= 1'b0;
     end else begin
-      bit_valid_q <= (state.position == state.pick) && !settle_q;
+      bit_valid_q <= ((state.position == state.pick) && !skip_q) || pick_wrap_down;
       bit_q       <= sample;
     end
   end

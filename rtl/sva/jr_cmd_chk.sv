@@ -17,6 +17,7 @@ module jr_cmd_chk
     input logic                  lock_loss_i,
     input logic                  locked_i,
     input logic                  bit_valid_i,
+    input logic                  pick_move_i,
     input logic                  frame_valid_i
 );
 
@@ -46,10 +47,19 @@ module jr_cmd_chk
   lock_loss_bad_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lock_loss_i |-> bad_frame_i);
 
-  // Bits are at least two cycles apart and frames pass only while locked
+  // Bits are two to four cycles apart, and three apart away from a move of the pick
   bit_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bit_valid_i |=> !bit_valid_i);
 
+  bit_gap_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bit_valid_i |=> ##[1:3] bit_valid_i);
+
+  bit_period_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (bit_valid_i && !$past(pick_move_i) && !pick_move_i ##1 !pick_move_i)
+      |-> (!bit_valid_i ##1 !bit_valid_i ##1 bit_valid_i));
+
+  // Frames pass only while locked
   frame_locked_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_valid_i |-> $past(locked_i));
 
@@ -70,5 +80,6 @@ bind jr_cmd jr_cmd_chk u_jr_cmd_chk (
     .lock_loss_i      (cmd_cfg_lock_loss_o),
     .locked_i         (cmd_cfg_locked_o),
     .bit_valid_i      (sampler_frame_bit_valid),
+    .pick_move_i      (u_sampler.pick_enable),
     .frame_valid_i    (frame_decode_valid)
 );
