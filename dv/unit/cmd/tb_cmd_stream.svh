@@ -118,17 +118,31 @@ endfunction
 // ---------------------------------------------------------------------------
 // Stream driver: items of bits sent back to back, three clk_480 cycles per bit
 
+// Changes that come late, so that the first sample of the new bit still reads the old value:
+// every change whose count modulo 4 is set in the pattern, and a random share of the others
 typedef struct {
-  logic [15:0] bits;
-  int unsigned length;
-  int          id;
-} stream_item_t;
+  logic [3:0]  pattern;
+  int unsigned percent;
+} late_mode_t;
+
+localparam late_mode_t LateNone = '{pattern: 4'b0000, percent: 0};
+localparam late_mode_t LateAll = '{pattern: 4'b1111, percent: 0};
 
 typedef struct {
   logic [15:0] bits;
   int unsigned length;
   int          id;
+  bit          stretch;
+  late_mode_t  late_mode;
+} stream_item_t;
+
+typedef struct {
+  logic [15:0] bits;
+  logic [15:0] late;
+  int unsigned length;
+  int          id;
   int unsigned start_edge;
+  late_mode_t  late_mode;
 } sent_item_t;
 
 logic cmd_line = 1'b0;
@@ -140,8 +154,12 @@ stream_item_t stream_items[$];
 sent_item_t sent_items[$];
 int stream_next_id = 0;
 stream_item_t stream_current;
+logic [15:0] stream_current_late;
 int unsigned stream_current_bit = 0;
 bit stream_have_item = 1'b0;
+late_mode_t stream_late_mode = LateNone;
+logic stream_line = 1'b0;
+int unsigned stream_changes = 0;
 
 // Queue one frame and return its id
 function automatic int send_frame(input logic [15:0] bits);
@@ -149,6 +167,7 @@ function automatic int send_frame(input logic [15:0] bits);
   item.bits = bits;
   item.length = FrameBits;
   item.id = stream_next_id++;
+  item.late_mode = stream_late_mode;
   stream_items.push_back(item);
   return item.id;
 endfunction
@@ -159,6 +178,16 @@ function automatic void send_bits(input logic [15:0] bits, input int unsigned le
   item.bits = bits;
   item.length = length;
   item.id = -1;
+  item.late_mode = stream_late_mode;
+  stream_items.push_back(item);
+endfunction
+
+// Hold the line one cycle longer after the bit before, which moves every later bit boundary
+function automatic void send_stretch();
+  stream_item_t item;
+  item.length = 0;
+  item.id = -1;
+  item.stretch = 1'b1;
   stream_items.push_back(item);
 endfunction
 
@@ -167,36 +196,71 @@ task automatic stream_start(input int unsigned first_edge, input int unsigned de
   stream_origin = first_edge;
   stream_delay_ps = delay_ps;
   stream_have_item = 1'b0;
+  stream_line = cmd_line;
+  stream_changes = 0;
   stream_on = 1'b1;
 endtask
+
+// Draw which changes of an item come late, from the value on the line before it
+function automatic logic [15:0] draw_late(input stream_item_t item);
+  logic [15:0] late = '0;
+  logic        line = stream_line;
+  for (int unsigned index = 0; index < item.length; index++) begin
+    logic value = item.bits[item.length-1-index];
+    if (value != line) begin
+      late[item.length-1-index] = item.late_mode.pattern[stream_changes%4];
+      if (!late[item.length-1-index] && (item.late_mode.percent != 0)) begin
+        late[item.length-1-index] = ($urandom_range(0, 99) < item.late_mode.percent);
+      end
+      stream_changes++;
+    end
+    line = value;
+  end
+  return late;
+endfunction
 
 always @(posedge clk_480) begin
   if (stream_on && (edge_now >= stream_origin)
       && (((edge_now - stream_origin) % SamplesPerBit) == 0)) begin
     logic bit_value;
-    if (!stream_have_item) begin
-      sent_item_t sent;
-      if (stream_items.size() != 0) begin
-        stream_current = stream_items.pop_front();
-      end else begin
-        stream_current.bits = stream_idle;
-        stream_current.length = FrameBits;
-        stream_current.id = -2;
+    bit   late;
+    if (!stream_have_item && (stream_items.size() != 0) && stream_items[0].stretch) begin
+      void'(stream_items.pop_front());
+      stream_origin++;
+    end else begin
+      if (!stream_have_item) begin
+        if (stream_items.size() != 0) begin
+          stream_current = stream_items.pop_front();
+        end else begin
+          stream_current.bits = stream_idle;
+          stream_current.length = FrameBits;
+          stream_current.id = -2;
+          stream_current.stretch = 1'b0;
+          stream_current.late_mode = stream_late_mode;
+        end
+        stream_current_bit = 0;
+        stream_have_item = 1'b1;
+        stream_current_late = draw_late(stream_current);
+        sent_items.push_back('{
+            bits: stream_current.bits,
+            late: stream_current_late,
+            length: stream_current.length,
+            id: stream_current.id,
+            start_edge: edge_now,
+            late_mode: stream_current.late_mode
+        });
       end
-      stream_current_bit = 0;
-      stream_have_item = 1'b1;
-      sent.bits = stream_current.bits;
-      sent.length = stream_current.length;
-      sent.id = stream_current.id;
-      sent.start_edge = edge_now;
-      sent_items.push_back(sent);
+      bit_value = stream_current.bits[stream_current.length-1-stream_current_bit];
+      late = stream_current_late[stream_current.length-1-stream_current_bit];
+      stream_line = bit_value;
+      stream_current_bit++;
+      if (stream_current_bit == stream_current.length) begin
+        stream_have_item = 1'b0;
+      end
+
+      // Delay a late change by one cycle, past the edge of the first sample
+      cmd_line <= #(stream_delay_ps * 1ps + (late ? 2 * HalfPeriod : 0)) bit_value;
     end
-    bit_value = stream_current.bits[stream_current.length-1-stream_current_bit];
-    stream_current_bit++;
-    if (stream_current_bit == stream_current.length) begin
-      stream_have_item = 1'b0;
-    end
-    cmd_line <= #(stream_delay_ps * 1ps) bit_value;
   end
 end
 

@@ -189,6 +189,7 @@ module tb_jr_cmd;
   // Design
 
   logic                  rst_n;
+  int unsigned           reset_release_edge = 0;
 
   `include "tb_cmd_front.svh"
 
@@ -219,6 +220,8 @@ module tb_jr_cmd;
       item = sent_items[model_item];
       for (int unsigned index = 0; index < item.length; index++) begin
         model.push_bit(item.bits[item.length-1-index], item.start_edge + SamplesPerBit * index);
+        track_bit(item.start_edge + SamplesPerBit * index, item.bits[item.length-1-index],
+                  item.late[item.length-1-index], boundary_owner(item.late_mode));
       end
       model_item++;
     end
@@ -266,6 +269,208 @@ module tb_jr_cmd;
     if (lock_loss) seen_lock_loss++;
   end
 
+  // ---------------------------------------------------------------------------
+  // Bit tracking: every bit of the stream must reach the framer exactly once
+  //
+  // A strobe is mapped to the bit on the line at the edge that took its sample, two edges before
+  // the strobe. The first sample of a bit sits on the boundary when changes may come late, so it
+  // counts for the bit that most boundary samples of the run read: the new bit when few changes
+  // are late, the bit before when most are, and either when the share is random.
+
+  typedef enum int {
+    OWNER_THIS,
+    OWNER_BEFORE,
+    OWNER_EITHER
+  } boundary_owner_e;
+
+  localparam int unsigned StrobeSampleEdges = 2;
+  localparam int unsigned LockCheckEdges = 2 * SamplesPerBit;
+
+  int unsigned     bit_start[$];
+  logic            bit_value[$];
+  bit              bit_late[$];
+  boundary_owner_e bit_owner[$];
+  bit              tracking = 1'b0;
+  int unsigned     track_origin = 0;
+  bit              track_open = 1'b0;
+  longint          track_low;
+  longint          track_high;
+  bit              resync_pending = 1'b0;
+  longint          resync_bit;
+  longint          bit_cursor = 0;
+  int unsigned     strobes = 0;
+  int unsigned     strobes_total = 0;
+  int unsigned     track_errors = 0;
+  int unsigned     moves_seen[3][3][2];
+  bit              report_moves = 1'b0;
+
+  function automatic boundary_owner_e boundary_owner(input late_mode_t mode);
+    int unsigned late_of_four = $countones(mode.pattern);
+    if (late_of_four == 4) return OWNER_BEFORE;
+    if (mode.percent != 0) return OWNER_EITHER;
+    if (late_of_four < 2) return OWNER_THIS;
+    if (late_of_four > 2) return OWNER_BEFORE;
+    return OWNER_EITHER;
+  endfunction
+
+  function automatic void track_reset();
+    bit_start.delete();
+    bit_value.delete();
+    bit_late.delete();
+    bit_owner.delete();
+    track_open = 1'b0;
+    resync_pending = 1'b0;
+    bit_cursor = 0;
+    strobes = 0;
+  endfunction
+
+  // Restart the check after a stretch of the line, which can give one bit a second strobe
+  function automatic void track_bit(input int unsigned start, input logic value, input bit late,
+                                    input boundary_owner_e owner);
+    if ((bit_start.size() != 0) && (start != bit_start[$] + SamplesPerBit)) begin
+      resync_pending = 1'b1;
+      resync_bit = bit_start.size();
+    end
+    bit_start.push_back(start);
+    bit_value.push_back(value);
+    bit_late.push_back(late);
+    bit_owner.push_back(owner);
+  endfunction
+
+  function automatic logic track_value(input longint index);
+    return (index < 0) ? 1'b0 : bit_value[index];
+  endfunction
+
+  function automatic void track_fail(input string message);
+    track_errors++;
+    fail(message);
+  endfunction
+
+  // Map the sample edge to a bit; bits before the stream hold 0 and keep its timing
+  function automatic void locate(input int unsigned sample_edge, output longint index,
+                                 output bit first, output bit late,
+                                 output boundary_owner_e owner);
+    if ((bit_start.size() == 0) || (sample_edge <= bit_start[0])) begin
+      longint offset = longint'(sample_edge) - 1 - longint'(track_origin);
+      index = (offset >= 0) ? offset / SamplesPerBit : -((-offset + SamplesPerBit - 1) / SamplesPerBit);
+      first = (offset - index * SamplesPerBit) == 0;
+      late = 1'b0;
+      owner = OWNER_EITHER;
+      return;
+    end
+    if (bit_cursor >= bit_start.size()) bit_cursor = bit_start.size() - 1;
+    while ((bit_cursor > 0) && (sample_edge <= bit_start[bit_cursor])) bit_cursor--;
+    while ((bit_cursor + 1 < bit_start.size()) && (sample_edge > bit_start[bit_cursor+1])) begin
+      bit_cursor++;
+    end
+    index = bit_cursor;
+    first = (sample_edge == bit_start[bit_cursor] + 1);
+    late = bit_late[bit_cursor];
+    owner = bit_owner[bit_cursor];
+  endfunction
+
+  function automatic void check_strobe(input int unsigned sample_edge, input logic value);
+    longint          index;
+    bit              first;
+    bit              late;
+    boundary_owner_e owner;
+    logic            line;
+    longint          low;
+    longint          high;
+    longint          next_low;
+    longint          next_high;
+
+    locate(sample_edge, index, first, late, owner);
+    strobes++;
+    strobes_total++;
+
+    // Check the value against the line at the sample edge
+    line = (first && late) ? track_value(index - 1) : track_value(index);
+    if (value !== line) begin
+      track_fail($sformatf("strobe of edge %0d read %b, the line held %b (bit %0d)", sample_edge,
+                           value, line, index));
+    end
+
+    // Check that the strobe takes the bit after the one before
+    low  = index;
+    high = index;
+    if (first && (owner != OWNER_THIS)) low = index - 1;
+    if (first && (owner == OWNER_BEFORE)) high = index - 1;
+    if (resync_pending && (index >= resync_bit)) begin
+      resync_pending = 1'b0;
+      track_open = 1'b0;
+    end
+    if (!track_open) begin
+      track_open = 1'b1;
+      track_low  = low;
+      track_high = high;
+      return;
+    end
+    next_low  = (track_low + 1 > low) ? track_low + 1 : low;
+    next_high = (track_high + 1 < high) ? track_high + 1 : high;
+    if (next_low > next_high) begin
+      if (low > track_high + 1) begin
+        track_fail($sformatf("bit %0d never reached the framer (strobe of edge %0d took bit %0d)",
+                             track_high + 1, sample_edge, low));
+      end else begin
+        track_fail($sformatf("bit %0d reached the framer twice (strobe of edge %0d)", high,
+                             sample_edge));
+      end
+      next_low  = low;
+      next_high = high;
+    end
+    track_low  = next_low;
+    track_high = next_high;
+  endfunction
+
+  always @(negedge clk_480) begin
+    if (tracking && u_cmd.sampler_frame_bit_valid) begin
+      check_strobe(edge_now - StrobeSampleEdges, u_cmd.sampler_frame_bit);
+    end
+  end
+
+  // Count the moves of the pick, by old and new pick and by whether the gap between them had
+  // transitions in the window
+  always @(negedge clk_480) begin
+    int unsigned old_pick;
+    int unsigned new_pick;
+    int unsigned gap;
+    bit          crossed;
+    if (rst_n && u_cmd.u_sampler.pick_enable) begin
+      old_pick = u_cmd.u_sampler.state.pick;
+      new_pick = u_cmd.u_sampler.best;
+      gap = (new_pick == (old_pick + 1) % SamplesPerBit) ? new_pick : old_pick;
+      crossed = (u_cmd.u_sampler.state.count[gap] != 0);
+      moves_seen[old_pick][new_pick][crossed]++;
+      if (report_moves) begin
+        $display("[tb_jr_cmd] edge %0d BC %0d: pick %0d to %0d, changes before gaps 0 to 2: %0d %0d %0d",
+                 edge_now, bc_now(), old_pick, new_pick, u_cmd.u_sampler.state.count[0],
+                 u_cmd.u_sampler.state.count[1], u_cmd.u_sampler.state.count[2]);
+      end
+    end
+  end
+
+  // Lock must be in place when the framer takes the first bit of the frame after the last sync
+  task automatic check_lock_at(input int frame_id, input string step);
+    fork
+      begin
+        int unsigned due;
+        bit found = 1'b0;
+        while (!found) begin
+          @(negedge clk_480);
+          foreach (sent_items[index]) begin
+            if (sent_items[index].id == frame_id) begin
+              found = 1'b1;
+              due = sent_items[index].start_edge + LockCheckEdges;
+            end
+          end
+        end
+        while (edge_now < due) @(negedge clk_480);
+        if (!locked) track_fail($sformatf("%s: no lock after eight sync frames", step));
+      end
+    join_none
+  endtask
+
   // Compare events in order, with the BC each frame is decoded in
   task automatic compare_events();
     while ((seen.size() != 0) && (model.events.size() != 0)) begin
@@ -312,20 +517,28 @@ module tb_jr_cmd;
     if (locked != model.locked) begin
       fail($sformatf("%s: locked %0b, expected %0b", step, locked, model.locked));
     end
-    $display("[tb_jr_cmd] %s: %0d events checked, %0d bad frames, %0d lock losses, %0d errors",
-             step, checks, model.bad_frames, model.lock_losses, errors);
+    $display("[tb_jr_cmd] %s: %0d events checked, %0d bad frames, %0d lock losses, %0d bits tracked, %0d errors",
+             step, checks, model.bad_frames, model.lock_losses, strobes, errors);
   endtask
 
   // ---------------------------------------------------------------------------
   // Stimulus
 
-  task automatic reset_and_start(input int unsigned phase, input int unsigned delay_ps);
+  // A gap of 0 to 2 delays the start by up to two edges, so that changes fall before that gap
+  task automatic reset_and_start(input int unsigned phase, input int unsigned delay_ps,
+                                 input int gap = -1);
+    int unsigned origin;
     stream_on = 1'b0;
+    tracking = 1'b0;
     stream_items.delete();
     cmd_line = 1'b0;
     rst_n = 1'b0;
     wait_bcs(2);
+
+    // Clear the line again, as a late change of the last stream may have landed after it
+    cmd_line = 1'b0;
     rst_n = 1'b1;
+    reset_release_edge = edge_now;
     wait_bcs(6);
     model.reset();
     seen.delete();
@@ -333,9 +546,22 @@ module tb_jr_cmd;
     seen_lock_loss = 0;
     sent_items.delete();
     model_item = 0;
+    track_reset();
+    stream_late_mode = LateNone;
     stream_idle = frame_noop();
-    stream_start((bc_now() + 2) * EdgesPerBc + phase, delay_ps);
+    origin = (bc_now() + 2) * EdgesPerBc + phase;
+    if (gap >= 0) begin
+      while ((origin + 2 - reset_release_edge) % SamplesPerBit != gap) origin++;
+    end
+    stream_start(origin, delay_ps);
+    track_origin = stream_origin;
+    tracking = 1'b1;
   endtask
+
+  // Gap of the sampler before which changes that are not late fall
+  function automatic int unsigned boundary_gap();
+    return (track_origin + 2 - reset_release_edge) % SamplesPerBit;
+  endfunction
 
   task automatic send_syncs(input int unsigned count);
     repeat (count) void'(send_frame(frame_sync()));
@@ -541,6 +767,144 @@ module tb_jr_cmd;
     settle("random frames");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Pick moves at a phase where bit boundaries meet clk_480 edges
+
+  localparam int unsigned WindowEdges = 16 * SamplesPerBit;
+  localparam logic [7:0] LatencyAddress = 8'h01;
+  localparam late_mode_t LateFew = '{pattern: 4'b1000, percent: 0};
+  localparam late_mode_t LateMost = '{pattern: 4'b0111, percent: 0};
+  localparam late_mode_t LateHalf = '{pattern: 4'b0000, percent: 50};
+
+  // Every bit changes, so that each window holds a clear share of late changes
+  task automatic send_toggles(input int unsigned frames);
+    repeat (frames) send_bits(16'hAAAA, FrameBits);
+  endtask
+
+  task automatic send_quiet(input int unsigned bits);
+    while (bits != 0) begin
+      int unsigned length = (bits > FrameBits) ? FrameBits : bits;
+      send_bits(16'h0000, length);
+      bits -= length;
+    end
+  endtask
+
+  // Quiet bits so that the next item starts where a sampler window starts. The stream must be
+  // idle on quiet frames, so that the next item starts at the next bit edge.
+  task automatic send_quiet_to_window(input int unsigned edges_queued);
+    int unsigned next_edge = edge_now + 1;
+    int unsigned offset;
+    while (((next_edge - stream_origin) % SamplesPerBit) != 0) next_edge++;
+    next_edge += edges_queued;
+    offset = (next_edge + 2 - reset_release_edge) % WindowEdges;
+    send_quiet(FrameBits + ((WindowEdges - offset) % WindowEdges + SamplesPerBit - 1) / SamplesPerBit);
+  endtask
+
+  // Move the bit boundaries one cycle later while the line is quiet, so that the pick now sits on
+  // the boundary, then send changes from the start of a window. The changes end in the middle of a
+  // window, because a late last change at a window end would be counted alone in the next one.
+  task automatic stretch_onto_boundary(input late_mode_t mode);
+    stream_drain();
+    send_quiet(FrameBits);
+    send_stretch();
+    stream_late_mode = mode;
+    send_quiet_to_window(FrameBits * SamplesPerBit + 1);
+    send_toggles(3);
+    send_bits(16'h00AA, FrameBits / 2);
+  endtask
+
+  // Preamble, eight sync frames, then a BCR, a LATENCY write and two register reads
+  task automatic send_power_up(input string step);
+    int command_id;
+    send_bits(16'h0005, 4);
+    send_syncs(8);
+    command_id = send_frame(frame_bcr());
+    check_lock_at(command_id, step);
+    send_write(LatencyAddress, 16'd160);
+    send_rdreg(LatencyAddress);
+    send_rdreg(8'h00);
+  endtask
+
+  function automatic void clear_moves();
+    foreach (moves_seen[old_pick, new_pick, crossed]) moves_seen[old_pick][new_pick][crossed] = 0;
+  endfunction
+
+  function automatic void report_move_counts(input string step);
+    for (int unsigned old_pick = 0; old_pick < SamplesPerBit; old_pick++) begin
+      for (int unsigned new_pick = 0; new_pick < SamplesPerBit; new_pick++) begin
+        if (new_pick == old_pick) continue;
+        $display("[tb_jr_cmd] %s, pick %0d to %0d: %0d moves with a clean gap, %0d over changes",
+                 step, old_pick, new_pick, moves_seen[old_pick][new_pick][0],
+                 moves_seen[old_pick][new_pick][1]);
+      end
+    end
+  endfunction
+
+  task automatic test_pick_moves();
+    clear_moves();
+    report_moves = 1'b1;
+    for (int gap = 0; gap < SamplesPerBit; gap++) begin
+      string step = $sformatf("pick moves with changes before gap %0d", gap);
+      reset_and_start(4, 700, gap);
+      stream_idle = 16'h0000;
+
+      // Clean moves between the picks for exact and for late first samples
+      stream_late_mode = LateNone;
+      send_toggles(3);
+      stream_late_mode = LateAll;
+      send_toggles(3);
+      stream_late_mode = LateNone;
+      send_toggles(3);
+
+      // Moves off the boundary with changes in the gap, a step up and then a step down
+      stretch_onto_boundary(LateFew);
+      stretch_onto_boundary(LateMost);
+      stream_late_mode = LateNone;
+      send_toggles(3);
+
+      stream_drain();
+      stream_idle = frame_noop();
+      stream_late_mode = LateHalf;
+      send_power_up(step);
+      settle(step);
+    end
+
+    report_moves = 1'b0;
+
+    // Every move must have been made, with and without changes in the gap it steps over
+    report_move_counts("pick moves");
+    for (int unsigned old_pick = 0; old_pick < SamplesPerBit; old_pick++) begin
+      for (int unsigned new_pick = 0; new_pick < SamplesPerBit; new_pick++) begin
+        if (new_pick == old_pick) continue;
+        for (int crossed = 0; crossed < 2; crossed++) begin
+          if (moves_seen[old_pick][new_pick][crossed] == 0) begin
+            fail($sformatf("no move of the pick from %0d to %0d %s", old_pick, new_pick,
+                           crossed ? "over changes" : "with a clean gap"));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Random phase, delay and share of late changes, from reset to the first commands
+  task automatic test_late_sweep();
+    clear_moves();
+    for (int unsigned run = 0; run < 96; run++) begin
+      int unsigned phase = $urandom_range(0, EdgesPerBc - 1);
+      int unsigned delay = 100 * $urandom_range(2, 17);
+      late_mode_t mode = LateHalf;
+      string step;
+      if (run % 4 == 3) mode.percent = $urandom_range(1, 100);
+      reset_and_start(phase, delay);
+      step = $sformatf("late sweep run %0d, start phase %0d, delay %0d ps, boundary gap %0d, %0d%% late",
+                       run, phase, delay, boundary_gap(), mode.percent);
+      stream_late_mode = mode;
+      send_power_up(step);
+      settle(step);
+    end
+    report_move_counts("late sweep");
+  endtask
+
   // Stop a hung run
   initial begin
     wait_bcs(WatchdogBcs);
@@ -561,11 +925,14 @@ module tb_jr_cmd;
     test_lock_rule();
     test_lock_offsets();
     test_random();
+    test_pick_moves();
+    test_late_sweep();
     $display("[tb_jr_cmd] frames in phase up to start phase %0d decode in BC f + 4; the first late phase is %0d",
              latest_on_time, earliest_late);
     if (latest_on_time < InPhaseLast) begin
       fail("a frame in phase was decoded late");
     end
+    $display("[tb_jr_cmd] %0d strobes tracked, %0d bit errors", strobes_total, track_errors);
     if (errors == 0) begin
       $display("tb_jr_cmd: PASS, %0d events checked", checks);
     end else begin
