@@ -54,10 +54,15 @@ module jr_cmd_chk
   bit_gap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bit_valid_i |=> ##[1:3] bit_valid_i);
 
+  sequence bit_away_from_move_s;
+    bit_valid_i && !$past(
+        pick_move_i
+    ) && !pick_move_i ##1 !pick_move_i;
+  endsequence
+
   bit_period_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (bit_valid_i && !$past(pick_move_i) && !pick_move_i ##1 !pick_move_i)
-      |-> (!bit_valid_i ##1 !bit_valid_i ##1 bit_valid_i));
+      bit_away_from_move_s |-> !bit_valid_i ##1 !bit_valid_i ##1 bit_valid_i);
 
   // Frames pass only while locked
   frame_locked_a :
