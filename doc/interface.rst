@@ -629,6 +629,8 @@ A frame starts at command BC *f* when its first bit changes in phase *s* of BC *
 Its position *i* is command BC *f* + *i*.
 The decoder releases every command of an in-phase frame in phase 10 of BC *f* + 4, and the command takes effect in that cycle.
 A frame whose first bit changes in phase 5 to 11 is released one BC later, so its triggers name BCs one later.
+When the bit boundaries of the stream meet clk_480 edge 12 *f* + 5, so that this edge can read either value of a changed bit, the frame counts as changing in phase 4 or in phase 5 by the sample that the decoder picked (`Phase pick and lock`_).
+The pick does not move while the decoder is locked, so the choice holds for every frame until the lock is lost.
 Tests of trigger timing send frames in phase.
 A sync frame that is not in phase is still recognized.
 
