@@ -160,7 +160,7 @@ So the two steps of a PIXCFG_DATA write released in BC *b* mask windows *b* - 2 
 Leading edge and ToT
 ~~~~~~~~~~~~~~~~~~~~
 
-A pixel is *measuring* from the window of its leading edge up to and including the first later window that ends with a low sample.
+A pixel is *measuring* from the window of its leading edge up to and including the first window, from the one of its leading edge on, that ends with a low sample.
 A rising step in window *w* is a leading edge, and so a hit of BC *w*, only when the pixel is not measuring at the end of window *w* - 1.
 A rising step that falls inside a pulse that is still being measured is ignored, and it is not a loss.
 
@@ -562,6 +562,7 @@ Phase pick and lock
 
 The decoder samples ``cmd_i`` on every clk_480 edge, three samples per bit.
 It tracks where transitions fall among the three sample positions and uses the sample farthest from them, so it works at any fixed phase between the command stream and clk_480.
+A move of the sample pick neither drops nor repeats a bit, whichever side of a bit boundary the new pick lies on, so every bit of the stream reaches the framer exactly once.
 
 While unlocked, the decoder looks for the sync frame at every bit position.
 It locks after four sync frames in a row at the same 16-bit alignment, the second to fourth each exactly 16 bits after the one before.
@@ -615,7 +616,7 @@ A command takes effect when its last frame has been received.
 Padding bits (shown as 0) are ignored.
 The frames of a multi-frame command may be separated by any number of trigger frames, which are decoded as usual.
 Any other frame that is not a continuation frame (a data symbol first) ends the open command, which is then dropped and counted as one bad frame, and the new frame is decoded.
-A bad frame also drops the open command.
+A bad frame also drops the open command, and the two count as one bad frame.
 
 Trigger command
 ~~~~~~~~~~~~~~~
@@ -624,10 +625,12 @@ A trigger frame T\ *p*, D\ *b* has the 4-bit pattern *p* = p[3:0] and the tag ba
 Frame position *i* (0 to 3) is the *i*-th BC of the frame's four BCs, and p[3 - *i*] set triggers that BC with tag {*b*, *i*}.
 So T8 (pattern 1000) triggers position 0 and T15 triggers all four.
 
-A frame starts at command BC *f* when its first bit starts at clk_480 edge 12 *f* + *s* with *s* from 0 to 4 (*in phase*).
+A frame starts at command BC *f* when its first bit changes in phase *s* of BC *f*, so that edge 12 *f* + *s* + 1 first samples it, with *s* from 0 to 4 (*in phase*).
 Its position *i* is command BC *f* + *i*.
 The decoder releases every command of an in-phase frame in phase 10 of BC *f* + 4, and the command takes effect in that cycle.
-A frame that starts at phase 5 to 11 is released one BC later, so its triggers name BCs one later.
+A frame whose first bit changes in phase 5 to 11 is released one BC later, so its triggers name BCs one later.
+When the bit boundaries of the stream meet clk_480 edge 12 *f* + 5, so that this edge can read either value of a changed bit, the frame counts as changing in phase 4 or in phase 5 by the sample that the decoder picked (`Phase pick and lock`_).
+The pick does not move while the decoder is locked, so the choice holds for every frame until the lock is lost.
 Tests of trigger timing send frames in phase.
 A sync frame that is not in phase is still recognized.
 
@@ -652,8 +655,12 @@ A tag that stays pending for TAG_TIMEOUT BCs after its trigger reached the matri
 Its hits are drained from the columns and counted TAG_TIMEOUT, no event is sent, and the tag is counted in TAG_TIMEOUTS.
 A later read of that tag is a non-owner read.
 TAG_TIMEOUT = 0 disables the timeout.
-The timeout of a tag fires in BC *c* + *K* + TAG_TIMEOUT, before any command released in that BC, and uses the register value of that BC.
-Timeouts of the same BC are queued in ascending tag order.
+A pending tag times out once its age, the number of BCs since BC *c* + *K*, is at or above TAG_TIMEOUT as it stands in that BC.
+In each BC at most one tag of each group of eight (tags 8 *g* to 8 *g* + 7) times out, the lowest of those that are due, and the others wait for a later BC.
+While TAG_TIMEOUT is unchanged no two tags become due in one BC, so every timeout fires in BC *c* + *K* + TAG_TIMEOUT.
+A write that lowers TAG_TIMEOUT, or sets it from 0, can leave several tags due at once.
+For example, when a write released in BC *b* leaves the twelve pending tags 24 to 35 due, they time out as 24 and 32 in BC *b* + 1, 25 and 33 in BC *b* + 2, and so on up to 31 in BC *b* + 8.
+Timeouts act before any command released in the same BC, and the discard reads of one BC are queued in ascending tag order.
 
 A tag is freed in the clk_480 cycle in which the event end of its owner event enters the block queue of the output unit, or in which the marker that ends its discard read leaves the encoder, so a trigger or frame start decided in a later cycle finds it free.
 Triggers are checked against the tag table when their frame is released, in phase 10, so a trigger released in a later cycle finds the tag free.
@@ -661,13 +668,14 @@ Triggers are checked against the tag table when their frame is released, in phas
 Reads go out in queue order.
 An owner read at the head of the queue is put on the column broadcast no earlier than the read hold margin allows (`Trigger timing`_), and no earlier than two BCs after the BC in which it was released.
 It waits while the periphery sees the matrix in reset (`Resets`_), goes at most one per BC, and only while every column has fewer than four read tags outstanding (`Core column readout`_) and the event builder has room for it.
-The event builder holds up to eight reads, owner or not, that it has not yet started, and it has room while it holds fewer than eight after the reads handed to it in the same cycle.
+The event builder accepts reads, owner or not, into eight places, where each waits until the builder takes it and starts its event (`Busy and truncation`_).
+The builder has room while it holds fewer than eight after the reads accepted in the same cycle.
 These conditions are sampled in phase 10, and the read is offered to the event builder in phase 11.
-It goes on the broadcast word loaded in phase 11 of the BC in which the event builder takes it, so a read taken at once goes on the broadcast of the next BC.
-A read that the builder takes later waits for it, and the next owner read is not started before phase 10 of the BC after the one in which the builder took the read before, so no read is lost and every broadcast word carries at most one.
-An owner read carries MATRIX_RESET in its event start when the periphery saw the matrix in reset, while the read's tag was pending or reading, in any cycle before the cycle in which the builder takes the read.
-An owner read is kept off the broadcast when the periphery sees the matrix in reset in the cycle in which the builder takes it or in a later cycle up to the phase 11 that loads its word, and its event is closed with MATRIX_RESET and no data (`Resets`_).
-The event builder of the chip takes every owner read in the cycle in which it is offered.
+It goes on the broadcast word loaded in phase 11 of the BC in which the event builder accepts it, so a read accepted at once goes on the broadcast of the next BC.
+A read that the builder accepts later waits for it, and the next owner read is not started before phase 10 of the BC after the one in which the builder accepted the read before, so no read is lost and every broadcast word carries at most one.
+An owner read carries MATRIX_RESET in its event start when the periphery saw the matrix in reset, while the read's tag was pending or reading, in any cycle before the cycle in which the builder accepts the read.
+An owner read is kept off the broadcast when the periphery sees the matrix in reset in the cycle in which the builder accepts it or in a later cycle up to the phase 11 that loads its word, and its event is closed with MATRIX_RESET and no data (`Resets`_).
+The event builder of the chip accepts every owner read in the cycle in which it is offered.
 At the ports of the chip the flags therefore follow `Resets`_, and of the two rules above only the second applies, to a read offered in the cycle in which the periphery first sees the matrix in reset.
 A non-owner read at the head goes to the event builder without the read hold, as soon as the event builder has room for it.
 A non-owner read is counted in READ_UNKNOWN, and one dropped for lack of places in READ_DROPPED as well.
@@ -800,6 +808,7 @@ Unused payload bits are 0.
 TOT_PRESENT is the inverse of ENC_CTRL.tot_suppress, and TOA_PRESENT is TOT_CTRL.toa, both sampled with BUSY.
 CLUSTERED is ENC_CTRL.cluster, sampled with BUSY, and 0 in the event of a frame (`Cluster compression`_).
 STREAM is set in the event of a frame (`Streaming mode`_), whose BCID field holds the BCID of the frame's first window and whose frame length code is the latched FRAME_LENGTH.code of the frame (frame length 8 x 2^code); both are 0 in every other event.
+The BCID of a non-owner event is 0.
 The number of hits counts the hits in the sent data, saturating at 65,535.
 
 Hit data
@@ -864,7 +873,10 @@ In each slot the output unit sends, in order of priority:
 5. an idle block.
 
 A stripe is the *N* slots from a slot *k* with *k* mod *N* = 0.
-The first stripe after a periphery reset or a change of LANES is an alignment stripe, and so is the first stripe of every further group of ALIGN_PERIOD stripes (a value below 2 acts as 2, so data always has slots).
+The first stripe after a periphery reset or a change of LANES is an alignment stripe.
+A change of LANES is a write that changes its value, from 2 to 3 included, and a write of the value that LANES holds changes nothing.
+A later stripe is an alignment stripe when the last alignment stripe lies *A* stripes or more before it, where *A* is ALIGN_PERIOD in the cycle in which lane 0 of the stripe before it is decided (a value below 2 acts as 2, so data always has slots).
+While ALIGN_PERIOD is unchanged this is the first stripe of every group of *A* stripes.
 After a reset or a change of LANES the slot count *k* restarts at 0.
 
 A slot is reserved for service data when *R* - 1 slots or more have been decided since the last reserved slot, or since the slot count restarted, where *R* is SERVICE_RATIO in the cycle the slot is decided (a value below 2 acts as 2).
@@ -898,13 +910,15 @@ Registers
 ---------
 
 Registers are 16 bits wide at 8-bit addresses.
-A write to a read-only or unused address is ignored, and a read of an unused address returns 0.
+A write to a read-only or unused address is ignored.
+A read of an unused address returns 0, and a read of a write-only register returns 0.
 Fields not listed read as 0.
 The register header ``sw/jr_regs.h`` and the table below are generated from ``sw/regs.csv``.
 
 .. include:: registers.rst
 
 Commands act in stream order, so a register read that follows a write of the same address returns the written value, and a counter read returns the count at the BC in which the read command takes effect.
+STATUS.busy is the value of ``busy_o`` in the cycle after the read is released, phase 11 of the BC of its release.
 The global registers are triplicated with voting and self-correction, so a single upset in one copy is corrected within one clk_480 cycle and never seen at the outputs.
 
 Command and trigger state
@@ -1064,7 +1078,9 @@ Monitoring
 
 Every core column has six 32-bit wrapping counters: 0 hits written, 1 STAGING_FULL, 2 BUFFER_FULL, 3 TAG_REFUSED, 4 TAG_TIMEOUT and 5 TRUNCATED.
 They are read through MON_SEL and MON_DATA, sent as monitor words, and cleared by MON_CLEAR and by a periphery reset.
-The reports of hits written, STAGING_FULL, BUFFER_FULL and TAG_REFUSED reach the periphery through the column like the occupancy samples below, and a matrix reset clears every such report that the periphery has not captured at an edge before the clk_480 edge *a* that first samples the fall of ``rst_bx_ni`` (`Resets`_).
+The reports of hits written, STAGING_FULL, BUFFER_FULL and TAG_REFUSED reach the periphery through adders in the column, which are padded to the depth of the full chip in every build size.
+A report that a region makes in its BC *t* is therefore captured at the end of phase 0 of BC *t* + 8 and counted in that BC.
+A matrix reset clears every such report that the periphery has not captured at an edge before the clk_480 edge *a* that first samples the fall of ``rst_bx_ni`` (`Resets`_).
 A periphery reset clears them likewise: no report of a hit written before the matrix sees the periphery leave reset is counted.
 These counts are lost with the reset, and the events of the windows involved carry MATRIX_RESET (`Resets`_).
 
@@ -1086,6 +1102,10 @@ A periphery reset holds every hit-OR line low, from the clk_480 cycle that start
 A leading edge seen before the reset whose BC *w* + 6 falls in that time therefore gives no pulse.
 From BC *e* + 16 the lines follow the rule above again, starting with window *e* + 10, the first that the matrix records after the reset.
 The hit-OR enable bits survive a periphery reset with the rest of the pixel configuration, and HITOR_MASK returns to its reset value, which enables all four lines.
+
+A matrix reset holds every hit-OR line low from the first BC that starts at clk_480 edge *a* + 11 or later, where *a* is the edge that first samples the fall of ``rst_bx_ni`` (`Resets`_).
+The pulses of the BCs before it are sent in full, and the pulses still in flight for later BCs are lost.
+The lines follow the rule above again from the first window that the matrix records after the reset, but the reset clears the hit-OR enable bits, so they stay low until the configuration is loaded again (`Pixel configuration`_).
 
 Loss counting
 -------------
@@ -1130,12 +1150,12 @@ Matrix reset (``rst_bx_ni``)
    In a clustered event the event end sends the runs still open as its item, so every hit of the records taken is sent or counted (`Runs`_).
    Every tag that is pending in cycle *a* + 1, every tag whose owner read is still in the read queue then, and every trigger whose window names a BC before BC *m* + 2 gives an event with the MATRIX_RESET flag in its event start and event end.
    No read is issued while the periphery sees the matrix in reset.
-   The matrix takes reads and triggers again from BC *m* + 1 and records hits from window *m* + 1.
-   A pulse that is still high makes a leading edge in window *m* + 1 only at WINDOW_PHASE 0 and 1, where the sample before the window reads low (below).
-   At a larger phase its rising step falls in window *m*, so it makes no hit, which is part of the reset exemption.
+   The matrix takes reads and triggers again from BC *m* + 1.
    The discriminators are sampled again from edge 12 (*m* + 1) + 1, so every sample up to and including edge 12 (*m* + 1) reads low.
-   The reset also clears the windows that the regions have sampled but not yet handled, so the samples read low from edge 12 (*m* - 2) - 1, or from edge *a* if that is earlier, and no hit is recorded from a window before *m* + 1.
-   At WINDOW_PHASE 0 this is the first sample of window *m* + 1, and a pulse that is high in that sample alone makes no hit.
+   The reset also clears the windows that the regions have sampled but not yet handled, so the samples read low from edge 12 (*m* - 2) - 1, or from edge *a* if that is earlier.
+   The matrix records hits from the first window that holds sample 12 (*m* + 1) + 1, which is window *m* at WINDOW_PHASE 2 to 11 and window *m* + 1 at WINDOW_PHASE 0 and 1.
+   A pulse that is still high makes a leading edge in that window, because the sample before it reads low.
+   At WINDOW_PHASE 0 sample 12 (*m* + 1) is the first sample of window *m* + 1, and a pulse that is high in that sample alone makes no hit.
    Such a hit is lost to the reset, and the event of that window carries MATRIX_RESET as stated above.
 
 Periphery reset (``rst_480_ni``)
@@ -1144,9 +1164,11 @@ Periphery reset (``rst_480_ni``)
    No events are sent for the tags that were in flight, and the open runs of a clustered event are cleared with the encoder.
    An event has left the chip only when the last byte of its event end block was on ``lane_data_o`` in a cycle before the clk_480 edge that first samples the fall, and the same holds for a service block.
    The matrix sees the periphery in reset from BC *f* + 1, where clk_bx edge *f* is the first to sample the fall, so from within two BCs of the fall.
-   Until then it runs as usual, except that the copy of LATENCY, TOT_CTRL and WINDOW_PHASE from which it takes its configuration (`Writes during traffic`_) is cleared with the registers, so the regions use the reset values of these registers from the BC in which ``rst_480_ni`` falls (BC *f* - 1).
+   Until then it runs as usual, and the copy of LATENCY, TOT_CTRL and WINDOW_PHASE from which it takes its configuration (`Writes during traffic`_) keeps its values.
+   The copy changes only with a clk_bx edge and holds the reset values of these registers from BC *f* + 1.
    Let clk_480 edge 12 *e* + *j* (*j* from 0 to 11) be the first to sample the rise, so BC *e* is the BC in which ``rst_480_ni`` rises, or the next one when it rises in phase 11.
    The periphery leaves reset at edge 12 *e* + *j* + 1 and finds the phase in BC *e* + 3 (`Clocks and resets`_).
+   From then on the copy is loaded again in the last clk_480 cycle of every BC, so every later write is in force in the matrix from the BC after its release.
    The matrix sees the periphery in reset until BC *e* + 12 and running from BC *e* + 13, for every *j*, because the first broadcast word with a running timestamp must first pass the column delay line.
    It records hits from window *e* + 10, in which a pulse that is still high makes a leading edge.
    A trigger whose window names a BC before BC *e* + 11 gives an event with the MATRIX_RESET flag in its event start and event end, and no read is sent to the columns before BC *e* + 13.
@@ -1443,7 +1465,7 @@ Meeting requests
    * - frame start and trigger command of one tag
      - A trigger command released in phase 10 takes its tag first, and the frame passes over it.
    * - owner read waiting for the event builder, and matrix reset
-     - The read carries MATRIX_RESET in its event start when the reset was seen before the builder took it, and stays off the broadcast when the reset is seen from that cycle up to the loading of its word (`Tags`_).
+     - The read carries MATRIX_RESET in its event start when the reset was seen before the builder accepted it, and stays off the broadcast when the reset is seen from that cycle up to the loading of its word (`Tags`_).
    * - frame read and read command in one BC
      - The read command, released in phase 10, is queued first, the frame read in phase 11.
    * - BCR during a stream
@@ -1480,7 +1502,7 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - command release
      - Phase 10 of BC *f* + 4 for a frame in phase (`Trigger command`_).
    * - owner read to the columns
-     - In the broadcast of BC *d* + 2 or later for a read released in BC *d*, and of BC *c* + *K* + 2 or later for its trigger at command BC *c*. The conditions are checked in phase 10, and the read is offered to the event builder in phase 11 of the same BC. A read that the builder takes in BC *n* goes on the broadcast of BC *n* + 1, and the conditions of the next owner read are checked in phase 10 of BC *n* + 1 or later (`Tags`_).
+     - In the broadcast of BC *d* + 2 or later for a read released in BC *d*, and of BC *c* + *K* + 2 or later for its trigger at command BC *c*. The conditions are checked in phase 10, and the read is offered to the event builder in phase 11 of the same BC. A read that the builder accepts in BC *n* goes on the broadcast of BC *n* + 1, and the conditions of the next owner read are checked in phase 10 of BC *n* + 1 or later (`Tags`_).
    * - non-owner read to the builder
      - A non-owner read released in cycle *d* leaves the read queue in cycle *d* + 3 or later, and no earlier than three cycles after the read before it left. It leaves only while the event builder has room, and the builder can take it from two cycles after it left. An owner read behind it can leave no earlier than five cycles after it, so it misses the phase 10 of a BC in which the non-owner read left after phase 5.
    * - beat into the FIFO
@@ -1508,11 +1530,11 @@ Cycles are clk_480 cycles; phase *j* of a BC is defined in `Clocks and resets`_.
    * - busy
      - Busy in cycle *t* + 1 follows the queue level in cycle *t*, high watermark first. The level in cycle *t* counts the blocks that entered the 128-block queue before cycle *t* and had not left it before cycle *t*, and never the blocks of the encoder's output buffer.
    * - slots
-     - Each stripe is decided one lane per cycle, lane 0 first; a block leaves the queue in the cycle its slot is decided and reaches its lane four cycles later. At most two stripes are decided ahead of the gearboxes, which start in the cycle after every lane holds the first stripe. A gearbox registers its output, so the byte that it makes in cycle *x*, the first one in the cycle it starts, is on ``lane_data_o`` in cycle *x* + 1.
+     - Every stripe is decided in four consecutive cycles, one lane per cycle from lane 0 to lane 3, also when fewer lanes are active. A block leaves the queue in the cycle its slot is decided and reaches its lane four cycles later. When clk_480 edge 12 *e* + *j* first samples the rise of ``rst_480_ni`` (`Resets`_), the first stripe after the reset is decided from cycle 12 *e* + *j* + 2 and the second from cycle 12 *e* + *j* + 6. The gearboxes start in cycle *G* = 12 *e* + *j* + 10, the cycle after every lane holds the first stripe, and begin stripe *s*, counted from 0 after the reset, in cycle *G* + floor(66 *s* / 8). Stripe *s* >= 2 is decided from cycle *G* + floor(66 (*s* - 2) / 8) + 1, the cycle after the gearboxes begin stripe *s* - 2, so at most two stripes are decided ahead of them. A change of LANES leaves these cycles as they are, and the first stripe on the new lanes is the first whose lane 0 is decided after the cycle in which the write is released. A gearbox registers its output, so the byte that it makes in cycle *x*, the first one in the cycle it starts, is on ``lane_data_o`` in cycle *x* + 1.
    * - register read word
      - A register read released in cycle *d* is pending from cycle *d* + 3, so a slot decided in that cycle or later can take its service word. With the release in phase 10, that is phase 1 of the next BC.
    * - counters
-     - Column reports count in the BC in which they are captured (phase 0). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record, or the item of a clustered event (the event end for its own item), is held in the packer's input register, with all the hits of that record or item; an empty item makes no report. The report counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports. EVENTS_SENT counts an event in the cycle in which its event end block enters the block queue, as the tag is freed, so a register read released in a later cycle includes it. A discard read sends no end block and is not counted.
+     - Column reports count in the BC in which they are captured, in phase 0 (`Monitoring`_). A TAG_TIMEOUT or TRUNCATED report is made in the first cycle in which its record, or the item of a clustered event (the event end for its own item), is held in the packer's input register, with all the hits of that record or item; an empty item makes no report. The report counts in the next update of its column at least two cycles later (column *j* is updated in phase 1 + (*j* mod 8)). MON_CLEAR takes effect at the next BC start and keeps that BC's reports. EVENTS_SENT counts an event in the cycle in which its event end block enters the block queue, as the tag is freed, so a register read released in a later cycle includes it. A discard read sends no end block and is not counted.
    * - MON_DATA
      - The selected counter is sampled in phase 11 of every BC.
    * - streaming mode
@@ -1526,7 +1548,6 @@ Pixel configuration
 Each pixel holds 8 configuration bits: [0] mask, [1] injection enable, [2] hit-OR enable, [7:3] trim.
 Every core column has eight shift chains, one per pixel column.
 Chain *k* of core column *j* runs through pixel column 8 *j* + *k* from pixel row 0 to the top, through bits 0 to 7 of each pixel, and its tail returns to the column foot.
-After the reset every bit is 0.
 
 A write to PIXCFG_DATA queues two shift steps of the selected core column (every column when PIXCFG_COL.all is set); the steps run one per BC.
 In each step every chain shifts one place toward its tail, and its head takes bit *k* of the step's data byte, or its own tail bit when PIXCFG_CTRL.recirculate is set.
@@ -1536,6 +1557,13 @@ To read it back without changing it, set recirculate and read PIXCFG_RDATA after
 The column, PIXCFG_COL.all and PIXCFG_CTRL.recirculate are taken when PIXCFG_DATA is written, and the two steps run in the next two BCs.
 PIXCFG_STATUS.busy is set until they have run; a register write takes three frames, so a second PIXCFG_DATA write always finds the steps done.
 The pixels of a column are masked in every window that the regions handle in a BC in which its chains shift (`Sampling window`_).
+
+A matrix reset clears every bit to 0, and a periphery reset keeps them.
+After a matrix reset you must therefore load the configuration again.
+A shift step that runs in BC *t*, with its drivers loaded at clk_bx edge *t*, completes at clk_bx edge *t* + 1 even when ``rst_480_ni`` falls during BC *t*, in any phase, and no step runs after the BC in which the reset falls.
+The drivers of a step are loaded at the end of phase 11 and change only with a clk_bx edge, and a periphery reset clears them at clk_bx edge *f* + 1, where clk_bx edge *f* is the first to sample the fall (`Resets`_).
+The chains therefore move by whole steps, and the configuration that a periphery reset keeps is the one that the last complete step left.
+A PIXCFG_DATA write whose second step had not run when the reset fell is left half done, with one byte shifted in, so you must write that word and every word after it again.
 
 Calibration
 -----------
