@@ -8,7 +8,7 @@ module tb_jr_cmd_phase;
   localparam int unsigned FrameBits = 16;
   localparam longint FrameBcs = 4;
   localparam longint ReleasePhase = 10;
-  localparam longint LastInPhaseStart = 4;
+  localparam longint LastInPhaseChange = 4;
   localparam int unsigned SyncFramesSent = 8;
   localparam int unsigned SyncFramesToLock = 4;
   localparam int unsigned BadFramesToLoseLock = 4;
@@ -45,12 +45,17 @@ module tb_jr_cmd_phase;
   } event_kind_e;
 
   // The field when holds the first bit of the command's last frame while the stream is
-  // built, and the clk_480 cycle in which the command is due once the stream is sent
+  // built. Once the stream is sent, when and when_old are the release cycles for a decoder
+  // pick that reads a changed bit at its boundary edge as the new and as the old value.
   typedef struct packed {
     event_kind_e kind;
     logic [7:0]  field;
     logic [15:0] data;
     longint      when;
+    longint      when_old;
+    bit          new_allowed;
+    bit          old_allowed;
+    int unsigned lock;
   } cmd_event_t;
 
   typedef enum int unsigned {
@@ -168,6 +173,7 @@ module tb_jr_cmd_phase;
   cmd_event_t stream_events[$];
   int unsigned stream_bad_frames;
   int unsigned stream_lock_losses;
+  int unsigned locks_started;
   longint stream_lock_bit;
   longint stream_relock_bit;
   int unsigned frames_since_sync;
@@ -240,6 +246,7 @@ module tb_jr_cmd_phase;
     entry.field = field;
     entry.data = data;
     entry.when = last_frame;
+    entry.lock = stream_lock_losses;
     stream_events.push_back(entry);
   endfunction
 
@@ -355,12 +362,15 @@ module tb_jr_cmd_phase;
   // Scoreboard
 
   cmd_event_t expected[$];
+  bit lock_reads_old[int unsigned];
   int unsigned bad_frames_due;
   int unsigned bad_frames_seen;
   int unsigned lock_losses_due;
   int unsigned lock_losses_seen;
   int unsigned lock_falls_seen;
   int unsigned commands_seen;
+  int unsigned edge_reads_new;
+  int unsigned edge_reads_old;
   longint unlocked_until = Never;
   longint relock_until = Never;
   logic locked_before = 1'b0;
@@ -388,6 +398,24 @@ module tb_jr_cmd_phase;
       EvRegRead: return $sformatf("register read 0x%02h", entry.field);
       default: return $sformatf("calibration mode %0d", entry.field[1:0]);
     endcase
+  endfunction
+
+  function automatic longint earliest_cycle(cmd_event_t due);
+    return due.new_allowed ? due.when : due.when_old;
+  endfunction
+
+  // Take the reading of boundary edges that the lock has shown, if any
+  function automatic longint latest_cycle(cmd_event_t due);
+    if (due.when == due.when_old || !due.old_allowed) return due.when;
+    if (!due.new_allowed) return due.when_old;
+    if (lock_reads_old.exists(due.lock) && !lock_reads_old[due.lock]) return due.when;
+    return due.when_old;
+  endfunction
+
+  function automatic string due_text(cmd_event_t due);
+    if (due.when == due.when_old || !due.old_allowed) return $sformatf("%0d", due.when);
+    if (!due.new_allowed) return $sformatf("%0d", due.when_old);
+    return $sformatf("%0d or %0d", due.when, due.when_old);
   endfunction
 
   function automatic bit same_command(cmd_event_t seen, cmd_event_t due);
@@ -448,10 +476,29 @@ module tb_jr_cmd_phase;
                       describe(expected[0]), expected[0].when));
       return;
     end
-    if (expected[0].when != cycle)
-      error($sformatf("%s released in cycle %0d (phase %0d), due in cycle %0d", describe(seen),
-                      cycle, cycle % BcCycles, expected[0].when));
+    check_release(seen, expected[0]);
     void'(expected.pop_front());
+  endfunction
+
+  // Check the release cycle, and hold one reading of boundary edges for the whole lock
+  function automatic void check_release(cmd_event_t seen, cmd_event_t due);
+    bit reads_old;
+    if (!(due.new_allowed && cycle == due.when) && !(due.old_allowed && cycle == due.when_old)) begin
+      error($sformatf("%s released in cycle %0d (phase %0d), due in cycle %s", describe(seen),
+                      cycle, cycle % BcCycles, due_text(due)));
+      return;
+    end
+    if (due.when == due.when_old) return;
+
+    reads_old = cycle == due.when_old;
+    if (reads_old) edge_reads_old++;
+    else edge_reads_new++;
+    if (!lock_reads_old.exists(due.lock)) begin
+      lock_reads_old[due.lock] = reads_old;
+    end else if (lock_reads_old[due.lock] != reads_old) begin
+      error($sformatf("%s released in cycle %0d, one BC %s than the frames before it in this lock",
+                      describe(seen), cycle, reads_old ? "later" : "earlier"));
+    end
   endfunction
 
   // Sample the outputs of the cycle that began at the last rising edge
@@ -477,9 +524,9 @@ module tb_jr_cmd_phase;
     end else begin
 
       // Flag commands that were due and not released
-      while (expected.size() > 0 && expected[0].when < cycle) begin
-        error($sformatf("%s due in cycle %0d was not released%s", describe(expected[0]),
-                        expected[0].when, locked ? "" : ", not locked"));
+      while (expected.size() > 0 && latest_cycle(expected[0]) < cycle) begin
+        error($sformatf("%s due in cycle %s was not released%s", describe(expected[0]),
+                        due_text(expected[0]), locked ? "" : ", not locked"));
         void'(expected.pop_front());
       end
 
@@ -517,7 +564,7 @@ module tb_jr_cmd_phase;
     #0.5;
     rst_n = 1'b0;
     resets_applied++;
-    while (expected.size() > 0 && expected[$].when >= cycle) void'(expected.pop_back());
+    while (expected.size() > 0 && latest_cycle(expected[$]) >= cycle) void'(expected.pop_back());
     unlocked_until = Never;
     relock_until = Never;
     repeat (hold_cycles) begin
@@ -528,10 +575,11 @@ module tb_jr_cmd_phase;
     rst_n = 1'b1;
   endtask
 
-  // Release cycle of a frame whose first bit starts at the given clk_480 edge
-  function automatic longint release_cycle(longint start_edge);
-    longint bc = start_edge / BcCycles + FrameBcs;
-    if (start_edge % BcCycles > LastInPhaseStart) bc++;
+  // Release cycle of a frame whose first bit is first sampled at the given clk_480 edge
+  function automatic longint release_cycle(longint first_sample_edge);
+    longint change_phase = (first_sample_edge - 1) % BcCycles;
+    longint bc = (first_sample_edge - 1) / BcCycles + FrameBcs;
+    if (change_phase > LastInPhaseChange) bc++;
     return bc * BcCycles + ReleasePhase;
   endfunction
 
@@ -542,6 +590,10 @@ module tb_jr_cmd_phase;
     longint start_edge;
     longint abort_edge = Never;
     bit previous = 1'b0;
+    bit seen_new[$];
+    bit seen_old[$];
+    bit any_new = 1'b0;
+    bit any_old = 1'b0;
 
     @(negedge clk_480);
     while (waited < gap || (cycle + 1) % BcCycles != longint'(phase)) begin
@@ -552,12 +604,32 @@ module tb_jr_cmd_phase;
     start_edge = cycle + 1;
     if (abort_bit != Never) abort_edge = start_edge + SamplesPerBit * abort_bit;
 
+    // Note which readings of a boundary edge the changed bits have shown up to each bit
+    foreach (stream_bits[i]) begin
+      if (stream_bits[i] != previous) begin
+        if (stream_late[i]) any_old = 1'b1;
+        else any_new = 1'b1;
+      end
+      previous = stream_bits[i];
+      seen_new.push_back(any_new);
+      seen_old.push_back(any_old);
+    end
+    previous = 1'b0;
+
     // Schedule the commands and the lock window
     foreach (stream_events[i]) begin
       cmd_event_t entry = stream_events[i];
-      entry.when = release_cycle(start_edge + SamplesPerBit * entry.when);
-      if (entry.when < abort_edge) expected.push_back(entry);
+      longint boundary = start_edge + SamplesPerBit * entry.when;
+      longint last_bit = entry.when + longint'(FrameBits) - 1;
+      entry.when = release_cycle(boundary);
+      entry.when_old = release_cycle(boundary + 1);
+      entry.new_allowed = seen_new[last_bit] || !seen_old[last_bit];
+      entry.old_allowed = seen_old[last_bit];
+      if (entry.when == entry.when_old) {entry.new_allowed, entry.old_allowed} = 2'b11;
+      entry.lock += locks_started;
+      if (earliest_cycle(entry) < abort_edge) expected.push_back(entry);
     end
+    locks_started += stream_lock_losses + 1;
     bad_frames_due += stream_bad_frames;
     lock_losses_due += stream_lock_losses;
     unlocked_until = start_edge + SamplesPerBit * stream_lock_bit - 1;
@@ -589,13 +661,15 @@ module tb_jr_cmd_phase;
     lock_losses_seen = 0;
     lock_falls_seen = 0;
     commands_seen = 0;
+    edge_reads_new = 0;
+    edge_reads_old = 0;
     $display("[tb_jr_cmd_phase] %s", name);
   endfunction
 
   // Check the counts once the stream and its tail are through
   function automatic void end_scenario();
     foreach (expected[i])
-      error($sformatf("%s due in cycle %0d still pending", describe(expected[i]), expected[i].when));
+      error($sformatf("%s due in cycle %s still pending", describe(expected[i]), due_text(expected[i])));
     expected.delete();
     if (bad_frames_seen != bad_frames_due)
       error($sformatf("%0d bad frames counted, %0d due", bad_frames_seen, bad_frames_due));
@@ -606,13 +680,19 @@ module tb_jr_cmd_phase;
                       lock_losses_seen));
     if (scenario_errors == 0) begin
       scenarios_passed++;
-      $display("=== %s: PASS, %0d commands", scenario_name, commands_seen);
+      $display("=== %s: PASS, %0d commands%s", scenario_name, commands_seen, edge_text());
     end else begin
       scenarios_failed++;
-      $display("=== %s: FAIL, %0d errors, %0d commands, %0d of %0d bad frames, %0d of %0d lock losses",
+      $display("=== %s: FAIL, %0d errors, %0d commands, %0d of %0d bad frames, %0d of %0d lock losses%s",
                scenario_name, scenario_errors, commands_seen, bad_frames_seen, bad_frames_due,
-               lock_losses_seen, lock_losses_due);
+               lock_losses_seen, lock_losses_due, edge_text());
     end
+  endfunction
+
+  function automatic string edge_text();
+    if (edge_reads_new + edge_reads_old == 0) return "";
+    return $sformatf(", %0d taken as phase 4 and %0d as phase 5 at edge 12 f + 5", edge_reads_new,
+                     edge_reads_old);
   endfunction
 
   // Reset, preamble, eight syncs and a random command stream under one late mode
