@@ -918,7 +918,8 @@ The register header ``sw/jr_regs.h`` and the table below are generated from ``sw
 .. include:: registers.rst
 
 Commands act in stream order, so a register read that follows a write of the same address returns the written value, and a counter read returns the count at the BC in which the read command takes effect.
-STATUS.busy is the value of ``busy_o`` in the cycle after the read is released, phase 11 of the BC of its release.
+STATUS.locked, STATUS.busy and STATUS.matrix_reset are sampled in the cycle after the read is released, phase 11 of the BC of its release.
+STATUS.busy is then the value of ``busy_o`` in that cycle, and STATUS.matrix_reset is 1 when the periphery sees the matrix in reset in that cycle (`Resets`_).
 The global registers are triplicated with voting and self-correction, so a single upset in one copy is corrected within one clk_480 cycle and never seen at the outputs.
 
 Command and trigger state
