@@ -37,7 +37,10 @@ module jr_top
   logic joint_rst_bx_n;
   logic matrix_out_of_reset_480;
   logic periph_out_of_reset_bx;
+  logic periph_valid_bx;
   logic periph_running_bx;
+  (* keep = "true" *)
+  logic rst_cfg_bx_n;
   logic periph_released_bx;
   logic [ColBcastStages-1:0] periph_release_bx_d;
   logic [ColBcastStages-1:0] periph_release_bx_q;
@@ -99,13 +102,33 @@ module jr_top
   // passed the column delay line
   jr_sync #(
       .Width (1),
-      .Stages(2)
+      .Stages(1)
   ) u_periph_state_sync (
       .clk_i (clk_bx_i),
       .rst_ni(joint_rst_bx_n),
       .data_i(bx_valid),
-      .data_o(periph_running_bx)
+      .data_o(periph_valid_bx)
   );
+
+  // Take the second synchronizer stage twice. One flop is data for the matrix, the other
+  // clears the matrix configuration copy and the pixel configuration drivers of jr_cfg, so
+  // that they change with a clk_bx edge. The clear keeps a flop and a net of its own, as no
+  // logic may sit on an asynchronous clear.
+  always_ff @(posedge clk_bx_i or negedge joint_rst_bx_n) begin
+    if (!joint_rst_bx_n) begin
+      periph_running_bx <= 1'b0;
+    end else begin
+      periph_running_bx <= periph_valid_bx;
+    end
+  end
+
+  always_ff @(posedge clk_bx_i or negedge joint_rst_bx_n) begin
+    if (!joint_rst_bx_n) begin
+      rst_cfg_bx_n <= 1'b0;
+    end else begin
+      rst_cfg_bx_n <= periph_valid_bx;
+    end
+  end
 
   // Clear the whole release chain while the synchronized state shows the periphery in reset. A
   // plain shift of bx_valid would carry a reset shorter than the delay line through as a second
@@ -248,6 +271,7 @@ module jr_top
   ) u_cfg (
       .clk_480_i              (clk_480_i),
       .rst_480_ni             (rst_480_n),
+      .rst_periph_bx_ni       (rst_cfg_bx_n),
       .bx_valid_i             (bx_valid),
       .bx_phase_i             (bx_phase),
       .cmd_cfg_reg_i          (cmd_cfg_reg),

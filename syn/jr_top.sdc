@@ -39,6 +39,9 @@ set_max_fanout 16 [current_design]
 # The matrix configuration copy and the pixel configuration step drivers of jr_cfg load only in
 # the last clk_480 cycle of a BC (phase 11), so they change with a clk_bx edge and hold for the
 # whole BC in which the matrix uses them. The bound checker of jr_cfg asserts this load phase.
+# They are cleared by the clk_bx flop rst_cfg_bx_n instead of rst_480_ni, so a clear also comes
+# with a clk_bx edge. That flop is not under the false path above, and its release is timed at
+# every clear pin it reaches, as for the synchronizer outputs.
 set bc_stable_registers [get_cells -quiet {u_cfg.u_matrix.u_copy_*/value_q*
   u_cfg.u_pixcfg.pixcfg_col_shift_q* u_cfg.u_pixcfg.pixcfg_col_data_q*
   u_cfg.u_pixcfg.pixcfg_col_recirculate_q*}]

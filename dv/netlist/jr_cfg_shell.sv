@@ -9,6 +9,7 @@ module jr_cfg
 ) (
     input  logic                              clk_480_i,
     input  logic                              rst_480_ni,
+    input  logic                              rst_periph_bx_ni,
     input  logic                              bx_valid_i,
     input  logic          [   PhaseWidth-1:0] bx_phase_i,
     input  reg_req_t                          cmd_cfg_reg_i,
@@ -56,6 +57,7 @@ module jr_cfg
   jr_cfg_netlist u_netlist (
       .clk_480_i              (clk_480_i),
       .rst_480_ni             (rst_480_ni),
+      .rst_periph_bx_ni       (rst_periph_bx_ni),
       .bx_valid_i             (bx_valid_i),
       .bx_phase_i             (bx_phase_i),
       .cmd_cfg_reg_i          (cmd_cfg_reg_i),

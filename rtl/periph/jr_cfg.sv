@@ -9,6 +9,7 @@ module jr_cfg
 ) (
     input  logic                              clk_480_i,
     input  logic                              rst_480_ni,
+    input  logic                              rst_periph_bx_ni,
     input  logic                              bx_valid_i,
     input  logic          [   PhaseWidth-1:0] bx_phase_i,
     input  reg_req_t                          cmd_cfg_reg_i,
@@ -320,6 +321,10 @@ module jr_cfg
   // the matrix has the whole BC to take it. It reloads every BC and is triplicated like its source.
   // The latency is the one in force in the trigger unit, which differs from the register while a
   // write is held.
+  //
+  // Clear the copy from the clk_bx flop that shows the matrix the periphery in reset, not from
+  // rst_480_ni. A clear as rst_480_ni falls would reach the matrix between clk_bx edges, where
+  // its multicycle paths are not timed.
   assign matrix_load = bx_valid_i && (bx_phase_i == MaxPhase);
 
   always_comb begin
@@ -335,7 +340,7 @@ module jr_cfg
       .ResetValue(MatrixReset)
   ) u_matrix (
       .clk_i   (clk_480_i),
-      .rst_ni  (rst_480_ni),
+      .rst_ni  (rst_periph_bx_ni),
       .enable_i(matrix_load),
       .data_i  (matrix_voted),
       .data_o  (cfg_col_matrix_cfg_o)
@@ -351,6 +356,7 @@ module jr_cfg
   ) u_pixcfg (
       .clk_i                    (clk_480_i),
       .rst_ni                   (rst_480_ni),
+      .rst_periph_bx_ni         (rst_periph_bx_ni),
       .bx_valid_i               (bx_valid_i),
       .bx_phase_i               (bx_phase_i),
       .regs_pixcfg_write_i      (pixcfg_write),

@@ -7,6 +7,7 @@ module jr_cfg_pixcfg
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             rst_periph_bx_ni,
     input  logic                             bx_valid_i,
     input  logic         [   PhaseWidth-1:0] bx_phase_i,
     input  logic                             regs_pixcfg_write_i,
@@ -35,6 +36,9 @@ module jr_cfg_pixcfg
   logic                     write_recirculate_q;
   logic [              1:0] steps_left_q;
   logic                     bc_end;
+  logic [   PhaseWidth-1:0] drive_phase_q;
+  logic                     drive_bc_end;
+  logic                     drive_load;
   logic                     step_start;
   logic [NUM_CORE_COLS-1:0] shift_d;
   logic [CorePixelCols-1:0] data_d;
@@ -104,24 +108,48 @@ module jr_cfg_pixcfg
   assign data_d = (steps_left_q == 2'd1) ? write_data_q[ByteWidth+:ByteWidth]
       : write_data_q[ByteWidth-1:0];
 
-  // Hold the step for its BC
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // Count the phases of the drive apart from the BC timer. A periphery reset stops the timer at
+  // once while the matrix goes on shifting, so this count ends the running step with its own BC
+  // and no step runs twice.
+  assign drive_bc_end = (drive_phase_q == LastPhase);
+  assign drive_load = bc_end || drive_bc_end;
+
+  always_ff @(posedge clk_i or negedge rst_periph_bx_ni) begin
+    if (!rst_periph_bx_ni) begin
+      drive_phase_q <= '0;
+    end else if (drive_load) begin
+      drive_phase_q <= '0;
+    end else begin
+      drive_phase_q <= drive_phase_q + 1'b1;
+    end
+  end
+
+  // Hold the step for its BC. The hold copies and the drivers are cleared only once the matrix
+  // sees the periphery in reset, from a clk_bx flop, so they never change between clk_bx edges
+  // and a step that has started completes.
+  always_ff @(posedge clk_i or negedge rst_periph_bx_ni) begin
+    if (!rst_periph_bx_ni) begin
       shift_hold_q <= '0;
-    end else if (bc_end) begin
+    end else if (drive_load) begin
       shift_hold_q <= shift_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_periph_bx_ni) begin
+    if (!rst_periph_bx_ni) begin
+      data_hold_q        <= '0;
+      recirculate_hold_q <= 1'b0;
+    end else if (step_start) begin
+      data_hold_q        <= data_d;
+      recirculate_hold_q <= write_recirculate_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      data_hold_q        <= '0;
-      recirculate_hold_q <= 1'b0;
-      step_second_q      <= 1'b0;
+      step_second_q <= 1'b0;
     end else if (step_start) begin
-      data_hold_q        <= data_d;
-      recirculate_hold_q <= write_recirculate_q;
-      step_second_q      <= (steps_left_q == 2'd1);
+      step_second_q <= (steps_left_q == 2'd1);
     end
   end
 
@@ -135,12 +163,12 @@ module jr_cfg_pixcfg
 
   // Drive the columns from registers that reload every cycle from the hold copies. Their outputs
   // reach every region of a column, so they must not also feed their own enable loops.
-  assign shift_next = bc_end ? shift_d : shift_hold_q;
+  assign shift_next = drive_load ? shift_d : shift_hold_q;
   assign data_next = step_start ? data_d : data_hold_q;
   assign recirculate_next = step_start ? write_recirculate_q : recirculate_hold_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_periph_bx_ni) begin
+    if (!rst_periph_bx_ni) begin
       pixcfg_col_shift_q       <= '0;
       pixcfg_col_data_q        <= '0;
       pixcfg_col_recirculate_q <= 1'b0;

@@ -7,6 +7,7 @@ module jr_cfg_chk
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
+    input logic                            rst_periph_bx_ni,
     input logic                            bx_valid_i,
     input logic        [   PhaseWidth-1:0] bx_phase_i,
     input logic                            reg_write_i,
@@ -26,6 +27,7 @@ module jr_cfg_chk
     input logic        [NUM_CORE_COLS-1:0] pixcfg_shift_hold_i,
     input logic        [CorePixelCols-1:0] pixcfg_data_hold_i,
     input logic                            pixcfg_recirculate_hold_i,
+    input logic        [   PhaseWidth-1:0] pixcfg_drive_phase_i,
     input logic        [ RegDataWidth-1:0] pixcfg_read_data_i,
     input logic                            svc_valid_i,
     input svc_word_t                       svc_i,
@@ -39,9 +41,11 @@ module jr_cfg_chk
   localparam logic [PhaseWidth-1:0] TailPhase = PhaseWidth'(10);
 
   logic bc_last;
+  logic drive_last;
   logic tail_capture;
 
   assign bc_last = bx_valid_i && (bx_phase_i == MaxPhase);
+  assign drive_last = (pixcfg_drive_phase_i == MaxPhase);
   assign tail_capture = bx_valid_i && (bx_phase_i == TailPhase);
 
   // Service word handshake
@@ -91,24 +95,42 @@ module jr_cfg_chk
   pixcfg_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pixcfg_write_i |-> !pixcfg_busy_i);
 
-  // Matrix copy loads only in the last cycle of a BC, which the multicycle constraint relies on
+  // The matrix-facing registers load only in the last cycle of a BC, which the multicycle
+  // constraints rely on. They are cleared only by the clk_bx flop that shows the matrix the
+  // periphery in reset, so these hold through a periphery reset until that clear.
   matrix_copy_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !bc_last |=> $stable(matrix_cfg_i));
+  assert property (@(posedge clk_i) disable iff (!rst_periph_bx_ni) !bc_last |=> $stable(
+      matrix_cfg_i
+  ));
 
-  // Step registers load only in the last cycle of a BC, which the multicycle constraint relies on
+  // The step drive counts its own phases, so that a step ends with its BC after the BC timer has
+  // stopped. While the timer runs the two agree. The clear is sampled with the count, because it
+  // is released at a clock edge.
+  pixcfg_drive_phase_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bx_valid_i && rst_periph_bx_ni |-> pixcfg_drive_phase_i == bx_phase_i);
+
   pixcfg_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !bc_last |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_periph_bx_ni)
+      !bc_last && !drive_last |=> $stable(
       {pixcfg_shift_i, pixcfg_data_i, pixcfg_recirculate_i}
   ));
 
   pixcfg_hold_phase_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !bc_last |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_periph_bx_ni)
+      !bc_last && !drive_last |=> $stable(
       {pixcfg_shift_hold_i, pixcfg_data_hold_i, pixcfg_recirculate_hold_i}
+  ));
+
+  // Only a step that starts loads the data. A step cannot start once the timer has stopped.
+  pixcfg_data_phase_a :
+  assert property (@(posedge clk_i) disable iff (!rst_periph_bx_ni) !bc_last |=> $stable(
+      {pixcfg_data_i, pixcfg_recirculate_i, pixcfg_data_hold_i, pixcfg_recirculate_hold_i}
   ));
 
   // Column drivers and hold copies agree
   pixcfg_copies_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_periph_bx_ni)
       (pixcfg_shift_i == pixcfg_shift_hold_i) && (pixcfg_data_i == pixcfg_data_hold_i)
       && (pixcfg_recirculate_i == pixcfg_recirculate_hold_i));
 
@@ -125,6 +147,7 @@ bind jr_cfg jr_cfg_chk #(
 ) u_jr_cfg_chk (
     .clk_i                    (clk_480_i),
     .rst_ni                   (rst_480_ni),
+    .rst_periph_bx_ni         (rst_periph_bx_ni),
     .bx_valid_i               (bx_valid_i),
     .bx_phase_i               (bx_phase_i),
     .reg_write_i              (cmd_cfg_reg_i.write),
@@ -144,6 +167,7 @@ bind jr_cfg jr_cfg_chk #(
     .pixcfg_shift_hold_i      (u_pixcfg.shift_hold_q),
     .pixcfg_data_hold_i       (u_pixcfg.data_hold_q),
     .pixcfg_recirculate_hold_i(u_pixcfg.recirculate_hold_q),
+    .pixcfg_drive_phase_i     (u_pixcfg.drive_phase_q),
     .pixcfg_read_data_i       (u_pixcfg.read_data_q),
     .svc_valid_i              (cfg_out_svc_valid_o),
     .svc_i                    (cfg_out_svc_o),

@@ -3,6 +3,7 @@ rtl/pkg/jr_pkg.sv
 rtl/pkg/jr_regs_pkg.sv
 rtl/periph/jr_trig_pkg.sv
 rtl/lib/jr_reset_sync.sv
+rtl/lib/jr_sync.sv
 rtl/lib/jr_ram_1r1w.sv
 rtl/lib/jr_fifo.sv
 rtl/lib/jr_tmr_copy.sv

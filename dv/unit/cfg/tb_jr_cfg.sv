@@ -27,6 +27,9 @@ module tb_jr_cfg;
   // Design
 
   logic                              rst_n;
+  logic                              rst_bx_n;
+  logic                              joint_rst_n;
+  logic                              periph_running;
   logic                              bx_valid;
   logic          [   PhaseWidth-1:0] bx_phase;
   logic                              bx_start;
@@ -70,11 +73,26 @@ module tb_jr_cfg;
       .bx_ts_o   (bx_ts)
   );
 
+  // Show the periphery state on clk_bx as the top level does, cleared only when both domains are
+  // in reset
+  assign joint_rst_n = rst_bx_n || rst_n;
+
+  jr_sync #(
+      .Width (1),
+      .Stages(2)
+  ) u_periph_state_sync (
+      .clk_i (clk_bx),
+      .rst_ni(joint_rst_n),
+      .data_i(bx_valid),
+      .data_o(periph_running)
+  );
+
   jr_cfg #(
       .NUM_CORE_COLS(NumCols)
   ) u_dut (
       .clk_480_i              (clk_480),
       .rst_480_ni             (rst_n),
+      .rst_periph_bx_ni       (periph_running),
       .bx_valid_i             (bx_valid),
       .bx_phase_i             (bx_phase),
       .cmd_cfg_reg_i          (request),
@@ -255,7 +273,6 @@ module tb_jr_cfg;
     mon_high = 0;
     expected_reads.delete();
     expected_addresses.delete();
-    matrix_reset();
   endfunction
 
   function automatic int unsigned saturate(input int unsigned value);
@@ -305,10 +322,12 @@ module tb_jr_cfg;
     end
   end
 
-  // Shift at the end of each BC with a step on the column's control
-  always @(negedge clk_480) begin
+  // Shift at each clk_bx edge after a BC with a step on the column's control, taking the drivers
+  // as they were before the edge. The matrix is never reset after the start, so the chains also
+  // shift while the periphery is in reset.
+  always @(posedge clk_bx) begin
     bit head;
-    if (rst_n && (phase_now() == EdgesPerBc - 1)) begin
+    if (rst_bx_n) begin
       for (int unsigned column = 0; column < NumCols; column++) begin
         if (pixcfg[column].shift) begin
           shift_bcs[column]++;
@@ -329,9 +348,12 @@ module tb_jr_cfg;
   // Matrix configuration as the matrix sees it. A write takes effect at the end of its cycle, and
   // the matrix copy takes the register value in the last cycle of each BC, so a write in phase 0
   // to 10 of BC b reaches the matrix for the whole of BC b + 1 and one in phase 11 for BC b + 2.
+  // A periphery reset that falls in BC n stops the loads, and the copy holds its values up to
+  // BC n + 1 and the reset values from BC n + 2.
 
   typedef struct {
     int unsigned bc;
+    bit          reset;
     logic [7:0]  address;
     logic [15:0] value;
   } matrix_write_t;
@@ -353,6 +375,10 @@ module tb_jr_cfg;
 
   function automatic void matrix_reset();
     matrix_writes.delete();
+    matrix_reset_values();
+  endfunction
+
+  function automatic void matrix_reset_values();
     matrix_latency = reset_of[RegLatencyAddr];
     matrix_tot_ctrl = reset_of[RegTotCtrlAddr];
     matrix_window_phase = reset_of[RegWindowPhaseAddr];
@@ -364,9 +390,34 @@ module tb_jr_cfg;
     matrix_write_t entry;
     if (!is_matrix_address(address)) return;
     entry.bc = write_bc + ((write_phase < EdgesPerBc - 1) ? 1 : 2);
+    entry.reset = 1'b0;
     entry.address = address;
     entry.value = value;
     matrix_writes.push_back(entry);
+  endfunction
+
+  // Drop the loads a periphery reset stops and queue the clear of the copy
+  function automatic void matrix_periph_reset();
+    matrix_write_t entry;
+    matrix_writes.delete();
+    entry.bc = bc_now() + 2;
+    entry.reset = 1'b1;
+    entry.address = '0;
+    entry.value = '0;
+    matrix_writes.push_back(entry);
+  endfunction
+
+  always @(negedge rst_n) matrix_periph_reset();
+
+  function automatic matrix_cfg_t matrix_expected_reset();
+    matrix_cfg_t expected;
+    expected.latency = reset_of[RegLatencyAddr][9:0];
+    expected.tot_mode = reset_of[RegTotCtrlAddr][1] ? TOT_BINARY
+        : tot_mode_e'(reset_of[RegTotCtrlAddr][1:0]);
+    expected.tot_knee = reset_of[RegTotCtrlAddr][7:4];
+    expected.toa_enable = reset_of[RegTotCtrlAddr][8];
+    expected.window_phase = reset_of[RegWindowPhaseAddr][3:0];
+    return expected;
   endfunction
 
   function automatic matrix_cfg_t matrix_expected();
@@ -381,13 +432,17 @@ module tb_jr_cfg;
 
   // Compare the matrix copy in every cycle, and note when it changes
   always @(negedge clk_480) begin
-    if (rst_n) begin
+    if (rst_bx_n) begin
       while ((matrix_writes.size() != 0) && (matrix_writes[0].bc <= bc_now())) begin
-        case (matrix_writes[0].address)
-          RegLatencyAddr: matrix_latency = matrix_writes[0].value;
-          RegTotCtrlAddr: matrix_tot_ctrl = matrix_writes[0].value;
-          default: matrix_window_phase = matrix_writes[0].value;
-        endcase
+        if (matrix_writes[0].reset) begin
+          matrix_reset_values();
+        end else begin
+          case (matrix_writes[0].address)
+            RegLatencyAddr: matrix_latency = matrix_writes[0].value;
+            RegTotCtrlAddr: matrix_tot_ctrl = matrix_writes[0].value;
+            default: matrix_window_phase = matrix_writes[0].value;
+          endcase
+        end
         void'(matrix_writes.pop_front());
       end
       matrix_checks++;
@@ -409,6 +464,33 @@ module tb_jr_cfg;
       end
     end
     matrix_last = matrix;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Matrix-facing registers change only in the time step of a clk_bx edge, also in a periphery
+  // reset. Only a reset of both domains may clear them at another time.
+
+  logic [NumCols*$bits(pixcfg_ctrl_t)-1:0] pixcfg_flat;
+  time bx_edge_time = 0;
+  int unsigned drive_changes = 0;
+  int unsigned drive_errors = 0;
+
+  always_comb begin
+    for (int unsigned column = 0; column < NumCols; column++) begin
+      pixcfg_flat[column*$bits(pixcfg_ctrl_t)+:$bits(pixcfg_ctrl_t)] = pixcfg[column];
+    end
+  end
+
+  always @(posedge clk_bx) bx_edge_time = $time;
+
+  always @(pixcfg_flat or matrix) begin
+    if (rst_bx_n) begin
+      drive_changes++;
+      if ($time != bx_edge_time) begin
+        drive_errors++;
+        fail($sformatf("matrix-facing registers changed between clk_bx edges, reset %0b", !rst_n));
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -618,8 +700,10 @@ module tb_jr_cfg;
 
   // Write every address with random data and read it back, clamps included
   task automatic test_write_read();
-    // Wait for the BC phase, as the command decoder does before its first command
+    // Wait for the BC phase and for the matrix copy to load again. The command decoder needs lock
+    // before its first command, which takes longer.
     wait (bx_valid);
+    wait (periph_running);
     wait_bcs(1);
     for (int unsigned round = 0; round < 4; round++) begin
       for (int unsigned address = 0; address < 256; address++) begin
@@ -1044,6 +1128,116 @@ module tb_jr_cfg;
     check_chains(0, others, "column 0 untouched by a single-column readback");
   endtask
 
+  // A periphery reset falling in any phase of the BC in which a shift step runs. The step completes
+  // at the next clk_bx edge, no later step runs, and the matrix copy keeps its values until the
+  // matrix sees the reset.
+  task automatic pixcfg_reset_case(input int unsigned step, input int unsigned phase);
+    logic [15:0] word;
+    bit expected[NumCols][CorePixelCols][ChainBits];
+    int unsigned shifted[NumCols];
+    int unsigned write_bc;
+    int unsigned fall_bc;
+    logic [7:0] step_byte;
+    matrix_cfg_t matrix_before;
+    int unsigned errors_before = errors;
+
+    // Matrix registers away from their reset values, every column selected
+    reg_write(RegLatencyAddr, 16'(600 + 16 * step + phase));
+    reg_write(RegTotCtrlAddr, 16'h0151);
+    reg_write(RegWindowPhaseAddr, 16'(phase));
+    reg_write(RegPixcfgColAddr, 16'h8000);
+    reg_write(RegPixcfgCtrlAddr, 16'h0000);
+    wait_bcs(2);
+    matrix_before = matrix;
+    checks++;
+    if (matrix == matrix_expected_reset()) fail("matrix copy at its reset values before the fall");
+
+    // Expected chains after the steps that run up to the BC of the fall
+    word = 16'($urandom);
+    expected = chain;
+    for (int unsigned done = 0; done <= step; done++) begin
+      step_byte = (done == 0) ? word[7:0] : word[15:8];
+      for (int unsigned column = 0; column < NumCols; column++) begin
+        for (int unsigned k = 0; k < CorePixelCols; k++) begin
+          for (int position = ChainBits - 1; position > 0; position--) begin
+            expected[column][k][position] = expected[column][k][position-1];
+          end
+          expected[column][k][0] = step_byte[k];
+        end
+      end
+    end
+    foreach (shifted[column]) shifted[column] = shift_bcs[column];
+
+    // Write the word, whose steps run in BCs write_bc + 1 and + 2, and fall in the chosen one
+    reg_write(RegPixcfgDataAddr, word);
+    write_bc = bc_now();
+    fall_bc  = write_bc + 1 + step;
+    do @(negedge clk_480); while ((bc_now() != fall_bc) || (phase_now() != phase));
+    #(HalfPeriod / 2);
+    rst_n   = 1'b0;
+    request = '0;
+
+    // The copy holds through BC fall_bc + 1, then shows the reset values
+    wait_phase(0);
+    @(negedge clk_480);
+    checks++;
+    if (matrix != matrix_before) fail($sformatf("phase %0d fall: copy changed in BC f", phase));
+    wait_bcs(1);
+    checks++;
+    if (matrix != matrix_expected_reset()) begin
+      fail($sformatf("phase %0d fall: copy not at its reset values in BC f + 1", phase));
+    end
+    wait_bcs(2);
+
+    // Whole steps only, and none after the BC of the fall
+    for (int unsigned column = 0; column < NumCols; column++) begin
+      checks++;
+      if (shift_bcs[column] - shifted[column] != step + 1) begin
+        fail($sformatf(
+             "step %0d, phase %0d fall: column %0d shifted %0d times, expected %0d",
+             step + 1,
+             phase,
+             column,
+             shift_bcs[column] - shifted[column],
+             step + 1
+             ));
+      end
+      checks++;
+      if (chain[column] != expected[column]) begin
+        fail($sformatf("step %0d, phase %0d fall: column %0d chains", step + 1, phase, column));
+      end
+      checks++;
+      if (pixcfg[column] != '0) fail($sformatf("phase %0d fall: drivers not cleared", phase));
+    end
+
+    // Leave the reset and wait until the copy loads again
+    model_reset();
+    pixcfg_steps_left = 0;
+    @(negedge clk_480);
+    rst_n = 1'b1;
+    wait (periph_running);
+    wait_bcs(1);
+    if (errors != errors_before) begin
+      $display("[tb_jr_cfg] periphery reset in phase %0d of step %0d: FAIL", phase, step + 1);
+    end
+  endtask
+
+  task automatic test_pixcfg_reset();
+    int unsigned changes_before = drive_changes;
+    reset_design();
+    wait (periph_running);
+    wait_bcs(1);
+    for (int unsigned step = 0; step < 2; step++) begin
+      for (int unsigned phase = 0; phase < EdgesPerBc; phase++) begin
+        pixcfg_reset_case(step, phase);
+      end
+      $display("[tb_jr_cfg] periphery reset in every phase of step %0d: %0d checks, %0d errors",
+               step + 1, checks, errors);
+    end
+    $display("[tb_jr_cfg] matrix-facing register changes: %0d, %0d between clk_bx edges",
+             drive_changes - changes_before, drive_errors);
+  endtask
+
   // Stop a hung run
   initial begin
     wait_bcs(WatchdogBcs);
@@ -1052,10 +1246,13 @@ module tb_jr_cfg;
   end
 
   initial begin
-    // Start high so the first reset is an edge
+    // Start high so the first reset is an edge. Both domains start in reset, and the matrix
+    // leaves it first.
     rst_n = 1'b1;
+    rst_bx_n = 1'b1;
     #(HalfPeriod / 2);
     rst_n = 1'b0;
+    rst_bx_n = 1'b0;
     request = '0;
     {locked, bad_frame, lock_loss, timeout, read_unknown, read_dropped, event_sent} = '0;
     accepted = '0;
@@ -1070,6 +1267,9 @@ module tb_jr_cfg;
     svc_received = 0;
     build_map();
     check_map_resets();
+    matrix_reset();
+    wait_bcs(1);
+    rst_bx_n = 1'b1;
     $display("[tb_jr_cfg] start");
     test_reset_values();
     test_write_read();
@@ -1080,6 +1280,7 @@ module tb_jr_cfg;
     test_matrix_timing();
     test_pixcfg();
     test_stream();
+    test_pixcfg_reset();
     if (errors == 0) begin
       $display("tb_jr_cfg: PASS, %0d checks, %0d matrix cycle checks, %0d service words", checks,
                matrix_checks, svc_received);
