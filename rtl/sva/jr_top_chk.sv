@@ -2,7 +2,9 @@
 
 module jr_top_chk
   import jr_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CORE_COLS = 2
+) (
     input logic clk_bx_i,
     input logic clk_480_i,
     input logic rst_bx_ni,
@@ -13,7 +15,9 @@ module jr_top_chk
     input logic trig_col_read_valid,
     input logic trig_evb_desc_valid,
     input logic trig_evb_desc_owner,
-    input logic evb_trig_desc_ready
+    input logic evb_trig_desc_ready,
+    input matrix_cfg_t cfg_col_matrix_cfg,
+    input pixcfg_ctrl_t cfg_col_pixcfg[NUM_CORE_COLS]
 );
 
   localparam int unsigned ReleaseBcs = 2 + ColBcastStages;
@@ -23,6 +27,7 @@ module jr_top_chk
   localparam int unsigned HeldBcsAfterRelease = 12;
   localparam int unsigned HoldCountWidth = $clog2(HeldBcsAfterRelease + 2);
   localparam logic [HoldCountWidth-1:0] HoldOpen = HoldCountWidth'(HeldBcsAfterRelease + 1);
+  localparam int unsigned FacingWidth = $bits(matrix_cfg_t) + NUM_CORE_COLS * $bits(pixcfg_ctrl_t);
 
   logic                      joint_rst_n;
   logic [    ReleaseBcs-1:0] valid_history_q;
@@ -33,6 +38,9 @@ module jr_top_chk
   logic                      hold_next_d;
   logic                      hold_next_q;
   logic                      hold_now_q;
+  logic                      bx_toggle_q;
+  logic [   FacingWidth-1:0] facing;
+  logic [   FacingWidth-1:0] facing_mid_q;
 
   // Sample the periphery state once per BC. Only a reset of both domains clears the history,
   // so a matrix reset alone must not change what the matrix sees of the periphery.
@@ -120,9 +128,50 @@ module jr_top_chk
   assert property (@(posedge clk_480_i) disable iff (!rst_480_ni)
       trig_evb_desc_valid && trig_evb_desc_owner |-> evb_trig_desc_ready);
 
+  // Toggle on every clk_bx edge, so that a change seen at a clk_480 edge marks the clk_480 edge
+  // that coincided with a clk_bx edge, wherever the periphery stands
+  always_ff @(posedge clk_bx_i or negedge rst_bx_ni) begin
+    if (!rst_bx_ni) begin
+      bx_toggle_q <= 1'b0;
+    end else begin
+      bx_toggle_q <= !bx_toggle_q;
+    end
+  end
+
+  // Gather the matrix-facing registers of jr_cfg, and take them in the middle of each cycle
+  always_comb begin
+    facing = '0;
+    facing[$bits(matrix_cfg_t)-1:0] = cfg_col_matrix_cfg;
+    for (int unsigned col = 0; col < NUM_CORE_COLS; col++) begin
+      facing[$bits(matrix_cfg_t)+col*$bits(pixcfg_ctrl_t)+:$bits(pixcfg_ctrl_t)] =
+          cfg_col_pixcfg[col];
+    end
+  end
+
+  always_ff @(negedge clk_480_i) begin
+    facing_mid_q <= facing;
+  end
+
+  // The matrix configuration copy and the pixel configuration step drivers change only at a
+  // clk_bx edge, as the multicycle paths into the matrix assume, in a periphery reset too. A
+  // change is seen at the falling clk_480 edge after it, which must follow a clk_bx edge, and
+  // nothing changes in the second half of a cycle. Only a matrix reset, which clears what they
+  // drive, may see them change at another time.
+  facing_bx_edge_a :
+  assert property (@(negedge clk_480_i) disable iff (!rst_bx_n) $changed(
+      facing
+  ) |-> $changed(
+      bx_toggle_q
+  ));
+
+  facing_steady_a :
+  assert property (@(posedge clk_480_i) disable iff (!rst_bx_n) facing == facing_mid_q);
+
 endmodule
 
-bind jr_top jr_top_chk u_jr_top_chk (
+bind jr_top jr_top_chk #(
+    .NUM_CORE_COLS(NUM_CORE_COLS)
+) u_jr_top_chk (
     .clk_bx_i           (clk_bx_i),
     .clk_480_i          (clk_480_i),
     .rst_bx_ni          (rst_bx_ni),
@@ -133,5 +182,7 @@ bind jr_top jr_top_chk u_jr_top_chk (
     .trig_col_read_valid(trig_col_bcast.read_valid),
     .trig_evb_desc_valid(trig_evb_desc_valid),
     .trig_evb_desc_owner(trig_evb_desc.owner),
-    .evb_trig_desc_ready(evb_trig_desc_ready)
+    .evb_trig_desc_ready(evb_trig_desc_ready),
+    .cfg_col_matrix_cfg (cfg_col_matrix_cfg),
+    .cfg_col_pixcfg     (cfg_col_pixcfg)
 );
