@@ -1562,9 +1562,11 @@ The pixels of a column are masked in every window that the regions handle in a B
 A matrix reset clears every bit to 0, and a periphery reset keeps them.
 After a matrix reset you must therefore load the configuration again.
 A shift step that runs in BC *t*, with its drivers loaded at clk_bx edge *t*, completes at clk_bx edge *t* + 1 even when ``rst_480_ni`` falls during BC *t*, in any phase, and no step runs after the BC in which the reset falls.
-The drivers of a step are loaded at the end of phase 11 and change only with a clk_bx edge, and a periphery reset clears them at clk_bx edge *f* + 1, where clk_bx edge *f* is the first to sample the fall (`Resets`_).
+The drivers of a step are loaded at the end of phase 11 and change only with a clk_bx edge.
+The shift enable of a step is held for its own BC alone, also through a periphery reset, and the data drivers are cleared at clk_bx edge *f* + 1, where clk_bx edge *f* is the first to sample the fall (`Resets`_).
 The chains therefore move by whole steps, and the configuration that a periphery reset keeps is the one that the last complete step left.
 A PIXCFG_DATA write whose second step had not run when the reset fell is left half done, with one byte shifted in, so you must write that word and every word after it again.
+A fall that reaches the periphery as the last cycle of a BC ends can race the load of the next step, which may then run in some core columns and not in others, with a byte that mixes old and new bits, so after a periphery reset during a PIXCFG_DATA write you should load the columns that were being written again from their first word.
 
 Calibration
 -----------
