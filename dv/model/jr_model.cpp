@@ -77,6 +77,7 @@ Model::Impl::Impl(const ModelConfig& model_config) : config(model_config) {
   histogram_snapshot = histogram;
 
   reset_registers();
+  reset_matrix_config(0);
   end_periph_reset(0);
 }
 
@@ -87,17 +88,17 @@ void Model::Impl::reset_registers() {
   for (const RegisterField& field : kStoredRegisters) regs[field.address] = field.reset;
   mon_data_hi = 0;
   periph_latency = regs[kRegLatency];
-  reset_matrix_config(std::max<int64_t>(matrix_bc + 1, 0));
   monitor_enabled = false;
 }
 
-// The matrix's copy of LATENCY, TOT_CTRL and WINDOW_PHASE is cleared with the registers, so the regions
-// use the reset values from the BC in which rst_480_ni falls
+// Give the matrix's copy of LATENCY, TOT_CTRL and WINDOW_PHASE the reset values from this BC on. The
+// phase history is kept by window, and a phase that the copy takes in BC x samples windows x - 2 on.
 void Model::Impl::reset_matrix_config(int64_t bc) {
+  int64_t window = bc - timing::kRegisterToMatrixBcs + timing::kWindowPhaseFirstWindow;
   for (const RegisterField& field : kStoredRegisters) {
     if (field.address == kRegLatency) set_matrix_value(matrix_latency, bc, field.reset);
     if (field.address == kRegTotCtrl) set_matrix_value(matrix_tot_ctrl, bc, field.reset);
-    if (field.address == kRegWindowPhase) set_matrix_value(matrix_phase, bc, field.reset);
+    if (field.address == kRegWindowPhase) set_matrix_value(matrix_phase, window, field.reset);
   }
 }
 
@@ -428,8 +429,11 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
   // Triggers already in the column delay line still reach the regions while the matrix runs
   int64_t last_run_bc = ceil_div(edge, timing::kEdgesPerBc) + timing::kPeriphResetSeenBcs - 1;
   while (!triggers.empty() && triggers.back().broadcast_bc > last_run_bc) triggers.pop_back();
-  config_steps.clear();
-  view_steps.clear();
+
+  // Finish the configuration step of the BC in which the reset falls, and drop the later ones
+  int64_t fall_bc = ceil_div(edge, timing::kEdgesPerBc) - 1;
+  while (!config_steps.empty() && config_steps.back().bc > fall_bc) config_steps.pop_back();
+  while (!view_steps.empty() && view_steps.back().bc > fall_bc) view_steps.pop_back();
   last_step_bc = -1;
   injections.erase(std::remove_if(injections.begin(), injections.end(),
                                   [edge](const Injection& injection) { return injection.from >= edge; }),
@@ -439,6 +443,10 @@ void Model::Impl::begin_periph_reset(int64_t edge) {
                 strobes.end());
   injection_busy_until = -1;
   reset_registers();
+
+  // The matrix keeps its copy of the configuration registers until it sees the periphery in reset
+  reset_matrix_config(last_run_bc + 1);
+
   cmd_bad_frames = cmd_lock_loss = trig_accepted = trig_refused = 0;
   tag_timeouts = read_unknown = read_dropped = events_sent = rdreg_dropped = trig_ignored = 0;
   for (Column& column : columns) {
@@ -474,13 +482,9 @@ void Model::Impl::end_periph_reset(int64_t edge) {
 void Model::Impl::step_edge(int64_t edge) {
   now = edge;
 
-  // Close the BC for the monitor, then run the matrix BC that ends at this edge. A periphery reset that
-  // falls in its last phase has already cleared the configuration it uses.
+  // Close the BC for the monitor, then run the matrix BC that ends at this edge
   if (edge % timing::kEdgesPerBc == 0) {
     start_bc(edge);
-    for (const Interval& reset : periph_resets) {
-      if (reset.from == edge) reset_matrix_config(edge / timing::kEdgesPerBc - 1);
-    }
     matrix_step(edge / timing::kEdgesPerBc - 1);
     capture_reports(edge / timing::kEdgesPerBc);
   }

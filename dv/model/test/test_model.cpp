@@ -642,26 +642,69 @@ void test_periph_reset_reports(Checker& check) {
   expect_counters(check, bench.model, 0, {1, 0, 0, 0, 0, 0});
 }
 
-// A periphery reset clears the matrix's copy of LATENCY from the BC in which it falls: an entry due to
-// expire in BC 135 at L = 20 stays when the reset falls in that BC, in any phase, until the matrix frees it
+// The matrix keeps its copy of LATENCY through BC f, f being the first clk_bx edge to sample the fall of
+// rst_480_ni: an entry due to expire in BC 135 at L = 20 expires there when the reset falls in BC 134 or 135,
+// in any phase, and the reset frees it in BC 135 when it falls in BC 133
 
 void test_periph_reset_latency_copy(Checker& check) {
-  struct Case {
-    int64_t from;
-    int held;
-  };
-  for (const Case& item : {Case{12 * 135 + 3, 1}, Case{12 * 136, 1}, Case{12 * 136 + 1, 0}}) {
+  for (int64_t from : {12 * 133 + 5, 12 * 134 + 1, 12 * 135 + 3, 12 * 136, 12 * 136 + 1}) {
     Bench bench(slice());
     int64_t bc = bench.start();
     bench.write(bc, kLatency, 20);
     hit(bench, 0, 0, 100, 4);
-    bench.model.periph_reset(item.from, item.from + 12 * 20);
+    bench.model.periph_reset(from, from + 12 * 20);
     bench.run_to_bc(140);
-    std::string name = "fall sampled at edge " + std::to_string(item.from);
+    std::string name = "fall sampled at edge " + std::to_string(from);
     Model& model = bench.model;
     check.equal(model.entries_used(0, 0, 135), 1, name + ", entry before its expiry BC");
-    check.equal(model.entries_used(0, 0, 136), item.held, name + ", entry after BC 135");
-    check.equal(model.entries_used(0, 0, 139), 0, name + ", entry freed by the reset");
+    check.equal(model.entries_used(0, 0, 136), 0, name + ", entry after BC 135");
+    check.equal(model.entries_used(0, 0, 139), 0, name + ", entry after the reset");
+  }
+}
+
+// Rows take TOT_CTRL from the matrix's copy, which keeps the written value through BC f: a row of 16 hits
+// with ToA allocated in BC 120 retires in BC 121 with four slot rows when the reset falls in BC 120 in any
+// phase, and the matrix frees it in BC f + 1
+
+void test_periph_reset_tot_ctrl_copy(Checker& check) {
+  for (int64_t from : {12 * 120 + 1, 12 * 120 + 7, 12 * 121}) {
+    Bench bench(slice());
+    int64_t bc = bench.start();
+    bench.write(bc, kTotCtrl, 0x180);
+    for (int pixel = 0; pixel < 16; ++pixel) hit(bench, pixel % 4, pixel / 4, 117, 4);
+    bench.model.periph_reset(from, from + 12 * 20);
+    bench.run_to_bc(126);
+    std::string name = "fall sampled at edge " + std::to_string(from);
+    Model& model = bench.model;
+    check.equal(model.slot_rows_used(0, 0, 121), 0, name + ", slot rows while the row is in staging");
+    check.equal(model.slot_rows_used(0, 0, 122), 4, name + ", slot rows after BC f = 121");
+    check.equal(model.slot_rows_used(0, 0, 123), 0, name + ", slot rows after BC f + 1");
+  }
+}
+
+// A configuration step that runs in the BC in which rst_480_ni falls completes in any phase, and no later
+// step runs: the two steps of a write released in BC 120 run in BCs 121 and 122, and a reset that falls in
+// BC 121 leaves the write half done, one in BC 122 leaves it whole
+
+void test_periph_reset_config_step(Checker& check) {
+  struct Case {
+    int64_t from;
+    int steps;
+  };
+  for (const Case& item : {Case{12 * 121 + 1, 1}, Case{12 * 122, 1}, Case{12 * 122 + 1, 2}, Case{12 * 123, 2},
+                           Case{12 * 121, 0}}) {
+    Bench bench(slice());
+    int64_t bc = bench.start();
+    bench.write(bc, 0x18, 1);
+    bench.write(108, 0x1A, 0xFFFF);
+    bench.model.periph_reset(item.from, item.from + 12 * 20);
+    bench.run_to_bc(200);
+    std::string name = "fall sampled at edge " + std::to_string(item.from);
+    Model& model = bench.model;
+    check.equal(model.pixel_config(8, 0), (1 << item.steps) - 1, name + ", pixel (8, 0)");
+    check.equal(model.pixel_config(15, 0), (1 << item.steps) - 1, name + ", pixel (15, 0)");
+    check.equal(model.pixel_config(0, 0), 0, name + ", pixel (0, 0) of the other column");
+    check.equal(model.pixel_config(8, 1), 0, name + ", pixel (8, 1)");
   }
 }
 
@@ -1228,6 +1271,8 @@ int main() {
       {"periphery reset windows", jr::test::test_periph_reset_windows},
       {"periphery reset reports", jr::test::test_periph_reset_reports},
       {"periphery reset and the latency copy", jr::test::test_periph_reset_latency_copy},
+      {"periphery reset and the TOT_CTRL copy", jr::test::test_periph_reset_tot_ctrl_copy},
+      {"periphery reset during a configuration step", jr::test::test_periph_reset_config_step},
       {"monitor words", jr::test::test_monitor_words},
       {"stream: 8-BC frame", jr::test::test_stream_frame},
       {"stream: BC reset cuts a frame", jr::test::test_stream_bcr_cut},
