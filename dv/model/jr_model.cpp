@@ -210,9 +210,8 @@ void Model::Impl::write_register(int address, int value, int64_t edge) {
       set_matrix_value(matrix_phase, edge / timing::kEdgesPerBc + timing::kWindowPhaseFirstWindow, stored);
       break;
     case kRegLanes:
-      if (timing::kLanesRestartOnAnyChange ? stored != previous : lane_count(stored) != lane_count(previous)) {
-        lanes_change = true;
-      }
+      // Any write that changes the value restarts the stripes, from code 2 to 3 too (Writes during traffic)
+      if (stored != previous) lanes_change = true;
       break;
     case kRegMonCtrl:
       if ((stored & 1) && !monitor_enabled) {
@@ -379,11 +378,10 @@ void Model::Impl::begin_matrix_reset(int64_t edge) {
     while (!column.fifo.empty() && column.fifo.back().visible_edge >= edge) column.fifo.pop_back();
   }
 
-  if (timing::kMatrixResetClearsPixelConfig) {
-    for (auto& bits : pixel_cfg) std::fill(bits.begin(), bits.end(), 0);
-    for (auto& bits : pixel_view) std::fill(bits.begin(), bits.end(), 0);
-    pixcfg_rdata = 0;
-  }
+  // Clear the pixel configuration, which a periphery reset keeps (Pixel configuration)
+  for (auto& bits : pixel_cfg) std::fill(bits.begin(), bits.end(), 0);
+  for (auto& bits : pixel_view) std::fill(bits.begin(), bits.end(), 0);
+  pixcfg_rdata = 0;
 }
 
 // The periphery sees the matrix in reset from this cycle

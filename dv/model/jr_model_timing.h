@@ -97,6 +97,12 @@ constexpr int kPackerOutputPlaces = 4;
 constexpr int kSlotToLaneEdges = 4;
 constexpr int kStripesAhead = 2;
 
+// Output stripe decisions (Cycle timing of the periphery, slots): the first stripe after a periphery
+// reset is decided in the cycle in which the periphery leaves reset, and stripe s from the cycle after
+// the gearboxes start stripe s - 2, which is cycle G + floor(66 (s - 2) / 8) for the first gearbox cycle G
+constexpr int kFirstStripeEdges = 0;
+constexpr int kStripeDecideAfterStartEdges = 1;
+
 // Monitoring: column reports are captured in phase 0, and column j takes its periphery reports in
 // phase 1 + (j mod 8), at least two cycles after they were made; MON_DATA is sampled in phase 11
 constexpr int kReportCapturePhase = 0;
@@ -104,6 +110,9 @@ constexpr int kPeripheryReportFirstPhase = 1;
 constexpr int kPeripheryReportPhases = 8;
 constexpr int kPeripheryReportMinEdges = 2;
 constexpr int kMonDataSamplePhase = 11;
+
+// Monitoring: a column report of the region's BC t is captured at the end of phase 0 of BC t + 8
+constexpr int kReportCaptureBcs = 8;
 
 // A monitor word is offered in phase 1, at most one per BC, and takes its value in the cycle its slot
 // is decided
@@ -176,16 +185,9 @@ constexpr int kEvbEmptyEventEndEdges = 3;
 // A block offered to the queue in cycle e can fill a slot decided in cycle e + this
 constexpr int kQueueToSlotEdges = 1;
 
-// Stripe s is decided this many cycles after the gearboxes start stripe s - 2, in cycle
-// G + floor(66 (s - 2) / 8), G being the first gearbox cycle
-constexpr int kStripeDecideAfterStartEdges = 1;
-
 // The lanes show the byte of gearbox cycle x in cycle x + this, so a periphery reset first sampled at
 // that edge cuts the byte
 constexpr int kGearboxToLaneEdges = 1;
-
-// The first stripe after a periphery reset is decided this many cycles after the periphery leaves reset
-constexpr int kFirstStripeEdges = 0;
 
 // A register read service word is pending this many cycles after the RDREG takes effect
 constexpr int kServiceWordEdges = 3;
@@ -194,9 +196,6 @@ constexpr int kServiceWordEdges = 3;
 // earlier than the cycle after the last one was taken
 constexpr int kMonitorOfferEdges = 0;
 constexpr int kMonitorTakenEdges = 1;
-
-// The column reports of the region's BC t are captured in BC t + this
-constexpr int kReportCaptureBcs = 8;
 
 // The occupancy sample of the region's BC t is counted in BC t + this
 constexpr int kOccupancyCaptureBcs = 2;
@@ -224,12 +223,6 @@ constexpr bool kNonOwnerPlaceUntilEventEnd = false;
 
 // An owner read still in the read queue at a matrix reset gets MATRIX_RESET in its event start and end
 constexpr bool kFlagQueuedReadsAtMatrixReset = true;
-
-// A matrix reset also clears the pixel configuration
-constexpr bool kMatrixResetClearsPixelConfig = true;
-
-// A write that changes the LANES value restarts the stripes, even from one four-lane code to the other
-constexpr bool kLanesRestartOnAnyChange = true;
 
 }  // namespace timing
 }  // namespace jr
