@@ -133,6 +133,19 @@ void CommandSource::stretch_line(int edges) {
   cursor_edge_ += edges;
 }
 
+void CommandSource::set_random_late_samples(bool enabled, uint32_t seed) {
+  random_late_ = enabled;
+  late_random_.seed(seed);
+}
+
+bool CommandSource::first_sample_late(int64_t bit_edge) {
+  line_changes_++;
+  bool late = late_edges_.erase(bit_edge) > 0;
+  if (random_late_) late = (late_random_() & 1) != 0 || late;
+  late_samples_ += late;
+  return late;
+}
+
 int64_t CommandSource::frame_start_bc_at_or_after(int64_t bc) const {
   int64_t first = next_frame_bc();
   if (bc <= first) return first;

@@ -7,6 +7,7 @@
 #include <functional>
 #include <map>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -100,6 +101,15 @@ class CommandSource {
   void insert_bits(const std::vector<int>& bits);
   void stretch_line(int edges);
 
+  // Late first samples: where a bit boundary meets a clk_480 edge, the first of the three samples of a
+  // bit that changes the line can still read the bit before. Chosen boundaries by their edge, or every
+  // change of the line at random with even odds from a seed of its own.
+  void delay_first_sample(int64_t bit_edge) { late_edges_.insert(bit_edge); }
+  void set_random_late_samples(bool enabled, uint32_t seed = 0);
+  bool first_sample_late(int64_t bit_edge);
+  int64_t late_samples() const { return late_samples_; }
+  int64_t line_changes() const { return line_changes_; }
+
   // Forget reads and tags in flight, as a periphery reset does
   void reset_host();
 
@@ -145,6 +155,12 @@ class CommandSource {
   std::multimap<int64_t, int> scheduled_reads_;
   std::map<int64_t, int> directed_triggers_;  // command BC to tag base
   std::map<int64_t, uint16_t> placed_frames_;
+
+  std::set<int64_t> late_edges_;
+  bool random_late_ = false;
+  std::mt19937 late_random_;
+  int64_t late_samples_ = 0;
+  int64_t line_changes_ = 0;
 
   HostTags tags_;
   std::deque<ReadRecord> reads_;

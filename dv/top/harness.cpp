@@ -409,9 +409,13 @@ void Harness::drive_inputs(int64_t edge) {
     set_wide_bit(dut_->pix_disc_i, static_cast<size_t>(change.first), change.second);
   }
 
-  // Command line
+  // Command line, whose change at a bit boundary can reach the first sample one edge late
   while (!line_.empty() && line_.front().edge + line_.front().length <= edge) line_.pop_front();
-  if (!line_.empty() && line_.front().edge <= edge) line_value_ = line_.front().bit;
+  if (!line_.empty() && line_.front().edge <= edge) {
+    const Stimulus& segment = line_.front();
+    bool late = segment.bit != line_value_ && segment.edge == edge && commands_->first_sample_late(edge);
+    if (!late) line_value_ = segment.bit;
+  }
   dut_->cmd_i = static_cast<uint8_t>(line_value_);
 }
 
