@@ -76,6 +76,7 @@ class Harness : public CommandSink {
   int num_slot_rows() const { return options_.num_slot_rows; }
   int pixel_cols() const { return options_.core_cols * 8; }
   int pixel_rows() const { return options_.region_rows * 4; }
+  uint32_t seed() const { return options_.seed; }
   int64_t edge() const { return edge_; }
   int64_t bc() const { return edge_ / 12; }
 
