@@ -31,5 +31,6 @@ std::vector<Scenario> cluster_scenarios();
 std::vector<Scenario> periphery_reset_output_scenarios();
 std::vector<Scenario> full_matrix_cluster_scenarios();
 std::vector<Scenario> command_sampler_scenarios();
+std::vector<Scenario> pixel_config_reset_scenarios();
 
 }  // namespace harness

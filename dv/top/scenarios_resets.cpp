@@ -1,10 +1,14 @@
 // Reset start sweeps
 
+#include <cinttypes>
+#include <cstdio>
+#include <random>
 #include <string>
 #include <utility>
 #include <vector>
 
 #include "../model/jr_model.h"
+#include "region_check.h"
 #include "scenario_helpers.h"
 #include "scenarios.h"
 
@@ -323,7 +327,245 @@ void hit_or_periphery_resets(Harness& h) {
   conclude(h);
 }
 
+// Configuration bytes of a core column by chain and pixel row. Chain bit p is bit p mod 8 of pixel row
+// p / 8, from the column foot, and a step moves every bit one place toward the tail.
+using ColumnBytes = std::vector<std::vector<uint8_t>>;
+
+ColumnBytes model_column(Harness& h, int core_col) {
+  ColumnBytes column(kPixelColsPerCoreCol, std::vector<uint8_t>(static_cast<size_t>(h.pixel_rows())));
+  for (int chain = 0; chain < kPixelColsPerCoreCol; chain++) {
+    for (int row = 0; row < h.pixel_rows(); row++) {
+      column[static_cast<size_t>(chain)][static_cast<size_t>(row)] = h.model().pixel_config(kPixelColsPerCoreCol * core_col + chain, row);
+    }
+  }
+  return column;
+}
+
+void shift_column(ColumnBytes& column, uint8_t data) {
+  for (size_t chain = 0; chain < column.size(); chain++) {
+    int carry = (data >> chain) & 1;
+    for (uint8_t& byte : column[chain]) {
+      int out = byte >> 7;
+      byte = static_cast<uint8_t>(byte << 1 | carry);
+      carry = out;
+    }
+  }
+}
+
+// Load a core column alone; the n-th bit shifted into a chain ends at chain bit 8 R - 1 - n
+void load_core_column(Harness& h, int core_col, const ColumnBytes& wanted) {
+  int bits = 8 * h.pixel_rows();
+  h.write("PIXCFG_COL", static_cast<uint16_t>(core_col));
+  h.write("PIXCFG_CTRL", 0);
+  for (int n = 0; n < bits; n += 2) {
+    uint16_t word = 0;
+    for (int step = 0; step < 2; step++) {
+      int position = bits - 1 - (n + step);
+      for (int chain = 0; chain < kPixelColsPerCoreCol; chain++) {
+        int bit = (wanted[static_cast<size_t>(chain)][static_cast<size_t>(position / 8)] >> (position % 8)) & 1;
+        word |= static_cast<uint16_t>(bit << (8 * step + chain));
+      }
+    }
+    h.write("PIXCFG_DATA", word);
+  }
+  h.wait_commands();
+  h.run_bcs(8);
+}
+
+// Read a core column back through PIXCFG_RDATA with recirculation, which leaves it as it was. The j-th
+// tail bit read is chain bit 8 R - 1 - j. Returns no chains when a read went missing.
+ColumnBytes read_back_column(Harness& h, int core_col) {
+  int rows = h.pixel_rows();
+  int address = h.registers().address("PIXCFG_RDATA");
+  h.write("PIXCFG_COL", static_cast<uint16_t>(core_col));
+  h.write("PIXCFG_CTRL", 1);
+  size_t first = h.scoreboard().register_values().size();
+  for (int word = 0; word < 4 * rows; word++) {
+    h.write("PIXCFG_DATA", 0);
+    h.read_async(address);
+  }
+  h.write("PIXCFG_CTRL", 0);
+  if (!h.run_until([&h] { return h.scoreboard().register_reads_outstanding() == 0; }, 24 * 4 * rows + 2000,
+                   "the readback of core column " + std::to_string(core_col))) {
+    return {};
+  }
+  const auto& values = h.scoreboard().register_values();
+  if (!h.check(values.size() == first + static_cast<size_t>(4 * rows), "PIXCFG_RDATA reads went missing")) return {};
+
+  ColumnBytes column(kPixelColsPerCoreCol, std::vector<uint8_t>(static_cast<size_t>(rows), 0));
+  for (int j = 0; j < 8 * rows; j++) {
+    uint32_t tails = values[first + static_cast<size_t>(j / 2)].second >> (8 * (j % 2));
+    int position = 8 * rows - 1 - j;
+    for (int chain = 0; chain < kPixelColsPerCoreCol; chain++) {
+      uint8_t bit = static_cast<uint8_t>(((tails >> chain) & 1) << (position % 8));
+      column[static_cast<size_t>(chain)][static_cast<size_t>(position / 8)] |= bit;
+    }
+  }
+  return column;
+}
+
+// Count the bits in which a column differs from the expected one, and report the first few pixels
+int compare_columns(Harness& h, int core_col, const ColumnBytes& seen, const ColumnBytes& expected, const std::string& what) {
+  if (seen.empty()) return -1;
+  int differing = 0;
+  int reported = 0;
+  for (int chain = 0; chain < kPixelColsPerCoreCol; chain++) {
+    for (int row = 0; row < h.pixel_rows(); row++) {
+      uint8_t got = seen[static_cast<size_t>(chain)][static_cast<size_t>(row)];
+      uint8_t want = expected[static_cast<size_t>(chain)][static_cast<size_t>(row)];
+      differing += __builtin_popcount(got ^ want);
+      if (got != want && reported++ < 3) {
+        char text[160];
+        std::snprintf(text, sizeof(text), "%s: pixel (%d,%d) reads 0x%02x, expected 0x%02x", what.c_str(),
+                      kPixelColsPerCoreCol * core_col + chain, row, got, want);
+        h.error(text);
+      }
+    }
+  }
+  h.check(differing == 0, what + ": " + std::to_string(differing) + " configuration bits differ");
+  return differing;
+}
+
+// Number of whole steps of a PIXCFG_DATA word that take a column from one image to another, or -1
+int steps_between(const ColumnBytes& before, const ColumnBytes& after, uint16_t word) {
+  ColumnBytes column = before;
+  for (int steps = 0; steps <= 2; steps++) {
+    if (column == after) return steps;
+    if (steps < 2) shift_column(column, static_cast<uint8_t>(word >> (8 * steps)));
+  }
+  return -1;
+}
+
+// Slot rows that the checker of one region shows, or -1 when it cannot be read
+int chip_slot_rows(RegionSignal& signal, int core_col, int region) {
+  std::string error;
+  for (const auto& value : signal.read(error)) {
+    if (value.core_col == core_col && value.region == region) return value.value;
+  }
+  return -1;
+}
+
+// Periphery resets that fall in each phase of the BC of the first and of the second shift step of a
+// PIXCFG_DATA write to core column 0. The step of that BC completes and the next one never runs, so the
+// column moves by whole steps and is read back after the reset against the model and the harness's own
+// chain image. A column that differs is loaded again, so that every case starts from a known state.
+// Hits in core column 1 show the matrix copy of TOT_CTRL (ToA on), WINDOW_PHASE (6) and LATENCY (16) kept
+// through BC f: a row of 16 hits late in window n - 3 under phase 6, which phase 0 would put in window
+// n - 2, is allocated in the BC n of the fall and retires in BC f with four slot rows, and an entry due to
+// expire in BC n expires. The harness also compares the slot rows of every region with the model in every
+// BC.
+void periphery_reset_during_pixcfg_step(Harness& h) {
+  constexpr uint16_t kLinearToa = 0x180;
+  constexpr uint16_t kWindowPhase = 6;
+  constexpr int kLateInWindow = 8;
+  constexpr int kResetBcs = 20;
+  constexpr int kExpiryAge = kLatencyMin + kTriggerDelayK + 1;
+  setup(h, kLatencyMin, kLanesFour);
+  std::mt19937 random(h.seed());
+  RegionSignal slot_signal("chk_slot_rows_used", 8);
+  int rows = h.pixel_rows();
+
+  // Load both core columns, column 1 without masks so that its hits are seen
+  std::vector<ColumnBytes> image(2, ColumnBytes(kPixelColsPerCoreCol, std::vector<uint8_t>(static_cast<size_t>(rows))));
+  for (int core_col = 0; core_col < 2; core_col++) {
+    for (auto& chain : image[static_cast<size_t>(core_col)]) {
+      for (auto& value : chain) value = static_cast<uint8_t>(random() & (core_col == 0 ? 0xFF : 0xFE));
+    }
+    h.progress("load core column " + std::to_string(core_col));
+    load_core_column(h, core_col, image[static_cast<size_t>(core_col)]);
+    compare_columns(h, core_col, model_column(h, core_col), image[static_cast<size_t>(core_col)],
+                    "model after the load of core column " + std::to_string(core_col));
+  }
+  h.check_pixel_config();
+
+  int cases = 0;
+  int failed_cases = 0;
+  for (int step = 1; step <= 2; step++) {
+    for (int phase = 0; phase < kEdgesPerBc; phase++) {
+      int errors = h.errors();
+      std::string what = "reset in phase " + std::to_string(phase) + " of the BC of step " + std::to_string(step);
+      write_registers(h, {{"LATENCY", kLatencyMin},
+                          {"TOT_CTRL", kLinearToa},
+                          {"WINDOW_PHASE", kWindowPhase},
+                          {"PIXCFG_COL", 0},
+                          {"PIXCFG_CTRL", 0}});
+
+      // A write whose steps run in BCs b + 1 and b + 2, and the reset in the BC of the chosen step
+      uint16_t word = static_cast<uint16_t>(random());
+      int64_t slot = h.commands().frame_start_bc_at_or_after(h.bc() + 40);
+      for (uint16_t frame : write_register_frames(h.registers().address("PIXCFG_DATA"), word)) {
+        h.commands().place_frame(slot, frame);
+        slot += kBcsPerFrame;
+      }
+      int64_t release_bc = slot;
+      int64_t reset_bc = release_bc + step;
+      int64_t from = kEdgesPerBc * reset_bc + phase + 1;
+      int64_t to = from + kEdgesPerBc * kResetBcs + 7;
+      h.periphery_reset(from, to);
+      ColumnBytes before = image[0];
+      for (int done = 0; done < step; done++) shift_column(image[0], static_cast<uint8_t>(word >> (8 * done)));
+
+      // Hits of core column 1 allocated in the BC of the fall, and an entry that expires in it
+      for (int pixel = 0; pixel < kPixelsPerRegion; pixel++) {
+        h.hit(region_pixel_col(1, 0, pixel), region_pixel_row(0, pixel), reset_bc - kWindowHandlingLag, 0, kLateInWindow);
+      }
+      for (int pixel = 0; pixel < kPixelsPerRegion / 2; pixel++) {
+        h.hit(region_pixel_col(1, 1, pixel), region_pixel_row(1, pixel), reset_bc - kExpiryAge, 0);
+      }
+
+      // Slot rows of the two regions after the BC of the fall and after BC f, in the chip and the model. Up to
+      // clk_480 edge 12 (t + 1) the checkers show the fill at the start of BC t.
+      h.run_edges(kEdgesPerBc * (reset_bc + 2) - h.edge());
+      int entry_chip = chip_slot_rows(slot_signal, 1, 1);
+      int entry_model = h.model().slot_rows_used(1, 1, reset_bc + 1);
+      h.run_edges(kEdgesPerBc * (reset_bc + 3) - h.edge());
+      int row_chip = chip_slot_rows(slot_signal, 1, 0);
+      int row_model = h.model().slot_rows_used(1, 0, reset_bc + 2);
+      h.check(row_model == 4 && entry_model == 0,
+              what + ": the model does not keep the copy of TOT_CTRL, WINDOW_PHASE and LATENCY through BC f");
+
+      // Lock again, then read column 0 back
+      relock_after_reset(h, to);
+      h.wait_commands();
+      ColumnBytes expected = model_column(h, 0);
+      compare_columns(h, 0, expected, image[0], what + ", model against whole steps");
+      ColumnBytes seen = read_back_column(h, 0);
+      int differing = compare_columns(h, 0, seen, expected, what + ", readback");
+      compare_columns(h, 0, model_column(h, 0), expected, what + ", model after the readback");
+      h.check_pixel_config();
+      cases++;
+
+      char text[240];
+      std::snprintf(text, sizeof(text),
+                    "%s: column 0 moved by %d steps, expected %d, %d bits differ from the model; slot rows of the row of "
+                    "the fall BC %d (model %d), of the expiring entry %d (model %d); %s",
+                    what.c_str(), seen.empty() ? -1 : steps_between(before, seen, word), step, differing, row_chip, row_model,
+                    entry_chip, entry_model,
+                    h.errors() == errors ? "no error" : (std::to_string(h.errors() - errors) + " errors").c_str());
+      h.progress(text);
+      if (h.errors() == errors) continue;
+
+      // Start the next case from the harness's image in chip and model alike
+      failed_cases++;
+      load_core_column(h, 0, image[0]);
+      compare_columns(h, 0, model_column(h, 0), image[0], "model after loading core column 0 again");
+    }
+  }
+
+  // Column 1 has kept its load through every reset and readback
+  compare_columns(h, 1, read_back_column(h, 1), image[1], "core column 1 readback");
+  h.check(cases == 2 * kEdgesPerBc, "not every reset case was run");
+  h.progress(std::to_string(cases - failed_cases) + " of " + std::to_string(cases) + " reset cases without an error");
+  conclude(h);
+}
+
 }  // namespace
+
+std::vector<Scenario> pixel_config_reset_scenarios() {
+  std::vector<Scenario> list;
+  list.push_back({"periphery_reset_during_pixcfg_step", "resets", periphery_reset_during_pixcfg_step, 50000});
+  return list;
+}
 
 std::vector<Scenario> periphery_reset_output_scenarios() {
   std::vector<Scenario> list;
