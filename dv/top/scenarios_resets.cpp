@@ -507,7 +507,7 @@ void periphery_reset_during_pixcfg_step(Harness& h) {
 
       // Hits of core column 1 allocated in the BC of the fall, and an entry that expires in it
       for (int pixel = 0; pixel < kPixelsPerRegion; pixel++) {
-        h.hit(region_pixel_col(1, 0, pixel), region_pixel_row(0, pixel), reset_bc - kWindowHandlingLag, 0, kLateInWindow);
+        h.hit(region_pixel_col(1, 0, pixel), region_pixel_row(0, pixel), reset_bc - kWindowLagBcs, 0, kLateInWindow);
       }
       for (int pixel = 0; pixel < kPixelsPerRegion / 2; pixel++) {
         h.hit(region_pixel_col(1, 1, pixel), region_pixel_row(1, pixel), reset_bc - kExpiryAge, 0);

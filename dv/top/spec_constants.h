@@ -24,7 +24,7 @@ constexpr int kBcidModulo = 4096;
 
 // Trigger timing, and the region's BC w + 3 in which it handles window w
 constexpr int kTriggerDelayK = 14;
-constexpr int kWindowHandlingLag = 3;
+constexpr int kWindowLagBcs = 3;
 constexpr int kReadHoldMargin = 2;
 constexpr int kLatencyMin = 16;
 constexpr int kLatencyMax = 1023;
