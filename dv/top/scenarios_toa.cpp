@@ -34,7 +34,6 @@ constexpr int kFrameLengthMax = 64;
 constexpr int64_t kWatchdogEdges = 50000;
 constexpr int64_t kLongWatchdogEdges = 200000;
 constexpr int kMismatchesShown = 5;
-constexpr int kWindowLagBcs = 3;
 
 // Digital injection pixel configuration: trim 16, with and without injection enable
 constexpr uint8_t kConfigInject = 0x82;
@@ -867,8 +866,9 @@ void periphery_reset_mid_record(Harness& h) {
 
 // Five hits take two slot rows with ToA on and one with the reset value of TOT_CTRL, so the slot-row fill
 // shows which value a staging row took. In each round a row of region 0 is allocated in the BC before the
-// fall of rst_480_ni and a row of region 1 in the BC of the fall, which must take the reset value. The
-// harness compares the fill of every region with the model in every BC, and the round checks the model.
+// fall of rst_480_ni and a row of region 1 in the BC of the fall. Both must take ToA, as the matrix keeps
+// its copy of TOT_CTRL until it sees the periphery in reset. The harness compares the fill of every region
+// with the model in every BC, and the round checks the model.
 void periphery_reset_tot_ctrl(Harness& h) {
   constexpr int kHits = 5;
   constexpr int kFallAheadBcs = 12;
@@ -877,7 +877,6 @@ void periphery_reset_tot_ctrl(Harness& h) {
   constexpr int kRegionAt = 1;
   toa_setup(h, kLatencyMin, kLanesFour);
   const int rows_with_toa = (kHits * 2 + kSlotsPerRow - 1) / kSlotsPerRow;
-  const int rows_reset_value = (kHits + kSlotsPerRow - 1) / kSlotsPerRow;
 
   for (int phase = 0; phase < kEdgesPerBc; phase++) {
     std::string what = "fall in phase " + std::to_string(phase);
@@ -903,9 +902,9 @@ void periphery_reset_tot_ctrl(Harness& h) {
     h.check(before == rows_with_toa, what + ": the model holds " + std::to_string(before) +
                                          " slot rows for the row allocated before the fall, expected " +
                                          std::to_string(rows_with_toa));
-    h.check(at == rows_reset_value, what + ": the model holds " + std::to_string(at) +
-                                        " slot rows for the row allocated in the BC of the fall, expected " +
-                                        std::to_string(rows_reset_value));
+    h.check(at == rows_with_toa, what + ": the model holds " + std::to_string(at) +
+                                     " slot rows for the row allocated in the BC of the fall, expected " +
+                                     std::to_string(rows_with_toa));
 
     // Lock again, then ToA on and the short latency for the next round
     relock_after_reset(h, to);
