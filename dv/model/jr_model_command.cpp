@@ -381,9 +381,14 @@ void Model::Impl::timeouts(int64_t edge) {
   int timeout = regs[kRegTagTimeout];
   if (timeout == 0) return;
   int64_t bc = edge / timing::kEdgesPerBc;
+
+  // Time out the lowest due tag of each group, in ascending tag order
+  std::array<bool, kNumTags / timing::kTimeoutGroupTags> group_done{};
   for (int tag = 0; tag < kNumTags; ++tag) {
     TagEntry& entry = tags[tag];
-    if (entry.state != kTagPending || bc < entry.command_bc + timing::kTriggerDelay + timeout) continue;
+    bool& done = group_done[tag / timing::kTimeoutGroupTags];
+    if (done || entry.state != kTagPending || bc < entry.command_bc + timing::kTriggerDelay + timeout) continue;
+    done = true;
     entry.state = kTagReading;
     Read read;
     read.tag = tag;

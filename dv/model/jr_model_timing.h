@@ -24,6 +24,7 @@ constexpr int kColumnFifoDepth = 8;
 constexpr int kBlockQueueDepth = 128;
 constexpr int kNonOwnerReadPlaces = 16;
 constexpr int kRegisterReadsWaiting = 4;
+constexpr int kTimeoutGroupTags = 8;
 constexpr int kSyncFramesToLock = 4;
 constexpr int kBadFramesToLoseLock = 4;
 constexpr int kBcrToZeroBcs = 4;

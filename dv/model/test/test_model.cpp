@@ -385,6 +385,43 @@ void test_timeout(Checker& check) {
   }
 }
 
+// A write that lowers TAG_TIMEOUT under the twelve pending tags 24 to 35 times them out one per group
+// of eight in each BC, lowest first, and each BC's timeouts act before a read released in that BC
+
+void test_timeout_groups(Checker& check) {
+  // Expected TAG_TIMEOUTS after phase 0 of BCs 212 to 220, with the write released in BC 212
+  const int64_t counts[] = {0, 2, 4, 6, 8, 9, 10, 11, 12};
+  for (int probe : {31, 35}) {
+    Bench bench(slice());
+    int64_t bc = bench.start();
+    bench.write(bc, kLatency, 20);
+    for (int tag = 24; tag < 36; ++tag) hit(bench, tag % 16, tag - 24, 100 + tag - 24, 12);
+    for (int base = 6; base < 9; ++base) bench.send(120 + 4 * (base - 6), command::trigger(15, base));
+    bench.write(200, kTagTimeout, 30);
+    bench.send(212, command::read(probe));
+
+    // Tag 31 is still pending when the read is released in BC 216; tag 35 timed out in phase 0 of it
+    Model& model = bench.model;
+    std::string name = "probe tag " + std::to_string(probe);
+    bool owner = probe == 31;
+    for (int step = 0; step < 9; ++step) {
+      bench.run_to_bc(212 + step);
+      int64_t expected = counts[step] - (owner && step == 8 ? 1 : 0);
+      check.equal(model.reg_value(kTagTimeouts), expected, name + ": TAG_TIMEOUTS in BC " + std::to_string(212 + step));
+    }
+    bench.run_to_bc(500);
+    check.equal(model.reg_value(kTagTimeouts), owner ? 11 : 12, name + ": TAG_TIMEOUTS at the end");
+    check.equal(static_cast<int64_t>(model.events().size()), 1, name + ": one event");
+    if (!model.events().empty()) {
+      const Event& event = model.events().front();
+      check.check(event.tag == probe && event.tag_unknown == !owner, name + ": owner read only while pending");
+      check.equal(static_cast<int64_t>(event.hits.size()), owner ? 1 : 0, name + ": hits of the event");
+    }
+    expect_counters(check, model, 0, {4, 0, 0, 0, 4, 0});
+    expect_counters(check, model, 1, {8, 0, 0, 0, owner ? 7u : 8u, 0});
+  }
+}
+
 // Unknown and duplicate reads give TAG_UNKNOWN events in queue order
 
 void test_non_owner_reads(Checker& check) {
@@ -1217,6 +1254,7 @@ int main() {
       {"buffer full", jr::test::test_buffer_full},
       {"refused trigger", jr::test::test_refused_trigger},
       {"timeout discard", jr::test::test_timeout},
+      {"timeouts per group of eight", jr::test::test_timeout_groups},
       {"non-owner reads", jr::test::test_non_owner_reads},
       {"dual-slope ToT", jr::test::test_dual_slope},
       {"commands and registers", jr::test::test_commands},
