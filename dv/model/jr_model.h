@@ -92,7 +92,8 @@ class Model {
   Model(const Model&) = delete;
   Model& operator=(const Model&) = delete;
 
-  // Stimulus, in time order; edge 12 n starts BC n. Give every bit of cmd_i, idle bits included.
+  // Stimulus, in time order; edge 12 n starts BC n. Give every bit of cmd_i, idle bits included. A command
+  // bit changes between edges bit_start_edge - 1 and bit_start_edge, so the edge given first samples it.
   void pixel_pulse(int col, int row, int64_t rise_sample, int64_t fall_sample);
   void cmd_bit(int64_t bit_start_edge, int bit);
   void cmd_frame(int64_t first_bit_edge, uint16_t frame);

@@ -161,7 +161,8 @@ void Model::Impl::decode_frame(uint16_t frame, int64_t first_edge) {
   CmdDecoder& d = decoder;
   const Symbol first = symbols().decode[frame >> 8];
   const Symbol second = symbols().decode[frame & 0xFF];
-  int64_t frame_bc = floor_div(first_edge + (timing::kEdgesPerBc - 1 - timing::kCmdInPhaseLast), timing::kEdgesPerBc);
+  int64_t change_edge = first_edge - timing::kCmdSampleAfterChangeEdges;
+  int64_t frame_bc = floor_div(change_edge + (timing::kEdgesPerBc - 1 - timing::kCmdInPhaseLast), timing::kEdgesPerBc);
   int64_t edge = timing::kEdgesPerBc * (frame_bc + timing::kCmdReleaseBcs) + timing::kCmdReleasePhase;
 
   // Drop frames with an unknown or unfitting symbol

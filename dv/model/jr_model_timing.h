@@ -35,8 +35,10 @@ constexpr int kLaneBits = 8;
 constexpr int kAlignPeriodMin = 2;
 constexpr int kServiceRatioMin = 2;
 
-// Command release: a frame whose first bit starts at phase 0 to 4 of BC f starts at command BC f,
-// and its commands are released in phase 10 of BC f + 4
+// Command release: a frame whose first bit changes in phase 0 to 4 of BC f, so that edge 12 f + 1 to
+// 12 f + 5 first samples it, starts at command BC f, and its commands are released in phase 10 of BC
+// f + 4. The model takes every command bit at the edge that first samples it.
+constexpr int kCmdSampleAfterChangeEdges = 1;
 constexpr int kCmdInPhaseLast = 4;
 constexpr int kCmdReleaseBcs = 4;
 constexpr int kCmdReleasePhase = 10;

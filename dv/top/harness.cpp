@@ -331,13 +331,11 @@ void Harness::release_stimulus(int64_t horizon) {
           segment.length = kEdgesPerCmdBit;
           line_.push_back(segment);
         }
-        // Count a frame that starts after the in-phase edges from the next BC
-        bool in_phase = item.edge % kEdgesPerBc <= kInPhaseLatestEdge;
-        int64_t frame_bc = item.edge / kEdgesPerBc + (in_phase ? 0 : 1);
+        int64_t frame_bc = command_frame_bc(item.edge);
         if (item.frame == kFrameBcr) bcr_bcs_.push_back(frame_bc);
         if ((item.frame >> 8) == kSymbolCal) {
           CalWindow window;
-          window.frame_bc = item.edge / kEdgesPerBc;
+          window.frame_bc = frame_bc;
           window.frame_end = kEdgesPerBc * (window.frame_bc + kBcsPerFrame) + kCommandReleasePhase;
           window.mode = symbol_data_value(static_cast<uint8_t>(item.frame & 0xFF));
           cal_windows_.push_back(window);

@@ -49,12 +49,18 @@ constexpr uint8_t kSymbolInvalid = 0xC3;
 constexpr uint16_t kFrameSync = 0xF00F;
 constexpr uint16_t kFrameNoop = 0xA9A9;
 constexpr uint16_t kFrameBcr = 0xAAAA;
-constexpr int kInPhaseLatestEdge = 4;
+constexpr int kInPhaseLastChangePhase = 4;
 constexpr int kCommandReleasePhase = 10;
 constexpr int kSyncFramesToLock = 4;
 constexpr int kSyncFramesAfterReset = 8;
 constexpr int kBadFramesToLoseLock = 4;
 constexpr int kSyncPeriodFramesMax = 64;
+
+// Command BC of a frame whose first bit is first sampled at this edge. The bit changes in the cycle
+// before, and a frame whose first bit changes in phase 5 to 11 starts at the next BC.
+inline int64_t command_frame_bc(int64_t first_bit_edge) {
+  return (first_bit_edge - 1 + kEdgesPerBc - 1 - kInPhaseLastChangePhase) / kEdgesPerBc;
+}
 
 // Run records of clustered events
 constexpr int kRunPixelsMax = 16;

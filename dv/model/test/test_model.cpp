@@ -589,12 +589,12 @@ void test_matrix_reset_sample_edges(Checker& check) {
   }
 }
 
-// Frames starting at phase 4 are in phase; at phase 5 their commands name BCs one later and are
-// released one BC later
+// A frame whose first bit changes in phase 4, first sampled at edge 12 f + 5, is in phase; one that
+// changes in phase 5 names BCs one later and is released one BC later
 
 void test_frame_phase(Checker& check) {
   for (int phase : {4, 5}) {
-    Bench bench(slice(), phase);
+    Bench bench(slice(), phase + 1);
     int64_t bc = bench.start();
     bench.write(bc, kLatency, 20);
     hit(bench, 0, 0, 100, 12);

@@ -244,9 +244,7 @@ int main(int argc, char** argv) {
       if (item.second.frame) {
         model.cmd_frame(item.first, item.second.value);
 
-        // Count a BC reset frame that starts after the in-phase edges from the next BC, as the harness does
-        bool in_phase = item.first % kEdgesPerBc <= harness::kInPhaseLatestEdge;
-        if (item.second.value == harness::kFrameBcr) bcr_bcs.push_back(item.first / kEdgesPerBc + (in_phase ? 0 : 1));
+        if (item.second.value == harness::kFrameBcr) bcr_bcs.push_back(harness::command_frame_bc(item.first));
       } else {
         for (int offset = 0; offset + harness::kEdgesPerCmdBit <= item.second.length; offset += harness::kEdgesPerCmdBit) {
           model.cmd_bit(item.first + offset, item.second.value);
