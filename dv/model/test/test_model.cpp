@@ -33,6 +33,7 @@ constexpr int kAlignPeriod = 0x0C;
 constexpr int kMonCtrl = 0x0B;
 constexpr int kSizeCap = 0x05;
 constexpr int kBusyHigh = 0x06;
+constexpr int kBusyLow = 0x07;
 constexpr int kStreamCtrl = 0x0E;
 constexpr int kFrameLength = 0x0F;
 constexpr int kStatus = 0x20;
@@ -753,6 +754,57 @@ void test_monitor_words(Checker& check) {
   check.check(bin_words >= 3, "several words of fill histogram bin 0");
 }
 
+// STATUS.busy returns busy_o in phase 11 of the BC in which the read is released, one cycle after the
+// release. Events of one to eight regions in rounds of 16 to 24 BCs move the busy edges across the reads.
+
+void test_status_busy(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bc = bench.write(bc, kLatency, 20);
+  bc = bench.write(bc, kBusyHigh, 1);
+  bench.write(bc, kBusyLow, 0);
+  std::vector<int8_t> busy;
+  bench.model.set_cycle_trace([&busy](int64_t edge, int, bool high, char) {
+    if (edge >= static_cast<int64_t>(busy.size())) busy.resize(static_cast<size_t>(edge) + 1, -1);
+    busy[static_cast<size_t>(edge)] = high ? 1 : 0;
+  });
+
+  // Trigger, read and STATUS read in each round
+  constexpr int kRounds = 176;
+  std::vector<int64_t> releases;
+  int64_t start = 184;
+  for (int round = 0; round < kRounds; ++round) {
+    start += 16 + 4 * (round % 3);
+    int tag = round % 64;
+    int regions = round % 8 + 1;
+    int64_t command_bc = start + tag % 4;
+    for (int region = 0; region < regions; ++region) hit(bench, 0, 4 * region, command_bc - 20, 12);
+    bench.send(start, command::trigger(8 >> (tag % 4), tag / 4));
+    bench.send(start + 4, command::read(tag));
+    bench.read_register(start + 8, kStatus);
+    releases.push_back(kEdgesPerBc * (start + 16) + 10);
+  }
+  bench.run_to_bc(start + 400);
+  bench.model.set_cycle_trace(nullptr);
+
+  // Compare every read with busy_o in the cycle after its release
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.register_reads().size()), kRounds, "every STATUS read answered");
+  int changes = 0;
+  for (size_t read = 0; read < releases.size() && read < model.register_reads().size(); ++read) {
+    size_t edge = static_cast<size_t>(releases[read]);
+    if (edge + 1 >= busy.size() || busy[edge] < 0 || busy[edge + 1] < 0) {
+      check.check(false, "busy_o traced around the read at edge " + std::to_string(edge));
+      continue;
+    }
+    changes += busy[edge] != busy[edge + 1];
+    int seen = (model.register_reads()[read].value >> 1) & 1;
+    check.equal(seen, busy[edge + 1], "STATUS.busy of the read released at edge " + std::to_string(edge));
+  }
+  std::printf("[model]   %d of %d reads released in a cycle before busy_o changed\n", changes, kRounds);
+  check.check(changes > 0, "a read released in the cycle before busy_o changes");
+}
+
 // Register reads beyond four waiting for a service slot are dropped and counted
 
 void test_register_reads_dropped(Checker& check) {
@@ -1267,6 +1319,7 @@ int main() {
       {"periphery reset reports", jr::test::test_periph_reset_reports},
       {"periphery reset and the latency copy", jr::test::test_periph_reset_latency_copy},
       {"monitor words", jr::test::test_monitor_words},
+      {"STATUS.busy after the release", jr::test::test_status_busy},
       {"stream: 8-BC frame", jr::test::test_stream_frame},
       {"stream: BC reset cuts a frame", jr::test::test_stream_bcr_cut},
       {"stream: refused frames", jr::test::test_stream_refused},
