@@ -521,6 +521,7 @@ struct Model::Impl {
   int lanes = 4;
   int slots_since_reserved = 0;
   int stripes_since_align = 0;
+  int align_period = 64;
   bool lanes_change = false;
   std::deque<std::pair<int64_t, int64_t>> event_sent;
   std::deque<int64_t> monitor_sent;

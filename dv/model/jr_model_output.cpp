@@ -569,9 +569,12 @@ void Model::Impl::decide_slot(int64_t edge) {
       stripes_since_align = 0;
       lanes_change = false;
     }
-    int period = std::max<int>(regs[kRegAlignPeriod] & 0xFF, timing::kAlignPeriodMin);
-    stripe_alignment = stripes_since_align == 0;
-    stripes_since_align = (stripes_since_align + 1) % period;
+
+    // Align the first stripe, and a later one once the last alignment stripe lies A stripes before it,
+    // with A as it stood when lane 0 of the stripe before was decided
+    stripe_alignment = stripes_since_align == 0 || stripes_since_align >= align_period;
+    stripes_since_align = stripe_alignment ? 1 : stripes_since_align + 1;
+    align_period = std::max<int>(regs[kRegAlignPeriod] & 0xFF, timing::kAlignPeriodMin);
     stripe_width = lanes;
   }
 

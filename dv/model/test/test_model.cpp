@@ -1,8 +1,10 @@
 // Reference model self-tests
 
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "../jr_model.h"
@@ -805,6 +807,56 @@ void test_status_busy(Checker& check) {
   check.check(changes > 0, "a read released in the cycle before busy_o changes");
 }
 
+// ALIGN_PERIOD writes: every stripe after the first aligns once the last alignment
+// stripe lies A stripes or more before it, A being ALIGN_PERIOD (at least 2) when lane 0 of the
+// stripe before was decided
+
+void test_align_period(Checker& check) {
+  Bench bench(slice());
+  bench.start();
+  std::vector<int64_t> lane0_edges;
+  std::vector<bool> aligned;
+  int64_t slots = 0;
+  bench.model.set_slot_trace([&](int64_t edge, char kind, int, int64_t) {
+    if (slots++ % 4 != 0) return;
+    lane0_edges.push_back(edge);
+    aligned.push_back(kind == 'A');
+  });
+
+  // Lower, raise, go below 2, raise again and lower once more; value then release edge
+  const std::vector<std::pair<int, int64_t>> writes = {{8, 100}, {32, 200}, {1, 300}, {0, 400}, {64, 500}, {5, 600}};
+  for (const auto& write : writes) bench.write(write.second, kAlignPeriod, write.first);
+  auto period_at = [&writes](int64_t edge) {
+    int value = 64;
+    for (const auto& write : writes) {
+      if (edge > kEdgesPerBc * (write.second + 12) + 10) value = write.first;
+    }
+    return std::max(value, 2);
+  };
+  bench.run_to_bc(800);
+  bench.model.set_slot_trace(nullptr);
+
+  // Check every stripe against the rule, and that a lowered period met a longer distance
+  check.check(!aligned.empty() && aligned.front(), "first stripe after the reset aligns");
+  int64_t last = 0;
+  int mismatches = 0;
+  int cut_short = 0;
+  for (size_t stripe = 1; stripe < aligned.size(); ++stripe) {
+    int64_t distance = static_cast<int64_t>(stripe) - last;
+    int period = period_at(lane0_edges[stripe - 1]);
+    bool expected = distance >= period;
+    if (expected != aligned[stripe] && mismatches++ < 4) {
+      check.check(false, "stripe " + std::to_string(stripe) + " at edge " + std::to_string(lane0_edges[stripe]) +
+                             ": " + std::to_string(distance) + " stripes after the last alignment, A = " +
+                             std::to_string(period) + (aligned[stripe] ? ", aligned" : ", not aligned"));
+    }
+    cut_short += aligned[stripe] && distance > period;
+    if (aligned[stripe]) last = static_cast<int64_t>(stripe);
+  }
+  check.equal(mismatches, 0, "stripes that break the alignment rule");
+  check.check(cut_short >= 2, "lowered periods met a longer distance since the last alignment stripe");
+}
+
 // Register reads beyond four waiting for a service slot are dropped and counted
 
 void test_register_reads_dropped(Checker& check) {
@@ -1320,6 +1372,7 @@ int main() {
       {"periphery reset and the latency copy", jr::test::test_periph_reset_latency_copy},
       {"monitor words", jr::test::test_monitor_words},
       {"STATUS.busy after the release", jr::test::test_status_busy},
+      {"alignment stripes after ALIGN_PERIOD writes", jr::test::test_align_period},
       {"stream: 8-BC frame", jr::test::test_stream_frame},
       {"stream: BC reset cuts a frame", jr::test::test_stream_bcr_cut},
       {"stream: refused frames", jr::test::test_stream_refused},
