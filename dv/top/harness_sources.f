@@ -6,6 +6,7 @@ dv/top/scenarios_random.cpp
 dv/top/scenarios_streaming.cpp
 dv/top/scenarios_toa.cpp
 dv/top/scenarios_cluster.cpp
+dv/top/scenarios_spec.cpp
 dv/top/harness.cpp
 dv/top/scoreboard.cpp
 dv/top/lane_receiver.cpp

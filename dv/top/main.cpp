@@ -69,14 +69,15 @@ int main(int argc, char** argv) {
   const std::set<std::string> ci_suites = {"flow", "commands", "corners", "stress", "resets", "matrix", "random",
                                            "streaming", "toa", "cluster"};
 
-  // Streaming, ToA, cluster, later reset and then clustered full-matrix scenarios follow the others, so every
-  // earlier scenario keeps its seed
+  // Streaming, ToA, cluster, later reset, clustered full-matrix and then spec rule scenarios follow the others,
+  // so every earlier scenario keeps its seed
   std::vector<harness::Scenario> all = harness::scenarios();
   for (const auto& scenario : harness::streaming_scenarios()) all.push_back(scenario);
   for (const auto& scenario : harness::toa_scenarios()) all.push_back(scenario);
   for (const auto& scenario : harness::cluster_scenarios()) all.push_back(scenario);
   for (const auto& scenario : harness::periphery_reset_output_scenarios()) all.push_back(scenario);
   for (const auto& scenario : harness::full_matrix_cluster_scenarios()) all.push_back(scenario);
+  for (const auto& scenario : harness::spec_rule_scenarios()) all.push_back(scenario);
 
   // List the scenarios of the suite by name and stop (+list=1)
   if (plusarg(argc, argv, "list", "0") == "1") {

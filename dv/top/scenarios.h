@@ -30,5 +30,6 @@ std::vector<Scenario> toa_scenarios();
 std::vector<Scenario> cluster_scenarios();
 std::vector<Scenario> periphery_reset_output_scenarios();
 std::vector<Scenario> full_matrix_cluster_scenarios();
+std::vector<Scenario> spec_rule_scenarios();
 
 }  // namespace harness
