@@ -360,6 +360,35 @@ The harness checks its own plan against the run definition (vertical sequences o
    * - ``cluster_random_5``, ``_13``, ``_29``
      - Twelve random steps on a fixed seed each: clusters at 10 to 95 kHz, vertical bars of 1 to 20 pixels every two to six BCs with up to 60% of BCs triggered, TOT_CTRL and ENC_CTRL writes with random ToT mode, ToA and ToT suppression (clustering on in four of five), LANES, SIZE_CAP and watermarks, SERVICE_RATIO with monitor words, and one matrix reset and one periphery reset alone at random steps, after which the layout is written again with clustering on.
 
+Interface rules
+~~~~~~~~~~~~~~~
+
+These scenarios of ``dv/top/scenarios_spec.cpp`` reach four rules of the specification at the cycle where a wrong reading would show: the tag timeout per group of eight (`Tags`), the frame phase (`Trigger command`), the cycle of STATUS.busy (`Registers`) and the placement of alignment stripes (`Output lanes`).
+Besides the comparison with the model, each checks its own expected values, derived from the rule alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - scenario
+     - suite
+     - what it covers
+   * - ``timeout_one_per_group``
+     - corners
+     - Twelve tags 24 to 35 triggered in consecutive BCs over one hit each, then TAG_TIMEOUT lowered to 20 in BC *b*, when all twelve are due. A read of tag 31 released in BC *b* + 4 must find it pending and give its hit, and TAG_TIMEOUTS must read 11. A second round reads tags 35 and 31 in BCs *b* + 4 and *b* + 8, the BCs of their timeouts, and both events must carry TAG_UNKNOWN.
+   * - ``frame_phase_4_and_5``
+     - commands
+     - The command stream is moved, through a loss of lock, so that every first bit changes in phase 4 and then in phase 5. Each case sends a BC reset, a trigger of one position over a hit in each of the two windows it could name, and a read of its tag. The event must hold the hit of command BC *f* in phase 4 and of *f* + 1 in phase 5, with the BCID counted from the BC reset read the same way. In phase 4 a host trigger also checks the BCID that the harness derives.
+   * - ``status_busy_after_release``
+     - commands
+     - 176 rounds of 16 to 24 BCs on four lanes with BUSY_HIGH = 1 and BUSY_LOW = 0, each with a trigger over one to eight regions, its read and a STATUS read. Every read must return ``busy_o`` of the cycle after its release, and at least one must be released in the cycle before ``busy_o`` changes.
+   * - ``status_matrix_reset_at_release``
+     - commands
+     - STATUS reads released in the cycle before, in and after the first cycle in which the periphery sees a matrix reset. Only the read released in that first cycle may return matrix_reset 1, as the read takes effect in its release cycle.
+   * - ``align_period_writes_mid_stream``
+     - flow
+     - ALIGN_PERIOD written during traffic on four lanes, each write placed soon after an alignment stripe: 64 to 8, 32, 1 (acting as 2), 64 and 5. Every lowering write must come later than its new period after the last alignment stripe, and every alignment stripe on the lanes, paired with the model's by stripe count, must lie where the model places it.
+
 Reset sweeps
 ~~~~~~~~~~~~
 
@@ -603,7 +632,7 @@ The harness keeps each choice that the specification leaves open in ``dv/top/spe
      - assumption
    * - Which tail bit PIXCFG_RDATA holds for a step
      - The bit that leaves the chain tail in that step.
-   * - BCID zero of a BCR frame that starts in phase 5 to 11
+   * - BCID zero of a BCR frame whose first bit changes in phase 5 to 11
      - Four BCs after the next BC, as for the triggers of such a frame.
 
 The reference model keeps its own choices, where the specification gives no cycle, as named constants in ``dv/model/jr_model_timing.h``.
@@ -639,6 +668,12 @@ With the cluster stage of the encoder, the event builder that samples ENC_CTRL.c
 Before the design clustered, every scenario of the suite failed on its own checks (a missing CLUSTERED flag, hits out of run order, and bits of hit data that differ from the run records), so each of these checks was seen to fail.
 The harness's run plan was also compared with the model alone on the 13 directed patterns of the suite, each with ToT, with ToT and ToA, and with ToA alone, and the two agreed on every hit order and bit count.
 With clustering, every even pixel row takes 15.9 bits of hit data per hit against 6.3 as region records, the design point on the 2 x 8 slice about 9.3 bits per hit without ToA and 13.4 with it, and a whole slice in one BC 4.7 bits per hit with ToT.
+
+The five scenarios of `Interface rules`_ were added with the model changes for these rules, and all 196 scenarios of ``top/jr_top_ci`` ran with seed 1 (``make test TESTS=top/jr_top_ci``).
+195 agree with the model.
+``status_matrix_reset_at_release`` fails and is listed in ``dv/known_issues.txt``: a STATUS read released in the cycle before the periphery first sees a matrix reset returns matrix_reset 1 on the chip, where the model and the scenario take the field in the release cycle.
+The reads released one cycle earlier and one cycle later agree with the model.
+With the model as it was before these changes, all five fail on the same chip, and the model self-tests for the four rules fail on the old model and pass on the new one.
 
 To find the first cycle at which chip and model part, run a scenario with ``+trace=FROM:TO`` (clk_480 edges).
 The run then prints, for every cycle in that range, ``busy_o``, ``hit_or_o`` and the lane bytes beside the model's block queue level, busy and event builder step.
