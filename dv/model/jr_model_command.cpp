@@ -161,7 +161,8 @@ void Model::Impl::decode_frame(uint16_t frame, int64_t first_edge) {
   CmdDecoder& d = decoder;
   const Symbol first = symbols().decode[frame >> 8];
   const Symbol second = symbols().decode[frame & 0xFF];
-  int64_t frame_bc = floor_div(first_edge + (timing::kEdgesPerBc - 1 - timing::kCmdInPhaseLast), timing::kEdgesPerBc);
+  int64_t change_edge = first_edge - timing::kCmdSampleAfterChangeEdges;
+  int64_t frame_bc = floor_div(change_edge + (timing::kEdgesPerBc - 1 - timing::kCmdInPhaseLast), timing::kEdgesPerBc);
   int64_t edge = timing::kEdgesPerBc * (frame_bc + timing::kCmdReleaseBcs) + timing::kCmdReleasePhase;
 
   // Drop frames with an unknown or unfitting symbol
@@ -381,9 +382,14 @@ void Model::Impl::timeouts(int64_t edge) {
   int timeout = regs[kRegTagTimeout];
   if (timeout == 0) return;
   int64_t bc = edge / timing::kEdgesPerBc;
+
+  // Time out the lowest due tag of each group, in ascending tag order
+  std::array<bool, kNumTags / timing::kTimeoutGroupTags> group_done{};
   for (int tag = 0; tag < kNumTags; ++tag) {
     TagEntry& entry = tags[tag];
-    if (entry.state != kTagPending || bc < entry.command_bc + timing::kTriggerDelay + timeout) continue;
+    bool& done = group_done[tag / timing::kTimeoutGroupTags];
+    if (done || entry.state != kTagPending || bc < entry.command_bc + timing::kTriggerDelay + timeout) continue;
+    done = true;
     entry.state = kTagReading;
     Read read;
     read.tag = tag;

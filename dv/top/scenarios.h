@@ -32,5 +32,6 @@ std::vector<Scenario> periphery_reset_output_scenarios();
 std::vector<Scenario> full_matrix_cluster_scenarios();
 std::vector<Scenario> command_sampler_scenarios();
 std::vector<Scenario> pixel_config_reset_scenarios();
+std::vector<Scenario> spec_rule_scenarios();
 
 }  // namespace harness

@@ -1,8 +1,10 @@
 // Reference model self-tests
 
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "../jr_model.h"
@@ -33,6 +35,7 @@ constexpr int kAlignPeriod = 0x0C;
 constexpr int kMonCtrl = 0x0B;
 constexpr int kSizeCap = 0x05;
 constexpr int kBusyHigh = 0x06;
+constexpr int kBusyLow = 0x07;
 constexpr int kStreamCtrl = 0x0E;
 constexpr int kFrameLength = 0x0F;
 constexpr int kStatus = 0x20;
@@ -385,6 +388,43 @@ void test_timeout(Checker& check) {
   }
 }
 
+// A write that lowers TAG_TIMEOUT under the twelve pending tags 24 to 35 times them out one per group
+// of eight in each BC, lowest first, and each BC's timeouts act before a read released in that BC
+
+void test_timeout_groups(Checker& check) {
+  // Expected TAG_TIMEOUTS after phase 0 of BCs 212 to 220, with the write released in BC 212
+  const int64_t counts[] = {0, 2, 4, 6, 8, 9, 10, 11, 12};
+  for (int probe : {31, 35}) {
+    Bench bench(slice());
+    int64_t bc = bench.start();
+    bench.write(bc, kLatency, 20);
+    for (int tag = 24; tag < 36; ++tag) hit(bench, tag % 16, tag - 24, 100 + tag - 24, 12);
+    for (int base = 6; base < 9; ++base) bench.send(120 + 4 * (base - 6), command::trigger(15, base));
+    bench.write(200, kTagTimeout, 30);
+    bench.send(212, command::read(probe));
+
+    // Tag 31 is still pending when the read is released in BC 216; tag 35 timed out in phase 0 of it
+    Model& model = bench.model;
+    std::string name = "probe tag " + std::to_string(probe);
+    bool owner = probe == 31;
+    for (int step = 0; step < 9; ++step) {
+      bench.run_to_bc(212 + step);
+      int64_t expected = counts[step] - (owner && step == 8 ? 1 : 0);
+      check.equal(model.reg_value(kTagTimeouts), expected, name + ": TAG_TIMEOUTS in BC " + std::to_string(212 + step));
+    }
+    bench.run_to_bc(500);
+    check.equal(model.reg_value(kTagTimeouts), owner ? 11 : 12, name + ": TAG_TIMEOUTS at the end");
+    check.equal(static_cast<int64_t>(model.events().size()), 1, name + ": one event");
+    if (!model.events().empty()) {
+      const Event& event = model.events().front();
+      check.check(event.tag == probe && event.tag_unknown == !owner, name + ": owner read only while pending");
+      check.equal(static_cast<int64_t>(event.hits.size()), owner ? 1 : 0, name + ": hits of the event");
+    }
+    expect_counters(check, model, 0, {4, 0, 0, 0, 4, 0});
+    expect_counters(check, model, 1, {8, 0, 0, 0, owner ? 7u : 8u, 0});
+  }
+}
+
 // Unknown and duplicate reads give TAG_UNKNOWN events in queue order
 
 void test_non_owner_reads(Checker& check) {
@@ -552,12 +592,12 @@ void test_matrix_reset_sample_edges(Checker& check) {
   }
 }
 
-// Frames starting at phase 4 are in phase; at phase 5 their commands name BCs one later and are
-// released one BC later
+// A frame whose first bit changes in phase 4, first sampled at edge 12 f + 5, is in phase; one that
+// changes in phase 5 names BCs one later and is released one BC later
 
 void test_frame_phase(Checker& check) {
   for (int phase : {4, 5}) {
-    Bench bench(slice(), phase);
+    Bench bench(slice(), phase + 1);
     int64_t bc = bench.start();
     bench.write(bc, kLatency, 20);
     hit(bench, 0, 0, 100, 12);
@@ -757,6 +797,107 @@ void test_monitor_words(Checker& check) {
     previous_bin_value = word.value;
   }
   check.check(bin_words >= 3, "several words of fill histogram bin 0");
+}
+
+// STATUS.busy returns busy_o in phase 11 of the BC in which the read is released, one cycle after the
+// release. Events of one to eight regions in rounds of 16 to 24 BCs move the busy edges across the reads.
+
+void test_status_busy(Checker& check) {
+  Bench bench(slice());
+  int64_t bc = bench.start();
+  bc = bench.write(bc, kLatency, 20);
+  bc = bench.write(bc, kBusyHigh, 1);
+  bench.write(bc, kBusyLow, 0);
+  std::vector<int8_t> busy;
+  bench.model.set_cycle_trace([&busy](int64_t edge, int, bool high, char) {
+    if (edge >= static_cast<int64_t>(busy.size())) busy.resize(static_cast<size_t>(edge) + 1, -1);
+    busy[static_cast<size_t>(edge)] = high ? 1 : 0;
+  });
+
+  // Trigger, read and STATUS read in each round
+  constexpr int kRounds = 176;
+  std::vector<int64_t> releases;
+  int64_t start = 184;
+  for (int round = 0; round < kRounds; ++round) {
+    start += 16 + 4 * (round % 3);
+    int tag = round % 64;
+    int regions = round % 8 + 1;
+    int64_t command_bc = start + tag % 4;
+    for (int region = 0; region < regions; ++region) hit(bench, 0, 4 * region, command_bc - 20, 12);
+    bench.send(start, command::trigger(8 >> (tag % 4), tag / 4));
+    bench.send(start + 4, command::read(tag));
+    bench.read_register(start + 8, kStatus);
+    releases.push_back(kEdgesPerBc * (start + 16) + 10);
+  }
+  bench.run_to_bc(start + 400);
+  bench.model.set_cycle_trace(nullptr);
+
+  // Compare every read with busy_o in the cycle after its release
+  Model& model = bench.model;
+  check.equal(static_cast<int64_t>(model.register_reads().size()), kRounds, "every STATUS read answered");
+  int changes = 0;
+  for (size_t read = 0; read < releases.size() && read < model.register_reads().size(); ++read) {
+    size_t edge = static_cast<size_t>(releases[read]);
+    if (edge + 1 >= busy.size() || busy[edge] < 0 || busy[edge + 1] < 0) {
+      check.check(false, "busy_o traced around the read at edge " + std::to_string(edge));
+      continue;
+    }
+    changes += busy[edge] != busy[edge + 1];
+    int seen = (model.register_reads()[read].value >> 1) & 1;
+    check.equal(seen, busy[edge + 1], "STATUS.busy of the read released at edge " + std::to_string(edge));
+  }
+  std::printf("[model]   %d of %d reads released in a cycle before busy_o changed\n", changes, kRounds);
+  check.check(changes > 0, "a read released in the cycle before busy_o changes");
+}
+
+// ALIGN_PERIOD writes: every stripe after the first aligns once the last alignment
+// stripe lies A stripes or more before it, A being ALIGN_PERIOD (at least 2) when lane 0 of the
+// stripe before was decided
+
+void test_align_period(Checker& check) {
+  Bench bench(slice());
+  bench.start();
+  std::vector<int64_t> lane0_edges;
+  std::vector<bool> aligned;
+  int64_t slots = 0;
+  bench.model.set_slot_trace([&](int64_t edge, char kind, int, int64_t) {
+    if (slots++ % 4 != 0) return;
+    lane0_edges.push_back(edge);
+    aligned.push_back(kind == 'A');
+  });
+
+  // Lower, raise, go below 2, raise again and lower once more; value then release edge
+  const std::vector<std::pair<int, int64_t>> writes = {{8, 100}, {32, 200}, {1, 300}, {0, 400}, {64, 500}, {5, 600}};
+  for (const auto& write : writes) bench.write(write.second, kAlignPeriod, write.first);
+  auto period_at = [&writes](int64_t edge) {
+    int value = 64;
+    for (const auto& write : writes) {
+      if (edge > kEdgesPerBc * (write.second + 12) + 10) value = write.first;
+    }
+    return std::max(value, 2);
+  };
+  bench.run_to_bc(800);
+  bench.model.set_slot_trace(nullptr);
+
+  // Check every stripe against the rule, and that a lowered period met a longer distance
+  check.check(!aligned.empty() && aligned.front(), "first stripe after the reset aligns");
+  int64_t last = 0;
+  int mismatches = 0;
+  int cut_short = 0;
+  for (size_t stripe = 1; stripe < aligned.size(); ++stripe) {
+    int64_t distance = static_cast<int64_t>(stripe) - last;
+    int period = period_at(lane0_edges[stripe - 1]);
+    bool expected = distance >= period;
+    if (expected != aligned[stripe] && mismatches++ < 4) {
+      check.check(false, "stripe " + std::to_string(stripe) + " at edge " + std::to_string(lane0_edges[stripe]) +
+                             ": " + std::to_string(distance) + " stripes after the last alignment, A = " +
+                             std::to_string(period) + (aligned[stripe] ? ", aligned" : ", not aligned"));
+    }
+    cut_short += aligned[stripe] && distance > period;
+    if (aligned[stripe]) last = static_cast<int64_t>(stripe);
+  }
+  check.equal(mismatches, 0, "stripes that break the alignment rule");
+  check.check(cut_short >= 2, "lowered periods met a longer distance since the last alignment stripe");
 }
 
 // Register reads beyond four waiting for a service slot are dropped and counted
@@ -1260,6 +1401,7 @@ int main() {
       {"buffer full", jr::test::test_buffer_full},
       {"refused trigger", jr::test::test_refused_trigger},
       {"timeout discard", jr::test::test_timeout},
+      {"timeouts per group of eight", jr::test::test_timeout_groups},
       {"non-owner reads", jr::test::test_non_owner_reads},
       {"dual-slope ToT", jr::test::test_dual_slope},
       {"commands and registers", jr::test::test_commands},
@@ -1274,6 +1416,8 @@ int main() {
       {"periphery reset and the TOT_CTRL copy", jr::test::test_periph_reset_tot_ctrl_copy},
       {"periphery reset during a configuration step", jr::test::test_periph_reset_config_step},
       {"monitor words", jr::test::test_monitor_words},
+      {"STATUS.busy after the release", jr::test::test_status_busy},
+      {"alignment stripes after ALIGN_PERIOD writes", jr::test::test_align_period},
       {"stream: 8-BC frame", jr::test::test_stream_frame},
       {"stream: BC reset cuts a frame", jr::test::test_stream_bcr_cut},
       {"stream: refused frames", jr::test::test_stream_refused},
