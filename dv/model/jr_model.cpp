@@ -234,10 +234,10 @@ uint32_t Model::Impl::read_register(int address, int64_t edge, bool side_effects
       return pixcfg_rdata;
     case kRegPixcfgStatus:
       return config_steps.empty() ? 0 : 1;
-    // Take busy as busy_o in the cycle after the read, which update_busy has already settled, and the
-    // other fields in the cycle of the read
+    // Take locked, busy and matrix_reset in the cycle after the read (Registers). update_busy has already
+    // settled busy_o of that cycle, and lock cannot change in the cycle after a released frame.
     case kRegStatus:
-      return (decoder.locked ? 1u : 0u) | (busy_state ? 2u : 0u) | (periph_sees_matrix_reset(edge) ? 4u : 0u) |
+      return (decoder.locked ? 1u : 0u) | (busy_state ? 2u : 0u) | (periph_sees_matrix_reset(edge + 1) ? 4u : 0u) |
              (stream_in_effect(edge / timing::kEdgesPerBc) ? 8u : 0u);
     case kRegCmdBadFrames:
       return cmd_bad_frames;

@@ -242,9 +242,8 @@ void status_busy_after_release(Harness& h) {
 }
 
 // A matrix reset whose fall is first sampled at edge a is seen by the periphery from cycle a + 1.
-// STATUS.matrix_reset is taken in the release cycle, in which the read takes effect, and only busy a
-// cycle later, so a read released in cycle a + 1 returns matrix_reset 1 and one released in cycle a
-// or a - 1 returns 0.
+// STATUS.matrix_reset is sampled in the cycle after the release, so a read released in cycle a or
+// a + 1 returns matrix_reset 1 and one released in cycle a - 1 returns 0.
 void status_matrix_reset_at_release(Harness& h) {
   setup(h, kShortLatency, kLanesFour);
   int status = h.registers().address("STATUS");
@@ -260,7 +259,7 @@ void status_matrix_reset_at_release(Harness& h) {
     const auto& answers = h.scoreboard().register_values();
     bool answered = answers.size() > reads_before && answers.back().first == status;
     bool seen = answered && (answers.back().second & in_reset) != 0;
-    h.check(answered && seen == (early == 1), "STATUS read released at edge " + std::to_string(release) +
+    h.check(answered && seen == (early >= 0), "STATUS read released at edge " + std::to_string(release) +
                                                   " with the reset fall first sampled at edge " +
                                                   std::to_string(release - early) + " returned matrix_reset " +
                                                   std::to_string(seen));
