@@ -213,6 +213,7 @@ The slice as a whole holds 1,177,615 cells with cluster compression (``make synt
 Each block goes to ``finish``: routed, filled and merged to GDS.
 The routed netlist is then checked for its triplicated registers and proved equal to the RTL of the block at the same size.
 Setup (``max``) and hold (``min``) slack are the worst over all path groups, recovery and removal included, after extraction, at the WC corner (SS, 0.63 V, 100 C) and the BC corner (FF, 0.77 V, 25 C).
+The report step of the flow stops with an error where a report of a corner and check has no path group, a line that it cannot read, or other path groups than the same check at the other corner, and ``make pnr`` fails a block that lacks any figure of the table.
 
 The table comes from three calls on the RTL with time of arrival, with two threads a block and at most two blocks at a time.
 ``make pnr-jr_pix_region SYNTH_THREADS=2`` ran on commit ddd1e57, whose region RTL is the same as that of 9fddf60, and the synthesis of the region in ``make synth`` on 9fddf60 gave the same netlist.

@@ -1,28 +1,18 @@
 # Worst slack per corner and clock
 
-set corner_report [file join $::env(REPORTS_DIR) corner_slack.txt]
-set summary [open $corner_report w]
+source [file join [file dirname [info script]] corner_slack.tcl]
 
+set corner_report [file join $::env(REPORTS_DIR) corner_slack.txt]
+file delete -force $corner_report
+
+# Report the five worst endpoints of each path group, corner and check
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    set paths_file [file join $::env(REPORTS_DIR) paths_${corner}_$delay.txt]
-    report_checks -scenes $corner -path_delay $delay -group_path_count 5 -format end > $paths_file
-
-    # Take the first endpoint of each path group, which is its worst
-    set group ""
-    set file [open $paths_file]
-    foreach line [split [read $file] "\n"] {
-      if {[regexp {^\S+/(setup|hold) group (\S+)} $line match check name]} {
-        set group $name
-        continue
-      }
-      if {$group ne "" && [regexp {(-?[0-9.]+) \((MET|VIOLATED)\)$} $line match slack]} {
-        puts $summary "$corner $delay $group $slack"
-        set group ""
-      }
-    }
-    close $file
+    report_checks -scenes $corner -path_delay $delay -group_path_count 5 -format end \
+      -no_line_splits > [file join $::env(REPORTS_DIR) paths_${corner}_$delay.txt]
   }
 }
-close $summary
+
+# Stop the flow on a report that gives no slack or cannot be read
+write_corner_slack $::env(REPORTS_DIR) $::env(CORNERS) $corner_report
 puts "\[pnr\] slack per corner written to $corner_report"
