@@ -127,26 +127,44 @@ synth:
 synth-table:
 	@$(call synth_table,$(SYNTH_RUNS))
 
-# One line of the table: $(call synth_row,run)
-synth_row = row $(1) $($(1).top) "$(or $($(1).params),-)";
+# Figures that every run must give; the runs that hold clk_bx registers also give their slack
+SYNTH_KEYS := cells registers area slack_clk_480 slack_ports tmr seconds
+SYNTH_BX_RUNS := jr_bx_timer region col8 col16 slice col96 chip
+synth_keys = $(SYNTH_KEYS) $(if $(filter $(1),$(SYNTH_BX_RUNS)),slack_clk_bx)
 
+# One line of the table: $(call synth_row,run)
+synth_row = row $(1) $($(1).top) "$(or $($(1).params),-)" "$(call synth_keys,$(1))" \
+  $(if $(filter $(1),$(TMR_RUNS)),pass,pass none);
+
+# A missing summary, key or figure fails the table, and so does a slack that is no number
 # $(call synth_table,runs)
 define synth_table
 failed=0; table=$(SYNTH_DIR)/summary.txt; \
 format='%-12s %-14s %-32s %9s %9s %11s %8s %8s %8s %-5s %6s\n'; \
-value() { awk -v key=$$2 '$$1 == key { found = $$2 } END { print (found == "" ? "-" : found) }' \
-  $(SYNTH_DIR)/$$1/summary.txt 2>/dev/null; }; \
+value() { [ -f $(SYNTH_DIR)/$$1/summary.txt ] || { echo -; return; }; \
+  awk -v key=$$2 '$$1 == key { found = $$2 } END { print (found == "" ? "-" : found) }' \
+  $(SYNTH_DIR)/$$1/summary.txt; }; \
 row() { \
-  if [ "$$(value $$1 cells)" = - ] || [ "$$(value $$1 tmr)" = - ]; then \
-    echo "[synth] FAILED: $$1 has no result"; failed=1; return; fi; \
-  for key in slack_clk_480 slack_clk_bx slack_ports; do \
-    case "$$(value $$1 $$key)" in -[0-9]*) \
-      echo "[synth] FAILED: $$1 misses setup, $$key $$(value $$1 $$key) ps"; failed=1;; esac; \
+  local run=$$1 top=$$2 parameters=$$3 keys=$$4 key figure; shift 4; local copies="$$*"; \
+  local -A shown=(); \
+  if [ ! -f $(SYNTH_DIR)/$$run/summary.txt ]; then \
+    echo "[synth] FAILED: $$run has no summary"; failed=1; fi; \
+  for key in $$keys; do \
+    figure=$$(value $$run $$key); \
+    case $$key:$$figure in \
+      *:-) echo "[synth] FAILED: $$run gives no $$key"; failed=1; figure=missing;; \
+      tmr:*) [[ " $$copies " == *" $$figure "* ]] \
+        || { echo "[synth] FAILED: $$run copy check gives '$$figure', not $${copies// / or }"; failed=1; };; \
+      *:none) echo "[synth] FAILED: $$run gives no $$key"; failed=1; figure=missing;; \
+      slack_*:-[0-9]*) echo "[synth] FAILED: $$run misses setup, $$key $$figure ps"; failed=1;; \
+      slack_*:*) [[ $$figure =~ ^[0-9]+(\.[0-9]+)?$$ ]] \
+        || { echo "[synth] FAILED: $$run gives $$key '$$figure', not a slack"; failed=1; };; \
+    esac; \
+    shown[$$key]=$$figure; \
   done; \
-  [ "$$(value $$1 tmr)" != fail ] || { echo "[synth] FAILED: $$1 lost a triplicated copy"; failed=1; }; \
-  printf "$$format" $$1 $$2 "$$3" $$(value $$1 cells) $$(value $$1 registers) $$(value $$1 area) \
-    $$(value $$1 slack_clk_480) $$(value $$1 slack_clk_bx) $$(value $$1 slack_ports) \
-    $$(value $$1 tmr) $$(value $$1 seconds) >> $$table; \
+  printf "$$format" $$run $$top "$$parameters" $${shown[cells]:--} $${shown[registers]:--} $${shown[area]:--} \
+    $${shown[slack_clk_480]:--} $${shown[slack_clk_bx]:--} $${shown[slack_ports]:--} \
+    $${shown[tmr]:--} $${shown[seconds]:--} >> $$table; \
 }; \
 printf "$$format" run top parameters cells registers area_um2 clk_480 clk_bx ports tmr sec > $$table; \
 $(foreach run,$(1),$(call synth_row,$(run))) \
@@ -158,7 +176,7 @@ if [ "$$(value chip cells)" != - ] && [ "$$(value col96 cells)" != - ] && [ "$$(
     "$$(value chip area) um2" >> $$table; \
 fi; \
 echo; cat $$table; \
-if [ $$failed -eq 0 ]; then echo "[synth] all runs met timing and kept every copy"; \
+if [ $$failed -eq 0 ]; then echo "[synth] every run gave every figure, met timing and kept every copy"; \
 else echo "[synth] failed, see above"; exit 1; fi
 endef
 
@@ -301,7 +319,8 @@ pnr-abstract-jr_pix_region: $(if $(filter pnr-jr_pix_region pnr-flow-jr_pix_regi
 
 # Place and route one block to $(PNR_STOP)
 pnr-flow-%: pnr-synth-%
-	@dir=$(abspath $(PNR_DIR))/$*; rm -f $$dir/flow_result.txt; start=$$(date +%s); \
+	@dir=$(abspath $(PNR_DIR))/$*; start=$$(date +%s); \
+	rm -f $$dir/flow_result.txt $$dir/flow/reports/asap7/jigsaw_roc/$*/corner_slack.txt; \
 	echo "[pnr] $*: layout to $(PNR_STOP) in $$dir/flow"; \
 	set +e; MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$$dir/flow \
@@ -360,33 +379,50 @@ pnr:
 pnr-table:
 	@$(call pnr_table,$(PNR_BLOCKS))
 
-# Worst slack of each corner and check over all clocks, with the routing faults and copies
+# Figures that every layout must give, and the corner and check pairs of its slack
+PNR_KEYS := seconds flow drc cells flops area eq
+PNR_CORNER_CHECKS := WC_max WC_min BC_max BC_min
+pnr_keys = $(PNR_KEYS) $(if $(filter $(1),$(PNR_TMR_BLOCKS)),tmr) $(PNR_CORNER_CHECKS)
+
+# Worst slack of each corner and check over all clocks, with the routing faults and copies. A
+# missing result, figure or corner and check pair fails the table, and so does a slack that
+# is no number.
 # $(call pnr_table,blocks)
 define pnr_table
 failed=0; table=$(PNR_DIR)/summary.txt; \
 format='%-14s %8s %7s %9s %8s %8s %8s %8s %5s %-5s %3s %6s\n'; \
 printf "$$format" block cells flops area_um2 WC_setup WC_hold BC_setup BC_hold drc tmr eq sec > $$table; \
-for block in $(1); do \
-  file=$(PNR_DIR)/$$block/result.txt; \
-  value() { awk -v key=$$1 '$$1 == key { found = $$2 } END { print (found == "" ? "-" : found) }' \
-    $$file 2>/dev/null; }; \
-  worst() { awk -v prefix=slack_$$1_ 'index($$1, prefix) == 1 && (found == "" || $$2 < found) { found = $$2 } \
-    END { print (found == "" ? "-" : found) }' $$file 2>/dev/null; }; \
-  [ "$$(value flow)" = 0 ] || { echo "[pnr] FAILED: $$block did not reach $(PNR_STOP)"; failed=1; }; \
-  [ "$$(value drc)" = 0 ] || [ "$$(value flow)" != 0 ] \
-    || { echo "[pnr] FAILED: $$block has $$(value drc) routing violations"; failed=1; }; \
-  [ "$$(value tmr)" != fail ] || { echo "[pnr] FAILED: $$block lost a triplicated copy"; failed=1; }; \
-  [ "$$(value eq)" = 0 ] || [ "$$(value flow)" != 0 ] \
-    || { echo "[pnr] FAILED: routed $$block not proved equal to its RTL (exit $$(value eq))"; failed=1; }; \
-  for check in WC_max WC_min BC_max BC_min; do \
-    case "$$(worst $$check)" in -[0-9]*) \
-      echo "[pnr] FAILED: $$block misses $$check by $$(worst $$check) ps"; failed=1;; esac; \
+value() { [ -f $$1 ] || { echo -; return; }; \
+  awk -v key=$$2 '$$1 == key { found = $$2 } END { print (found == "" ? "-" : found) }' $$1; }; \
+worst() { [ -f $$1 ] || { echo -; return; }; \
+  awk -v prefix=slack_$$2_ 'index($$1, prefix) != 1 { next } \
+    $$2 !~ /^-?[0-9]+(\.[0-9]+)?$$/ { bad = $$2; next } \
+    found == "" || $$2 + 0 < found + 0 { found = $$2 } \
+    END { print (bad != "" ? "unreadable:" bad : found == "" ? "-" : found) }' $$1; }; \
+row() { \
+  local block=$$1 keys=$$2 key figure; local file=$(PNR_DIR)/$$1/result.txt; local -A shown=(); \
+  [ -f $$file ] || { echo "[pnr] FAILED: $$block has no result"; failed=1; }; \
+  for key in $$keys; do \
+    case $$key in [WB]C_m??) figure=$$(worst $$file $$key);; *) figure=$$(value $$file $$key);; esac; \
+    case $$key:$$figure in \
+      *:-) echo "[pnr] FAILED: $$block gives no $$key figure"; failed=1; figure=missing;; \
+      *:unreadable:*) echo "[pnr] FAILED: $$block gives $$key slack '$${figure#unreadable:}'"; \
+        failed=1; figure=unreadable;; \
+      flow:0|drc:0|eq:0|tmr:pass) ;; \
+      flow:*) echo "[pnr] FAILED: $$block did not reach $(PNR_STOP) (exit $$figure)"; failed=1;; \
+      drc:*) echo "[pnr] FAILED: $$block has $$figure routing violations"; failed=1;; \
+      eq:*) echo "[pnr] FAILED: routed $$block not proved equal to its RTL (exit $$figure)"; failed=1;; \
+      tmr:*) echo "[pnr] FAILED: $$block lost a triplicated copy"; failed=1;; \
+      [WB]C_m??:-[0-9]*) echo "[pnr] FAILED: $$block misses $$key by $$figure ps"; failed=1;; \
+    esac; \
+    shown[$$key]=$$figure; \
   done; \
-  printf "$$format" $$block $$(value cells) $$(value flops) $$(value area) $$(worst WC_max) \
-    $$(worst WC_min) $$(worst BC_max) $$(worst BC_min) $$(value drc) $$(value tmr) $$(value eq) \
-    $$(value seconds) >> $$table; \
-done; \
+  printf "$$format" $$block $${shown[cells]:--} $${shown[flops]:--} $${shown[area]:--} \
+    $${shown[WC_max]:--} $${shown[WC_min]:--} $${shown[BC_max]:--} $${shown[BC_min]:--} \
+    $${shown[drc]:--} $${shown[tmr]:--} $${shown[eq]:--} $${shown[seconds]:--} >> $$table; \
+}; \
+$(foreach block,$(1),row $(block) "$(call pnr_keys,$(block))";) \
 echo; cat $$table; \
-if [ $$failed -eq 0 ]; then echo "[pnr] every block routed clean and met timing at both corners"; \
+if [ $$failed -eq 0 ]; then echo "[pnr] every block gave every figure, routed clean and met timing at both corners"; \
 else echo "[pnr] failed, see above"; exit 1; fi
 endef
