@@ -208,68 +208,46 @@ Layout
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
 The slice as a whole holds 1,177,615 cells with cluster compression (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
-``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (see below).
+``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (`Core column`_).
 ``jr_enc`` is laid out alone and also as part of ``jr_evb``, which holds it.
 Each block goes to ``finish``: routed, filled and merged to GDS.
 The routed netlist is then checked for its triplicated registers and proved equal to the RTL of the block at the same size.
 Setup (``max``) and hold (``min``) slack are the worst over all path groups, recovery and removal included, after extraction, at the WC corner (SS, 0.63 V, 100 C) and the BC corner (FF, 0.77 V, 25 C).
 The report step of the flow stops with an error where a report of a corner and check has no path group, a line that it cannot read, or other path groups than the same check at the other corner, and ``make pnr`` fails a block that lacks any figure of the table.
+After the blocks, ``make pnr`` times the assembled slice from the routed blocks (`Assembled slice`_), and its two rows close the table.
 
-The table comes from three calls on the RTL with time of arrival, with two threads a block and at most two blocks at a time.
-``make pnr-jr_pix_region SYNTH_THREADS=2`` ran on commit ddd1e57, whose region RTL is the same as that of 9fddf60, and the synthesis of the region in ``make synth`` on 9fddf60 gave the same netlist.
-``make pnr PNR_BLOCKS="jr_core_col jr_evb jr_enc jr_cfg" PNR_JOBS=2 SYNTH_THREADS=2`` ran on 9fddf60 with that region layout, and ``make pnr PNR_BLOCKS="jr_trig jr_bx_timer jr_cmd jr_cal jr_out jr_mon" PNR_JOBS=2 SYNTH_THREADS=2`` on 2771ee8, whose RTL is that of 9fddf60.
-``make pnr-table`` with all eleven blocks printed the table from the results in place.
-Each time is that of the flow alone, on a machine shared with other builds and simulations.
+The block rows come from ``make pnr PNR_JOBS=2 SYNTH_THREADS=2 PNR_BLOCKS="jr_pix_region jr_core_col jr_bx_timer jr_trig jr_cal jr_evb jr_enc jr_out jr_mon"`` and ``make pnr-jr_cmd pnr-jr_cfg SYNTH_THREADS=2``, both on the RTL of commit 4938fe7, and the slice rows from ``make pnr-slice`` on those layouts.
+``make pnr-table`` printed the table from the results in place.
+Each time is that of the flow alone, or of the slice timing, on a machine shared with other builds and simulations.
+Against the earlier layouts, only ``jr_evb`` and ``jr_enc`` changed, which now hold the encoder timing changes made after cluster compression.
 
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 block             cells   flops  area    WC setup WC hold BC setup BC hold faults copies equivalence time (s)
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
-``jr_pix_region`` 31,111  3,878  4,074   446      27      1144     11      0      -      proved      259
-``jr_core_col``   29,762  976    134,376 338      39      921      9       0      -      proved      300
-``jr_bx_timer``   379     55     49      1160     49      1303     11      0      pass   proved      83
-``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      75
-``jr_trig``       129,969 19,233 17,422  558      47      1025     12      0      pass   proved      412
-``jr_cfg``        5,123   867    707     516      32      680      15      0      pass   proved      130
-``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      64
-``jr_evb``        19,527  4,023  2,712   572      26      707      12      0      -      proved      204
-``jr_enc``        13,377  2,412  1,797   635      29      738      12      0      -      proved      157
-``jr_out``        8,612   1,906  1,535   139      47      496      15      0      -      proved      80
-``jr_mon``        10,763  2,504  1,523   435      41      1028     12      0      -      proved      80
+``jr_pix_region`` 31,111  3,878  4,074   446      27      1144     11      0      -      proved      174
+``jr_core_col``   29,762  976    134,376 338      39      921      9       0      -      proved      277
+``jr_bx_timer``   379     55     49      1160     49      1303     11      0      pass   proved      53
+``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      88
+``jr_trig``       129,969 19,233 17,422  558      47      1025     12      0      pass   proved      400
+``jr_cfg``        5,142   870    710     503      34      670      22      0      pass   proved      97
+``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      56
+``jr_evb``        109,450 13,185 13,612  411      43      669      9       0      -      proved      474
+``jr_enc``        103,305 11,621 12,673  552      54      700      13      0      -      proved      455
+``jr_out``        8,575   1,906  1,537   85       31      474      14      0      -      proved      92
+``jr_mon``        10,939  2,525  1,535   470      24      1050     10      0      -      proved      108
+``slice``         328,796 -      -       -2323    39      -24      3       -      -      -           68
+``slice_cross``   328,796 -      -       -2323    44      -24      3       -      -      -           68
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and every block that holds copies kept them.
-The ``jr_trig`` block is laid out whole, although it is past 40,000 cells, because it has no smaller size and the flow finishes it in minutes.
+The assembled slice misses setup on clk_bx at both corners, because two exceptions of ``jr_top.sdc`` select no register in it (`Assembled slice`_).
+``jr_trig``, ``jr_enc`` and ``jr_evb``, which holds the encoder, are laid out whole although they are past 40,000 cells, because they have no smaller size and the flow finishes each in under eight minutes.
+The routed encoder meets setup at WC with 552 ps and the event builder with 411 ps, where their synthesis in the same calls gave 77 ps and 35 ps, because layout sizes and buffers the wide fan-outs of the cluster stage that synthesis leaves to estimates, so layout alone does not show the misses of the synthesis runs above.
 
-Layout with cluster compression
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The blocks whose RTL changed with cluster compression were laid out again on commit 48480e5, and their rows replace those of the table above.
-``make pnr PNR_BLOCKS="jr_enc jr_evb jr_mon" PNR_JOBS=2 SYNTH_THREADS=2`` laid out the encoder, the event builder and the monitor, and ``make pnr PNR_BLOCKS="jr_cfg jr_out" PNR_JOBS=1 SYNTH_THREADS=2`` the configuration and output blocks, whose RTL gained the cluster bit of ENC_CTRL.
-In that call ``jr_out`` ended with six router faults on M4 at the pins of its register file, where signal wires came too close to its ground pins, and its report step then stopped, because extraction found the short among them.
-A layout at 40 % with a halo of 4 um left six faults of the same kind, and at 35 % with the halo of 2 um ``make pnr-jr_out SYNTH_THREADS=2`` routed it clean, so ``syn/config.mk`` now lays out the output block at 35 %, in a die of 68.2 x 68.2 um.
-Its row comes from that call.
-
-========== ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
-block      cells   flops  area   WC setup WC hold BC setup BC hold faults copies equivalence time (s)
-========== ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
-``jr_cfg`` 5,142   870    710    503      34      670      22      0      pass   proved      37
-``jr_evb`` 107,541 12,959 13,304 433      50      660      11      0      -      proved      786
-``jr_enc`` 101,705 11,390 12,397 292      48      578      9       0      -      proved      685
-``jr_out`` 8,575   1,906  1,537  85       31      474      14      0      -      proved      51
-``jr_mon`` 10,939  2,525  1,535  470      24      1050     10      0      -      proved      52
-========== ======= ====== ====== ======== ======= ======== ======= ====== ====== =========== ========
-
-Every one of these blocks routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and ``jr_cfg`` kept all its copies.
-``jr_enc`` and ``jr_evb``, which holds it, are now past 40,000 cells with the cluster stage, and they are laid out whole, like ``jr_trig``, because the encoder has no smaller size and the flow finishes each in about 13 minutes.
-The routed encoder meets setup at WC with 292 ps, where synthesis gave 14 ps, because layout sizes and buffers the wide fan-outs of the cluster stage that synthesis leaves to estimates.
-Layout therefore does not show the misses of the slice and chip runs above, and those must still be closed in the RTL.
-
-In ``jr_out`` the block queue is placed as one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um, with a halo of 2 um, in a die of 64.0 x 64.0 um in the table above.
-The block was laid out at 40 % core utilization, while the other periphery blocks take 50 %, because at 50 % the router left 333 faults on M4, M5 and V5 along the pin edge of the macro, where its 210 signal pins lie on M4.
-A trial at 50 % with a halo of 4 um also routed clean, and was not kept.
-With cluster compression it is laid out at 35 % (`Layout with cluster compression`_).
-Under the synthesis define ``JR_SYNTH_ASAP7`` the register file wrapper ``jr_ram_1r1w_sync`` takes its ASAP7 variant from ``rtl/lib/asap7``, which builds every array of more than 4,096 bits and at most 128 words from such macros, 64 bits wide each, and keeps smaller arrays in flops.
-The 1-bit control array beside the payload therefore stays in 128 flops.
+The block queue of ``jr_out`` is one ``fakeregfile_128x64`` macro of 8.36 x 33.6 um with a halo of 2 um, whose 210 signal pins lie on M4 along one edge.
+The output block is laid out at 35 % core utilization, in a die of 68.2 x 68.2 um, while the other periphery blocks take 50 %.
+At 50 % the router left 333 faults on M4, M5 and V5 along the pin edge of the macro, and at 40 % six on M4 at its pins, where signal wires came too close to its ground pins, once cluster compression had changed the netlist.
+Under the synthesis define ``JR_SYNTH_ASAP7`` the register file wrapper ``jr_ram_1r1w_sync`` takes its ASAP7 variant from ``rtl/lib/asap7``, which builds every array of more than 4,096 bits and at most 128 words from such macros, 64 bits wide each, and keeps smaller arrays in flops, so the 1-bit control array beside the payload stays in 128 flops.
 Simulation keeps the flop model of the wrapper.
 The macro is not characterized for a read of the word that is written in the same cycle, which the flop model returns as the old word, so you must not rely on that case in a unit that uses it.
 The queue of ``jr_out`` never reads the place that it writes, because it pushes only when not full and pops only when not empty.
@@ -293,7 +271,7 @@ The regions are placed by ``syn/place_regions.tcl`` in two columns of eight, reg
 With a core utilization of 63 % and an aspect ratio of 3.5, the die is 252.2 x 862.6 um, and the channels are 21.1 um wide beside the regions and 14.5 um high between them.
 Rows narrower than about 14 um beside a macro get no tap cells, so you should keep the side channels wider than that if you change the utilization.
 The column logic and its buffers stand in the channels.
-In the layout table the cells and area of ``jr_core_col`` include its 16 region macros, and its time excludes the region layout and the 140 s taken by its views.
+In the layout table the cells and area of ``jr_core_col`` include its 16 region macros, and its time excludes the region layout and the 89 s taken by its views.
 
 ===================================== ====================================
 figure                                value
@@ -318,6 +296,41 @@ The routed column meets hold at both corners.
 The column holds no triplicated register, so it has no copy check.
 Its only timing exceptions are the multicycle paths of ``jr_matrix.sdc`` on ``cfg_i``, ``cfg_col_pixcfg_i`` and ``col_cfg_tail_o``, with the reasons given above.
 The routed netlist is proved equal to the column RTL at 8 region rows, with the 16 regions compared at their pins.
+
+Assembled slice
+~~~~~~~~~~~~~~~
+
+``make pnr-slice`` times the 2 x 8 slice as it is assembled from the routed blocks, and ``make pnr`` runs it after the blocks.
+A netlist of the logic of ``jr_top`` alone (the reset synchronizers, the release chain and the report gate, 157 cells with 21 flip-flops) is synthesized at the slice size with every unit and both columns as black boxes.
+The routed netlist of every block is linked under it: ``jr_core_col`` twice, with its regions from the Liberty views of each corner, ``jr_bx_timer``, ``jr_cmd``, ``jr_trig``, ``jr_cfg``, ``jr_cal``, ``jr_evb`` with the encoder, ``jr_out`` with its register file macro, and ``jr_mon``.
+Each block reads its own extracted parasitics, and ``syn/jr_top.sdc`` is applied with propagated clocks, so the clock tree latency of every block counts.
+``syn/time_slice.tcl`` then reports setup and hold at WC and BC over every path, over the paths that pass a block pin, and over two named groups of paths between blocks: the service handshake, whose ready ``out_cfg_svc_ready_o`` runs through ``jr_out`` from the service FIFO of ``jr_cfg`` and pops it, and the matrix reset tree from its synchronizer in ``jr_top`` (``u_rst_bx_sync``) through ``rst_bx_ni`` of each column to the regions and column registers.
+Its reports go to ``build/synth/pnr/slice/reports``, with the ten worst paths of each group through a block pin in full in ``cross/``.
+
+The wiring of the top is not laid out, and you should read the figures with that in mind:
+
+* The wires between blocks and the top-level clock nets are taken as ideal. The clocks reach the clock pin of every block at the same time, so the skew between blocks is that of their own trees (clk_480 from 0 to 225 ps and clk_bx from 0 to 616 ps at WC), and the 21 flip-flops of the top have no clock tree.
+* The net at a block pin keeps the wire capacitance of the driving block, without its resistance, and the wire inside the receiving block is not counted. In the routed blocks of the table that wire, from an input pin to its first cell, holds 0.34 fF at the median and at most 9.4 fF (``cmd_trig_bcr_i`` of ``jr_trig``).
+
+================================================== ======== ======= ======== =======
+paths                                              WC setup WC hold BC setup BC hold
+================================================== ======== ======= ======== =======
+every path                                         -2323    39      -24      3
+paths through a block pin                          -2323    44      -24      3
+service handshake, through ``out_cfg_svc_ready_o`` 712      307     1399     137
+matrix reset, through ``rst_bx_ni`` of a column    803      370     1490     124
+================================================== ======== ======= ======== =======
+
+The table comes from the ``make pnr-slice`` of the layout table, which took 68 s and 1.9 GB.
+The slice misses setup on clk_bx, from the matrix copy of ``jr_cfg`` (``u_cfg/u_matrix.u_copy_b/value_q[1]``) to ``cfg_i`` of the regions, by 2,323 ps at WC and 24 ps at BC.
+That path is the multicycle path of the matrix copy (`Constraints`_), but ``jr_top.sdc`` finds the copy registers by their names in the flat slice netlist (``u_cfg.u_matrix.u_copy_*/value_q*``), and in the assembled slice their names run through the block instance (``u_cfg/u_matrix.u_copy_b/value_q[1]...``), so the exception selects nothing and the path is timed in one clk_480 period.
+The exception of the chain tail capture (``u_cfg.u_pixcfg.read_data_q*``) is lost in the same way.
+A copy of ``jr_top.sdc`` whose two ``get_cells`` patterns also name the cells through the instance (``u_cfg/u_matrix.u_copy_*/value_q*`` and so on) selected 139 and 18 registers, and the same timing then met at both corners: every path with 203 ps of setup at WC and 1,055 ps at BC, and the same hold as above.
+The constraints must take that change before the assembled slice can pass, and the RTL needs none for it.
+
+With the exceptions in force, the worst setup path between blocks runs from the beat register of a column (``u_output.beat_q[34]``, launched on clk_bx through the 609 ps of the column clock tree) through the column FIFO write of ``jr_evb`` (``g_column[0].u_col_fifo.u_ram.memory_q[3][66]``), 203 ps at WC.
+The worst hold, 3 ps at BC, is the removal check of the clk_bx reset synchronizer of ``jr_bx_timer`` against the reset from ``u_rst_480_timer_sync`` of the top, whose flip-flop has no clock tree.
+The service handshake meets with 712 ps at WC, its worst path running from a global register of ``jr_cfg`` through the ready of ``jr_out`` to the FIFO count, and the matrix reset reaches the regions with 803 ps at WC.
 
 Equivalence
 -----------
@@ -357,7 +370,8 @@ What was not run
 ==================================================== ==================================================================================================================
 item                                                 reason
 ==================================================== ==================================================================================================================
-Layout of the whole slice                            It holds 1,177,615 cells, far beyond what a block laid out whole can hold here.
+Layout of the whole slice                            It holds 1,177,615 cells, far beyond a block laid out whole here. It is timed from the routed blocks instead.
+Top wiring and clock tree of the slice               Not laid out. ``make pnr-slice`` takes the top wires and clock nets as ideal (`Assembled slice`_).
 Flat synthesis of the full chip                      Some 261 million cells do not fit in 24 GiB, so the chip is built on abstracts.
 Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
