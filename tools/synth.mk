@@ -370,10 +370,65 @@ pnr-%: pnr-flow-%
 pnr-check-%:
 	$(call pnr_check,$*)
 
+# ------------------------------------------------------------------------------
+# Timing of the assembled slice: the routed netlists and parasitics of every block
+# under a netlist of the slice top alone, timed by laypnr with syn/time_slice.tcl
+
+SLICE_BLOCKS := jr_bx_timer jr_cmd jr_cfg jr_cal jr_trig jr_core_col jr_evb jr_out jr_mon
+SLICE_DIR := $(abspath $(PNR_DIR))/slice
+ASAP7_FAST_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,SEQ_RVT_FF_nldm_220123.lib \
+  AO_RVT_FF_nldm_211120.lib.gz INVBUF_RVT_FF_nldm_220122.lib.gz OA_RVT_FF_nldm_211120.lib.gz \
+  SIMPLE_RVT_FF_nldm_211120.lib.gz)
+
+# The top keeps its own logic, and every unit and column is a black box
+pnr-slice_top.top := jr_top
+pnr-slice_top.sdc := syn/jr_top.sdc
+pnr-slice_top.params := $(slice.params)
+pnr-slice_top.boxes := $(SLICE_BLOCKS)
+pnr-slice_top.options := port_buffers=0
+
+layout_results = $(abspath $(PNR_DIR))/$(1)/flow/results/asap7/jigsaw_roc/$(1)
+
+.PHONY: pnr-slice pnr-synth-slice_top
+pnr-synth-slice_top:
+	$(call synth_run,pnr-slice_top,$(SLICE_DIR)/synth)
+
+# gatesyn names a black box with parameters <module>__<hash>, so the top netlist is given the
+# module names of the routed blocks before it is linked
+pnr-slice: pnr-synth-slice_top
+	@dir=$(SLICE_DIR); rm -rf $$dir/reports $$dir/result.txt $$dir/cross_result.txt; \
+	mkdir -p $$dir/reports; start=$$(date +%s); \
+	for block in $(SLICE_BLOCKS); do \
+	  [ "$$(awk '$$1 == "flow" { print $$2 }' $(abspath $(PNR_DIR))/$$block/flow_result.txt 2>/dev/null)" = 0 ] \
+	    && [ -f $(call layout_results,$$block)/6_final.v ] && [ -f $(call layout_results,$$block)/6_final.spef ] \
+	    || { echo "[pnr] slice: FAILED, no finished layout of $$block"; echo "flow missing_layout" > $$dir/result.txt; \
+	         cp $$dir/result.txt $$dir/cross_result.txt; exit 1; }; \
+	done; \
+	sed -E 's/^(  jr_[a-z0-9_]+)__[0-9a-f]{16} /\1 /' $$dir/synth/net.v > $$dir/top.v; \
+	echo "[pnr] slice: timing the routed blocks under the slice top at WC and BC"; \
+	set +e; \
+	CORNERS="WC BC" REPORTS_DIR=$$dir/reports SLICE_TOP_NETLIST=$$dir/top.v \
+	  SLICE_SDC=$(abspath syn/jr_top.sdc) \
+	  SLICE_LAYOUTS="$(foreach block,$(SLICE_BLOCKS),$(block) $(call layout_results,$(block)))" \
+	  WC_LIB_FILES="$(ASAP7_SLOW_LIBS) $(REGION_LAYOUT)/jr_pix_region_WC.lib $(QUEUE_RAM_LIB)" \
+	  BC_LIB_FILES="$(ASAP7_FAST_LIBS) $(REGION_LAYOUT)/jr_pix_region_BC.lib $(QUEUE_RAM_LIB)" \
+	  $(LAYPNR) -exit syn/time_slice.tcl > $$dir/time.log 2>&1; code=$$?; set -e; \
+	grep '^\[slice\]' $$dir/time.log | sed 's/^\[slice\]/[pnr] slice:/'; \
+	[ $$code -eq 0 ] || { echo "[pnr] slice: FAILED, exit $$code, see $$dir/time.log"; tail -3 $$dir/time.log; }; \
+	seconds=$$(( $$(date +%s) - start )); \
+	for kind in result cross_result; do \
+	  printf 'seconds %s\nflow %s\n' $$seconds $$code > $$dir/$$kind.txt; \
+	  cat $$dir/reports/cells.txt >> $$dir/$$kind.txt 2>/dev/null || true; \
+	done; \
+	awk '{ print "slack_" $$1 "_" $$2 "_" $$3, $$4 }' $$dir/reports/corner_slack.txt >> $$dir/result.txt 2>/dev/null || true; \
+	awk '{ print "slack_" $$1 "_" $$2 "_" $$3, $$4 }' $$dir/reports/cross/corner_slack.txt >> $$dir/cross_result.txt 2>/dev/null || true; \
+	[ $$code -eq 0 ]
+
 pnr:
-	@echo "[pnr] $(words $(PNR_BLOCKS)) blocks to $(PNR_STOP), $(PNR_JOBS) at a time"
+	@echo "[pnr] $(words $(PNR_BLOCKS)) blocks to $(PNR_STOP), $(PNR_JOBS) at a time, then the slice timing"
 	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
 	  $(addprefix pnr-,$(PNR_BLOCKS)) || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-slice || true
 	@$(call pnr_table,$(PNR_BLOCKS))
 
 pnr-table:
@@ -383,6 +438,8 @@ pnr-table:
 PNR_KEYS := seconds flow drc cells flops area eq
 PNR_CORNER_CHECKS := WC_max WC_min BC_max BC_min
 pnr_keys = $(PNR_KEYS) $(if $(filter $(1),$(PNR_TMR_BLOCKS)),tmr) $(PNR_CORNER_CHECKS)
+# The slice rows time every path, and the paths through a block pin, of the assembled slice
+SLICE_KEYS := seconds flow cells $(PNR_CORNER_CHECKS)
 
 # Worst slack of each corner and check over all clocks, with the routing faults and copies. A
 # missing result, figure or corner and check pair fails the table, and so does a slack that
@@ -400,7 +457,7 @@ worst() { [ -f $$1 ] || { echo -; return; }; \
     found == "" || $$2 + 0 < found + 0 { found = $$2 } \
     END { print (bad != "" ? "unreadable:" bad : found == "" ? "-" : found) }' $$1; }; \
 row() { \
-  local block=$$1 keys=$$2 key figure; local file=$(PNR_DIR)/$$1/result.txt; local -A shown=(); \
+  local block=$$1 file=$$2 keys=$$3 key figure; local -A shown=(); \
   [ -f $$file ] || { echo "[pnr] FAILED: $$block has no result"; failed=1; }; \
   for key in $$keys; do \
     case $$key in [WB]C_m??) figure=$$(worst $$file $$key);; *) figure=$$(value $$file $$key);; esac; \
@@ -409,7 +466,7 @@ row() { \
       *:unreadable:*) echo "[pnr] FAILED: $$block gives $$key slack '$${figure#unreadable:}'"; \
         failed=1; figure=unreadable;; \
       flow:0|drc:0|eq:0|tmr:pass) ;; \
-      flow:*) echo "[pnr] FAILED: $$block did not reach $(PNR_STOP) (exit $$figure)"; failed=1;; \
+      flow:*) echo "[pnr] FAILED: $$block did not finish (exit $$figure)"; failed=1;; \
       drc:*) echo "[pnr] FAILED: $$block has $$figure routing violations"; failed=1;; \
       eq:*) echo "[pnr] FAILED: routed $$block not proved equal to its RTL (exit $$figure)"; failed=1;; \
       tmr:*) echo "[pnr] FAILED: $$block lost a triplicated copy"; failed=1;; \
@@ -421,8 +478,10 @@ row() { \
     $${shown[WC_max]:--} $${shown[WC_min]:--} $${shown[BC_max]:--} $${shown[BC_min]:--} \
     $${shown[drc]:--} $${shown[tmr]:--} $${shown[eq]:--} $${shown[seconds]:--} >> $$table; \
 }; \
-$(foreach block,$(1),row $(block) "$(call pnr_keys,$(block))";) \
+$(foreach block,$(1),row $(block) $(PNR_DIR)/$(block)/result.txt "$(call pnr_keys,$(block))";) \
+row slice $(SLICE_DIR)/result.txt "$(SLICE_KEYS)"; \
+row slice_cross $(SLICE_DIR)/cross_result.txt "$(SLICE_KEYS)"; \
 echo; cat $$table; \
-if [ $$failed -eq 0 ]; then echo "[pnr] every block gave every figure, routed clean and met timing at both corners"; \
+if [ $$failed -eq 0 ]; then echo "[pnr] every block gave every figure, routed clean and met timing at both corners, and so did the assembled slice"; \
 else echo "[pnr] failed, see above"; exit 1; fi
 endef
