@@ -216,10 +216,10 @@ Setup (``max``) and hold (``min``) slack are the worst over all path groups, rec
 The report step of the flow stops with an error where a report of a corner and check has no path group, a line that it cannot read, or other path groups than the same check at the other corner, and ``make pnr`` fails a block that lacks any figure of the table.
 After the blocks, ``make pnr`` times the assembled slice from the routed blocks (`Assembled slice`_), and its two rows close the table.
 
-The block rows come from ``make pnr PNR_JOBS=2 SYNTH_THREADS=2 PNR_BLOCKS="jr_pix_region jr_core_col jr_bx_timer jr_trig jr_cal jr_evb jr_enc jr_out jr_mon"`` and ``make pnr-jr_cmd pnr-jr_cfg SYNTH_THREADS=2``, both on the RTL of commit 4938fe7, and the slice rows from ``make pnr-slice`` on those layouts.
-``make pnr-table`` printed the table from the results in place.
+The block rows come from ``make pnr PNR_JOBS=2 SYNTH_THREADS=2 PNR_BLOCKS="jr_pix_region jr_core_col jr_bx_timer jr_trig jr_cal jr_evb jr_enc jr_out jr_mon"`` and ``make pnr-jr_cfg SYNTH_THREADS=2``, both on the RTL of commit 4938fe7, and ``make pnr-jr_cmd SYNTH_THREADS=2`` on commit 11af379, which adds the change of the command sampler pick.
+The slice rows come from ``make pnr-slice`` on those layouts, and ``make pnr-table`` printed the table from the results in place.
 Each time is that of the flow alone, or of the slice timing, on a machine shared with other builds and simulations.
-Against the earlier layouts, only ``jr_evb`` and ``jr_enc`` changed, which now hold the encoder timing changes made after cluster compression.
+Against the earlier layouts, ``jr_evb`` and ``jr_enc`` now hold the encoder timing changes made after cluster compression, and ``jr_cmd`` the sampler change.
 
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 block             cells   flops  area    WC setup WC hold BC setup BC hold faults copies equivalence time (s)
@@ -227,7 +227,7 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ``jr_pix_region`` 31,111  3,878  4,074   446      27      1144     11      0      -      proved      174
 ``jr_core_col``   29,762  976    134,376 338      39      921      9       0      -      proved      277
 ``jr_bx_timer``   379     55     49      1160     49      1303     11      0      pass   proved      53
-``jr_cmd``        3,192   454    411     915      47      1272     11      0      pass   proved      88
+``jr_cmd``        3,190   454    411     873      45      1271     10      0      pass   proved      57
 ``jr_trig``       129,969 19,233 17,422  558      47      1025     12      0      pass   proved      400
 ``jr_cfg``        5,142   870    710     503      34      670      22      0      pass   proved      97
 ``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      56
@@ -235,8 +235,8 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ``jr_enc``        103,305 11,621 12,673  552      54      700      13      0      -      proved      455
 ``jr_out``        8,575   1,906  1,537   85       31      474      14      0      -      proved      92
 ``jr_mon``        10,939  2,525  1,535   470      24      1050     10      0      -      proved      108
-``slice``         328,796 -      -       -2323    39      -24      3       -      -      -           68
-``slice_cross``   328,796 -      -       -2323    44      -24      3       -      -      -           68
+``slice``         328,794 -      -       -2323    39      -24      3       -      -      -           57
+``slice_cross``   328,794 -      -       -2323    44      -24      3       -      -      -           57
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and every block that holds copies kept them.
@@ -321,7 +321,7 @@ service handshake, through ``out_cfg_svc_ready_o`` 712      307     1399     137
 matrix reset, through ``rst_bx_ni`` of a column    803      370     1490     124
 ================================================== ======== ======= ======== =======
 
-The table comes from the ``make pnr-slice`` of the layout table, which took 68 s and 1.9 GB.
+The table comes from the ``make pnr-slice`` of the layout table, which took 57 s. An earlier call with the earlier ``jr_cmd`` took 69 s and 1.9 GB and gave the same figures in this table.
 The slice misses setup on clk_bx, from the matrix copy of ``jr_cfg`` (``u_cfg/u_matrix.u_copy_b/value_q[1]``) to ``cfg_i`` of the regions, by 2,323 ps at WC and 24 ps at BC.
 That path is the multicycle path of the matrix copy (`Constraints`_), but ``jr_top.sdc`` finds the copy registers by their names in the flat slice netlist (``u_cfg.u_matrix.u_copy_*/value_q*``), and in the assembled slice their names run through the block instance (``u_cfg/u_matrix.u_copy_b/value_q[1]...``), so the exception selects nothing and the path is timed in one clk_480 period.
 The exception of the chain tail capture (``u_cfg.u_pixcfg.read_data_q*``) is lost in the same way.
