@@ -306,6 +306,8 @@ The routed netlist of every block is linked under it: ``jr_core_col`` twice, wit
 Each block reads its own extracted parasitics, and ``syn/jr_top.sdc`` is applied with propagated clocks, so the clock tree latency of every block counts.
 ``syn/time_slice.tcl`` then reports setup and hold at WC and BC over every path, over the paths that pass a block pin, and over two named groups of paths between blocks: the service handshake, whose ready ``out_cfg_svc_ready_o`` runs through ``jr_out`` from the service FIFO of ``jr_cfg`` and pops it, and the matrix reset tree from its synchronizer in ``jr_top`` (``u_rst_bx_sync``) through ``rst_bx_ni`` of each column to the regions and column registers.
 Its reports go to ``build/synth/pnr/slice/reports``, with the ten worst paths of each group through a block pin in full in ``cross/``.
+The step fails when a block has no finished layout, when the top does not link with the blocks, when a named path is not found, when a report cannot be read, and when a driver inside a block has loads in the same block but no parasitics.
+On scratch copies, the parasitics of ``jr_out`` read for ``jr_mon`` stopped it at the first net of a ``jr_mon`` port, and those of ``jr_mon`` with 217 of its 11,291 internal nets removed stopped it with the first such driver named.
 
 The wiring of the top is not laid out, and you should read the figures with that in mind:
 
