@@ -273,7 +273,13 @@ pnr-jr_top.clocks := clk_480_i clk_bx_i
 pnr-jr_pix_region.clocks := clk_480_i clk_bx_i
 pnr-jr_bx_timer.clocks := clk_480_i clk_bx_i
 
+# Clear the results of a block before it is built again, so that a failed synthesis never
+# leaves the table an earlier result
+pnr-clear-%:
+	@rm -f $(PNR_DIR)/$*/result.txt $(PNR_DIR)/$*/cross_result.txt $(PNR_DIR)/$*/flow_result.txt
+
 $(foreach block,$(PNR_BLOCKS) jr_top,$(eval .PHONY: pnr-synth-$(block)))
+$(foreach block,$(PNR_BLOCKS) jr_top,$(eval pnr-synth-$(block): pnr-clear-$(block)))
 $(foreach block,$(PNR_BLOCKS) jr_top,$(eval pnr-synth-$(block): ; \
   $$(call synth_run,pnr-$(block),$(PNR_DIR)/$(block)/synth)))
 
@@ -390,7 +396,7 @@ pnr-slice_top.options := port_buffers=0
 layout_results = $(abspath $(PNR_DIR))/$(1)/flow/results/asap7/jigsaw_roc/$(1)
 
 .PHONY: pnr-slice pnr-synth-slice_top
-pnr-synth-slice_top:
+pnr-synth-slice_top: pnr-clear-slice
 	$(call synth_run,pnr-slice_top,$(SLICE_DIR)/synth)
 
 # gatesyn names a black box with parameters <module>__<hash>, so the top netlist is given the
