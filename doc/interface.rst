@@ -629,6 +629,8 @@ A frame starts at command BC *f* when its first bit changes in phase *s* of BC *
 Its position *i* is command BC *f* + *i*.
 The decoder releases every command of an in-phase frame in phase 10 of BC *f* + 4, and the command takes effect in that cycle.
 A frame whose first bit changes in phase 5 to 11 is released one BC later, so its triggers name BCs one later.
+When the bit boundaries of the stream meet clk_480 edge 12 *f* + 5, so that this edge can read either value of a changed bit, the frame counts as changing in phase 4 or in phase 5 by the sample that the decoder picked (`Phase pick and lock`_).
+The pick does not move while the decoder is locked, so the choice holds for every frame until the lock is lost.
 Tests of trigger timing send frames in phase.
 A sync frame that is not in phase is still recognized.
 
@@ -916,7 +918,8 @@ The register header ``sw/jr_regs.h`` and the table below are generated from ``sw
 .. include:: registers.rst
 
 Commands act in stream order, so a register read that follows a write of the same address returns the written value, and a counter read returns the count at the BC in which the read command takes effect.
-STATUS.busy is the value of ``busy_o`` in the cycle after the read is released, phase 11 of the BC of its release.
+STATUS.locked, STATUS.busy and STATUS.matrix_reset are sampled in the cycle after the read is released, phase 11 of the BC of its release.
+STATUS.busy is then the value of ``busy_o`` in that cycle, and STATUS.matrix_reset is 1 when the periphery sees the matrix in reset in that cycle (`Resets`_).
 The global registers are triplicated with voting and self-correction, so a single upset in one copy is corrected within one clk_480 cycle and never seen at the outputs.
 
 Command and trigger state
@@ -1559,9 +1562,11 @@ The pixels of a column are masked in every window that the regions handle in a B
 A matrix reset clears every bit to 0, and a periphery reset keeps them.
 After a matrix reset you must therefore load the configuration again.
 A shift step that runs in BC *t*, with its drivers loaded at clk_bx edge *t*, completes at clk_bx edge *t* + 1 even when ``rst_480_ni`` falls during BC *t*, in any phase, and no step runs after the BC in which the reset falls.
-The drivers of a step are loaded at the end of phase 11 and change only with a clk_bx edge, and a periphery reset clears them at clk_bx edge *f* + 1, where clk_bx edge *f* is the first to sample the fall (`Resets`_).
+The drivers of a step are loaded at the end of phase 11 and change only with a clk_bx edge.
+The shift enable of a step is held for its own BC alone, also through a periphery reset, and the data drivers are cleared at clk_bx edge *f* + 1, where clk_bx edge *f* is the first to sample the fall (`Resets`_).
 The chains therefore move by whole steps, and the configuration that a periphery reset keeps is the one that the last complete step left.
 A PIXCFG_DATA write whose second step had not run when the reset fell is left half done, with one byte shifted in, so you must write that word and every word after it again.
+A fall that reaches the periphery as the last cycle of a BC ends can race the load of the next step, which may then run in some core columns and not in others, with a byte that mixes old and new bits, so after a periphery reset during a PIXCFG_DATA write you should load the columns that were being written again from their first word.
 
 Calibration
 -----------
