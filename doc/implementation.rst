@@ -216,10 +216,11 @@ Setup (``max``) and hold (``min``) slack are the worst over all path groups, rec
 The report step of the flow stops with an error where a report of a corner and check has no path group, a line that it cannot read, or other path groups than the same check at the other corner, and ``make pnr`` fails a block that lacks any figure of the table.
 After the blocks, ``make pnr`` times the assembled slice from the routed blocks (`Assembled slice`_), and its two rows close the table.
 
-The block rows come from ``make pnr PNR_JOBS=2 SYNTH_THREADS=2 PNR_BLOCKS="jr_pix_region jr_core_col jr_bx_timer jr_trig jr_cal jr_evb jr_enc jr_out jr_mon"`` and ``make pnr-jr_cfg SYNTH_THREADS=2``, both on the RTL of commit 4938fe7, and ``make pnr-jr_cmd SYNTH_THREADS=2`` on commit 11af379, which adds the change of the command sampler pick.
+The block rows come from ``make pnr PNR_JOBS=2 SYNTH_THREADS=2 PNR_BLOCKS="jr_pix_region jr_core_col jr_bx_timer jr_trig jr_cal jr_evb jr_enc jr_out jr_mon"`` on commit 4938fe7, ``make pnr-jr_cmd SYNTH_THREADS=2`` on commit 11af379, which adds the change of the command sampler pick, and ``make pnr-jr_cfg SYNTH_THREADS=2`` on commit d021fd0, which adds the clk_bx clear of the matrix-facing registers of ``jr_cfg``.
+The RTL of the other blocks is the same in all three commits.
 The slice rows come from ``make pnr-slice`` on those layouts, and ``make pnr-table`` printed the table from the results in place.
 Each time is that of the flow alone, or of the slice timing, on a machine shared with other builds and simulations.
-Against the earlier layouts, ``jr_evb`` and ``jr_enc`` now hold the encoder timing changes made after cluster compression, and ``jr_cmd`` the sampler change.
+Against the earlier layouts, ``jr_evb`` and ``jr_enc`` now hold the encoder timing changes made after cluster compression, ``jr_cmd`` the sampler change and ``jr_cfg`` the clear.
 
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 block             cells   flops  area    WC setup WC hold BC setup BC hold faults copies equivalence time (s)
@@ -229,14 +230,14 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ``jr_bx_timer``   379     55     49      1160     49      1303     11      0      pass   proved      53
 ``jr_cmd``        3,190   454    411     873      45      1271     10      0      pass   proved      57
 ``jr_trig``       129,969 19,233 17,422  558      47      1025     12      0      pass   proved      400
-``jr_cfg``        5,142   870    710     503      34      670      22      0      pass   proved      97
+``jr_cfg``        5,129   874    710     496      36      667      16      0      pass   proved      72
 ``jr_cal``        1,479   211    197     751      44      1111     19      0      pass   proved      56
 ``jr_evb``        109,450 13,185 13,612  411      43      669      9       0      -      proved      474
 ``jr_enc``        103,305 11,621 12,673  552      54      700      13      0      -      proved      455
 ``jr_out``        8,575   1,906  1,537   85       31      474      14      0      -      proved      92
 ``jr_mon``        10,939  2,525  1,535   470      24      1050     10      0      -      proved      108
-``slice``         328,794 -      -       -2323    39      -24      3       -      -      -           57
-``slice_cross``   328,794 -      -       -2323    44      -24      3       -      -      -           57
+``slice``         328,783 -      -       -2321    39      -24      2       -      -      -           67
+``slice_cross``   328,783 -      -       -2321    44      -24      2       -      -      -           67
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and every block that holds copies kept them.
@@ -301,38 +302,45 @@ Assembled slice
 ~~~~~~~~~~~~~~~
 
 ``make pnr-slice`` times the 2 x 8 slice as it is assembled from the routed blocks, and ``make pnr`` runs it after the blocks.
-A netlist of the logic of ``jr_top`` alone (the reset synchronizers, the release chain and the report gate, 157 cells with 21 flip-flops) is synthesized at the slice size with every unit and both columns as black boxes.
+A netlist of the logic of ``jr_top`` alone (the reset synchronizers, the release chain, the clear of ``jr_cfg`` and the report gate, 159 cells with 22 flip-flops) is synthesized at the slice size with every unit and both columns as black boxes.
 The routed netlist of every block is linked under it: ``jr_core_col`` twice, with its regions from the Liberty views of each corner, ``jr_bx_timer``, ``jr_cmd``, ``jr_trig``, ``jr_cfg``, ``jr_cal``, ``jr_evb`` with the encoder, ``jr_out`` with its register file macro, and ``jr_mon``.
 Each block reads its own extracted parasitics, and ``syn/jr_top.sdc`` is applied with propagated clocks, so the clock tree latency of every block counts.
-``syn/time_slice.tcl`` then reports setup and hold at WC and BC over every path, over the paths that pass a block pin, and over two named groups of paths between blocks: the service handshake, whose ready ``out_cfg_svc_ready_o`` runs through ``jr_out`` from the service FIFO of ``jr_cfg`` and pops it, and the matrix reset tree from its synchronizer in ``jr_top`` (``u_rst_bx_sync``) through ``rst_bx_ni`` of each column to the regions and column registers.
+``syn/time_slice.tcl`` then reports setup and hold at WC and BC over every path, over the paths that pass a block pin, and over three named groups of paths between blocks:
+
+* the service handshake, whose ready ``out_cfg_svc_ready_o`` runs through ``jr_out`` from the service FIFO of ``jr_cfg`` and pops it,
+* the matrix reset tree from its synchronizer in ``jr_top`` (``u_rst_bx_sync``) through ``rst_bx_ni`` of each column to the regions and column registers,
+* the clear of the matrix-facing registers of ``jr_cfg`` from the clk_bx flop ``rst_cfg_bx_n`` of ``jr_top`` through ``rst_periph_bx_ni``, with its recovery and removal checks against clk_480.
+
 Its reports go to ``build/synth/pnr/slice/reports``, with the ten worst paths of each group through a block pin in full in ``cross/``.
 The step fails when a block has no finished layout, when the top does not link with the blocks, when a named path is not found, when a report cannot be read, and when a driver inside a block has loads in the same block but no parasitics.
 On scratch copies, the parasitics of ``jr_out`` read for ``jr_mon`` stopped it at the first net of a ``jr_mon`` port, and those of ``jr_mon`` with 217 of its 11,291 internal nets removed stopped it with the first such driver named.
 
 The wiring of the top is not laid out, and you should read the figures with that in mind:
 
-* The wires between blocks and the top-level clock nets are taken as ideal. The clocks reach the clock pin of every block at the same time, so the skew between blocks is that of their own trees (clk_480 from 0 to 225 ps and clk_bx from 0 to 616 ps at WC), and the 21 flip-flops of the top have no clock tree.
+* The wires between blocks and the top-level clock nets are taken as ideal. The clocks reach the clock pin of every block at the same time, so the skew between blocks is that of their own trees (clk_480 from 0 to 225 ps and clk_bx from 0 to 616 ps at WC), and the 22 flip-flops of the top have no clock tree.
 * The net at a block pin keeps the wire capacitance of the driving block, without its resistance, and the wire inside the receiving block is not counted. In the routed blocks of the table that wire, from an input pin to its first cell, holds 0.34 fF at the median and at most 9.4 fF (``cmd_trig_bcr_i`` of ``jr_trig``).
 
 ================================================== ======== ======= ======== =======
 paths                                              WC setup WC hold BC setup BC hold
 ================================================== ======== ======= ======== =======
-every path                                         -2323    39      -24      3
-paths through a block pin                          -2323    44      -24      3
-service handshake, through ``out_cfg_svc_ready_o`` 712      307     1399     137
+every path                                         -2321    39      -24      2
+paths through a block pin                          -2321    44      -24      2
+service handshake, through ``out_cfg_svc_ready_o`` 713      296     1398     128
 matrix reset, through ``rst_bx_ni`` of a column    803      370     1490     124
+clear of ``jr_cfg``, through ``rst_periph_bx_ni``  1754     50      1911     2
 ================================================== ======== ======= ======== =======
 
-The table comes from the ``make pnr-slice`` of the layout table, which took 57 s. An earlier call with the earlier ``jr_cmd`` took 69 s and 1.9 GB and gave the same figures in this table.
-The slice misses setup on clk_bx, from the matrix copy of ``jr_cfg`` (``u_cfg/u_matrix.u_copy_b/value_q[1]``) to ``cfg_i`` of the regions, by 2,323 ps at WC and 24 ps at BC.
+The table comes from the ``make pnr-slice`` of the layout table, which took 67 s.
+The slice misses setup on clk_bx, from the matrix copy of ``jr_cfg`` (``u_cfg/u_matrix.u_copy_b/value_q[1]``) to ``cfg_i`` of the regions, by 2,321 ps at WC and 24 ps at BC.
 That path is the multicycle path of the matrix copy (`Constraints`_), but ``jr_top.sdc`` finds the copy registers by their names in the flat slice netlist (``u_cfg.u_matrix.u_copy_*/value_q*``), and in the assembled slice their names run through the block instance (``u_cfg/u_matrix.u_copy_b/value_q[1]...``), so the exception selects nothing and the path is timed in one clk_480 period.
 The exception of the chain tail capture (``u_cfg.u_pixcfg.read_data_q*``) is lost in the same way.
-A copy of ``jr_top.sdc`` whose two ``get_cells`` patterns also name the cells through the instance (``u_cfg/u_matrix.u_copy_*/value_q*`` and so on) selected 139 and 18 registers, and the same timing then met at both corners: every path with 203 ps of setup at WC and 1,055 ps at BC, and the same hold as above.
+A copy of ``jr_top.sdc`` whose two ``get_cells`` patterns also name the cells through the instance (``u_cfg/u_matrix.u_copy_*/value_q*`` and so on) selected 138 and 18 registers, and the same timing then met at both corners: every path with 203 ps of setup at WC and 1,055 ps at BC, and the same hold as above.
 The constraints must take that change before the assembled slice can pass, and the RTL needs none for it.
 
 With the exceptions in force, the worst setup path between blocks runs from the beat register of a column (``u_output.beat_q[34]``, launched on clk_bx through the 609 ps of the column clock tree) through the column FIFO write of ``jr_evb`` (``g_column[0].u_col_fifo.u_ram.memory_q[3][66]``), 203 ps at WC.
-The worst hold, 3 ps at BC, is the removal check of the clk_bx reset synchronizer of ``jr_bx_timer`` against the reset from ``u_rst_480_timer_sync`` of the top, whose flip-flop has no clock tree.
-The service handshake meets with 712 ps at WC, its worst path running from a global register of ``jr_cfg`` through the ready of ``jr_out`` to the FIFO count, and the matrix reset reaches the regions with 803 ps at WC.
+The worst hold, 2 ps at BC, is the removal check of the pixel configuration drive phase of ``jr_cfg`` (``u_pixcfg.drive_phase_q[1]``) against the clear from ``rst_cfg_bx_n``, and the next, 3 ps, that of the clk_bx reset synchronizer of ``jr_bx_timer`` against the reset from ``u_rst_480_timer_sync``.
+Both start at a flip-flop of the top, which has no clock tree, and end in a block whose clock tree adds 12 to 45 ps, so a top clock tree will change them.
+The service handshake meets with 713 ps at WC, its worst path running from a global register of ``jr_cfg`` through the ready of ``jr_out`` to the FIFO count, and the matrix reset reaches the regions with 803 ps at WC.
 
 Equivalence
 -----------

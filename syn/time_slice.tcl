@@ -20,6 +20,7 @@ set slice_blocks {
 set named_paths {
   service_ready {u_out/out_cfg_svc_ready_o}
   matrix_reset  {gen_col*/rst_bx_ni}
+  cfg_bx_clear  {u_cfg/rst_periph_bx_ni}
 }
 
 set reports $::env(REPORTS_DIR)
