@@ -218,7 +218,7 @@ After the blocks, ``make pnr`` times the assembled slice from the routed blocks 
 
 The block rows come from ``make pnr PNR_JOBS=2 SYNTH_THREADS=2 PNR_BLOCKS="jr_pix_region jr_core_col jr_bx_timer jr_trig jr_cal jr_evb jr_enc jr_out jr_mon"`` on commit 4938fe7, ``make pnr-jr_cmd SYNTH_THREADS=2`` on commit 11af379, which adds the change of the command sampler pick, and ``make pnr-jr_cfg SYNTH_THREADS=2`` on commit d021fd0, which adds the clk_bx clear of the matrix-facing registers of ``jr_cfg``.
 The RTL of the other blocks is the same in all three commits.
-The slice rows come from ``make pnr-slice`` on those layouts, and ``make pnr-table`` printed the table from the results in place.
+The slice rows come from the last call, ``make pnr PNR_BLOCKS=jr_bx_timer SYNTH_THREADS=2`` on commit 0149af8, which laid out ``jr_bx_timer`` again with the same figures and then timed the slice on the layouts in place, and ``make pnr-table`` printed the table from the results in place.
 Each time is that of the flow alone, or of the slice timing, on a machine shared with other builds and simulations.
 Against the earlier layouts, ``jr_evb`` and ``jr_enc`` now hold the encoder timing changes made after cluster compression, ``jr_cmd`` the sampler change and ``jr_cfg`` the clear.
 
@@ -236,8 +236,8 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ``jr_enc``        103,305 11,621 12,673  552      54      700      13      0      -      proved      455
 ``jr_out``        8,575   1,906  1,537   85       31      474      14      0      -      proved      92
 ``jr_mon``        10,939  2,525  1,535   470      24      1050     10      0      -      proved      108
-``slice``         328,783 -      -       -2321    39      -24      2       -      -      -           67
-``slice_cross``   328,783 -      -       -2321    44      -24      2       -      -      -           67
+``slice``         328,783 -      -       -2321    39      -24      2       -      -      -           61
+``slice_cross``   328,783 -      -       -2321    44      -24      2       -      -      -           61
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and every block that holds copies kept them.
@@ -330,7 +330,7 @@ matrix reset, through ``rst_bx_ni`` of a column    803      370     1490     124
 clear of ``jr_cfg``, through ``rst_periph_bx_ni``  1754     50      1911     2
 ================================================== ======== ======= ======== =======
 
-The table comes from the ``make pnr-slice`` of the layout table, which took 67 s.
+The table comes from the slice timing of the layout table, which took 61 s.
 The slice misses setup on clk_bx, from the matrix copy of ``jr_cfg`` (``u_cfg/u_matrix.u_copy_b/value_q[1]``) to ``cfg_i`` of the regions, by 2,321 ps at WC and 24 ps at BC.
 That path is the multicycle path of the matrix copy (`Constraints`_), but ``jr_top.sdc`` finds the copy registers by their names in the flat slice netlist (``u_cfg.u_matrix.u_copy_*/value_q*``), and in the assembled slice their names run through the block instance (``u_cfg/u_matrix.u_copy_b/value_q[1]...``), so the exception selects nothing and the path is timed in one clk_480 period.
 The exception of the chain tail capture (``u_cfg.u_pixcfg.read_data_q*``) is lost in the same way.
