@@ -42,9 +42,14 @@ set_max_fanout 16 [current_design]
 # They are cleared by the clk_bx flop rst_cfg_bx_n instead of rst_480_ni, so a clear also comes
 # with a clk_bx edge. That flop is not under the false path above, and its release is timed at
 # every clear pin it reaches, as for the synchronizer outputs.
+# Each register is named as in the flat netlist and through the jr_cfg instance of the assembled
+# slice, whose timing step refuses the file when neither form matches.
 set bc_stable_registers [get_cells -quiet {u_cfg.u_matrix.u_copy_*/value_q*
   u_cfg.u_pixcfg.pixcfg_col_shift_q* u_cfg.u_pixcfg.pixcfg_col_data_q*
-  u_cfg.u_pixcfg.pixcfg_col_recirculate_q*}]
+  u_cfg.u_pixcfg.pixcfg_col_recirculate_q*
+  u_cfg/u_matrix.u_copy_*/value_q*
+  u_cfg/u_pixcfg.pixcfg_col_shift_q* u_cfg/u_pixcfg.pixcfg_col_data_q*
+  u_cfg/u_pixcfg.pixcfg_col_recirculate_q*}]
 if {[llength $bc_stable_registers] > 0} {
   set_multicycle_path -setup -start 12 -from $bc_stable_registers -to [get_clocks clk_bx]
   set_multicycle_path -hold -start 11 -from $bc_stable_registers -to [get_clocks clk_bx]
@@ -52,7 +57,7 @@ if {[llength $bc_stable_registers] > 0} {
 
 # The chain tails leave clk_bx registers at the start of a BC and are captured at the end of
 # phase 10, so the readback register has 11 clk_480 cycles
-set tail_capture_registers [get_cells -quiet u_cfg.u_pixcfg.read_data_q*]
+set tail_capture_registers [get_cells -quiet {u_cfg.u_pixcfg.read_data_q* u_cfg/u_pixcfg.read_data_q*}]
 if {[llength $tail_capture_registers] > 0} {
   set_multicycle_path -setup -end 11 -from [get_clocks clk_bx] -to $tail_capture_registers
   set_multicycle_path -hold -end 10 -from [get_clocks clk_bx] -to $tail_capture_registers

@@ -65,6 +65,14 @@ say "linked [dict size $slice_blocks] blocks, $leaf_cells cells and macros in al
 read_sdc $::env(SLICE_SDC)
 set_propagated_clock [all_clocks]
 
+# Refuse a constraint file whose multicycle registers of jr_cfg match nothing here
+foreach list {bc_stable_registers tail_capture_registers} {
+  if {![info exists $list] || [llength [set $list]] == 0} {
+    error "time_slice: the constraints find no register for $list"
+  }
+  say "[llength [set $list]] registers in $list"
+}
+
 # Read the extracted parasitics of every block
 dict for {instance block} $slice_blocks {
   read_spef -path $instance [file join $layout($block) 6_final.spef]
