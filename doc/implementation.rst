@@ -218,7 +218,7 @@ After the blocks, ``make pnr`` times the assembled slice from the routed blocks 
 
 The block rows come from ``make pnr PNR_JOBS=2 SYNTH_THREADS=2 PNR_BLOCKS="jr_pix_region jr_core_col jr_bx_timer jr_trig jr_cal jr_evb jr_enc jr_out jr_mon"`` on commit 4938fe7, ``make pnr-jr_cmd SYNTH_THREADS=2`` on commit 11af379, which adds the change of the command sampler pick, and ``make pnr-jr_cfg SYNTH_THREADS=2`` on commit d021fd0, which adds the clk_bx clear of the matrix-facing registers of ``jr_cfg``.
 The RTL of the other blocks is the same in all three commits.
-The slice rows come from the last call, ``make pnr PNR_BLOCKS=jr_bx_timer SYNTH_THREADS=2`` on commit 0149af8, which laid out ``jr_bx_timer`` again with the same figures and then timed the slice on the layouts in place, and ``make pnr-table`` printed the table from the results in place.
+``make pnr PNR_BLOCKS=jr_bx_timer SYNTH_THREADS=2`` on commit 0149af8 laid out ``jr_bx_timer`` again with the same figures, the slice rows come from ``make pnr-slice SYNTH_THREADS=2`` on commit 19ee1e2, whose RTL is that of d021fd0, on the layouts in place, and ``make pnr-table`` printed the table from the results in place.
 Each time is that of the flow alone, or of the slice timing, on a machine shared with other builds and simulations.
 Against the earlier layouts, ``jr_evb`` and ``jr_enc`` now hold the encoder timing changes made after cluster compression, ``jr_cmd`` the sampler change and ``jr_cfg`` the clear.
 
@@ -236,12 +236,12 @@ block             cells   flops  area    WC setup WC hold BC setup BC hold fault
 ``jr_enc``        103,305 11,621 12,673  552      54      700      13      0      -      proved      455
 ``jr_out``        8,575   1,906  1,537   85       31      474      14      0      -      proved      92
 ``jr_mon``        10,939  2,525  1,535   470      24      1050     10      0      -      proved      108
-``slice``         328,783 -      -       -2321    39      -24      2       -      -      -           61
-``slice_cross``   328,783 -      -       -2321    44      -24      2       -      -      -           61
+``slice``         328,783 -      -       203      39      1055     2       -      -      -           54
+``slice_cross``   328,783 -      -       203      44      1055     2       -      -      -           54
 ================= ======= ====== ======= ======== ======= ======== ======= ====== ====== =========== ========
 
 Every block routed with no faults, met setup and hold at both corners and was proved equal to its RTL, and every block that holds copies kept them.
-The assembled slice misses setup on clk_bx at both corners, because two exceptions of ``jr_top.sdc`` select no register in it (`Assembled slice`_).
+The assembled slice meets setup and hold at both corners, with the top wiring taken as ideal (`Assembled slice`_).
 ``jr_trig``, ``jr_enc`` and ``jr_evb``, which holds the encoder, are laid out whole although they are past 40,000 cells, because they have no smaller size and the flow finishes each in under eight minutes.
 The routed encoder meets setup at WC with 552 ps and the event builder with 411 ps, where their synthesis in the same calls gave 77 ps and 35 ps, because layout sizes and buffers the wide fan-outs of the cluster stage that synthesis leaves to estimates, so layout alone does not show the misses of the synthesis runs above.
 
@@ -323,21 +323,19 @@ The wiring of the top is not laid out, and you should read the figures with that
 ================================================== ======== ======= ======== =======
 paths                                              WC setup WC hold BC setup BC hold
 ================================================== ======== ======= ======== =======
-every path                                         -2321    39      -24      2
-paths through a block pin                          -2321    44      -24      2
+every path                                         203      39      1055     2
+paths through a block pin                          203      44      1055     2
 service handshake, through ``out_cfg_svc_ready_o`` 713      296     1398     128
 matrix reset, through ``rst_bx_ni`` of a column    803      370     1490     124
 clear of ``jr_cfg``, through ``rst_periph_bx_ni``  1754     50      1911     2
 ================================================== ======== ======= ======== =======
 
-The table comes from the slice timing of the layout table, which took 61 s.
-The slice misses setup on clk_bx, from the matrix copy of ``jr_cfg`` (``u_cfg/u_matrix.u_copy_b/value_q[1]``) to ``cfg_i`` of the regions, by 2,321 ps at WC and 24 ps at BC.
-That path is the multicycle path of the matrix copy (`Constraints`_), but ``jr_top.sdc`` finds the copy registers by their names in the flat slice netlist (``u_cfg.u_matrix.u_copy_*/value_q*``), and in the assembled slice their names run through the block instance (``u_cfg/u_matrix.u_copy_b/value_q[1]...``), so the exception selects nothing and the path is timed in one clk_480 period.
-The exception of the chain tail capture (``u_cfg.u_pixcfg.read_data_q*``) is lost in the same way.
-A copy of ``jr_top.sdc`` whose two ``get_cells`` patterns also name the cells through the instance (``u_cfg/u_matrix.u_copy_*/value_q*`` and so on) selected 138 and 18 registers, and the same timing then met at both corners: every path with 203 ps of setup at WC and 1,055 ps at BC, and the same hold as above.
-The constraints must take that change before the assembled slice can pass, and the RTL needs none for it.
+The table comes from the slice timing of the layout table, which took 54 s.
+``jr_top.sdc`` names each multicycle register of ``jr_cfg`` both as in the flat slice netlist (``u_cfg.u_matrix.u_copy_*/value_q*``) and through the block instance of the assembled slice (``u_cfg/u_matrix.u_copy_*/value_q*``), and the slice timing stops when neither form matches, because a lost exception would time the matrix copy to the regions in one clk_480 period.
+In this run they selected 138 copy and step registers and 18 tail capture registers.
+Before the second form was added, the path from the copy to ``cfg_i`` of the regions missed setup by 2,321 ps at WC and 24 ps at BC.
 
-With the exceptions in force, the worst setup path between blocks runs from the beat register of a column (``u_output.beat_q[34]``, launched on clk_bx through the 609 ps of the column clock tree) through the column FIFO write of ``jr_evb`` (``g_column[0].u_col_fifo.u_ram.memory_q[3][66]``), 203 ps at WC.
+The worst setup path between blocks runs from the beat register of a column (``u_output.beat_q[34]``, launched on clk_bx through the 609 ps of the column clock tree) through the column FIFO write of ``jr_evb`` (``g_column[0].u_col_fifo.u_ram.memory_q[3][66]``), 203 ps at WC.
 The worst hold, 2 ps at BC, is the removal check of the pixel configuration drive phase of ``jr_cfg`` (``u_pixcfg.drive_phase_q[1]``) against the clear from ``rst_cfg_bx_n``, and the next, 3 ps, that of the clk_bx reset synchronizer of ``jr_bx_timer`` against the reset from ``u_rst_480_timer_sync``.
 Both start at a flip-flop of the top, which has no clock tree, and end in a block whose clock tree adds 12 to 45 ps, so a top clock tree will change them.
 The service handshake meets with 713 ps at WC, its worst path running from a global register of ``jr_cfg`` through the ready of ``jr_out`` to the FIFO count, and the matrix reset reaches the regions with 803 ps at WC.
