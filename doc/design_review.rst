@@ -8,6 +8,7 @@ A second review of the plan added DR-13 to DR-16, and DR-17 was found by the gat
 The review of triggerless streaming mode, by a reviewer who had no part in it, added DR-18 to DR-22.
 The review of time of arrival, by a reviewer who had no part in it, added DR-23 to DR-26.
 The review of cluster compression, by a reviewer who had no part in it, added DR-C1 to DR-C5.
+A review of the laid-out design added DR-27 to DR-30.
 
 .. list-table::
    :header-rows: 1
@@ -173,3 +174,23 @@ The review of cluster compression, by a reviewer who had no part in it, added DR
      - major
      - The last record of a core column ends its open runs in its own item, so no flush cycle is needed. Records of one region column need no hold, long items cost their packer steps, and the stage runs beside the event builder.
      - Top scenarios ``cluster_design_point_1_lane``, ``_4_lanes``, ``_toa_1_lane`` and ``_toa_4_lanes`` (the design point on the 2 x 8 slice with clustering, every event, counter and cycle of ``busy_o`` equal to the cycle-timed model, and the read-to-last-block latency printed). With clustering the design-point efficiency on the 2 x 96 slice is 100% over 15,886 hits (``top-efficiency CLUSTER=1``), and the 99th percentile on the full matrix is 1,690 ns over 156 events (``top-full-latency CLUSTER=1``), both in the README under Measured results.
+   * - DR-27
+     - Command frames at a fixed phase at which the bit boundaries meet clk_480 edges, so that the first sample of a changed bit can read the old value. The first sample of one change in each of syncs 0 to 3 is late, and the pick moves from the second to the third sample and back. At the move back no sample of the bit in progress was strobed, so the framer lost a bit in syncs 2 and 4, the decoder did not lock within the eight sync frames, and the BCR, the LATENCY write and both reads after them were lost.
+     - critical
+     - A move of the pick to the next later sample skips one strobe only when it wraps from the last position to the first, and a move to the next earlier sample that wraps from the first position to the last strobes in the window-end cycle itself, so every move neither drops nor repeats a bit (Phase pick and lock).
+     - Top scenarios ``cmd_late_first_sample_locks`` (the case above) and ``cmd_late_first_sample_random`` (a power-up and 16 periphery resets, the first sample of every change late at random, each followed by eight sync frames and the commands, then traffic against the model). Unit testbench ``tb_jr_cmd`` (every move of the pick at each boundary position, and 96 random runs of phase and lateness with every strobe traced to its bit) and ``tb_jr_cmd_phase`` (all twelve boundary positions, written from the specification alone). Checker assertions ``bit_gap_a`` and ``bit_period_a`` of ``jr_cmd_chk``.
+   * - DR-28
+     - A PIXCFG_DATA step running in BC *n*, and ``rst_480_ni`` falling late in phase 11 of BC *n*. The step drivers and the matrix copy of LATENCY, TOT_CTRL and WINDOW_PHASE were cleared as the reset fell, between clk_bx edges, while they drive clk_bx flops that this reset does not clear and that are timed only by multicycle paths from phase 11. Some chain flops of a column could shift and their neighbours hold, so the pixel configuration that a periphery reset must keep came out scrambled.
+     - critical
+     - The copy, the step drivers and their hold copies are cleared only from a clk_bx flop of the top that shows the matrix the periphery in reset (from BC *f* + 1), so they change only with a clk_bx edge, and the clear is timed as data. A phase count of the drive ends the shift enable of the running step with its own BC, so the step completes once (Resets, Pixel configuration).
+     - Top scenario ``periphery_reset_during_pixcfg_step`` (the reset falling in each of the twelve phases of the BC of the first and of the second step, every chain bit read back and compared with the model). Unit testbench ``tb_jr_cfg`` (the same 24 falls). Checker assertions ``facing_bx_edge_a`` and ``facing_steady_a`` of ``jr_top_chk``, which fire on the old RTL in every periphery reset scenario that holds a non-reset copy. The clear path timed at both corners as a named group of the assembled slice timing (``make pnr``, ``doc/implementation.rst``).
+   * - DR-29
+     - Two periphery units joined through logic on both sides, such as the service handshake from the service FIFO of ``jr_cfg`` through ``jr_out`` and back. Each unit port had a 600 ps maximum and a 100 ps minimum budget, so each side could use about 1,433 ps of the 2,083 ps cycle, and a sender could change its output 100 ps before the edge where the receiver assumed 100 ps after it. The blocks were laid out and timed alone, each with its own clock tree, so no run timed a path across a unit boundary or the skew between blocks.
+     - major
+     - ``make pnr`` also times the assembled slice from the routed blocks, with each block's extracted parasitics and clock tree, at both corners, and fails on a negative or missing figure.
+     - The slice rows of the layout table (``make pnr``, ``doc/implementation.rst``).
+   * - DR-30
+     - A corner's hold report, or a whole corner, that gave no recognized line. The synthesis and layout tables failed a run only on a value that began with a minus sign, so a missing figure printed as ``-`` and passed.
+     - major
+     - The corner report step stops on a report that yields no slack or a line it cannot read, and both tables fail on every missing figure of an explicit list of corners and checks.
+     - Each failure mode shown once on a scratch copy of a result file (``doc/implementation.rst``).
