@@ -132,6 +132,12 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``monitor_at_rest``
      - commands
      - Monitor words at SERVICE_RATIO 2, 3 and 16 on one lane without hits, with register reads between them. Only fill histogram bin 0 moves, by one sample per core column and BC, so a word whose slot is decided in another BC than predicted, or that takes its value from another BC, shows in its value.
+   * - ``cmd_late_first_sample_locks``
+     - commands
+     - From power-up, command frames in phase at a phase at which the bit boundaries meet clk_480 edges. A 0101 preamble, eight sync frames whose first samples read the old value at the rising step of syncs 0 and 2 and at the falling step of syncs 1 and 3, then a BCR, a LATENCY write and two register reads. Both reads must be answered with the model's values, the written LATENCY among them, CMD_BAD_FRAMES and CMD_LOCK_LOSS must equal the model, and a hit after the BCR must carry the BCID counted from it.
+   * - ``cmd_late_first_sample_random``
+     - commands
+     - The same start after a power-up and after 16 periphery resets, the first sample of every line change late or not at random, each followed by exactly eight sync frames and the same commands, then 3,000 BCs of traffic. Every read, counter and event must equal the model.
    * - ``hit_or``
      - commands
      - Hit-OR enable on one core column, lone hits on every line under several HITOR_MASK values, then traffic.
@@ -195,6 +201,9 @@ The short latency is 100 BCs, and every scenario checks all counters at its end.
    * - ``periphery_reset_release_phases``
      - resets
      - Twelve periphery resets of 44 clk_480 cycles under 20 kHz clusters, one from each clk_480 phase, so they end in every phase. After each, the host locks again, reads STREAM_CTRL, sets L = 16, sends a BC reset and triggers six BCs five apart, each with a hit, and at least five of their events must reach the host and equal the model.
+   * - ``periphery_reset_during_pixcfg_step``
+     - resets
+     - 24 periphery resets, whose fall lies in each of the twelve phases of the BC in which the first or the second shift step of a PIXCFG_DATA write runs, with TOT_CTRL.toa, WINDOW_PHASE 6 and LATENCY 16 in force and hits in the BCs around the fall. After each reset the host locks again and reads core column 0 back in full, and every chain bit must equal the model and the harness's own chain image, so that the step of the BC of the fall completes and none runs after it. The slot rows of the hits show whether the copy of TOT_CTRL and LATENCY was kept until BC *f* + 1.
    * - ``hit_or_periphery_resets``
      - resets
      - Hit-OR enable in every pixel, and lone hits in every window on the lines of the bits of (*w* mod 15) + 1, each in a 2 x 2 block of its own. 36 periphery resets of 2, 13 and 40 clk_480 cycles, whose fall lies in each phase of a BC, each followed by lock. ``hit_or_o`` must equal the model in every cycle, in the resets too, so the lines must be low from the edge that first samples the fall up to BC *e* + 16 and follow the hits again from then on. Some BC must have lines that the reset holds low, and lines must be driven around the resets.
@@ -363,7 +372,7 @@ The harness checks its own plan against the run definition (vertical sequences o
 Interface rules
 ~~~~~~~~~~~~~~~
 
-These scenarios of ``dv/top/scenarios_spec.cpp`` reach four rules of the specification at the cycle where a wrong reading would show: the tag timeout per group of eight (`Tags`), the frame phase (`Trigger command`), the cycle of STATUS.busy (`Registers`) and the placement of alignment stripes (`Output lanes`).
+These scenarios of ``dv/top/scenarios_spec.cpp`` reach four rules of the specification at the cycle where a wrong reading would show: the tag timeout per group of eight (`Tags`), the frame phase (`Trigger command`), the cycle in which STATUS is sampled (`Registers`) and the placement of alignment stripes (`Output lanes`).
 Besides the comparison with the model, each checks its own expected values, derived from the rule alone.
 
 .. list-table::
@@ -384,7 +393,7 @@ Besides the comparison with the model, each checks its own expected values, deri
      - 176 rounds of 16 to 24 BCs on four lanes with BUSY_HIGH = 1 and BUSY_LOW = 0, each with a trigger over one to eight regions, its read and a STATUS read. Every read must return ``busy_o`` of the cycle after its release, and at least one must be released in the cycle before ``busy_o`` changes.
    * - ``status_matrix_reset_at_release``
      - commands
-     - STATUS reads released in the cycle before, in and after the first cycle in which the periphery sees a matrix reset. Only the read released in that first cycle may return matrix_reset 1, as the read takes effect in its release cycle.
+     - STATUS reads released in the cycle before, in and after the first cycle in which the periphery sees a matrix reset. STATUS.matrix_reset is sampled in the cycle after the release, so the reads released in that first cycle and in the cycle before it must return matrix_reset 1, and the read released two cycles before it 0.
    * - ``align_period_writes_mid_stream``
      - flow
      - ALIGN_PERIOD written during traffic on four lanes, each write placed soon after an alignment stripe: 64 to 8, 32, 1 (acting as 2), 64 and 5. Every lowering write must come later than its new period after the last alignment stripe, and every alignment stripe on the lanes, paired with the model's by stripe count, must lie where the model places it.
@@ -669,10 +678,10 @@ Before the design clustered, every scenario of the suite failed on its own check
 The harness's run plan was also compared with the model alone on the 13 directed patterns of the suite, each with ToT, with ToT and ToA, and with ToA alone, and the two agreed on every hit order and bit count.
 With clustering, every even pixel row takes 15.9 bits of hit data per hit against 6.3 as region records, the design point on the 2 x 8 slice about 9.3 bits per hit without ToA and 13.4 with it, and a whole slice in one BC 4.7 bits per hit with ToT.
 
-The five scenarios of `Interface rules`_ were added with the model changes for these rules, and all 196 scenarios of ``top/jr_top_ci`` ran with seed 1 (``make test TESTS=top/jr_top_ci``).
-195 agree with the model.
-``status_matrix_reset_at_release`` fails and is listed in ``dv/known_issues.txt``: a STATUS read released in the cycle before the periphery first sees a matrix reset returns matrix_reset 1 on the chip, where the model and the scenario take the field in the release cycle.
-The reads released one cycle earlier and one cycle later agree with the model.
+The five scenarios of `Interface rules`_ were added with the model changes for these rules.
+At first ``status_matrix_reset_at_release`` failed, because the model took STATUS.matrix_reset in the release cycle while the chip samples it in the cycle after, and the specification, which had given that cycle for STATUS.busy alone, now gives it for STATUS.locked and STATUS.matrix_reset too, and the model and the scenario follow it.
+The three scenarios of the sampler pick and of periphery resets in a configuration step (``cmd_late_first_sample_locks``, ``cmd_late_first_sample_random`` and ``periphery_reset_during_pixcfg_step``) fail on the RTL before the sampler and periphery reset changes and pass on it: before them the decoder did not lock after the eight sync frames, and the step of the BC of the fall was lost in every phase.
+With all of these, all 199 scenarios of ``top/jr_top_ci`` pass with seed 1 (``make test TESTS=top/jr_top_ci``).
 With the model as it was before these changes, all five fail on the same chip, and the model self-tests for the four rules fail on the old model and pass on the new one.
 
 To find the first cycle at which chip and model part, run a scenario with ``+trace=FROM:TO`` (clk_480 edges).
