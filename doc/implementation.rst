@@ -49,41 +49,29 @@ It uses the RVT cells of the slow corner (SS, 0.63 V, 100 C).
 The slack columns give the worst setup slack to registers of each capturing clock, with ideal clocks and wires estimated by fan-out, before any layout repair.
 In the column and chip runs the input pins of the region and column abstracts are counted under both clocks, so both columns show the same path.
 
-The table comes from one ``make synth SYNTH_JOBS=1 SYNTH_THREADS=2`` on commit 9fddf60, the RTL with time of arrival, one run at a time with two threads each, on a loaded machine.
-Each time is that of the synthesis step alone.
+The table comes from one ``make synth SYNTH_JOBS=2 SYNTH_THREADS=2`` on commit c3bccc7, which holds the final encoder RTL with cluster compression, the moves of the command sample pick and the periphery reset of the matrix-facing registers of ``jr_cfg``.
+It ran two runs at a time with two threads each, on a machine shared with other builds, and each time is that of the synthesis step alone.
 That call kept the timing abstracts of the region and the 96-row column, because their netlists were unchanged.
-They had been written by an earlier ``make synth-chip SYNTH_THREADS=2``, started on commit ddd1e57, whose matrix RTL is the same as that of 9fddf60.
-In that call ``make abstract-region`` took 24 s and ``make abstract-col96`` 873 s, and its chip run, which read the RTL of 9fddf60, gave the figures of the table apart from its time.
-The synthesized RTL of commit b6ac090 differs from that of 9fddf60 only in the formatting of the encoder sources (whitespace).
-``make synth-jr_enc synth-jr_evb`` and ``make synth-slice synth-chip SYNTH_THREADS=2`` on b6ac090 wrote netlists identical to those of the table, with the same figures and copy checks, and so did ``make pnr-synth-jr_enc pnr-synth-jr_evb`` for the netlists that layout starts from, so the figures on this page hold for b6ac090 too.
-The synthesized RTL of commit 1905d40 is that of b6ac090.
-
-The reset pins then became a false path up to their synchronizers (commit 4c93f21, `Constraints`_), which changes ``jr_top.sdc`` only.
-``make synth-slice synth-chip SYNTH_JOBS=1 SYNTH_THREADS=3`` ran again on that commit, whose synthesized RTL is that of 1905d40, on a machine loaded to an average of about 25, and the slice and chip rows below come from that run.
-``make synth-chip`` first synthesized the region and the 96-row column again, which gave their rows unchanged, and wrote both abstracts anew in an empty build folder (44 s and 684 s).
-The other runs read ``jr_periph.sdc`` and ``jr_matrix.sdc``, which did not change, so they were not run again, ``jr_evb`` and ``jr_enc`` among them.
-The slice and chip netlists differ from those of the earlier run, with the same register counts.
-The SDC is the only input that changed besides the thread count, which by the synthesis tool's own account does not change its netlist, and no run with the old SDC at three threads was made to confirm it.
-Before the change the slice had 241 ps on clk_480 with 1,097,269 cells, and the chip 82 ps with 324,702 cells.
+They had been written in an empty build folder on commit 4938fe7, whose matrix RTL is the same, by ``make -k -j 2 SYNTH_JOBS=2 SYNTH_THREADS=2 abstract-col96``, called together with the other unit and column runs, which wrote the region abstract in 37 s and the column abstract in 497 s.
 
 =============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
 run             module            size                  cells     registers area       clk_480 clk_bx ports copies time (s)
 =============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
-``jr_bx_timer`` ``jr_bx_timer``   unit                  277       55        41         1395    24816  1236  pass   0
-``jr_cmd``      ``jr_cmd``        unit                  2,583     454       372        762     -      1076  pass   0
-``jr_trig``     ``jr_trig``       unit                  105,731   19,233    16,003     94      -      228   pass   16
-``jr_cfg``      ``jr_cfg``        50 columns            5,034     963       748        565     -      454   pass   1
+``jr_bx_timer`` ``jr_bx_timer``   unit                  277       55        41         1395    24816  1236  pass   1
+``jr_cmd``      ``jr_cmd``        unit                  2,600     454       373        697     -      1076  pass   1
+``jr_trig``     ``jr_trig``       unit                  105,731   19,233    16,003     94      -      228   pass   24
+``jr_cfg``      ``jr_cfg``        50 columns            5,050     970       752        543     -      459   pass   1
 ``jr_cal``      ``jr_cal``        unit                  1,207     211       177        623     -      623   pass   1
-``jr_evb``      ``jr_evb``        50 columns            130,747   31,668    18,720     41      -      195   none   40
-``jr_enc``      ``jr_enc``        unit                  12,031    2,412     1,698      464     -      629   none   5
-``jr_out``      ``jr_out``        unit                  7,514     1,906     1,437      186     -      104   none   2
-``jr_mon``      ``jr_mon``        50 columns            71,655    18,175    10,527     205     -      297   none   11
-``region``      ``jr_pix_region`` block                 27,059    3,878     3,736      1397    1886   61    none   44
+``jr_evb``      ``jr_evb``        50 columns            214,728   40,880    29,051     70      -      280   none   57
+``jr_enc``      ``jr_enc``        unit                  96,820    11,621    12,288     77      -      375   none   63
+``jr_out``      ``jr_out``        unit                  7,492     1,906     1,436      62      -      62    none   2
+``jr_mon``      ``jr_mon``        50 columns            72,643    18,520    10,749     185     -      272   none   16
+``region``      ``jr_pix_region`` block                 27,059    3,878     3,736      1397    1886   61    none   25
 ``col8``        ``jr_core_col``   8 region rows         3,544     976       60,357     1396    1013   1013  none   2
-``col16``       ``jr_core_col``   16 region rows        4,796     1,009     120,308    1396    1007   1007  none   2
-``col96``       ``jr_core_col``   96 region rows        23,701    3,850     720,956    1396    1007   1007  none   13
-``slice``       ``jr_top``        2 x 8, flat           1,096,648 155,053   148,024    181     1513   1229  pass   1200
-``chip``        ``jr_top``        50 x 96, on abstracts 325,683   72,673    36,095,664 88      1396   1229  pass   303
+``col16``       ``jr_core_col``   16 region rows        4,796     1,009     120,308    1396    1007   1007  none   5
+``col96``       ``jr_core_col``   96 region rows        23,701    3,850     720,956    1396    1007   1007  none   23
+``slice``       ``jr_top``        2 x 8, flat           1,181,204 164,501   158,618    88      1519   1229  pass   758
+``chip``        ``jr_top``        50 x 96, on abstracts 412,722   82,238    36,106,601 -174    1396   1229  pass   499
 =============== ================= ===================== ========= ========= ========== ======= ====== ===== ====== ========
 
 Area counts the cells of the run, and in the column and chip runs also the area of the abstracts that they hold.
@@ -97,63 +85,26 @@ The cell and register counts of the full chip are those of the chip top plus 50 
 ============================= ========= =========== ==============
 level                         instances cells each  registers each
 ============================= ========= =========== ==============
-``jr_top`` with the periphery 1         324,652     72,673
+``jr_top`` with the periphery 1         412,672     82,238
 ``jr_core_col`` logic         50        23,509      3,850
 ``jr_pix_region``             9,600     27,059      3,878
-full chip                     1         261,266,502 37,493,973
+full chip                     1         261,354,522 37,503,538
 ============================= ========= =========== ==============
 
-Synthesis with cluster compression
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Worst paths
+~~~~~~~~~~~
 
-Cluster compression adds the cluster stage of the encoder (``jr_enc_cluster`` and its modules) and changes ``jr_enc``, ``jr_evb``, ``jr_mon``, ``jr_out``, ``jr_top`` and ``jr_cfg``, whose global registers now hold the cluster bit of ENC_CTRL.
-The rows below come from commit 48480e5, which holds the shortened code stages of the cluster stage, each from the make target named in its row, with two threads, on a machine shared with other builds and simulations.
-``make synth-chip`` synthesized the region and the 96-row column again in an empty build folder, which gave their rows of the table above unchanged, and wrote both abstracts anew (91 s and 622 s).
-The RTL of ``jr_bx_timer``, ``jr_cmd``, ``jr_trig``, ``jr_cal`` and the matrix blocks did not change, so their runs were not made again.
+The chip misses setup on clk_480 by 174 ps, so ``make synth`` fails, and the clock stays at 2,083 ps.
+Its worst path runs from the read pointer of the beat FIFO of column 0 through the FIFO states of the 50 columns to the state of the drain of ``jr_evb`` (``u_evb.g_column[0].u_col_fifo.read_pointer_q[0]`` to ``u_evb.u_drain.state_q[1]``), through 33 cells with fan-outs of up to 15.
+The next, at -151 ps, runs from the read pointer of the input FIFO of the encoder to the run update of its cluster stage (``u_evb.u_enc.u_in_fifo.read_pointer_q`` to ``u_evb.u_enc.u_cluster.u_runs.update_q[1371]``).
+All 20 worst clk_480 endpoints that ``make synth-chip`` reports are negative, the 20th with -25 ps, and they lie in the drain state, the FIFO count of column 23, and the run update and run data of the cluster stage.
+The estimate of the layout that synthesis prints for the chip gives 141 ps to spare and names the same drain path, so only the timing of the written netlist shows the miss.
 
-=============== ===================== ========= ========= ========== ======= ====== ===== ====== ========
-run             target                cells     registers area       clk_480 clk_bx ports copies time (s)
-=============== ===================== ========= ========= ========== ======= ====== ===== ====== ========
-``jr_cfg``      ``make synth-jr_cfg`` 5,045     966       750        543     -      459   pass   1
-``jr_evb``      ``make synth-jr_evb`` 211,000   40,693    28,637     -38     -      257   none   37
-``jr_enc``      ``make synth-jr_enc`` 94,836    11,390    11,996     14      -      384   none   19
-``jr_out``      ``make synth-jr_out`` 7,492     1,906     1,436      62      -      62    none   1
-``jr_mon``      ``make synth-jr_mon`` 72,643    18,520    10,749     185     -      272   none   7
-``slice``       ``make synth-slice``  1,177,615 164,273   158,377    -22     1516   1229  pass   350
-``chip``        ``make synth-chip``   411,737   82,002    36,106,330 -292    1396   1229  pass   452
-=============== ===================== ========= ========= ========== ======= ====== ===== ====== ========
-
-The cluster stage makes the encoder eight times larger (12,031 cells before it).
-Counted as above, the full chip now holds 261,353,537 cells and 37,503,302 registers.
-
-Three runs miss setup on clk_480, all in the encoder, and the clock stays at 2,083 ps.
-``jr_evb`` at 50 columns misses by 38 ps, from the run update of the cluster stage to the code of its third own run (``u_enc.u_cluster.u_runs.update_q[1187]`` to ``u_enc.u_cluster.u_slots.high_q[224]``), and four endpoints of that code are negative.
-The path fans the run update out through inverters and gates of fan-out 10 to 16, chooses the row reference by the runs sent below, and subtracts it from the start row of the run in a chain of five full adders.
-The flat slice misses by 22 ps in the same stage (``update_q[1038]`` to ``high_q[151]``), with three endpoints negative.
-``jr_enc`` alone meets on the same kind of path with 14 ps (``update_q[1188]`` to ``high_q[279]``), so the margin of that stage is small wherever it is synthesized.
-The chip misses by 292 ps, from the valid flag of the payload packer to its item register (``u_evb.u_enc.u_pack.pack_valid_q`` to ``u_evb.u_enc.u_pack.pack_item_q[886]``), and all 20 worst endpoints lie in that register, the 20th with -270 ps.
-The flag reaches the select of every item bit through 25 cells, most of them inverters and gates with a fan-out of 13 to 19.
-The estimate of the layout that synthesis gives for the chip (249 ps to spare) names the counter update of ``jr_mon`` and not this path, so only the timing of the written netlist shows the miss.
-Both paths lie in the RTL of the encoder, and no constraint was changed for them.
-
-The encoder RTL was then changed for both paths, with no constraint changed: the runs that a record ends are found in the cycle of the run update, so the second code stage only codes them, the packer decides the move of the code stages a cycle ahead into two registers, so the enable of the item register and of every code stage starts at a flop, and the lengths of items and pixel-column pairs are summed in their own adder trees in the fourth code stage.
-On that RTL ``make synth-jr_evb`` meets clk_480 with 70 ps, its worst path in the item length sum of the cluster stage, and ``make synth-jr_enc`` with 77 ps.
-``make synth-chip`` and ``make synth-slice`` were not run on it, and the layouts and equivalence proofs above are of the RTL before these changes.
-
-Failing paths
-~~~~~~~~~~~~~
-
-Every run of the first table, on the RTL before cluster compression, meets setup at the slow corner.
-In the slice the worst clk_480 path, at 181 ps, runs from the scan group of the tag timeout of ``jr_trig`` to its tag age subtraction (``u_trig.u_table.scan_select_q[6]`` to ``u_trig.u_table.age_q[135]``), and the next, at 213 ps, from the lane cursor of the output scheduler of ``jr_out`` to the count of the service FIFO of ``jr_cfg`` (``u_out.u_sched.cursor_q[0]`` to ``u_cfg.u_svc_fifo.count_q[1]``).
-In the chip the worst, at 88 ps, runs inside the counter update of ``jr_mon`` (``u_mon.u_counters.g_bank[1].update_old_s1_q[96]`` to ``update_word_s2_q[127]``), and all 20 worst clk_480 endpoints that ``make synth-chip`` reports lie in that update, the 20th with 148 ps.
-Before the reset pins became a false path, the slice had its worst path, at 241 ps, in the same counter update, with the tag age subtraction of ``jr_trig`` next at 245 ps, and the chip its worst, at 82 ps, from the record kind of the payload packer of ``jr_enc`` into its accumulator (``u_evb.u_enc.u_pack.pack_kind_q[1]`` to ``u_evb.u_enc.u_pack.acc_q[100]``), with all 20 worst endpoints in that accumulator.
-In ``jr_enc`` alone the worst path, at 464 ps, runs from the read pointer of the input FIFO to the region code of the first coding stage (``u_in_fifo.read_pointer_q`` to ``u_code.region_code_s1[14]``), and no path into the accumulator is among the 20 worst endpoints, the 20th of which has 547 ps.
-The margin of the packer therefore depends on how synthesis structures the whole chip.
-In ``jr_evb`` alone, at 50 columns, the worst path, at 41 ps, runs from the read pointer of the beat FIFO of column 0 to the count of the beat FIFO of column 22 (``g_column[0].u_col_fifo.read_pointer_q[2]`` to ``g_column[22].u_col_fifo.count_q[3]``).
-None of the 20 worst clk_480 endpoints of the chip lies in that FIFO count.
-The region meets its port path from the read tag through the choice of its oldest entry to the beat with 61 ps in synthesis, and the worst setup path of its layout ends at the same beat outputs, with 446 ps at WC.
-
-Before time of arrival, on the RTL with streaming mode, the worst paths had 94 ps in the slice (from the BC counter of ``jr_trig`` to its tag age subtraction), 64 ps in the chip (in the counter update of ``jr_mon``, with 50 ps to 122 ps in three runs whose RTL differed only in ``jr_trig``), 179 ps in ``jr_evb`` and 140 ps in ``jr_enc``.
+The RTL of ``jr_evb`` and ``jr_enc`` is the same as on commit 4938fe7, where ``make -k -j 2 SYNTH_THREADS=2 synth-slice synth-chip`` gave the chip -86 ps on the same drain path (from column 6) with three endpoints negative, the third (-8 ps) in the item length sum of the cluster stage.
+Between the two commits only ``jr_top``, ``jr_cfg`` and ``jr_cmd`` changed, so the margin of these paths depends on how synthesis structures the whole chip.
+Alone, ``jr_evb`` at 50 columns meets with 70 ps and ``jr_enc`` with 77 ps, each worst in the item length sum of the cluster stage (``u_cluster.u_item.*_column_length_s3`` to ``total_s4[9]``).
+The slice meets with 88 ps on that same sum, where it had 197 ps on commit 4938fe7 (run update of the cluster stage, 1,178,441 cells).
+Both chip paths lie in the RTL of the event builder and the encoder, and no constraint was changed for them.
 
 Earlier misses were closed in the RTL:
 
@@ -161,10 +112,35 @@ Earlier misses were closed in the RTL:
 * The pixel configuration step register of each column drove the clock-gate enables of its 192 regions and its own enable loop (-1,264 ps on the chip). Hold registers now keep the loop, and drive registers, reloaded every cycle from the hold value, drive the columns.
 * ``jr_mon`` missed by 56 ps from the phase decode to the shared counter read port. The register slot, the word slot and the pass cycles are now decoded a cycle ahead into registers.
 * ``jr_trig`` missed by 41 ps from ``bx_phase_i`` to the tag age subtraction, and the slice by 11 ps from the scan group register to the same subtraction. The scan group is now decoded a cycle ahead and held one-hot.
-* ``jr_trig`` missed by 148 ps from ``bx_phase_i`` through the frame decision of its stream to the 64 tag start times (``make synth-jr_trig``, after the read queue changes, which touch none of that path; the same path had 178 ps and 26 ps in earlier runs). The stream now decodes its decision and tag phases a cycle ahead into a triplicated register.
+* ``jr_trig`` missed by 148 ps from ``bx_phase_i`` through the frame decision of its stream to the 64 tag start times. The stream now decodes its decision and tag phases a cycle ahead into a triplicated register.
 * The chip missed by 74 ps from the fill count of the payload packer of ``jr_enc`` into its accumulator. The packer now holds the word offset of its fill one-hot, with one-hot selects for a two-step record shift.
-* The slice missed by 5 ps from the word-completion flags of the payload packer of ``jr_enc`` (``u_evb.u_enc.u_pack.pack_completes_q[60]``) through the completion decode and the record shift select to the accumulator (``u_pack.acc_q[87]``), where the chip met with 57 ps and ``jr_enc`` alone with 80 ps. The packer now registers its word-completion flag, decoded a cycle ahead from the fill and the record that it will hold next, so the flag reaches the accumulator from a flip-flop. The encoder keeps its latency and every output cycle.
+* The slice missed by 5 ps from the word-completion flags of the payload packer of ``jr_enc`` to its accumulator. The packer now registers its word-completion flag, decoded a cycle ahead from the fill and the record that it will hold next, so the flag reaches the accumulator from a flip-flop.
 * The chip missed by 171 ps from the lane cursor of the output scheduler of ``jr_out`` through the ready of the monitor word to the counter read of the monitor word sequencer of ``jr_mon``. The sequencer now reads the next word in every read slot and settles a load in the cycle after its slot, so the ready reaches only two flip-flops.
+* With cluster compression, ``jr_evb`` missed by 38 ps and the slice by 22 ps from the run update of the cluster stage to the code of its third own run (``u_enc.u_cluster.u_runs.update_q`` to ``u_enc.u_cluster.u_slots.high_q``). The runs that a record ends are now found in the cycle of the run update, so the second code stage only codes them.
+* With cluster compression, the chip missed by 292 ps from the valid flag of the payload packer to its item register (``u_evb.u_enc.u_pack.pack_valid_q`` to ``pack_item_q``). The packer now decides the move of the code stages a cycle ahead into two registers, so the enable of the item register and of every code stage starts at a flop, and the lengths of items and pixel-column pairs are summed in their own adder trees in the fourth code stage.
+
+Reset of the matrix-facing registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The matrix copy of ``jr_cfg`` (``u_matrix``, which holds LATENCY, TOT_CTRL and WINDOW_PHASE for the matrix) and the pixel configuration step registers of ``jr_cfg_pixcfg`` (``pixcfg_col_shift_q``, ``pixcfg_col_data_q`` and ``pixcfg_col_recirculate_q``, their hold registers and the drive phase count ``drive_phase_q``) are cleared by ``rst_cfg_bx_n``, a flop of ``jr_top`` on clk_bx, rather than by ``rst_480_ni``.
+Synthesis takes every clear pin as a false path (`Constraints`_), so its own reports hold no such path.
+The recovery report of ``tools/README.rst`` times the clear pins of these 89 registers on the slice netlist of the table above, with ``jr_top.sdc`` alone and the two synchronizer outputs ideal, as synthesis takes them.
+Every one of the 89 clears starts at the clk_bx flop ``rst_cfg_bx_n`` and is timed for recovery against clk_480, so none lies under the false path of the reset pins, which ends at the reset synchronizers.
+
+================================= =====================================================================
+figure                            value
+================================= =====================================================================
+registers, clear pins timed       89 of 89, every one from ``rst_cfg_bx_n$_DFF_PN0_`` (clk_bx)
+worst endpoint                    ``u_cfg.u_matrix.u_copy_a.value_q[8]$_DFF_PN1_/SETN`` (clk_480)
+path                              flop clock to output 82 ps, then one ``INVx1`` on the net ``rst_cfg_bx_n`` (fan-out 89) 712 ps
+arrival, required, slack          795 ps, 1,796 ps, 1,001 ps
+worst clear of the other copies   1,197 ps (``RESETN`` pins, smaller recovery time)
+================================= =====================================================================
+
+Synthesis leaves the net unbuffered, because layout buffers the reset nets, so the 712 ps of the inverter is an estimate of an unbuffered net of 89 pins.
+Synthesis times no removal, and removal is timed in layout.
+The same report with ``from=u_rst_480_sync*`` fails on this netlist, because all 63 clears of the matrix copy start elsewhere.
+On the slice netlist of commit 4938fe7, before the change, the clears of the matrix copy and of the step drivers (74 registers then) all started at ``u_rst_480_sync.stage_q[1]``, on clk_480.
 
 Triplicated registers
 ---------------------
@@ -328,27 +304,24 @@ Every unit is proved with the strict setting, in which the netlist must match ev
 ``jr_mon`` and ``jr_trig`` index arrays whose depth is not a power of two (the 7-word banks of the fill histogram and the 80 places of the trigger read queue), and an earlier RTL read x past their end, which the strict setting could not prove within its budget.
 Both now keep every read in range by construction: the register read of the histogram takes word 0 for a bin past the last word of a bank, and the read queue reads and writes its places through a comparison with each place number.
 
-===================================== ============== ================================= ========
-netlist                               target         result                            time (s)
-===================================== ============== ================================= ========
-``jr_cmd``, synthesized at full size  ``make equiv`` proved equal                      3
-``jr_trig``, synthesized at full size ``make equiv`` proved equal                      66
-``jr_evb``, synthesized at full size  ``make equiv`` proved equal                      59
-``jr_enc``, synthesized at full size  ``make equiv`` proved equal                      7
-``jr_out``, synthesized at full size  ``make equiv`` proved equal, 1 macro at its pins 4
-``jr_mon``, synthesized at full size  ``make equiv`` proved equal                      43
-routed blocks of the slice            ``make pnr``   see the layout table
-===================================== ============== ================================= ========
+=========== ======= ============== ================================= ========
+unit        cells   target         result                            time (s)
+=========== ======= ============== ================================= ========
+``jr_cmd``  2,600   ``make equiv`` proved equal                      2
+``jr_trig`` 105,731 ``make equiv`` proved equal                      59
+``jr_evb``  214,728 ``make equiv`` proved equal                      84
+``jr_enc``  96,820  ``make equiv`` proved equal                      36
+``jr_out``  7,492   ``make equiv`` proved equal, 1 macro at its pins 2
+``jr_mon``  72,643  ``make equiv`` proved equal                      26
+=========== ======= ============== ================================= ========
 
-The table comes from one ``make equiv SYNTH_THREADS=2`` on commit 2771ee8, whose RTL is that of 9fddf60, which synthesized each unit again with its stages and then ran the proof, one unit at a time.
+The table comes from one ``make equiv SYNTH_THREADS=2`` on commit c3bccc7, the RTL of the synthesis table, which synthesized each unit again at full size with its stages and then ran the proof, one unit at a time.
 Each time is that of the proof alone, on a machine shared with other builds.
-``jr_evb``, which holds the encoder, and ``jr_enc`` joined the list of ``make equiv`` with time of arrival, and an earlier ``make equiv EQ_UNITS="jr_enc jr_evb"`` on the same RTL proved them in 9 s and 96 s.
-Copies of the routed ``jr_pix_region``, ``jr_core_col``, ``jr_evb``, ``jr_enc`` and ``jr_cfg`` netlists of the layout table with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 7 s, 4 s, 9 s, 12 s and 3 s.
-On the RTL with streaming mode, such copies of the routed ``jr_mon`` and ``jr_trig`` netlists did so after 9 s and 140 s.
+The routed netlists of the slice are proved by ``make pnr`` (`Layout`_).
 
-With cluster compression, ``make equiv EQ_UNITS="jr_enc jr_evb jr_mon" SYNTH_THREADS=2`` on commit 48480e5 synthesized the three units again at full size with their stages and proved each equal to its RTL: ``jr_enc`` (94,836 cells) in 52 s, ``jr_evb`` (211,000 cells) in 122 s and ``jr_mon`` in 35 s, each time that of the proof alone.
-The routed netlists of the layout table were proved by ``make pnr``, ``jr_enc`` in about 110 s, ``jr_evb`` in about 40 s and ``jr_mon``, ``jr_cfg`` and ``jr_out`` in seconds.
-No faulted copy of these netlists was run.
+Only exit code 0 counts as proved, because a wrong netlist can end as no answer rather than as a difference.
+A copy of the ``jr_cmd`` netlist of this table with the ``AND4x1`` cell that drives the skip flag of the command sampler (``u_sampler.skip_q``) changed to ``OR4x1`` ended with exit 2 after 424 s of a 600 s budget, with ``u_sampler.bit_valid_q`` named as differing in a reachable state and no proof.
+On earlier RTL, copies of the routed ``jr_pix_region``, ``jr_core_col``, ``jr_evb``, ``jr_enc`` and ``jr_cfg`` netlists with their first ``AND2x2`` cell changed to ``OR2x2`` each ended with a difference, after 7 s, 4 s, 9 s, 12 s and 3 s, and such copies of the routed ``jr_mon`` and ``jr_trig`` netlists after 9 s and 140 s.
 
 What was not run
 ----------------
@@ -356,14 +329,13 @@ What was not run
 ==================================================== ==================================================================================================================
 item                                                 reason
 ==================================================== ==================================================================================================================
-Layout of the whole slice                            It holds 1,177,615 cells, far beyond what a block laid out whole can hold here.
+Layout of the whole slice                            It holds 1,181,204 cells, far beyond what a block laid out whole can hold here.
 Flat synthesis of the full chip                      Some 261 million cells do not fit in 24 GiB, so the chip is built on abstracts.
-Hold in synthesis                                    Synthesis times setup only. Hold is taken from layout.
+Hold and removal in synthesis                        Synthesis times setup and, in the recovery report, recovery only. Hold and removal are taken from layout.
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
 Faulted netlists of every block                      A changed cell and a deleted copy flip-flop were run on this RTL for the blocks named above only.
 Upset tests on the RTL with time of arrival          The upset build of ``make netlist-test`` was left out for lack of memory on a machine shared with other builds, so ``doc/gate_level.rst`` gives its results on the RTL with streaming mode.
-Timing closure with cluster compression              ``jr_evb``, the slice and the chip miss setup in the encoder, and the fix belongs to its RTL.
-A whole ``make synth`` with cluster compression      Only the runs of the units whose RTL changed, the slice and the chip were made, each by its own target.
+Timing closure of the chip                           The chip misses setup by 174 ps in ``jr_evb`` (`Worst paths`_), and the fix belongs to its RTL.
 Faulted netlists with cluster compression            No copy of the new encoder, event builder or monitor netlists with a changed cell was run.
 ==================================================== ==================================================================================================================
