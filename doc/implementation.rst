@@ -183,7 +183,7 @@ Layout
 ------
 
 ``make pnr`` lays out the 2 x 8 slice unit by unit, from netlists synthesized at the size each unit has in the slice, with the stock OpenROAD-flow-scripts, ``syn/config.mk`` and the SDC files above.
-The slice as a whole holds 1,177,615 cells with cluster compression (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
+The slice as a whole holds 1,181,204 cells (``make synth-slice``), far beyond the 40,000 cells up to which a block is laid out whole.
 ``jr_core_col`` is laid out at 8 region rows, with its 16 regions as macros taken from the ``jr_pix_region`` layout (`Core column`_).
 ``jr_enc`` is laid out alone and also as part of ``jr_evb``, which holds it.
 Each block goes to ``finish``: routed, filled and merged to GDS.
