@@ -323,12 +323,18 @@ The drain at the end of the stream waits for that event until the scoreboard wat
 Results
 -------
 
-With cluster compression
-~~~~~~~~~~~~~~~~~~~~~~~~
+With the sampler and periphery reset changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the RTL with cluster compression (commit 48480e5), ``make netlist-flow SYNTH_THREADS=2 NETLIST_TOA_SCENARIOS= NETLIST_STREAM_SCENARIOS=`` ran the triggered scenario and the two cluster compression scenarios with seed 1, and ``make netlist-reset`` ran the reset test on the slice netlist of ``make synth-slice``, on a machine shared with synthesis, layout and other simulations.
-The reset test took ``build/synth/slice/net.v`` (1,177,615 cells, 164,273 of them registers), the netlist of the slice row in ``doc/implementation.rst``, whose synthesis misses setup by 22 ps in the cluster stage, which a functional test without delays does not see.
-``netlist-flow`` synthesized the five periphery netlists again, and every copy check passed, with the same figures as with time of arrival except ``jr_cfg``, which at two core columns has 4,126 cells (870 registers) and 489 copy bits, the cluster bit of ENC_CTRL included.
+On commit c3bccc7, which holds the moves of the command sample pick and the periphery reset of the matrix-facing registers of ``jr_cfg``, the reset test and all six scenarios of ``netlist-flow`` ran with seed 1 on a machine shared with other builds.
+``make netlist-reset`` took the slice netlist of ``make synth`` (``build/synth/slice/net.v``, 1,181,204 cells, 164,501 of them registers), the netlist of the synthesis table of ``doc/implementation.rst``.
+The scenarios ran as two calls side by side, each of which synthesized the five periphery netlists in its own build folder:
+
+* ``make netlist-flow BUILD_DIR=build/nl_a SYNTH_THREADS=2 NETLIST_STREAM_SCENARIOS= NETLIST_CLUSTER_SCENARIOS=cluster_writes_during_traffic_1_lane``
+* ``make netlist-flow BUILD_DIR=build/nl_b SYNTH_THREADS=2 NETLIST_SCENARIO=stream_frame16_4_lanes NETLIST_TOA_SCENARIOS= NETLIST_STREAM_SCENARIOS=stream_last_window_frame16 NETLIST_CLUSTER_SCENARIOS=cluster_design_point_4_lanes``
+
+Every copy check passed in both calls, with the same netlists: ``jr_bx_timer`` 277 cells (55 registers), ``jr_cmd`` 2,600 (454) with 363 copy bits, ``jr_trig`` 105,731 (19,233) with 18,633 copy bits in 26 registers, ``jr_cfg`` at two core columns 4,112 (874) with 489 copy bits, and ``jr_cal`` 1,207 (211).
+Each scenario ran at about 4 BCs per second.
 
 .. list-table::
    :header-rows: 1
@@ -339,22 +345,37 @@ The reset test took ``build/synth/slice/net.v`` (1,177,615 cells, 164,273 of the
      - time (s)
    * - reset from X, slice netlist (``make netlist-reset``)
      - pass, every output known for 64 BCs after reset
-     - 6
+     - 9
    * - harness build with the periphery netlists
      - pass
-     - 145
+     - 47 and 40
    * - ``e2e_low_rate_4_lanes``
-     - pass, 45 events equal to the model over 2,290 BCs
-     - 724
+     - pass, 45 events with 4 hits and 35 register reads equal to the model over 2,290 BCs
+     - 602
+   * - ``toa_layout_writes_1_lane``
+     - pass, 384 events with 4,358 hits and 2,659 monitor words equal to the model over 3,991 BCs, and the slot rows in use of every region equal to the model in all 127,680 samples
+     - 1,036
+   * - ``stream_frame16_4_lanes``
+     - pass, 77 frame events with 1,120 hits and 1,234 monitor words equal to the model, every region empty at the end
+     - 594
+   * - ``stream_last_window_frame16``
+     - pass, 52 frame events with 84 hits equal to the model, and no region holding a triggered entry after any of the four frame reads or at the end
+     - 457
    * - ``cluster_design_point_4_lanes``
-     - pass, 42 events, all clustered, with 40 hits at 9.50 bits of hit data per hit, equal to the model over 2,712 BCs
-     - 487
+     - pass, 30 events, all clustered, with 34 hits at 9.24 bits of hit data per hit, equal to the model over 2,658 BCs
+     - 751
    * - ``cluster_writes_during_traffic_1_lane``
-     - pass, 136 events with 142 hits and 2,308 monitor words equal to the model over 3,202 BCs, and of the 102 events away from the writes, 41 clustered and 61 not, each as the last write before its trigger
-     - 368
+     - pass, 142 events with 103 hits and 2,342 monitor words equal to the model over 3,260 BCs, and of the 92 events away from the writes, 37 clustered and 55 not, each as the last write before its trigger
+     - 873
 
-The encoder netlist then joined the five, as ``make netlist-flow BUILD_DIR=build/enc_netlist SYNTH_THREADS=2 NETLIST_UNITS="jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_enc"``, once with ``NETLIST_SCENARIO=cluster_design_point_4_lanes`` and once with ``NETLIST_SCENARIO=cluster_writes_during_traffic_1_lane``, both with the other scenario lists empty.
-The ``jr_enc`` netlist has 94,836 cells (11,390 registers), the netlist of ``make synth-jr_enc``, and the bound checkers of the encoder, its packer and its cluster stage leave the file list with it.
+In the second call the streaming scenario ``stream_frame16_4_lanes`` took the place of the triggered scenario, so its step is named ``flow`` in the results of ``build/nl_b``.
+The slice holds 32 regions, so the design point gives few hits per event, and the cluster scenarios show that clustered events pass through the netlists rather than measuring compression.
+
+Encoder as a netlist
+~~~~~~~~~~~~~~~~~~~~
+
+On commit 48480e5, before the last timing changes of the encoder, the encoder netlist joined the five, as ``make netlist-flow BUILD_DIR=build/enc_netlist SYNTH_THREADS=2 NETLIST_UNITS="jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_enc"``, once with ``NETLIST_SCENARIO=cluster_design_point_4_lanes`` and once with ``NETLIST_SCENARIO=cluster_writes_during_traffic_1_lane``, both with the other scenario lists empty.
+That ``jr_enc`` netlist had 94,836 cells (11,390 registers), and the bound checkers of the encoder, its packer and its cluster stage leave the file list with it.
 
 .. list-table::
    :header-rows: 1
@@ -367,53 +388,11 @@ The ``jr_enc`` netlist has 94,836 cells (11,390 registers), the netlist of ``mak
      - pass
      - 20 and 24
    * - ``cluster_design_point_4_lanes``
-     - pass, the same 42 events and 40 hits as with the encoder as RTL, equal to the model over 2,712 BCs
+     - pass, the same 42 events and 40 hits as with the encoder as RTL on that commit, equal to the model over 2,712 BCs
      - 336
    * - ``cluster_writes_during_traffic_1_lane``
-     - pass, the same 136 events, 142 hits and 2,308 monitor words as with the encoder as RTL, equal to the model over 3,202 BCs
+     - pass, the same 136 events, 142 hits and 2,308 monitor words as with the encoder as RTL on that commit, equal to the model over 3,202 BCs
      - 393
-
-The time-of-arrival and streaming scenarios of ``netlist-flow`` and every upset step were not run on this RTL, and ``make netlist-table`` therefore counts them as not run.
-Their results below are those of earlier RTL.
-The slice holds 16 regions, so the design point gives few hits per event, and the scenario shows that clustered events pass through the netlists rather than measuring compression.
-
-With time of arrival
-~~~~~~~~~~~~~~~~~~~~
-
-On the RTL with time of arrival (commit 1905d40), ``make netlist-reset`` and ``make netlist-flow SYNTH_THREADS=2`` were run with seed 1, side by side, on a machine shared with other jobs.
-The reset test took the slice netlist of ``make synth`` (``build/synth/slice/net.v``, 1,097,269 cells, 155,053 of them registers), which is the netlist of the synthesis table of ``doc/implementation.rst``.
-``netlist-flow`` synthesized the five periphery netlists again, and every copy check passed: ``jr_bx_timer`` 277 cells (55 registers), ``jr_cmd`` 2,583 (454), ``jr_trig`` 105,731 (19,233) with 18,633 copy bits in 26 registers, ``jr_cfg`` at two core columns 4,101 (867) with 486 copy bits, the ToA enable bit included, and ``jr_cal`` 1,207 (211).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 46 20
-
-   * - step
-     - result
-     - time (s)
-   * - reset from X, slice netlist (``make netlist-reset``)
-     - pass, every output known for 64 BCs after reset
-     - 8
-   * - harness build with the periphery netlists
-     - pass
-     - 21
-   * - ``e2e_low_rate_4_lanes``
-     - pass, 45 events equal to the model over 2,290 BCs
-     - 324
-   * - ``toa_layout_writes_1_lane``
-     - pass, 384 events with 4,358 hits and 2,659 monitor words equal to the model over 3,991 BCs, and the slot rows in use of every region equal to the model in all 120,960 samples
-     - 617
-   * - ``stream_frame16_4_lanes``
-     - pass, 77 frame events with 1,120 hits and 1,234 monitor words equal to the model, every region empty at the end
-     - 321
-   * - ``stream_last_window_frame16``
-     - pass, 52 frame events with 84 hits equal to the model
-     - 244
-
-``netlist-synth-slice``, the upset build, every upset run of ``netlist-upset`` and ``netlist-upset-rtl`` were not run again on the RTL with time of arrival, because the upset build needs 14 GB on a machine shared with other builds.
-Their results below are those of the RTL with streaming mode.
-Since then the RTL of the five units with triplicated registers has changed only by the ToA enable bit of ``jr_cfg``, which the upset sites do not include.
-That bit lies below the LATENCY field in the word of ``u_cfg.u_global``, so the field moved up by one bit, and the upset test, which reads the field in copy a before it forces a bit, will fail that check if its position is stale.
 
 With streaming mode
 ~~~~~~~~~~~~~~~~~~~
