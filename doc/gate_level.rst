@@ -374,8 +374,8 @@ The slice holds 32 regions, so the design point gives few hits per event, and th
 Encoder as a netlist
 ~~~~~~~~~~~~~~~~~~~~
 
-On commit 48480e5, before the last timing changes of the encoder, the encoder netlist joined the five, as ``make netlist-flow BUILD_DIR=build/enc_netlist SYNTH_THREADS=2 NETLIST_UNITS="jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_enc"``, once with ``NETLIST_SCENARIO=cluster_design_point_4_lanes`` and once with ``NETLIST_SCENARIO=cluster_writes_during_traffic_1_lane``, both with the other scenario lists empty.
-That ``jr_enc`` netlist had 94,836 cells (11,390 registers), and the bound checkers of the encoder, its packer and its cluster stage leave the file list with it.
+The encoder netlist joined the five on the same commit, as ``make netlist-flow BUILD_DIR=build/nl_enc SYNTH_THREADS=2 NETLIST_UNITS="jr_bx_timer jr_cmd jr_trig jr_cfg jr_cal jr_enc" NETLIST_SCENARIO=cluster_design_point_4_lanes NETLIST_TOA_SCENARIOS= NETLIST_STREAM_SCENARIOS= NETLIST_CLUSTER_SCENARIOS=cluster_writes_during_traffic_1_lane``.
+The ``jr_enc`` netlist has 96,820 cells (11,621 registers), the netlist of ``make synth-jr_enc``, and the bound checkers of the encoder, its packer and its cluster stage leave the file list with it.
 
 .. list-table::
    :header-rows: 1
@@ -386,13 +386,13 @@ That ``jr_enc`` netlist had 94,836 cells (11,390 registers), and the bound check
      - time (s)
    * - harness build with six periphery netlists
      - pass
-     - 20 and 24
+     - 38
    * - ``cluster_design_point_4_lanes``
-     - pass, the same 42 events and 40 hits as with the encoder as RTL on that commit, equal to the model over 2,712 BCs
-     - 336
+     - pass, the same 30 events and 34 hits as with the encoder as RTL, equal to the model over 2,658 BCs
+     - 740
    * - ``cluster_writes_during_traffic_1_lane``
-     - pass, the same 136 events, 142 hits and 2,308 monitor words as with the encoder as RTL on that commit, equal to the model over 3,202 BCs
-     - 393
+     - pass, the same 142 events, 103 hits and 2,342 monitor words as with the encoder as RTL, equal to the model over 3,260 BCs
+     - 1,056
 
 With streaming mode
 ~~~~~~~~~~~~~~~~~~~
