@@ -93,7 +93,7 @@ The top-level test ``top/jr_top_ci`` runs each of its scenarios as a run of its 
 Once the test is built, its harness lists the scenarios of the ``ci`` suite (``+list=1``), and each is then run alone (``+test=NAME``).
 A scenario takes its seed from its place in the whole list, so these runs have exactly the scenarios and seeds of one run of the ``ci`` suite, and a suite added to that list is picked up with no change here.
 
-The 16-row core column test ``unit/core_col/tb_core_col`` runs as two parts from one build, its directed cases (``+group=directed``) and its random case (``+group=random``), because a run of both took close to the 600 s test limit on a loaded machine.
+The 16-row core column test ``unit/core_col/tb_core_col`` runs as three parts from one build, its directed cases (``+group=directed``), its configuration chain and hit-OR cases with one read for the flow check (``+group=chains``) and its random case (``+group=random``), because a run of both the directed and the chain cases ran past the 600 s test limit.
 Its streaming cases are a test of their own, ``unit/core_col/tb_core_col_stream``.
 ``make test`` runs each of the two tests whole.
 

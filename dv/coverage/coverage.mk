@@ -19,10 +19,12 @@ COVERAGE_RESULTS = $(foreach t,$(COVERAGE_TESTS),$(COVERAGE_DIR)/$(t).result)
 top/jr_top_ci.coverage_build_jobs = $(JOBS)
 top/jr_top_upset.coverage_build_jobs = $(JOBS)
 
-# Split the 16-row column test into its directed and random cases. With its
-# streaming cases it took 420 s of CPU a seed under coverage, and a loaded
-# machine gives a run half a core, so even the rest would pass the test limit.
-unit/core_col/tb_core_col.coverage_parts := +group=directed +group=random
+# Split the 16-row column test into its directed cases, its configuration chain
+# cases and its random case. With its streaming cases it took 420 s of CPU a seed
+# under coverage, and a loaded machine gives a run half a core. The directed part
+# with the chain cases in it then ran past the test limit of 600 s, also with only
+# two other simulations on eight cores, so the chain cases run as a part of their own.
+unit/core_col/tb_core_col.coverage_parts := +group=directed +group=chains +group=random
 
 # Compile the generated code at -O1 instead of Verilator's -Os. A unit build with
 # real regions generates over 200 MB of C++, and -O1 compiles it in about 60% of

@@ -1614,6 +1614,9 @@ module tb_core_col;
     int unsigned window_phase;
     string only = "";
     string group = "";
+    bit run_directed;
+    bit run_chains;
+    bit run_random;
     int unsigned random_bcs = CHAIN_TESTS ? 2500 : 600;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("test=%s", only));
@@ -1670,8 +1673,11 @@ module tb_core_col;
     rst_bx_n = 1'b1;
     wait_bcs(ColBcastStages + 4);
 
-    // A coverage run can take the directed and the random cases as two parts
-    if (TRIGGERED_TESTS && group != "random") begin
+    // A coverage run can take the directed cases, the chain cases and the random case as parts
+    run_directed = (group == "") || (group == "directed");
+    run_chains = (group == "") || (group == "chains");
+    run_random = (group == "") || (group == "random");
+    if (TRIGGERED_TESTS && run_directed) begin
       if (only == "" || only == "bcast_delay") t_bcast_delay();
       if (only == "" || only == "single_tag") t_single_tag();
       if (only == "" || only == "multi_tag") t_multi_tag();
@@ -1685,22 +1691,28 @@ module tb_core_col;
       if (only == "" || only == "periph_reset") t_periph_reset();
       if (only == "" || only == "periph_reset_read") t_periph_reset_read();
       if (only == "" || only == "matrix_reset") t_matrix_reset();
+    end
+
+    // Give the chain part grants of its own for the flow check
+    if (TRIGGERED_TESTS && (group == "chains") && (only == "")) t_single_tag();
+
+    if (TRIGGERED_TESTS && run_chains) begin
       if ((only == "" && CHAIN_TESTS) || only == "config_chains") t_config();
       if ((only == "" && CHAIN_TESTS) || only == "hit_or") t_hit_or();
     end
-    if (STREAM_TESTS && group != "random") begin
+    if (STREAM_TESTS && run_directed) begin
       if (only == "" || only == "stream_frames") t_stream_frames(1'b0);
       if (only == "" || only == "stream_backpressure") t_stream_frames(1'b1);
       if (only == "" || only == "stream_staging") t_stream_staging();
     end
-    if (TRIGGERED_TESTS && group != "directed") begin
+    if (TRIGGERED_TESTS && run_random) begin
       if (only == "" || only == "random") t_random(random_bcs);
     end
-    if (TRIGGERED_TESTS && group != "random") begin
+    if (TRIGGERED_TESTS && run_directed) begin
       if (only == "" || only == "toa_beats") t_toa_beats(1'b0);
       if (only == "" || only == "toa_backpressure") t_toa_beats(1'b1);
     end
-    if (STREAM_TESTS && group != "random") begin
+    if (STREAM_TESTS && run_directed) begin
       if (only == "" || only == "stream_toa") t_stream_toa(1'b0);
       if (only == "" || only == "stream_toa_backpressure") t_stream_toa(1'b1);
       if (only == "" || only == "stream_layouts") t_stream_layouts();
