@@ -284,8 +284,8 @@ Run lengths
 ~~~~~~~~~~~
 
 Each upset run has a fixed stimulus, so it ends at the same BC on the RTL and on the netlists.
-The lengths below come from the RTL build of ``netlist-upset-rtl`` with seed 1, each run by hand with its ``+upset_copies`` and ``+upset_site``.
-On the periphery netlists the runs manage 2 to 3 BCs per second on a loaded machine, against several hundred on the RTL.
+The lengths below are those of the netlist runs with seed 1 (`Upsets on the netlists`_).
+On the periphery netlists the runs manage about 3 BCs per second, against several hundred on the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -296,13 +296,13 @@ On the periphery netlists the runs manage 2 to 3 BCs per second on a loaded mach
      - ends at BC
    * - ``upset-single``
      - ``1``, ``all``
-     - 6,145
+     - 6,209
    * - ``upset-double-stream-latency``
      - ``2``, ``stream_latency``
      - 5,788
    * - ``upset-stream``
      - ``1``, ``stream``
-     - 2,281
+     - 2,309
    * - ``upset-double-start``
      - ``2``, ``tag_start``
      - 2,029
@@ -394,67 +394,12 @@ The ``jr_enc`` netlist has 96,820 cells (11,621 registers), the netlist of ``mak
      - pass, the same 142 events, 103 hits and 2,342 monitor words as with the encoder as RTL, equal to the model over 3,260 BCs
      - 1,056
 
-With streaming mode
-~~~~~~~~~~~~~~~~~~~
+Upsets on the netlists
+~~~~~~~~~~~~~~~~~~~~~~
 
-The results below come from seed 1 on the RTL with streaming mode, which holds the read queue change of ``jr_trig_queue`` (an owner read starts no earlier than the BC after it entered the queue) and the packer completion change of ``jr_enc_pack``.
-The netlists were synthesized before the last change of ``jr_trig_stream``, which moves the stream's phase decode for timing and changes no behaviour, so the ``jr_trig`` netlist predates it.
-The steps of ``make netlist-test`` were started one at a time on a machine shared with other jobs, so that the upset build started only once enough memory was free.
-They were ``make netlist-prepare``, ``make -o netlist-prepare netlist-flow``, ``make netlist-synth-slice``, ``make netlist-reset`` and ``make -o netlist-prepare netlist-upset-build``, and then the ten upset runs of ``netlist-upset`` four at a time (``make -k -j 4 -o netlist-upset-build``), the two controls that were stopped in the run before first.
-``make netlist-table`` prints the table over every step.
-The times are only a guide.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 36 24
-
-   * - netlist
-     - cells (registers)
-     - copy bits, all separate flip-flops
-   * - ``jr_bx_timer``
-     - 277 (55)
-     - 48 in 2 registers
-   * - ``jr_cmd``
-     - 2,583 (454)
-     - 363 in 8 registers
-   * - ``jr_trig``
-     - 105,587 (19,227)
-     - 18,627 in 25 registers
-   * - ``jr_cfg``, two core columns
-     - 4,076 (861)
-     - 480 in 2 registers
-   * - ``jr_cal``
-     - 1,207 (211)
-     - 189 in 4 registers
-
-The slice netlist of the reset test has 811,248 cells, 134,585 of them registers, with the block queue RAM as a ``fakeregfile_128x64`` macro (``netlist-synth-slice``, 345 s).
-The upset test found all 41 triplicated registers of the five netlists, three copies each.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 46 20
-
-   * - step
-     - result
-     - time (s)
-   * - reset from X, slice netlist
-     - pass, every output known for 64 BCs after reset
-     - 39
-   * - harness build with the periphery netlists
-     - pass
-     - 56
-   * - ``e2e_low_rate_4_lanes``
-     - pass, 45 events equal to the model over 2,290 BCs
-     - 643
-   * - ``stream_frame16_4_lanes``
-     - pass, 77 frame events with 1,028 hits and 1,238 monitor words equal to the model, every region empty at the end
-     - 500
-   * - ``stream_last_window_frame16``
-     - pass, six triggered entries held before each of the four reads and none after, 52 frame events with 84 hits equal to the model
-     - 301
-   * - upset test build
-     - pass
-     - 1,710
+On the same commit, ``make netlist-upset-build BUILD_DIR=build/nl_u SYNTH_THREADS=2`` built the upset test with the five periphery netlists, after it had waited for its 14 GB of memory.
+``make -k -j 2 -o netlist-upset-build BUILD_DIR=build/nl_u`` then ran the ten upset runs of ``netlist-upset``, two at a time, in this order: ``netlist-upset-single``, ``-double-latency``, ``-double-tag``, ``-double-timestamp``, ``-double-bcid``, ``-double-frame-info``, ``-double-queue``, ``-double-start``, ``-stream`` and ``-double-stream-latency``.
+The upset test found all 42 triplicated registers of the five netlists, three copies each, and the runs managed about 3 BCs per second.
 
 .. list-table::
    :header-rows: 1
@@ -463,48 +408,47 @@ The upset test found all 41 triplicated registers of the five netlists, three co
    * - upset run on the periphery netlists
      - result
      - time (s)
-   * - two copies of the latency in force (``upset-double-stream-latency``)
-     - change seen (23 errors), run to its end at BC 5,788: from the first frame event after the upset on, 20 frame events differ from the model in BCID and hits, the chip's extra frame event is reported as unexpected at BC 5,187, and TRIG_ACCEPTED and EVENTS_SENT read 24 where the model gives 23
-     - 2,370
-   * - two copies of timestamp bit 4 (``upset-double-timestamp``)
-     - change seen (2 errors), run to its end at BC 1,681: the timestamp checker of the regions fires at BC 347 and the next event arrives without its 4 hits
-     - 1,123
-   * - one copy of every streaming register (``upset-stream``)
-     - pass, 17 upsets, each copy repaired at the next edge, 43 frame events with 900 hits and every counter equal to the model over 2,281 BCs
-     - 1,766
-   * - two copies of a tag start time bit (``upset-double-start``)
-     - change seen (3 errors): the tag times out before its read, so the read finds no tag (TAG_UNKNOWN), and TAG_TIMEOUTS and READ_UNKNOWN read 1
-     - 583
-   * - two copies of the tag of a queued read (``upset-double-queue``)
-     - change seen (4 errors): the read is issued as tag 7 instead of 6, so the events no longer follow the host reads, and TAGS_PENDING reads 1 at the end
-     - 546
-   * - two copies of BCID counter bit 4 (``upset-double-bcid``)
-     - change seen (16 errors): later event headers carry a BCID 16 above the model's
-     - 579
+   * - upset test build
+     - pass
+     - 2,027
    * - one copy of every triggered-mode site (``upset-single``)
-     - not ended when these results were taken: at BC 4,563 of 6,145, 30 upsets had each been repaired at the next edge, with no error
-     - not ended
-   * - two copies of a tag state bit (``upset-double-tag``)
-     - change seen (2 errors): the event of the freed tag carries TAG_UNKNOWN, and READ_UNKNOWN reads 1
-     - 764
+     - pass, 36 upsets, each copy repaired at the next edge, among them the sample state of the command sampler, and 133 events with every counter equal to the model over 6,209 BCs
+     - 1,766
    * - two copies of LATENCY bit 3 (``upset-double-latency``)
      - change seen (2 errors): LATENCY reads 192, both in the compared register read and in the final check
-     - 771
+     - 510
+   * - two copies of a tag state bit (``upset-double-tag``)
+     - change seen (2 errors): the event of the freed tag carries TAG_UNKNOWN, and READ_UNKNOWN reads 1
+     - 481
+   * - two copies of timestamp bit 4 (``upset-double-timestamp``)
+     - change seen (2 errors): the timestamp checker of the regions fires at BC 347 and the next event arrives without its 4 hits
+     - 447
+   * - two copies of BCID counter bit 4 (``upset-double-bcid``)
+     - change seen (16 errors): later event headers carry a BCID 16 above the model's
+     - 488
    * - two copies of a running frame's length code (``upset-double-frame-info``)
      - change seen (1 error): the frame event carries length code 3 where the model expects 2
-     - 769
+     - 493
+   * - two copies of the tag of a queued read (``upset-double-queue``)
+     - change seen (4 errors): the read is issued as tag 7 instead of 6, so the events no longer follow the host reads, and TAGS_PENDING reads 1 at the end
+     - 482
+   * - two copies of a tag start time bit (``upset-double-start``)
+     - change seen (3 errors): the tag times out before its read, so the read finds no tag (TAG_UNKNOWN), and TAG_TIMEOUTS and READ_UNKNOWN read 1
+     - 543
+   * - one copy of every streaming register (``upset-stream``)
+     - pass, 18 upsets, the phase marks among them, each copy repaired at the next edge, 44 frame events with 900 hits and every counter equal to the model over 2,309 BCs
+     - 691
+   * - two copies of the latency in force (``upset-double-stream-latency``)
+     - change seen (23 errors), run to its end at BC 5,788: from the first frame event after the upset on, 20 frame events differ from the model in BCID and hits, the chip's extra frame event is reported as unexpected at BC 5,187, and TRIG_ACCEPTED and EVENTS_SENT read 24 where the model gives 23
+     - 2,282
 
-So every upset run that ended passed, and every two-copy control, the two that were stopped in the run before included, ran to its end and saw its change.
-``make netlist-table`` over these steps counts the one-copy run of the triggered-mode sites as not run, and so fails until it ends.
+Every one-copy run passed and every two-copy control ran to its end and saw its change.
+The steps of the whole test lie in four build folders (the default one for the reset test, ``build/nl_a``, ``build/nl_b`` and ``build/nl_u``), each with its own ``results.txt``, so no single ``make netlist-table`` covers them.
 
-In the run before this one, on the RTL before the read queue change, the controls of a timestamp bit and of the latency in force were stopped by hand at BC 1,229 and BC 779, after each had shown its change (2 and 13 errors), because the time left for the run had run out on a loaded machine.
-Nothing in the harness stopped them.
-The timestamp control was then 452 BCs from its end, in its counter reads, and the control of the latency in force about 5,000 BCs from its end, most of them in the drain that waits out the scoreboard watchdog (`Run lengths`_).
+RTL reference runs
+~~~~~~~~~~~~~~~~~~
 
-The read queue change added a field of seven bits to the triplicated queue state, which grew from 35 to 42 bits, and the upset test reads the count and read pointer of that state at fixed positions to find a queued read.
-Before its positions were moved with the field, the test failed on the RTL with ``read queue state holds 42 bits, not 35``.
-
-The RTL reference of the upset runs was run by hand on the build of ``netlist-upset-rtl``, one run for each set of options, because ``netlist-upset-rtl`` runs the default sites only.
+On the RTL with streaming mode, before the phase marks were added to the test, the RTL reference of the upset runs was run by hand on the build of ``netlist-upset-rtl``, one run for each set of options, because ``netlist-upset-rtl`` runs the default sites only.
 
 .. list-table::
    :header-rows: 1
@@ -525,13 +469,11 @@ The RTL reference of the upset runs was run by hand on the build of ``netlist-up
    * - two copies of a running frame's length code
      - change seen (1 error): the frame event carries length code 3 where the model expects 2
 
-The phase marks were added to both one-copy runs after the runs above.
-On the RTL, seed 1, both pass with them: the default sites with 133 events equal to the model, ending at BC 6,209, and the streaming sites with 44 frame events and 900 hits, ending at BC 2,309.
-The netlist runs and the run lengths above were not repeated with them.
+With the phase marks, on the RTL and seed 1, the default sites pass with 133 events equal to the model, ending at BC 6,209, and the streaming sites with 44 frame events and 900 hits, ending at BC 2,309.
 
 Earlier runs
 ~~~~~~~~~~~~
 
-Earlier runs on netlists of the RTL before streaming mode are not repeated here, and neither are runs on the routed netlists of ``make pnr`` (``NETLIST_STAGE=routed``).
+Runs on netlists of earlier RTL are not repeated here, and neither are runs on the routed netlists of ``make pnr`` (``NETLIST_STAGE=routed``).
 They found the simulator crash and the flip-flop race described under `Simulators`_ and `Forced upsets`_.
 One of them also ran the reset test on a slice netlist in which the set pin of one scrambler flip-flop was tied off, and that test failed as it must, with unknown bits on lane 0 in every cycle after reset.

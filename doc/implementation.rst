@@ -335,7 +335,6 @@ Hold and removal in synthesis                        Synthesis times setup and, 
 DRC of the merged GDS                                The platform has no sign-off deck beyond the router, whose fault count is given.
 Upsets on the routed netlists                        The simulator crashed when forcing a routed copy flip-flop; ``make netlist-test`` forces them on the synthesized netlists (``doc/gate_level.rst``).
 Faulted netlists of every block                      A changed cell and a deleted copy flip-flop were run on this RTL for the blocks named above only.
-Upset tests on the RTL with time of arrival          The upset build of ``make netlist-test`` was left out for lack of memory on a machine shared with other builds, so ``doc/gate_level.rst`` gives its results on the RTL with streaming mode.
 Timing closure of the chip                           The chip misses setup by 174 ps in ``jr_evb`` (`Worst paths`_), and the fix belongs to its RTL.
 Faulted netlists with cluster compression            No copy of the new encoder, event builder or monitor netlists with a changed cell was run.
 ==================================================== ==================================================================================================================
