@@ -34,7 +34,7 @@ The false path covers the reset pins.
 ``rst_bx_ni`` and ``rst_480_ni`` may change in any clk_480 cycle of a BC (interface specification, section Clocks and resets), so no delay window against either clock covers them.
 Each reaches only the clear pins of the reset synchronizers of ``jr_top`` (``u_rst_bx_sync``, ``u_rst_480_sync``, ``u_rst_480_timer_sync`` and, through the joint reset, ``u_rst_joint_sync``), which release the reset on their own clock, so the paths from the two pins to those registers are false.
 The synchronizer outputs are timed as data wherever they arrive: each unit and matrix block takes its reset port as a synchronized input, on clk_480 for the periphery units and on clk_bx with 600 ps for the matrix blocks.
-Synthesis still takes every asynchronous clear pin as a false path and the reset nets as ideal (``tools/README.rst``), so reset timing is checked in layout only.
+Synthesis still takes every asynchronous clear pin as a false path and the reset nets as ideal (``tools/README.rst``), so its own report gives no reset timing, which layout checks, and the recovery of the clear of ``jr_cfg`` on the synthesized slice is reported by the script of ``tools/README.rst`` (`Synthesis`_).
 Before this, the constraints took ``rst_bx_ni`` as changing 100 to 5,000 ps after a clk_bx edge and ``rst_480_ni`` 100 to 600 ps after a clk_480 edge, which covered neither a change later in a BC nor, for the joint reset, a change of one pin timed against the other clock.
 
 Streaming mode made the matrix copy take its latency from ``jr_trig``, which latches it at mode entry, but the copy still loads only in the last clk_480 cycle of a BC, so the reason holds.
@@ -163,14 +163,14 @@ run                    target               instances required copy bits flip-fl
 ``jr_bx_timer``        ``make synth``       2         2        48        48               pass
 ``jr_cmd``             ``make synth``       8         8        363       363              pass
 ``jr_trig``            ``make synth``       26        26       18,633    18,633           pass
-``jr_cfg``             ``make synth``       2         2        486       486              pass
+``jr_cfg``             ``make synth``       2         2        489       489              pass
 ``jr_cal``             ``make synth``       4         4        189       189              pass
-``slice``              ``make synth``       42        42       19,719    19,719           pass
-``chip``               ``make synth``       42        42       19,719    19,719           pass
+``slice``              ``make synth``       42        42       19,722    19,722           pass
+``chip``               ``make synth``       42        42       19,722    19,722           pass
 ``jr_bx_timer`` routed ``make pnr``         2         2        48        48               pass
 ``jr_cmd`` routed      ``make pnr``         8         8        363       363              pass
 ``jr_trig`` routed     ``make pnr``         26        26       18,633    18,633           pass
-``jr_cfg`` routed      ``make pnr``         2         2        486       486              pass
+``jr_cfg`` routed      ``make pnr``         2         2        489       489              pass
 ``jr_cal`` routed      ``make pnr``         4         4        189       189              pass
 ====================== ==================== ========= ======== ========= ================ ======
 
